@@ -1,0 +1,16 @@
+// Mode table and key update drain between the key table, the slave port and the tracker
+interface sme_keyctl_if #(
+    parameter int unsigned NUM_KEYS = 128
+);
+  import sme_pkg::*;
+
+  sme_mode_e  mode[NUM_KEYS];
+  logic       hold_valid;
+  sme_keyid_t hold_keyid;
+  logic       in_busy;
+  logic       trk_busy;
+
+  modport keys(output mode, output hold_valid, output hold_keyid, input in_busy, input trk_busy);
+  modport axin(input mode, input hold_valid, input hold_keyid, output in_busy);
+  modport trk(input hold_valid, input hold_keyid, output trk_busy);
+endinterface
