@@ -1,0 +1,444 @@
+// Sangamon-MEE transaction-level reference model
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <set>
+#include <optional>
+#include <string>
+#include <vector>
+
+namespace sme_ref {
+
+// Sizes
+constexpr unsigned kLineBytes = 64;
+constexpr unsigned kAddrBits = 40;
+constexpr uint64_t kAddrMask = (uint64_t{1} << kAddrBits) - 1;
+constexpr unsigned kMaxKeys = 128;
+constexpr unsigned kPageLines = 64;
+constexpr unsigned kLogDepth = 16;
+constexpr uint64_t kGiB = uint64_t{1} << 30;
+
+enum class Mode : uint8_t { Off = 0, Bypass = 1, Xts = 2, Gcm = 3 };
+enum class KeyCmd : uint8_t { Nop = 0, LoadData = 1, LoadTweak = 2, Commit = 3, CommitInternal = 4, Zeroize = 5 };
+enum class KeyStatus : uint8_t { Ok = 0, BadCmd = 1, BadKeyId = 2, NotStaged = 3, NotBuilt = 4 };
+enum class BurstType : uint8_t { Fixed = 0, Incr = 1, Wrap = 2, Reserved = 3 };
+enum class Resp : uint8_t { Okay = 0, ExOkay = 1, SlvErr = 2, DecErr = 3 };
+enum class Refusal : uint8_t { None = 0, KeyId, Shape, Area, Lockdown };
+enum class ReadFault : uint8_t { None = 0, Poison, Error };
+
+enum class LogClass : uint8_t {
+  None = 0,
+  Protocol = 1,
+  DataTag = 2,
+  CtrTag = 3,
+  NodeTag = 4,
+  DataPoison = 5,
+  MetaPoison = 6,
+  DramRdErr = 7,
+  DramWrErr = 8,
+  RekeyTag = 9,
+  RekeyKey = 10,
+  EvictFail = 11
+};
+
+using Line = std::array<uint8_t, kLineBytes>;
+using Key = std::array<uint8_t, 32>;
+using Iv = std::array<uint8_t, 12>;
+using Aad = std::array<uint8_t, 16>;
+using Strobe = uint64_t;  // bit k enables byte k
+constexpr Strobe kAllStrobes = ~Strobe{0};
+
+const char* name(Mode mode);
+const char* name(KeyStatus status);
+const char* name(Refusal refusal);
+const char* name(LogClass log_class);
+
+// Register map
+namespace reg {
+constexpr uint32_t kId = 0x000;
+constexpr uint32_t kCtrl = 0x004;
+constexpr uint32_t kStatus = 0x008;
+constexpr uint32_t kProtBaseLo = 0x010;
+constexpr uint32_t kProtBaseHi = 0x014;
+constexpr uint32_t kProtSize = 0x018;
+constexpr uint32_t kMetaBaseLo = 0x01C;
+constexpr uint32_t kMetaBaseHi = 0x020;
+constexpr uint32_t kRegionCtrl = 0x024;
+constexpr uint32_t kLogStatus = 0x040;
+constexpr uint32_t kLogAddrLo = 0x044;
+constexpr uint32_t kLogAddrHi = 0x048;
+constexpr uint32_t kLogInfo = 0x04C;
+constexpr uint32_t kLogPop = 0x050;
+constexpr uint32_t kIrqStatus = 0x060;
+constexpr uint32_t kIrqEnable = 0x064;
+
+constexpr uint32_t kIdValue = 0x534D4501;
+constexpr uint32_t kCtrlCfgLock = 1u << 0;
+constexpr uint32_t kCtrlLockdownEn = 1u << 1;
+constexpr uint32_t kStatusRun = 1u << 0;
+constexpr uint32_t kStatusRegionValid = 1u << 1;
+constexpr uint32_t kStatusBuilt = 1u << 2;
+constexpr uint32_t kStatusLockdown = 1u << 3;
+constexpr uint32_t kInfoValid = 1u << 31;
+constexpr uint32_t kIrqLog = 1u << 0;
+constexpr uint32_t kIrqLogOverflow = 1u << 1;
+}  // namespace reg
+
+// Line and field helpers
+uint64_t get_bits(const Line& line, unsigned lsb, unsigned width);
+void set_bits(Line& line, unsigned lsb, unsigned width, uint64_t value);
+Line merge(const Line& old_data, const Line& new_data, Strobe strobes);
+std::string hex(const Line& line);
+Line line_of(uint64_t seed);  // deterministic fill for tests
+
+// XTS, one line is one data unit, tweak = line byte address (little-endian)
+Line xts_encrypt(const Key& data_key, const Key& tweak_key, uint64_t line_addr, const Line& plain);
+Line xts_decrypt(const Key& data_key, const Key& tweak_key, uint64_t line_addr, const Line& cipher);
+
+// GCM data lines. Tags are 56 bits, tag byte k in bits 8k+7 to 8k of the value.
+Iv gcm_data_iv(uint32_t line_index, uint64_t major, unsigned minor);
+Aad gcm_data_aad(uint64_t line_addr, unsigned keyid);
+uint64_t gcm_encrypt(const Key& key, const Iv& iv, const uint8_t* aad, size_t aad_bytes, const Line* plain,
+                     Line* cipher);
+bool gcm_decrypt(const Key& key, const Iv& iv, const uint8_t* aad, size_t aad_bytes, const Line* cipher,
+                 uint64_t tag, Line* plain);
+
+// GCM metadata tags (counter lines and tree nodes)
+Iv meta_iv(uint64_t meta_line_addr, uint64_t version);
+uint64_t meta_tag(const Key& internal_key, uint64_t meta_line_addr, uint64_t version, const Line& content);
+bool meta_tag_ok(const Key& internal_key, uint64_t meta_line_addr, uint64_t version, const Line& stored);
+
+// Metadata line layouts
+struct MacSlot {
+  uint64_t tag = 0;
+  unsigned keyid = 0;
+  bool reserved = false;
+};
+struct CounterLine {
+  uint64_t major = 0;
+  std::array<uint8_t, kPageLines> minor{};
+  uint16_t reserved = 0;
+  uint64_t tag = 0;
+};
+struct TreeNode {
+  std::array<uint64_t, 8> version{};
+  uint8_t reserved = 0;
+  uint64_t tag = 0;
+};
+MacSlot get_mac_slot(const Line& mac_line, unsigned slot);
+void set_mac_slot(Line& mac_line, unsigned slot, const MacSlot& value);
+Line pack(const CounterLine& counter);
+CounterLine unpack_counter(const Line& line);
+Line pack(const TreeNode& node);
+TreeNode unpack_node(const Line& line);
+
+// Protected region and carve-out map
+struct RegionMap {
+  uint64_t prot_base = 0;
+  uint64_t prot_size = 0;  // bytes, 1 to 16 GiB
+  uint64_t meta_base = 0;
+
+  uint64_t pages() const { return prot_size / (kPageLines * kLineBytes); }
+  unsigned node_levels() const;
+  uint64_t level_nodes(unsigned level) const;  // level 0 = counter lines
+  bool in_region(uint64_t addr) const;
+  bool in_meta(uint64_t addr) const;  // the whole quarter-size carve-out
+  uint32_t line_index(uint64_t addr) const;
+  uint64_t mac_line_addr(uint64_t addr) const;
+  unsigned mac_slot(uint64_t addr) const;
+  uint64_t counter_line_addr(uint64_t addr) const;
+  uint64_t level_base(unsigned level) const;
+  uint64_t node_addr(unsigned level, uint64_t index) const;
+  uint64_t meta_end() const;  // first byte past the used metadata
+};
+
+// AXI request as seen at the slave port
+struct AxReq {
+  uint16_t id = 0;
+  uint64_t addr = 0;
+  uint8_t len = 0;
+  uint8_t size = 6;
+  uint8_t burst = static_cast<uint8_t>(BurstType::Incr);
+  bool lock = false;
+  uint8_t keyid = 0;
+};
+bool shape_ok(const AxReq& req);
+std::vector<uint64_t> burst_lines(const AxReq& req);  // one 64-byte aligned address per beat
+
+// Region and control registers
+class Registers {
+ public:
+  struct Access {
+    bool slverr = false;
+    uint32_t rdata = 0;
+  };
+  struct LogEntry {
+    LogClass log_class = LogClass::None;
+    uint64_t addr = 0;
+    unsigned keyid = 0;
+    bool operator<(const LogEntry& other) const;
+    bool operator==(const LogEntry& other) const;
+  };
+
+  void reset();
+  Access write(uint32_t addr, uint32_t data, uint8_t strb);
+  Access read(uint32_t addr) const;
+  void push_log(const LogEntry& entry);
+  bool irq() const { return (irq_status_ & irq_enable_) != 0; }
+
+  bool enabled() const { return enable_; }
+  bool cfg_locked() const { return cfg_lock_; }
+  bool lockdown_enabled() const { return lockdown_en_; }
+  bool built() const { return built_; }
+  bool lockdown() const { return lockdown_; }
+  void set_built(bool built) { built_ = built; }
+  void set_lockdown(bool lockdown) { lockdown_ = lockdown; }
+  RegionMap region() const;
+  bool valid_region(const RegionMap& region, unsigned size_sel) const;
+  const std::deque<LogEntry>& log() const { return log_; }
+  uint32_t log_lost() const { return log_lost_; }
+
+ private:
+  bool cfg_lock_ = false;
+  bool lockdown_en_ = false;
+  bool enable_ = false;
+  bool built_ = false;
+  bool lockdown_ = false;
+  uint32_t prot_base_lo_ = 0;
+  uint32_t prot_base_hi_ = 0;
+  uint32_t prot_size_ = 0;
+  uint32_t meta_base_lo_ = 0;
+  uint32_t meta_base_hi_ = 0;
+  uint32_t irq_status_ = 0;
+  uint32_t irq_enable_ = 0;
+  std::deque<LogEntry> log_;
+  uint32_t log_lost_ = 0;
+};
+
+// Key table and key port
+struct KeyEntry {
+  Mode mode = Mode::Off;
+  Key data{};
+  Key tweak{};
+};
+
+class KeyTable {
+ public:
+  explicit KeyTable(unsigned num_keys = kMaxKeys) : num_keys_(num_keys) { reset(); }
+  void reset();
+  // Applies one accepted command and returns the status the port must give
+  KeyStatus command(KeyCmd cmd, unsigned keyid, Mode mode, const Key& key, bool region_built);
+  const KeyEntry& entry(unsigned keyid) const;
+  const Key& internal_key() const { return internal_; }
+  unsigned num_keys() const { return num_keys_; }
+  bool internal_committed_since_build() const { return internal_fresh_; }
+  void mark_build() { internal_fresh_ = false; }
+
+ private:
+  unsigned num_keys_;
+  std::vector<KeyEntry> entries_;
+  Key staged_data_{};
+  Key staged_tweak_{};
+  bool data_loaded_ = false;
+  bool tweak_loaded_ = false;
+  Key internal_{};
+  bool internal_fresh_ = false;
+};
+
+// GCM counters and MAC slots as the engine must keep them
+class GcmState {
+ public:
+  struct Counter {
+    uint64_t major = 0;
+    unsigned minor = 0;
+    bool zero() const { return major == 0 && minor == 0; }
+  };
+
+  void reset(const RegionMap& region);
+  const RegionMap& region() const { return region_; }
+  Counter counter(uint64_t addr) const;
+  MacSlot slot(uint64_t addr) const;
+  CounterLine counter_line(uint64_t page) const;  // tag left zero, it depends on the version
+  uint64_t overflows() const { return overflows_; }
+
+  // Next counter of a write. False when the minor would pass 63, so the page must be re-encrypted.
+  bool next_counter(uint64_t addr, Counter& next) const;
+  // Encrypts one line under the given counter and records counter and slot
+  Line seal(uint64_t addr, unsigned keyid, const Key& key, const Counter& counter, const Line& plain);
+  // Re-encryption of a page: major + 1, every minor 0. Returns the new major.
+  uint64_t bump_major(uint64_t page);
+  // A line that failed re-encryption: zero tag, keeps failing
+  void poison_slot(uint64_t addr, const Counter& counter);
+
+ private:
+  RegionMap region_;
+  std::map<uint64_t, uint64_t> major_;  // page index -> major
+  std::map<uint64_t, uint8_t> minor_;   // line address -> minor
+  std::map<uint64_t, MacSlot> slots_;   // line address -> slot
+  uint64_t overflows_ = 0;
+};
+
+// Opens one GCM data line: checks slot key ID, reserved bit and tag, or returns zeros for a
+// zero counter. Returns the failure class or None.
+LogClass gcm_open(const RegionMap& region, uint64_t addr, unsigned keyid, const Key& key,
+                  const GcmState::Counter& counter, const MacSlot& slot, const Line& cipher, Line& plain);
+
+// (key, IV) uniqueness monitor
+class IvMonitor {
+ public:
+  // Returns false if this pair was seen before
+  bool use(const Key& key, const Iv& iv);
+  size_t size() const { return seen_.size(); }
+
+ private:
+  std::map<std::pair<Key, Iv>, uint64_t> seen_;
+};
+
+// Slave-port transaction model. Feed it the handshakes in the order they happen. Within one
+// clock, give R and B beats first, then AR and AW, then W, then key-port commands.
+class Model {
+ public:
+  struct DramLine {
+    Line data{};
+    bool poison = false;
+    // GCM lines only: the counter and MAC slot that went with this ciphertext
+    bool gcm = false;
+    uint64_t major = 0;
+    unsigned minor = 0;
+    MacSlot slot;
+  };
+  struct ReadBeat {
+    std::vector<Line> candidates;  // allowed plaintexts, empty for a failed or refused line
+    Resp resp = Resp::Okay;
+    bool poison = false;
+    bool last = false;
+    uint64_t line_addr = 0;
+  };
+
+  explicit Model(unsigned num_keys = kMaxKeys);
+  void reset();
+
+  // Key port: call at the command handshake, compare the response with the return value
+  KeyStatus key_command(KeyCmd cmd, unsigned keyid, Mode mode, const Key& key);
+  const KeyTable& keys() const { return keys_; }
+
+  // APB
+  Registers::Access apb_write(uint32_t addr, uint32_t data, uint8_t strb = 0xF);
+  Registers::Access apb_read(uint32_t addr) const;
+  const Registers& regs() const { return regs_; }
+  bool irq() const { return regs_.irq(); }
+
+  // DRAM behaviour that the harness's controller model also follows
+  void set_dram_init(std::function<Line(uint64_t)> init) { dram_init_ = std::move(init); }
+  void set_read_fault(uint64_t line_addr, ReadFault fault);
+  void set_write_fault(uint64_t line_addr, bool fault);
+  void set_stored_poison_fails_read(bool on) { stored_poison_fails_ = on; }
+  void set_write_fault_keeps_old(bool on) { write_fault_keeps_old_ = on; }
+
+  // Slave-port checks
+  Refusal check(const AxReq& req) const;
+
+  // Handshakes
+  void accept_read(const AxReq& req);
+  void accept_write(const AxReq& req);
+  void write_beat(const Line& data, Strobe strobes, bool last, bool poison);
+
+  // Response checks: empty string when the beat matches
+  std::string check_read_beat(uint16_t id, const Line& data, Resp resp, bool poison, bool last);
+  std::string check_b(uint16_t id, Resp resp);
+
+  // Anything still expected at the end of a test
+  size_t reads_pending() const;
+  size_t writes_pending() const;
+  std::string pending_summary() const;
+
+  // Expected DRAM image of every line the model knows (written or read)
+  std::map<uint64_t, DramLine> dram_image() const;
+  // Lines whose contents the model cannot predict (a faulted DRAM write)
+  bool dram_unknown(uint64_t line_addr) const { return unknown_.count(line_addr) != 0; }
+  void reset_dram();
+  // The test knows the controller holds no write (drained before a reset)
+  void dram_quiet();
+  // The ciphertext the model expects for one line right now
+  DramLine dram_line(uint64_t line_addr) const;
+  // Direct preload, for tests that set DRAM contents behind the engine
+  void preload(uint64_t line_addr, const Line& data, bool poison = false);
+
+  // Expected error log, as a multiset (order between concurrent events is free)
+  std::vector<Registers::LogEntry> log_expected() const;
+  void log_popped(const Registers::LogEntry& entry);
+  std::string compare_log(const std::vector<Registers::LogEntry>& seen) const;
+
+  // Region build, as the engine must run it when asked (the trigger is up to the test)
+  bool build_region();
+  const GcmState& gcm() const { return gcm_; }
+
+ private:
+  struct Snapshot {
+    Refusal refusal = Refusal::None;
+    Mode mode = Mode::Off;
+    KeyEntry key;
+  };
+  struct ReadLine {
+    uint64_t line_addr = 0;
+    uint64_t seq_at_accept = 0;
+    bool last = false;
+    Snapshot state;
+    unsigned keyid = 0;
+  };
+  struct WriteBurst {
+    AxReq req;
+    Snapshot state;
+    std::vector<uint64_t> lines;
+    unsigned beats = 0;
+    bool wlast_bad = false;
+    bool failed = false;
+    bool failed_unknown = false;
+    bool write_fault = false;
+  };
+  struct History {
+    uint64_t base_seq = 0;
+    std::deque<DramLine> versions;  // versions[i] holds seq base_seq + i
+    unsigned readers = 0;
+  };
+
+  Snapshot snapshot(const AxReq& req) const;
+  History& history(uint64_t line_addr);
+  const DramLine& current(uint64_t line_addr);
+  void store(uint64_t line_addr, const DramLine& value);
+  void apply_write_line(WriteBurst& burst, unsigned beat, const Line& data, Strobe strobes, bool poison);
+  void rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, const Line& plain, bool poison);
+  void log(LogClass log_class, uint64_t addr, unsigned keyid);
+  ReadFault read_fault(uint64_t line_addr, const DramLine& stored) const;
+  Line decrypt_for(const ReadLine& line, const DramLine& stored, LogClass& fail) const;
+
+  KeyTable keys_;
+  Registers regs_;
+  GcmState gcm_;
+  std::function<Line(uint64_t)> dram_init_;
+  std::map<uint64_t, History> lines_;
+  std::map<uint64_t, ReadFault> read_faults_;
+  std::map<uint64_t, bool> write_faults_;
+  std::map<uint64_t, bool> unknown_;
+  std::set<uint64_t> recent_writes_;
+  bool stored_poison_fails_ = true;
+  bool write_fault_keeps_old_ = true;
+  struct EarlyBeat {
+    Line data;
+    Strobe strobes;
+    bool last;
+    bool poison;
+  };
+  std::map<uint16_t, std::deque<ReadLine>> reads_;
+  std::deque<std::shared_ptr<WriteBurst>> w_queue_;  // bursts still taking W beats, in AW order
+  std::deque<EarlyBeat> early_beats_;
+  std::map<uint16_t, std::deque<std::shared_ptr<WriteBurst>>> b_queue_;
+  std::multiset<Registers::LogEntry> log_expected_;
+};
+
+}  // namespace sme_ref

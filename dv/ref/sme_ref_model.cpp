@@ -1,0 +1,538 @@
+// Slave-port transaction model: checks, bursts, expected responses and DRAM image
+#include <cstdio>
+#include <sstream>
+
+#include "sme_ref.h"
+
+namespace sme_ref {
+
+namespace {
+
+std::string format(const char* pattern, uint64_t a = 0, uint64_t b = 0, uint64_t c = 0, uint64_t d = 0) {
+  char buffer[256];
+  std::snprintf(buffer, sizeof buffer, pattern, a, b, c, d);
+  return buffer;
+}
+
+const char* resp_name(Resp resp) {
+  static const char* names[] = {"OKAY", "EXOKAY", "SLVERR", "DECERR"};
+  return names[static_cast<unsigned>(resp) & 3];
+}
+
+}  // namespace
+
+Model::Model(unsigned num_keys) : keys_(num_keys) { reset(); }
+
+void Model::reset() {
+  keys_.reset();
+  regs_.reset();
+  gcm_.reset(RegionMap{});
+
+  // writes that may still sit in the controller are lost or kept, we cannot tell which
+  for (auto& burst : w_queue_)
+    for (uint64_t line : burst->lines) unknown_[line] = true;
+  for (auto& [id, queue] : b_queue_)
+    for (auto& burst : queue)
+      for (uint64_t line : burst->lines) unknown_[line] = true;
+  for (uint64_t line : recent_writes_) unknown_[line] = true;
+  recent_writes_.clear();
+
+  reads_.clear();
+  w_queue_.clear();
+  early_beats_.clear();
+  b_queue_.clear();
+  log_expected_.clear();
+  for (auto& [line, history] : lines_) {
+    history.readers = 0;
+    history.base_seq += history.versions.size() - 1;
+    history.versions.erase(history.versions.begin(), history.versions.end() - 1);
+  }
+}
+
+void Model::reset_dram() {
+  lines_.clear();
+  unknown_.clear();
+  recent_writes_.clear();
+}
+
+void Model::dram_quiet() { recent_writes_.clear(); }
+
+// Key port and registers
+
+KeyStatus Model::key_command(KeyCmd cmd, unsigned keyid, Mode mode, const Key& key) {
+  return keys_.command(cmd, keyid, mode, key, regs_.built());
+}
+
+Registers::Access Model::apb_write(uint32_t addr, uint32_t data, uint8_t strb) {
+  return regs_.write(addr, data, strb);
+}
+
+Registers::Access Model::apb_read(uint32_t addr) const { return regs_.read(addr); }
+
+bool Model::build_region() {
+  if (!regs_.enabled() || !keys_.internal_committed_since_build()) return false;
+  for (unsigned k = 0; k < keys_.num_keys(); k++)
+    if (keys_.entry(k).mode == Mode::Gcm) return false;
+  gcm_.reset(regs_.region());
+  keys_.mark_build();
+  regs_.set_built(true);
+  return true;
+}
+
+// DRAM behaviour
+
+void Model::set_read_fault(uint64_t line_addr, ReadFault fault) {
+  if (fault == ReadFault::None)
+    read_faults_.erase(line_addr);
+  else
+    read_faults_[line_addr] = fault;
+}
+
+void Model::set_write_fault(uint64_t line_addr, bool fault) {
+  if (fault)
+    write_faults_[line_addr] = true;
+  else
+    write_faults_.erase(line_addr);
+}
+
+ReadFault Model::read_fault(uint64_t line_addr, const DramLine& stored) const {
+  auto found = read_faults_.find(line_addr);
+  if (found != read_faults_.end()) return found->second;
+  if (stored.poison && stored_poison_fails_) return ReadFault::Poison;
+  return ReadFault::None;
+}
+
+Model::History& Model::history(uint64_t line_addr) {
+  auto found = lines_.find(line_addr);
+  if (found != lines_.end()) return found->second;
+  History& fresh = lines_[line_addr];
+  DramLine initial;
+  if (dram_init_) initial.data = dram_init_(line_addr);
+  fresh.versions.push_back(initial);
+  return fresh;
+}
+
+const Model::DramLine& Model::current(uint64_t line_addr) { return history(line_addr).versions.back(); }
+
+void Model::store(uint64_t line_addr, const DramLine& value) {
+  History& line = history(line_addr);
+  line.versions.push_back(value);
+  if (line.readers == 0) {
+    line.base_seq += line.versions.size() - 1;
+    line.versions.erase(line.versions.begin(), line.versions.end() - 1);
+  }
+  unknown_.erase(line_addr);
+  recent_writes_.insert(line_addr);
+}
+
+void Model::preload(uint64_t line_addr, const Line& data, bool poison) {
+  DramLine value;
+  value.data = data;
+  value.poison = poison;
+  store(line_addr, value);
+  recent_writes_.erase(line_addr);
+}
+
+Model::DramLine Model::dram_line(uint64_t line_addr) const {
+  auto found = lines_.find(line_addr);
+  if (found != lines_.end()) return found->second.versions.back();
+  DramLine initial;
+  if (dram_init_) initial.data = dram_init_(line_addr);
+  return initial;
+}
+
+std::map<uint64_t, Model::DramLine> Model::dram_image() const {
+  std::map<uint64_t, DramLine> image;
+  for (auto& [line, history] : lines_)
+    if (!unknown_.count(line)) image[line] = history.versions.back();
+  return image;
+}
+
+void Model::log(LogClass log_class, uint64_t addr, unsigned keyid) {
+  Registers::LogEntry entry{log_class, addr & kAddrMask & ~uint64_t{63}, keyid & 0x7F};
+  regs_.push_log(entry);
+  log_expected_.insert(entry);
+  if (regs_.lockdown_enabled() &&
+      (log_class == LogClass::DataTag || log_class == LogClass::CtrTag || log_class == LogClass::NodeTag ||
+       log_class == LogClass::EvictFail))
+    regs_.set_lockdown(true);
+  if (log_class == LogClass::EvictFail) regs_.set_lockdown(true);
+}
+
+std::vector<Registers::LogEntry> Model::log_expected() const {
+  return std::vector<Registers::LogEntry>(log_expected_.begin(), log_expected_.end());
+}
+
+void Model::log_popped(const Registers::LogEntry& entry) {
+  auto found = log_expected_.find(entry);
+  if (found != log_expected_.end()) log_expected_.erase(found);
+}
+
+std::string Model::compare_log(const std::vector<Registers::LogEntry>& seen) const {
+  std::multiset<Registers::LogEntry> expected = log_expected_;
+  std::string errors;
+  for (auto& entry : seen) {
+    auto found = expected.find(entry);
+    if (found == expected.end())
+      errors += format("unexpected log entry class %llu addr 0x%010llx keyid %llu; ",
+                       static_cast<uint64_t>(entry.log_class), entry.addr, entry.keyid);
+    else
+      expected.erase(found);
+  }
+  for (auto& entry : expected)
+    errors += format("missing log entry class %llu addr 0x%010llx keyid %llu; ", static_cast<uint64_t>(entry.log_class),
+                     entry.addr, entry.keyid);
+  return errors;
+}
+
+// Slave-port checks
+
+Refusal Model::check(const AxReq& req) const {
+  const KeyEntry& key = keys_.entry(req.keyid);
+  if (req.keyid >= keys_.num_keys() || key.mode == Mode::Off) return Refusal::KeyId;
+  if (!shape_ok(req)) return Refusal::Shape;
+
+  uint64_t addr = req.addr & kAddrMask;
+  bool in_region = false;
+  if (regs_.enabled()) {
+    RegionMap region = regs_.region();
+    if (region.in_meta(addr)) return Refusal::Area;
+    in_region = region.in_region(addr);
+  }
+  if ((key.mode == Mode::Gcm) != in_region) return Refusal::Area;
+
+  if (regs_.lockdown() && key.mode == Mode::Gcm) return Refusal::Lockdown;
+  return Refusal::None;
+}
+
+Model::Snapshot Model::snapshot(const AxReq& req) const {
+  Snapshot state;
+  state.refusal = check(req);
+  state.key = keys_.entry(req.keyid);
+  state.mode = state.key.mode;
+  return state;
+}
+
+// Reads
+
+void Model::accept_read(const AxReq& req) {
+  Snapshot state = snapshot(req);
+  std::vector<uint64_t> lines = burst_lines(req);
+  auto& queue = reads_[req.id];
+  for (size_t i = 0; i < lines.size(); i++) {
+    ReadLine line;
+    line.line_addr = lines[i];
+    line.last = i + 1 == lines.size();
+    line.state = state;
+    line.keyid = req.keyid;
+    if (state.refusal == Refusal::None) {
+      History& history = this->history(lines[i]);
+      history.readers++;
+      line.seq_at_accept = history.base_seq + history.versions.size() - 1;
+    }
+    queue.push_back(line);
+  }
+}
+
+Line Model::decrypt_for(const ReadLine& line, const DramLine& stored, LogClass& fail) const {
+  fail = LogClass::None;
+  ReadFault fault = read_fault(line.line_addr, stored);
+  if (fault == ReadFault::Poison) {
+    fail = LogClass::DataPoison;
+    return Line{};
+  }
+  if (fault == ReadFault::Error) {
+    fail = LogClass::DramRdErr;
+    return Line{};
+  }
+
+  switch (line.state.mode) {
+    case Mode::Bypass:
+      return stored.data;
+    case Mode::Xts:
+      return xts_decrypt(line.state.key.data, line.state.key.tweak, line.line_addr, stored.data);
+    case Mode::Gcm: {
+      Line plain{};
+      GcmState::Counter counter{stored.major, stored.minor};
+      if (!stored.gcm) counter = GcmState::Counter{};
+      fail = gcm_open(gcm_.region(), line.line_addr, line.keyid, line.state.key.data, counter, stored.slot,
+                      stored.data, plain);
+      return fail == LogClass::None ? plain : Line{};
+    }
+    default:
+      return Line{};
+  }
+}
+
+std::string Model::check_read_beat(uint16_t id, const Line& data, Resp resp, bool poison, bool last) {
+  auto found = reads_.find(id);
+  if (found == reads_.end() || found->second.empty()) return format("R beat on ID 0x%04llx with no read pending", id);
+  ReadLine line = found->second.front();
+  found->second.pop_front();
+
+  std::string where = format("R ID 0x%04llx line 0x%010llx keyid %llu", id, line.line_addr, line.keyid);
+  if (last != line.last) return where + format(": RLAST %llu, expected %llu", last, line.last);
+
+  if (line.state.refusal != Refusal::None) {
+    std::string error;
+    if (resp != Resp::SlvErr) error += std::string(": refused (") + name(line.state.refusal) + ") but resp " + resp_name(resp);
+    if (poison) error += ": refused line with poison set";
+    if (data != Line{}) error += ": refused line with nonzero data";
+    return error.empty() ? error : where + error;
+  }
+
+  History& history = this->history(line.line_addr);
+  if (history.readers) history.readers--;
+  bool unknown = unknown_.count(line.line_addr) != 0;
+
+  // any version from the one at AR to the newest is allowed
+  size_t first = line.seq_at_accept >= history.base_seq ? line.seq_at_accept - history.base_seq : 0;
+  std::string expected;
+  bool matched = unknown;
+  LogClass matched_fail = LogClass::None;
+  for (size_t v = first; v < history.versions.size() && !matched; v++) {
+    LogClass fail;
+    Line plain = decrypt_for(line, history.versions[v], fail);
+    Resp want_resp = fail == LogClass::None ? Resp::Okay : Resp::SlvErr;
+    bool want_poison = fail != LogClass::None;
+    if (resp == want_resp && poison == want_poison && data == plain) {
+      matched = true;
+      matched_fail = fail;
+    } else if (expected.empty()) {
+      expected = std::string(resp_name(want_resp)) + " poison " + (want_poison ? "1" : "0") + " data " + hex(plain);
+    }
+  }
+
+  if (history.readers == 0) {
+    history.base_seq += history.versions.size() - 1;
+    history.versions.erase(history.versions.begin(), history.versions.end() - 1);
+  }
+
+  if (!matched)
+    return where + ": seen " + resp_name(resp) + " poison " + (poison ? "1" : "0") + " data " + hex(data) +
+           ", expected " + expected +
+           (history.versions.size() > 1 ? " (or a later write)" : "");
+  if (matched_fail != LogClass::None) log(matched_fail, line.line_addr, line.keyid);
+  return "";
+}
+
+// Writes
+
+void Model::accept_write(const AxReq& req) {
+  auto burst = std::make_shared<WriteBurst>();
+  burst->req = req;
+  burst->state = snapshot(req);
+  burst->lines = burst_lines(req);
+  w_queue_.push_back(burst);
+  b_queue_[req.id].push_back(burst);
+
+  while (!early_beats_.empty() && !w_queue_.empty()) {
+    EarlyBeat beat = early_beats_.front();
+    early_beats_.pop_front();
+    write_beat(beat.data, beat.strobes, beat.last, beat.poison);
+  }
+}
+
+void Model::write_beat(const Line& data, Strobe strobes, bool last, bool poison) {
+  if (w_queue_.empty()) {
+    early_beats_.push_back(EarlyBeat{data, strobes, last, poison});
+    return;
+  }
+  std::shared_ptr<WriteBurst> burst = w_queue_.front();
+  unsigned beat = burst->beats++;
+  bool last_expected = beat == burst->req.len;
+  bool refused = burst->state.refusal != Refusal::None;
+
+  if (!burst->wlast_bad && last != last_expected) {
+    burst->wlast_bad = true;
+    if (!refused) log(LogClass::Protocol, burst->lines[beat], burst->req.keyid);
+  }
+  if (!refused && !burst->wlast_bad) apply_write_line(*burst, beat, data, strobes, poison);
+
+  if (burst->beats == unsigned{burst->req.len} + 1) w_queue_.pop_front();
+}
+
+void Model::apply_write_line(WriteBurst& burst, unsigned beat, const Line& data, Strobe strobes, bool poison) {
+  uint64_t line_addr = burst.lines[beat];
+  unsigned keyid = burst.req.keyid;
+  const KeyEntry& key = burst.state.key;
+  DramLine old_line = current(line_addr);
+  DramLine next;
+  next.poison = poison;
+  bool partial = strobes != kAllStrobes;
+
+  // read half of a read-modify-write
+  Line old_plain{};
+  if (partial && burst.state.mode != Mode::Bypass) {
+    if (unknown_.count(line_addr)) {
+      burst.failed_unknown = true;
+      return;
+    }
+    LogClass fail = LogClass::None;
+    ReadFault fault = read_fault(line_addr, old_line);
+    if (fault == ReadFault::Poison) fail = LogClass::DataPoison;
+    if (fault == ReadFault::Error) fail = LogClass::DramRdErr;
+    if (fail == LogClass::None && burst.state.mode == Mode::Xts)
+      old_plain = xts_decrypt(key.data, key.tweak, line_addr, old_line.data);
+    if (fail == LogClass::None && burst.state.mode == Mode::Gcm) {
+      GcmState::Counter counter{old_line.major, old_line.minor};
+      if (!old_line.gcm) counter = GcmState::Counter{};
+      fail = gcm_open(gcm_.region(), line_addr, keyid, key.data, counter, old_line.slot, old_line.data, old_plain);
+    }
+    if (fail != LogClass::None) {
+      burst.failed = true;
+      log(fail, line_addr, keyid);
+      return;
+    }
+  }
+
+  switch (burst.state.mode) {
+    case Mode::Bypass:
+      next.data = merge(old_line.data, data, strobes);
+      break;
+    case Mode::Xts:
+      next.data = xts_encrypt(key.data, key.tweak, line_addr, merge(old_plain, data, strobes));
+      break;
+    case Mode::Gcm: {
+      Line plain = merge(old_plain, data, strobes);
+      GcmState::Counter counter;
+      if (!gcm_.next_counter(line_addr, counter)) {
+        rekey_page(line_addr, keyid, key, plain, poison);
+        return;
+      }
+      next.data = gcm_.seal(line_addr, keyid, key.data, counter, plain);
+      next.gcm = true;
+      next.major = counter.major;
+      next.minor = counter.minor;
+      next.slot = gcm_.slot(line_addr);
+      break;
+    }
+    default:
+      return;
+  }
+
+  if (write_faults_.count(line_addr)) {
+    burst.write_fault = true;
+    log(LogClass::DramWrErr, line_addr, keyid);
+    if (write_fault_keeps_old_) return;
+  }
+  store(line_addr, next);
+}
+
+void Model::rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, const Line& plain, bool poison) {
+  const RegionMap& region = gcm_.region();
+  uint64_t page = region.line_index(line_addr) / kPageLines;
+  uint64_t page_base = region.prot_base + page * kPageLines * kLineBytes;
+
+  // open every line under its recorded key ID before the counters move
+  struct Pending {
+    Line plain{};
+    unsigned keyid = 0;
+    Key key{};
+    LogClass fail = LogClass::None;
+    bool poison = false;
+  };
+  std::vector<Pending> pending(kPageLines);
+  for (unsigned i = 0; i < kPageLines; i++) {
+    uint64_t addr = page_base + i * kLineBytes;
+    Pending& line = pending[i];
+    if (addr == line_addr) {
+      line.plain = plain;
+      line.keyid = keyid;
+      line.key = key.data;
+      line.poison = poison;
+      continue;
+    }
+    GcmState::Counter counter = gcm_.counter(addr);
+    if (counter.zero()) {
+      line.keyid = keyid;
+      line.key = key.data;
+      continue;
+    }
+    MacSlot slot = gcm_.slot(addr);
+    const KeyEntry& owner = keys_.entry(slot.keyid);
+    line.keyid = slot.keyid;
+    line.key = owner.data;
+    if (owner.mode != Mode::Gcm) {
+      line.fail = LogClass::RekeyKey;
+      continue;
+    }
+    const DramLine& stored = current(addr);
+    if (read_fault(addr, stored) != ReadFault::None ||
+        gcm_open(region, addr, slot.keyid, owner.data, counter, slot, stored.data, line.plain) != LogClass::None)
+      line.fail = LogClass::RekeyTag;
+  }
+
+  uint64_t major = gcm_.bump_major(page);
+  for (unsigned i = 0; i < kPageLines; i++) {
+    uint64_t addr = page_base + i * kLineBytes;
+    Pending& line = pending[i];
+    GcmState::Counter counter{major, 0};
+    DramLine next;
+    next.gcm = true;
+    next.major = major;
+    next.minor = 0;
+    next.poison = line.poison;
+    if (line.fail != LogClass::None) {
+      gcm_.poison_slot(addr, counter);
+      log(line.fail, addr, line.keyid);
+    } else {
+      next.data = gcm_.seal(addr, line.keyid, line.key, counter, line.plain);
+    }
+    next.slot = gcm_.slot(addr);
+    store(addr, next);
+  }
+}
+
+std::string Model::check_b(uint16_t id, Resp resp) {
+  auto found = b_queue_.find(id);
+  if (found == b_queue_.end() || found->second.empty()) return format("B on ID 0x%04llx with no write pending", id);
+  std::shared_ptr<WriteBurst> burst = found->second.front();
+  found->second.pop_front();
+
+  std::string where = format("B ID 0x%04llx addr 0x%010llx len %llu keyid %llu", id, burst->req.addr, burst->req.len,
+                             burst->req.keyid);
+  if (burst->beats < unsigned{burst->req.len} + 1)
+    return where + format(": B after %llu of %llu W beats", burst->beats, burst->req.len + 1ull);
+
+  bool error = burst->state.refusal != Refusal::None || burst->wlast_bad || burst->failed;
+  if (burst->write_fault && !error) return "";  // B may go before the controller's error
+  if (burst->failed_unknown) return "";
+  Resp want = error ? Resp::SlvErr : Resp::Okay;
+  if (resp != want) {
+    std::string why = burst->state.refusal != Refusal::None ? std::string(" (refused: ") + name(burst->state.refusal) + ")"
+                      : burst->wlast_bad                      ? std::string(" (WLAST mismatch)")
+                      : burst->failed                         ? std::string(" (read-modify-write read failed)")
+                                                              : std::string();
+    return where + ": seen " + resp_name(resp) + ", expected " + resp_name(want) + why;
+  }
+  return "";
+}
+
+size_t Model::reads_pending() const {
+  size_t count = 0;
+  for (auto& [id, queue] : reads_) count += queue.size();
+  return count;
+}
+
+size_t Model::writes_pending() const {
+  size_t count = 0;
+  for (auto& [id, queue] : b_queue_) count += queue.size();
+  return count;
+}
+
+std::string Model::pending_summary() const {
+  std::ostringstream text;
+  for (auto& [id, queue] : reads_)
+    if (!queue.empty())
+      text << "ID 0x" << std::hex << id << ": " << std::dec << queue.size() << " R beats pending (line 0x" << std::hex
+           << queue.front().line_addr << ")" << std::dec << "; ";
+  for (auto& [id, queue] : b_queue_)
+    if (!queue.empty())
+      text << "ID 0x" << std::hex << id << ": " << std::dec << queue.size() << " B pending (addr 0x" << std::hex
+           << queue.front()->req.addr << ", " << std::dec << queue.front()->beats << " W beats in); ";
+  if (!early_beats_.empty()) text << early_beats_.size() << " W beats without AW; ";
+  return text.str();
+}
+
+}  // namespace sme_ref

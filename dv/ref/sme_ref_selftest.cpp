@@ -1,0 +1,725 @@
+// Reference model self-test against OpenSSL and hand-built encodings
+#include <openssl/evp.h>
+
+#include <cstdio>
+#include <cstring>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "sme_ref.h"
+
+using namespace sme_ref;
+
+namespace {
+
+int passed = 0;
+int failed = 0;
+
+void expect(bool ok, const std::string& what) {
+  if (ok) {
+    passed++;
+  } else {
+    failed++;
+    std::printf("FAIL %s\n", what.c_str());
+  }
+}
+
+std::vector<uint8_t> from_hex(const char* text) {
+  std::vector<uint8_t> bytes;
+  for (size_t k = 0; text[k] && text[k + 1]; k += 2) {
+    unsigned value;
+    std::sscanf(text + k, "%2x", &value);
+    bytes.push_back(static_cast<uint8_t>(value));
+  }
+  return bytes;
+}
+
+Key random_key(std::mt19937_64& rng) {
+  Key key;
+  for (auto& byte : key) byte = static_cast<uint8_t>(rng());
+  return key;
+}
+
+Line random_line(std::mt19937_64& rng) {
+  Line line;
+  for (auto& byte : line) byte = static_cast<uint8_t>(rng());
+  return line;
+}
+
+// Independent OpenSSL calls
+
+Line evp_xts(const Key& data_key, const Key& tweak_key, uint64_t addr, const Line& in, int encrypt) {
+  uint8_t key[64];
+  std::memcpy(key, data_key.data(), 32);
+  std::memcpy(key + 32, tweak_key.data(), 32);
+  uint8_t iv[16] = {};
+  for (int bit = 0; bit < 40; bit++)
+    if ((addr >> bit) & 1) iv[bit / 8] |= static_cast<uint8_t>(1 << (bit % 8));
+  Line out{};
+  int length = 0;
+  EVP_CIPHER_CTX* context = EVP_CIPHER_CTX_new();
+  bool ok = EVP_CipherInit_ex(context, EVP_aes_256_xts(), nullptr, key, iv, encrypt) == 1 &&
+            EVP_CipherUpdate(context, out.data(), &length, in.data(), 64) == 1;
+  EVP_CIPHER_CTX_free(context);
+  expect(ok, "EVP XTS call");
+  return out;
+}
+
+std::vector<uint8_t> evp_gcm(const uint8_t* key, const std::vector<uint8_t>& iv, const std::vector<uint8_t>& aad,
+                             const std::vector<uint8_t>& plain, std::vector<uint8_t>& tag) {
+  std::vector<uint8_t> cipher(plain.size());
+  tag.assign(16, 0);
+  int length = 0;
+  EVP_CIPHER_CTX* context = EVP_CIPHER_CTX_new();
+  EVP_EncryptInit_ex(context, EVP_aes_256_gcm(), nullptr, nullptr, nullptr);
+  EVP_CIPHER_CTX_ctrl(context, EVP_CTRL_GCM_SET_IVLEN, static_cast<int>(iv.size()), nullptr);
+  EVP_EncryptInit_ex(context, nullptr, nullptr, key, iv.data());
+  if (!aad.empty()) EVP_EncryptUpdate(context, nullptr, &length, aad.data(), static_cast<int>(aad.size()));
+  if (!plain.empty()) EVP_EncryptUpdate(context, cipher.data(), &length, plain.data(), static_cast<int>(plain.size()));
+  uint8_t scratch[16];
+  EVP_EncryptFinal_ex(context, scratch, &length);
+  EVP_CIPHER_CTX_ctrl(context, EVP_CTRL_GCM_GET_TAG, 16, tag.data());
+  EVP_CIPHER_CTX_free(context);
+  return cipher;
+}
+
+uint64_t first7(const std::vector<uint8_t>& tag) {
+  uint64_t value = 0;
+  for (int k = 6; k >= 0; k--) value = (value << 8) | tag[k];
+  return value;
+}
+
+// A bit string, most significant bit first, packed into bytes
+std::vector<uint8_t> pack_msb_first(const std::vector<std::pair<uint64_t, unsigned>>& fields) {
+  std::vector<int> bits;
+  for (auto& [value, width] : fields)
+    for (int k = static_cast<int>(width) - 1; k >= 0; k--) bits.push_back(static_cast<int>((value >> k) & 1));
+  std::vector<uint8_t> bytes(bits.size() / 8, 0);
+  for (size_t k = 0; k < bits.size(); k++)
+    if (bits[k]) bytes[k / 8] |= static_cast<uint8_t>(0x80 >> (k % 8));
+  return bytes;
+}
+
+// XTS
+
+void test_xts(std::mt19937_64& rng) {
+  for (int round = 0; round < 200; round++) {
+    Key data_key = random_key(rng);
+    Key tweak_key = random_key(rng);
+    uint64_t addr = (rng() & kAddrMask) & ~uint64_t{63};
+    if (round == 0) addr = 0;
+    if (round == 1) addr = kAddrMask & ~uint64_t{63};
+    Line plain = random_line(rng);
+    Line cipher = xts_encrypt(data_key, tweak_key, addr, plain);
+    expect(cipher == evp_xts(data_key, tweak_key, addr, plain, 1), "XTS encrypt matches EVP_aes_256_xts");
+    expect(xts_decrypt(data_key, tweak_key, addr, cipher) == plain, "XTS decrypt inverts encrypt");
+    expect(xts_encrypt(data_key, tweak_key, addr + 64, plain) != cipher, "XTS tweak depends on the address");
+    expect(xts_encrypt(data_key, tweak_key, addr | 17, plain) == cipher, "XTS tweak uses the line address");
+  }
+
+  // block 0 by hand: C = E(K1, P xor T) xor T, T = E(K2, address little-endian)
+  Key data_key = random_key(rng);
+  Key tweak_key = random_key(rng);
+  uint64_t addr = 0x12'3456'7880;
+  Line plain = random_line(rng);
+  uint8_t address[16] = {0x80, 0x78, 0x56, 0x34, 0x12};
+  uint8_t tweak[16], block[16];
+  int length = 0;
+  EVP_CIPHER_CTX* context = EVP_CIPHER_CTX_new();
+  EVP_EncryptInit_ex(context, EVP_aes_256_ecb(), nullptr, tweak_key.data(), nullptr);
+  EVP_CIPHER_CTX_set_padding(context, 0);
+  EVP_EncryptUpdate(context, tweak, &length, address, 16);
+  EVP_EncryptInit_ex(context, EVP_aes_256_ecb(), nullptr, data_key.data(), nullptr);
+  EVP_CIPHER_CTX_set_padding(context, 0);
+  for (int k = 0; k < 16; k++) block[k] = plain[k] ^ tweak[k];
+  EVP_EncryptUpdate(context, block, &length, block, 16);
+  EVP_CIPHER_CTX_free(context);
+  Line cipher = xts_encrypt(data_key, tweak_key, addr, plain);
+  bool same = true;
+  for (int k = 0; k < 16; k++) same &= cipher[k] == (block[k] ^ tweak[k]);
+  expect(same, "XTS block 0 matches the hand-built tweak encoding");
+
+  // equal halves go through the block path; OpenSSL still decrypts them
+  for (int round = 0; round < 20; round++) {
+    Key key = round == 0 ? Key{} : random_key(rng);
+    uint64_t line_addr = (rng() & kAddrMask) & ~uint64_t{63};
+    Line text = random_line(rng);
+    Line sealed = xts_encrypt(key, key, line_addr, text);
+    expect(evp_xts(key, key, line_addr, sealed, 0) == text, "XTS with equal key halves decrypts in EVP");
+    expect(xts_decrypt(key, key, line_addr, sealed) == text, "XTS with equal key halves round trip");
+  }
+}
+
+// GCM
+
+void test_gcm_known_answers() {
+  // AES-256 GCM reference cases: all-zero key and IV, empty message; and the 64-byte message case
+  Key zero{};
+  uint64_t tag = gcm_encrypt(zero, Iv{}, nullptr, 0, nullptr, nullptr);
+  expect(tag == first7(from_hex("530f8afbc74536b9a963b4f1c4cb738b")), "GCM known answer, empty message");
+
+  Key key;
+  auto key_bytes = from_hex("feffe9928665731c6d6a8f9467308308feffe9928665731c6d6a8f9467308308");
+  std::memcpy(key.data(), key_bytes.data(), 32);
+  Iv iv;
+  auto iv_bytes = from_hex("cafebabefacedbaddecaf888");
+  std::memcpy(iv.data(), iv_bytes.data(), 12);
+  Line plain, cipher;
+  auto plain_bytes = from_hex(
+      "d9313225f88406e5a55909c5aff5269a86a7a9531534f7da2e4c303d8a318a72"
+      "1c3c0c95956809532fcf0e2449a6b525b16aedf5aa0de657ba637b391aafd255");
+  std::memcpy(plain.data(), plain_bytes.data(), 64);
+  tag = gcm_encrypt(key, iv, nullptr, 0, &plain, &cipher);
+  auto cipher_bytes = from_hex(
+      "522dc1f099567d07f47f37a32a84427d643a8cdcbfe5c0c97598a2bd2555d1aa"
+      "8cb08e48590dbb3da7b08b1056828838c5f61e6393ba7a0abcc9f662898015ad");
+  expect(std::memcmp(cipher.data(), cipher_bytes.data(), 64) == 0, "GCM known answer, 64-byte ciphertext");
+  expect(tag == first7(from_hex("b094dac5d93471bdec1a502270e3cc6c")), "GCM known answer, tag cut to 56 bits");
+  Line opened;
+  expect(gcm_decrypt(key, iv, nullptr, 0, &cipher, tag, &opened) && opened == plain, "GCM open with 56-bit tag");
+  expect(!gcm_decrypt(key, iv, nullptr, 0, &cipher, tag ^ (uint64_t{1} << 55), &opened), "GCM rejects a bad tag");
+}
+
+void test_gcm_data(std::mt19937_64& rng) {
+  // IV and AAD encodings against hand-built bit strings
+  uint32_t index = 0x0ABCDEF1;
+  uint64_t major = 0x0200'0000'0000'0001ull & ((uint64_t{1} << 58) - 1);
+  unsigned minor = 0x2A;
+  auto iv_expected = pack_msb_first({{index, 28}, {major, 58}, {minor, 6}, {0, 4}});
+  Iv iv = gcm_data_iv(index, major, minor);
+  expect(std::memcmp(iv.data(), iv_expected.data(), 12) == 0, "GCM data IV layout");
+  expect(iv[0] == 0xAB, "GCM data IV byte 0 holds index bits 27 to 20");
+
+  uint64_t addr = 0x0F'1234'5640;
+  auto aad_expected = pack_msb_first({{addr, 64}, {0x55, 8}, {0, 56}});
+  Aad aad = gcm_data_aad(addr, 0x55);
+  expect(std::memcmp(aad.data(), aad_expected.data(), 16) == 0, "GCM data AAD layout");
+
+  // sealing a line in a region against EVP directly
+  RegionMap region{0x04'0000'0000, 4 * kGiB, 0x01'0000'0000};
+  GcmState state;
+  state.reset(region);
+  for (int round = 0; round < 50; round++) {
+    Key key = random_key(rng);
+    unsigned keyid = static_cast<unsigned>(rng() % 128);
+    uint64_t line_addr = region.prot_base + (rng() % (region.prot_size / 64)) * 64;
+    GcmState::Counter counter{rng() & ((uint64_t{1} << 58) - 1), static_cast<unsigned>(rng() % 64)};
+    Line plain = random_line(rng);
+    Line cipher = state.seal(line_addr, keyid, key, counter, plain);
+
+    uint32_t line_index = static_cast<uint32_t>((line_addr - region.prot_base) >> 6);
+    auto iv_bytes = pack_msb_first({{line_index, 28}, {counter.major, 58}, {counter.minor, 6}, {0, 4}});
+    auto aad_bytes = pack_msb_first({{line_addr, 64}, {keyid, 8}, {0, 56}});
+    std::vector<uint8_t> tag;
+    auto reference = evp_gcm(key.data(), iv_bytes, aad_bytes, std::vector<uint8_t>(plain.begin(), plain.end()), tag);
+    expect(std::memcmp(cipher.data(), reference.data(), 64) == 0, "GCM data line ciphertext matches EVP");
+    MacSlot slot = state.slot(line_addr);
+    expect(slot.tag == first7(tag) && slot.keyid == keyid && !slot.reserved, "GCM MAC slot holds tag and key ID");
+    GcmState::Counter stored = state.counter(line_addr);
+    expect(stored.major == counter.major && stored.minor == counter.minor, "GCM counter recorded");
+
+    Line opened;
+    expect(gcm_open(region, line_addr, keyid, key, counter, slot, cipher, opened) == LogClass::None && opened == plain,
+           "GCM line opens under its counter");
+    Line flipped = cipher;
+    flipped[rng() % 64] ^= static_cast<uint8_t>(1u << (rng() % 8));
+    expect(gcm_open(region, line_addr, keyid, key, counter, slot, flipped, opened) == LogClass::DataTag,
+           "GCM bit flip fails DATA_TAG");
+    MacSlot foreign = slot;
+    foreign.keyid = (keyid + 1) % 128;
+    expect(gcm_open(region, line_addr, keyid, key, counter, foreign, cipher, opened) == LogClass::DataTag,
+           "GCM foreign key ID fails");
+    MacSlot reserved = slot;
+    reserved.reserved = true;
+    expect(gcm_open(region, line_addr, keyid, key, counter, reserved, cipher, opened) == LogClass::DataTag,
+           "GCM reserved bit fails");
+    GcmState::Counter older = counter;
+    older.minor ^= 1;
+    if (older.zero()) older.major = 1;
+    expect(gcm_open(region, line_addr, keyid, key, older, slot, cipher, opened) == LogClass::DataTag,
+           "GCM replayed counter fails");
+    expect(gcm_open(region, line_addr + 64 * 8, keyid, key, counter, slot, cipher, opened) == LogClass::DataTag,
+           "GCM spliced address fails");
+  }
+
+  Line opened = random_line(rng);
+  expect(gcm_open(region, region.prot_base, 3, Key{}, GcmState::Counter{}, MacSlot{}, random_line(rng), opened) ==
+                 LogClass::None &&
+             opened == Line{},
+         "GCM zero counter reads zeros without a check");
+}
+
+void test_meta_tags(std::mt19937_64& rng) {
+  for (int round = 0; round < 50; round++) {
+    Key internal = random_key(rng);
+    uint64_t addr = (rng() & kAddrMask) & ~uint64_t{63};
+    uint64_t version = rng() & ((uint64_t{1} << 56) - 1);
+    Line content = random_line(rng);
+    uint64_t tag = meta_tag(internal, addr, version, content);
+
+    auto iv_bytes = pack_msb_first({{addr >> 6, 34}, {version, 56}, {0, 6}});
+    expect(std::memcmp(meta_iv(addr, version).data(), iv_bytes.data(), 12) == 0, "metadata IV layout");
+    std::vector<uint8_t> aad(content.begin(), content.end());
+    for (int k = 57; k < 64; k++) aad[k] = 0;
+    std::vector<uint8_t> reference;
+    evp_gcm(internal.data(), iv_bytes, aad, {}, reference);
+    expect(tag == first7(reference), "metadata tag matches EVP with empty plaintext");
+
+    Line stored = content;
+    for (int k = 0; k < 7; k++) stored[57 + k] = static_cast<uint8_t>(tag >> (8 * k));
+    expect(meta_tag_ok(internal, addr, version, stored), "metadata tag checks in place");
+    expect(!meta_tag_ok(internal, addr, version + 1, stored), "metadata tag bound to the version");
+    expect(!meta_tag_ok(internal, addr + 64, version, stored), "metadata tag bound to the address");
+    stored[rng() % 57] ^= 1;
+    expect(!meta_tag_ok(internal, addr, version, stored), "metadata tag covers the content");
+  }
+}
+
+// Layouts and address map
+
+void test_layouts(std::mt19937_64& rng) {
+  Line mac{};
+  MacSlot slot{0x00'1122'3344'5566'77ull, 0x5A, false};
+  set_mac_slot(mac, 3, slot);
+  bool bytes_ok = true;
+  for (int k = 0; k < 7; k++) bytes_ok &= mac[24 + k] == static_cast<uint8_t>(slot.tag >> (8 * k));
+  expect(bytes_ok && mac[31] == 0x5A, "MAC slot 3 sits in bytes 24 to 31");
+  slot.reserved = true;
+  set_mac_slot(mac, 3, slot);
+  expect(mac[31] == 0xDA, "MAC slot reserved bit is bit 63");
+  MacSlot back = get_mac_slot(mac, 3);
+  expect(back.tag == slot.tag && back.keyid == 0x5A && back.reserved, "MAC slot round trip");
+  expect(get_mac_slot(mac, 2).tag == 0 && get_mac_slot(mac, 4).tag == 0, "MAC neighbours untouched");
+
+  CounterLine counter;
+  for (unsigned i = 0; i < 64; i++) counter.minor[i] = static_cast<uint8_t>(rng() % 64);
+  counter.major = rng() & ((uint64_t{1} << 58) - 1);
+  counter.tag = rng() & ((uint64_t{1} << 56) - 1);
+  Line packed = pack(counter);
+  expect(get_bits(packed, 6 * 10, 6) == counter.minor[10], "counter minor 10 at bits 65 to 60");
+  expect((packed[0] & 0x3F) == counter.minor[0], "counter minor 0 in the low bits of byte 0");
+  expect(get_bits(packed, 384, 58) == counter.major && packed[48] == static_cast<uint8_t>(counter.major),
+         "counter major from bit 384");
+  expect(get_bits(packed, 442, 14) == 0, "counter reserved bits zero");
+  bool tag_ok = true;
+  for (int k = 0; k < 7; k++) tag_ok &= packed[57 + k] == static_cast<uint8_t>(counter.tag >> (8 * k));
+  expect(tag_ok, "counter tag in bytes 57 to 63");
+  CounterLine unpacked = unpack_counter(packed);
+  expect(unpacked.major == counter.major && unpacked.minor == counter.minor && unpacked.tag == counter.tag,
+         "counter line round trip");
+
+  TreeNode node;
+  for (unsigned j = 0; j < 8; j++) node.version[j] = rng() & ((uint64_t{1} << 56) - 1);
+  node.tag = rng() & ((uint64_t{1} << 56) - 1);
+  Line node_line = pack(node);
+  bool version_ok = true;
+  for (int k = 0; k < 7; k++) version_ok &= node_line[7 * 5 + k] == static_cast<uint8_t>(node.version[5] >> (8 * k));
+  expect(version_ok, "tree version 5 in bytes 35 to 41");
+  expect(node_line[56] == 0 && get_bits(node_line, 456, 56) == node.tag, "tree reserved byte 56 and tag");
+  TreeNode node_back = unpack_node(node_line);
+  expect(node_back.version == node.version && node_back.tag == node.tag, "tree node round trip");
+}
+
+void test_region_map() {
+  RegionMap one{0x00'4000'0000, kGiB, 0x00'1000'0000};
+  expect(one.pages() == (1u << 18), "1 GiB holds 2^18 pages");
+  expect(one.node_levels() == 4, "1 GiB has four node levels");
+  expect(one.level_nodes(4) == 64, "1 GiB top level has 64 nodes");
+  RegionMap sixteen{0x04'0000'0000, 16 * kGiB, 0x08'0000'0000};
+  expect(sixteen.node_levels() == 6, "16 GiB has six node levels");
+  expect(sixteen.level_nodes(6) == 16, "16 GiB top level has 16 nodes");
+  RegionMap two{0x00'8000'0000, 2 * kGiB, 0x00'2000'0000};
+  expect(two.node_levels() == 5, "2 GiB has five node levels");
+
+  uint64_t addr = one.prot_base + 123456 * 64;
+  expect(one.line_index(addr) == 123456, "line index");
+  expect(one.mac_line_addr(addr) == one.meta_base + (123456 / 8) * 64 && one.mac_slot(addr) == 123456 % 8,
+         "MAC line and slot");
+  expect(one.counter_line_addr(addr) == one.meta_base + kGiB / 8 + (123456 / 64) * 64, "counter line address");
+  expect(one.level_base(1) == one.meta_base + kGiB / 8 + kGiB / 64, "tree level 1 follows the counter lines");
+  expect(one.node_addr(2, 5) == one.level_base(1) + (one.pages() / 8) * 64 + 5 * 64, "tree level 2 node 5");
+  double overhead = double(one.meta_end() - one.meta_base) / double(one.prot_size);
+  expect(overhead > 0.142 && overhead < 0.144, "metadata overhead about 14.3 %");
+  expect(sixteen.meta_end() - sixteen.meta_base < sixteen.prot_size / 4, "metadata fits the carve-out");
+  expect(one.in_meta(one.meta_base + kGiB / 4 - 1) && !one.in_meta(one.meta_base + kGiB / 4), "carve-out is R/4");
+}
+
+// Bursts
+
+void test_bursts() {
+  AxReq incr;
+  incr.addr = 0x1000 + 0x28;
+  incr.len = 3;
+  auto lines = burst_lines(incr);
+  expect(lines.size() == 4 && lines[0] == 0x1000 && lines[3] == 0x10C0, "unaligned INCR covers aligned lines");
+  incr.addr = 0x1FC0;
+  incr.len = 0;
+  expect(shape_ok(incr), "INCR single beat at the end of a page");
+  incr.len = 1;
+  expect(!shape_ok(incr), "INCR over 4 KiB refused");
+  incr.addr = 0x1000;
+  incr.len = 63;
+  expect(shape_ok(incr), "INCR 64 beats in one page");
+  incr.addr = 0x1001;
+  expect(shape_ok(incr), "unaligned INCR of 64 beats ends on the page's last line");
+  incr.addr = 0x1041;
+  expect(!shape_ok(incr), "unaligned INCR of 64 beats from line 1 crosses 4 KiB");
+
+  AxReq wrap;
+  wrap.burst = static_cast<uint8_t>(BurstType::Wrap);
+  wrap.addr = 0x2000 + 5 * 64;
+  wrap.len = 7;
+  lines = burst_lines(wrap);
+  expect(lines.size() == 8 && lines[0] == 0x2140 && lines[2] == 0x21C0 && lines[3] == 0x2000 && lines[7] == 0x2100,
+         "WRAP 8 wraps inside its 512-byte window");
+  wrap.len = 15;
+  wrap.addr = 0x3000 + 0x3C0;
+  lines = burst_lines(wrap);
+  expect(lines[0] == 0x33C0 && lines[1] == 0x3000, "WRAP 16 wraps at 1 KiB");
+  wrap.len = 2;
+  expect(!shape_ok(wrap), "WRAP of 3 beats refused");
+  wrap.len = 3;
+  wrap.addr = 0x3008;
+  expect(!shape_ok(wrap), "unaligned WRAP refused");
+  wrap.addr = 0x3000;
+  wrap.size = 5;
+  expect(!shape_ok(wrap), "AxSIZE 5 refused");
+  wrap.size = 6;
+  wrap.lock = true;
+  expect(!shape_ok(wrap), "AxLOCK refused");
+  wrap.lock = false;
+  wrap.burst = 0;
+  expect(!shape_ok(wrap), "FIXED refused");
+  wrap.burst = 3;
+  expect(!shape_ok(wrap), "reserved burst refused");
+}
+
+// Key port
+
+void test_keys() {
+  Key a{}, b{};
+  a[0] = 1;
+  b[0] = 2;
+  KeyTable table(16);
+  expect(table.command(KeyCmd::Nop, 0, Mode::Off, a, false) == KeyStatus::BadCmd, "NOP is BAD_CMD");
+  expect(table.command(static_cast<KeyCmd>(7), 0, Mode::Off, a, false) == KeyStatus::BadCmd, "code 7 is BAD_CMD");
+  expect(table.command(KeyCmd::Commit, 3, Mode::Xts, a, false) == KeyStatus::NotStaged, "XTS with nothing staged");
+  expect(table.command(KeyCmd::LoadData, 0, Mode::Off, a, false) == KeyStatus::Ok, "LOAD_DATA");
+  expect(table.command(KeyCmd::Commit, 3, Mode::Xts, a, false) == KeyStatus::NotStaged, "XTS with data half only");
+  expect(table.command(KeyCmd::LoadData, 0, Mode::Off, a, false) == KeyStatus::Ok, "LOAD_DATA again");
+  expect(table.command(KeyCmd::LoadTweak, 0, Mode::Off, b, false) == KeyStatus::Ok, "LOAD_TWEAK");
+  expect(table.command(KeyCmd::Commit, 3, Mode::Off, a, false) == KeyStatus::BadCmd, "COMMIT mode off");
+  expect(table.command(KeyCmd::Commit, 3, Mode::Xts, a, false) == KeyStatus::NotStaged,
+         "staging cleared by the refused COMMIT");
+  table.command(KeyCmd::LoadData, 0, Mode::Off, a, false);
+  table.command(KeyCmd::LoadTweak, 0, Mode::Off, b, false);
+  expect(table.command(KeyCmd::Commit, 16, Mode::Xts, a, false) == KeyStatus::BadKeyId, "COMMIT key ID 16 of 16");
+  table.command(KeyCmd::LoadData, 0, Mode::Off, a, false);
+  table.command(KeyCmd::LoadTweak, 0, Mode::Off, b, false);
+  expect(table.command(KeyCmd::Commit, 3, Mode::Xts, Key{}, false) == KeyStatus::Ok, "COMMIT XTS");
+  expect(table.entry(3).mode == Mode::Xts && table.entry(3).data == a && table.entry(3).tweak == b,
+         "XTS entry holds both halves");
+  expect(table.command(KeyCmd::Commit, 4, Mode::Bypass, a, false) == KeyStatus::Ok, "bypass needs no staging");
+  table.command(KeyCmd::LoadData, 0, Mode::Off, a, false);
+  expect(table.command(KeyCmd::Commit, 5, Mode::Gcm, a, false) == KeyStatus::NotBuilt, "GCM before the build");
+  table.command(KeyCmd::LoadData, 0, Mode::Off, a, false);
+  expect(table.command(KeyCmd::Commit, 5, Mode::Gcm, a, true) == KeyStatus::Ok, "GCM after the build");
+  expect(table.command(KeyCmd::CommitInternal, 0, Mode::Off, a, false) == KeyStatus::NotStaged,
+         "internal key needs the data half");
+  table.command(KeyCmd::LoadData, 0, Mode::Off, b, false);
+  expect(table.command(KeyCmd::CommitInternal, 0, Mode::Off, a, false) == KeyStatus::Ok &&
+             table.internal_key() == b,
+         "COMMIT_INTERNAL");
+  expect(table.command(KeyCmd::Zeroize, 16, Mode::Off, a, false) == KeyStatus::BadKeyId, "ZEROIZE key ID 16 of 16");
+  expect(table.command(KeyCmd::Zeroize, 3, Mode::Off, a, false) == KeyStatus::Ok && table.entry(3).mode == Mode::Off &&
+             table.entry(3).data == Key{},
+         "ZEROIZE");
+}
+
+// Registers
+
+void test_registers() {
+  Registers regs;
+  expect(regs.read(reg::kId).rdata == reg::kIdValue, "ID");
+  expect(regs.read(0x00C).slverr && regs.write(0x100, 1, 0xF).slverr, "unmapped offsets");
+  expect(regs.read(reg::kStatus).rdata == reg::kStatusRun, "status after reset");
+
+  regs.write(reg::kProtBaseLo, 0xFFFFFFFF, 0xF);
+  expect(regs.read(reg::kProtBaseLo).rdata == 0xC0000000, "base low keeps bits 31:30");
+  regs.write(reg::kProtBaseLo, 0, 0x7);
+  expect(regs.read(reg::kProtBaseLo).rdata == 0xC0000000, "PSTRB byte 3 off keeps the field");
+  regs.write(reg::kProtBaseLo, 0, 0xF);
+
+  // 2 GiB region at 4 GiB, carve-out at 512 MiB
+  regs.write(reg::kProtBaseHi, 1, 0xF);
+  regs.write(reg::kProtSize, 1, 0xF);
+  regs.write(reg::kMetaBaseLo, 0x20000000, 0xF);
+  expect(!regs.write(reg::kRegionCtrl, 1, 0xF).slverr && regs.enabled(), "ENABLE accepted");
+  expect(regs.write(reg::kProtSize, 2, 0xF).slverr, "region registers refused while enabled");
+  expect(!regs.write(reg::kRegionCtrl, 0, 0xF).slverr && !regs.enabled(), "ENABLE cleared");
+  regs.write(reg::kProtBaseLo, 0x40000000, 0xF);
+  expect(regs.write(reg::kRegionCtrl, 1, 0xF).slverr && !regs.enabled(), "misaligned base refused");
+  regs.write(reg::kProtBaseLo, 0, 0xF);
+  regs.write(reg::kMetaBaseHi, 1, 0xF);
+  regs.write(reg::kMetaBaseLo, 0x40000000, 0xF);
+  expect(regs.write(reg::kRegionCtrl, 1, 0xF).slverr, "overlapping carve-out refused");
+  regs.write(reg::kMetaBaseHi, 0, 0xF);
+  regs.write(reg::kMetaBaseLo, 0x10000000, 0xF);
+  expect(regs.write(reg::kRegionCtrl, 1, 0xF).slverr, "carve-out aligned to 256 MiB but not R/4 refused");
+  regs.write(reg::kMetaBaseLo, 0x20000000, 0xF);
+  regs.write(reg::kProtSize, 5, 0xF);
+  expect(regs.write(reg::kRegionCtrl, 1, 0xF).slverr, "size 5 refused");
+  regs.write(reg::kProtSize, 1, 0xF);
+
+  regs.write(reg::kCtrl, reg::kCtrlCfgLock, 0xF);
+  expect(regs.write(reg::kProtSize, 0, 0xF).slverr && regs.write(reg::kRegionCtrl, 1, 0xF).slverr,
+         "CFG_LOCK refuses region writes");
+  regs.write(reg::kCtrl, 0, 0xF);
+  expect(regs.cfg_locked(), "CFG_LOCK only cleared by reset");
+
+  regs.write(reg::kIrqEnable, 3, 0xF);
+  for (unsigned k = 0; k < 18; k++) regs.push_log({LogClass::DataPoison, 0x1000 + 64 * k, k});
+  expect((regs.read(reg::kLogStatus).rdata & 0x1F) == 16 && (regs.read(reg::kLogStatus).rdata >> 16) == 2,
+         "log holds 16 and counts 2 lost");
+  expect(regs.read(reg::kIrqStatus).rdata == 3 && regs.irq(), "LOG and LOG_OVERFLOW raised");
+  expect(regs.read(reg::kLogAddrLo).rdata == 0x1000 && regs.read(reg::kLogInfo).rdata == (5u | reg::kInfoValid),
+         "head entry");
+  regs.write(reg::kLogPop, 1, 0xF);
+  expect(regs.read(reg::kLogAddrLo).rdata == 0x1040 && (regs.read(reg::kLogInfo).rdata >> 8 & 0x7F) == 1,
+         "pop moves the head");
+  regs.write(reg::kIrqStatus, 1, 0xF);
+  expect(regs.read(reg::kIrqStatus).rdata == 2 && regs.irq(), "RW1C clears one bit");
+  regs.write(reg::kIrqEnable, 1, 0xF);
+  expect(!regs.irq(), "irq masked by enable");
+}
+
+// Transaction model
+
+Key key_bytes(uint8_t seed) {
+  Key key;
+  for (unsigned k = 0; k < 32; k++) key[k] = static_cast<uint8_t>(seed + 7 * k);
+  return key;
+}
+
+void commit(Model& model, unsigned keyid, Mode mode, uint8_t seed) {
+  model.key_command(KeyCmd::LoadData, 0, Mode::Off, key_bytes(seed));
+  model.key_command(KeyCmd::LoadTweak, 0, Mode::Off, key_bytes(seed + 100));
+  expect(model.key_command(KeyCmd::Commit, keyid, mode, Key{}) == KeyStatus::Ok, "model COMMIT");
+}
+
+void test_model(std::mt19937_64& rng) {
+  Model model;
+  commit(model, 1, Mode::Bypass, 1);
+  commit(model, 2, Mode::Xts, 2);
+
+  // refusal precedence
+  AxReq req;
+  req.keyid = 9;
+  req.burst = 0;
+  expect(model.check(req) == Refusal::KeyId, "key ID before shape");
+  req.keyid = 2;
+  expect(model.check(req) == Refusal::Shape, "shape");
+  req.burst = 1;
+  expect(model.check(req) == Refusal::None, "legal XTS burst");
+
+  // XTS write then read back, with the expected DRAM image
+  AxReq write;
+  write.id = 7;
+  write.addr = 0x4000;
+  write.len = 1;
+  write.keyid = 2;
+  model.accept_write(write);
+  Line first = random_line(rng), second = random_line(rng);
+  model.write_beat(first, kAllStrobes, false, false);
+  model.write_beat(second, kAllStrobes, true, false);
+  expect(model.check_b(7, Resp::Okay).empty(), "XTS write B OKAY");
+  expect(model.dram_line(0x4040).data == evp_xts(key_bytes(2), key_bytes(102), 0x4040, second, 1),
+         "XTS DRAM image matches EVP");
+
+  AxReq read = write;
+  read.id = 3;
+  model.accept_read(read);
+  expect(model.check_read_beat(3, first, Resp::Okay, false, false).empty(), "XTS read beat 0");
+  expect(!model.check_read_beat(3, first, Resp::Okay, false, true).empty(), "wrong data is caught");
+
+  // partial write: read-modify-write
+  write.len = 0;
+  model.accept_write(write);
+  Line patch = random_line(rng);
+  Strobe strobes = 0x00000000FFFF0000ull;
+  model.write_beat(patch, strobes, true, false);
+  expect(model.check_b(7, Resp::Okay).empty(), "RMW B OKAY");
+  expect(model.dram_line(0x4000).data == evp_xts(key_bytes(2), key_bytes(102), 0x4000, merge(first, patch, strobes), 1),
+         "RMW merges under the strobes");
+
+  // RMW whose read is poisoned: dropped, SLVERR, logged
+  model.set_read_fault(0x4000, ReadFault::Poison);
+  Line before = model.dram_line(0x4000).data;
+  model.accept_write(write);
+  model.write_beat(patch, 1, true, false);
+  expect(model.check_b(7, Resp::SlvErr).empty(), "failed RMW B SLVERR");
+  expect(model.dram_line(0x4000).data == before, "failed RMW writes nothing");
+  auto log = model.log_expected();
+  expect(log.size() == 1 && log[0].log_class == LogClass::DataPoison && log[0].addr == 0x4000 && log[0].keyid == 2,
+         "failed RMW logged DATA_POISON");
+  model.set_read_fault(0x4000, ReadFault::None);
+
+  // a read overtaken by a later write may return either value
+  read.len = 0;
+  model.accept_read(read);
+  Line newer = random_line(rng);
+  model.accept_write(write);
+  model.write_beat(newer, kAllStrobes, true, false);
+  expect(model.check_read_beat(3, newer, Resp::Okay, false, true).empty(), "read may see a later write");
+  expect(model.check_b(7, Resp::Okay).empty(), "B of the later write");
+
+  // WLAST early: beat 1 of 4 and every later beat discarded
+  write.addr = 0x5000;
+  write.len = 3;
+  model.accept_write(write);
+  for (int beat = 0; beat < 4; beat++) model.write_beat(line_of(beat), kAllStrobes, beat == 1, false);
+  expect(model.check_b(7, Resp::SlvErr).empty(), "WLAST mismatch SLVERR");
+  expect(model.dram_line(0x5000).data == xts_encrypt(key_bytes(2), key_bytes(102), 0x5000, line_of(0)),
+         "beat before the bad WLAST written");
+  expect(model.dram_line(0x5040).data == Line{}, "beat with the bad WLAST discarded");
+  log = model.log_expected();
+  bool protocol = false;
+  for (auto& entry : log) protocol |= entry.log_class == LogClass::Protocol && entry.addr == 0x5040;
+  expect(protocol, "PROTOCOL logged with the first bad beat's line");
+
+  // refused read: SLVERR, zero data, no poison
+  read.keyid = 5;
+  read.len = 1;
+  model.accept_read(read);
+  expect(model.check_read_beat(3, Line{}, Resp::SlvErr, false, false).empty(), "refused beat 0");
+  expect(!model.check_read_beat(3, Line{}, Resp::Okay, false, true).empty(), "refused beat with OKAY is caught");
+
+  // bypass partial write merges in DRAM
+  AxReq bypass;
+  bypass.id = 1;
+  bypass.addr = 0x8000;
+  bypass.keyid = 1;
+  model.accept_write(bypass);
+  model.write_beat(line_of(9), 0xFF, true, true);
+  expect(model.check_b(1, Resp::Okay).empty(), "bypass B");
+  Line expected{};
+  for (int k = 0; k < 8; k++) expected[k] = line_of(9)[k];
+  expect(model.dram_line(0x8000).data == expected && model.dram_line(0x8000).poison, "bypass strobes and poison");
+}
+
+void test_model_gcm(std::mt19937_64& rng) {
+  Model model;
+  model.apb_write(reg::kProtBaseHi, 1, 0xF);
+  model.apb_write(reg::kMetaBaseLo, 0x40000000, 0xF);
+  expect(!model.apb_write(reg::kRegionCtrl, 1, 0xF).slverr, "GCM region enabled");
+  expect(!model.build_region(), "build refused without the internal key");
+  model.key_command(KeyCmd::LoadData, 0, Mode::Off, key_bytes(40));
+  model.key_command(KeyCmd::CommitInternal, 0, Mode::Off, Key{});
+  expect(model.build_region(), "build");
+  commit(model, 8, Mode::Gcm, 8);
+  commit(model, 9, Mode::Gcm, 9);
+  const RegionMap region = model.regs().region();
+
+  AxReq outside;
+  outside.keyid = 8;
+  outside.addr = 0x1000;
+  expect(model.check(outside) == Refusal::Area, "GCM key ID outside the region");
+  outside.addr = region.meta_base;
+  outside.keyid = 8;
+  expect(model.check(outside) == Refusal::Area, "carve-out refused");
+
+  // a neighbour on the page written once by key ID 9
+  uint64_t page = region.prot_base + 0x40000;
+  uint64_t neighbour = page + 64 * 5;
+  AxReq write;
+  write.id = 2;
+  write.addr = neighbour;
+  write.keyid = 9;
+  Line neighbour_data = random_line(rng);
+  model.accept_write(write);
+  model.write_beat(neighbour_data, kAllStrobes, true, false);
+  model.check_b(2, Resp::Okay);
+
+  // hammer one line 130 times under key ID 8: overflows at writes 64 and 128
+  write.addr = page;
+  write.keyid = 8;
+  Line last{};
+  for (int k = 0; k < 130; k++) {
+    last = random_line(rng);
+    model.accept_write(write);
+    model.write_beat(last, kAllStrobes, true, false);
+    model.check_b(2, Resp::Okay);
+    if (k == 62) expect(model.gcm().counter(page).minor == 63 && model.gcm().overflows() == 0, "63 writes, minor 63");
+    if (k == 63) expect(model.gcm().counter(page).major == 1 && model.gcm().counter(page).minor == 0, "overflow at 64");
+  }
+  expect(model.gcm().overflows() == 2, "two overflows in 130 writes");
+  GcmState::Counter counter = model.gcm().counter(page);
+  expect(counter.major == 2 && counter.minor == 2, "counter after 130 writes");
+
+  AxReq read;
+  read.id = 4;
+  read.addr = page;
+  read.keyid = 8;
+  model.accept_read(read);
+  expect(model.check_read_beat(4, last, Resp::Okay, false, true).empty(), "hammered line reads back");
+  read.addr = neighbour;
+  read.keyid = 9;
+  model.accept_read(read);
+  expect(model.check_read_beat(4, neighbour_data, Resp::Okay, false, true).empty(),
+         "neighbour re-encrypted under its own key ID");
+  read.addr = page + 64 * 7;
+  read.keyid = 8;
+  model.accept_read(read);
+  expect(model.check_read_beat(4, Line{}, Resp::Okay, false, true).empty(), "unwritten line now encrypted zeros");
+  read.keyid = 9;
+  model.accept_read(read);
+  expect(model.check_read_beat(4, Line{}, Resp::SlvErr, true, true).empty(), "other key ID fails its tag");
+
+  // the DRAM holds EVP's ciphertext of the zeros under major 2, minor 0
+  uint64_t zero_line = page + 64 * 7;
+  auto iv = pack_msb_first({{region.line_index(zero_line), 28}, {2, 58}, {0, 6}, {0, 4}});
+  auto aad = pack_msb_first({{zero_line, 64}, {8, 8}, {0, 56}});
+  std::vector<uint8_t> tag;
+  auto reference = evp_gcm(key_bytes(8).data(), iv, aad, std::vector<uint8_t>(64, 0), tag);
+  expect(std::memcmp(model.dram_line(zero_line).data.data(), reference.data(), 64) == 0, "re-encrypted zeros match EVP");
+  expect(model.gcm().slot(zero_line).tag == first7(tag), "re-encrypted zeros tag");
+
+  // a zeroized owner: REKEY_KEY at the next overflow
+  model.key_command(KeyCmd::Zeroize, 9, Mode::Off, Key{});
+  write.addr = page;
+  for (int k = 0; k < 62; k++) {
+    model.accept_write(write);
+    model.write_beat(random_line(rng), kAllStrobes, true, false);
+    model.check_b(2, Resp::Okay);
+  }
+  bool rekey_key = false;
+  for (auto& entry : model.log_expected())
+    rekey_key |= entry.log_class == LogClass::RekeyKey && entry.addr == neighbour && entry.keyid == 9;
+  expect(rekey_key && model.gcm().overflows() == 3, "REKEY_KEY for a line of a zeroized key ID");
+
+  // (key, IV) monitor
+  IvMonitor monitor;
+  expect(monitor.use(key_bytes(1), gcm_data_iv(1, 2, 3)), "first use of an IV");
+  expect(monitor.use(key_bytes(1), gcm_data_iv(1, 2, 4)), "another IV");
+  expect(!monitor.use(key_bytes(1), gcm_data_iv(1, 2, 3)), "repeated IV caught");
+}
+
+}  // namespace
+
+int main() {
+  std::mt19937_64 rng(1);
+  test_xts(rng);
+  test_gcm_known_answers();
+  test_gcm_data(rng);
+  test_meta_tags(rng);
+  test_layouts(rng);
+  test_region_map();
+  test_bursts();
+  test_keys();
+  test_registers();
+  test_model(rng);
+  test_model_gcm(rng);
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
