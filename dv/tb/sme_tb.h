@@ -155,7 +155,7 @@ class CacheDriver {
   // Start W beats of a burst before its AW handshake
   bool w_early = false;
 
-  // Handshake hooks, called in handshake order within a cycle: AR, AW, W, R, B
+  // Handshake hooks, called in this order within a cycle: R, B, AR, AW, W
   std::function<void(Burst&)> on_ar;
   std::function<void(Burst&)> on_aw;
   std::function<void(Burst&, int beat)> on_w;
@@ -255,6 +255,10 @@ class DramModel {
   Line save(uint64_t addr) const { return peek(addr); }
   void restore(uint64_t addr, const Line& old) { poke(addr, old); }
 
+  // Controller faults on every later access of one line, until cleared
+  enum ReadFault : uint8_t { READ_OK = 0, READ_POISON = 1, READ_ERROR = 2 };
+  void set_read_fault(uint64_t addr, ReadFault fault);
+  void set_write_fault(uint64_t addr, bool fault);
   // Controller faults on the next accesses of one line
   void poison_next_read(uint64_t addr, int count = 1);
   void error_next_read(uint64_t addr, int count = 1);
@@ -316,6 +320,8 @@ class DramModel {
   std::map<uint64_t, int> poison_armed_;
   std::map<uint64_t, int> rderr_armed_;
   std::map<uint64_t, int> wrerr_armed_;
+  std::map<uint64_t, ReadFault> read_faults_;
+  std::set<uint64_t> write_faults_;
   uint64_t seq_ = 0;
   std::deque<PendingRead> reads_;
   std::deque<WriteAddr> aw_;
@@ -402,6 +408,9 @@ class KeyPort {
   bool valid_ = false;
 };
 
+// Plusargs for the Verilator context, from main
+void set_args(int argc, char** argv);
+
 // Harness
 
 class Tb {
@@ -471,6 +480,7 @@ class Tb {
 
   // Protocol checkers on both AXI ports, the key port and APB
   uint64_t protocol_errors() const { return protocol_errors_; }
+  [[noreturn]] void protocol_error(const std::string& msg);
 
  private:
   friend class CacheDriver;
@@ -498,6 +508,7 @@ class Tb {
   uint64_t reset_release_cycle_ = 0;
   uint64_t run_cycle_ = 0;
   bool in_reset_ = true;
+  int reset_edges_ = 0;
   bool running_ = false;
 };
 
