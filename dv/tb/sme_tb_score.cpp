@@ -113,6 +113,7 @@ void Scoreboard::preload(uint64_t addr, const Line& data, bool poison) {
 
 void Scoreboard::finish(uint64_t limit) {
   tb_.drain(limit);
+  model_.dram_quiet();
   tb_.check(model_.reads_pending() == 0 && model_.writes_pending() == 0,
             "responses still expected after the drain: %s", model_.pending_summary().c_str());
   check_dram();
