@@ -98,6 +98,23 @@ struct Traffic {
   }
 };
 
+// Region registers, then ENABLE; returns the PSLVERR of the ENABLE write
+inline bool setup_region(Scoreboard& score, uint64_t prot_base, unsigned size_sel,
+                         uint64_t meta_base) {
+  score.write_reg(REG_PROT_BASE_LO, uint32_t(prot_base & 0xC0000000u));
+  score.write_reg(REG_PROT_BASE_HI, uint32_t(prot_base >> 32) & 0xFF);
+  score.write_reg(REG_PROT_SIZE, size_sel);
+  score.write_reg(REG_META_BASE_LO, uint32_t(meta_base & 0xF0000000u));
+  score.write_reg(REG_META_BASE_HI, uint32_t(meta_base >> 32) & 0xFF);
+  return score.write_reg(REG_REGION_CTRL, 1).slverr;
+}
+
+inline std::vector<Line> random_lines(Tb& tb, int count) {
+  std::vector<Line> lines;
+  for (int k = 0; k < count; ++k) lines.push_back(tb.random_line());
+  return lines;
+}
+
 // Backpressure and valid gaps on every channel, and a reordering controller
 inline void noisy_ports(Tb& tb, double level = 0.3) {
   tb.cache.ar_gap = level;
