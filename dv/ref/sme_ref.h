@@ -188,7 +188,10 @@ class Registers {
   void reset();
   Access write(uint32_t addr, uint32_t data, uint8_t strb);
   Access read(uint32_t addr) const;
-  void push_log(const LogEntry& entry);
+  // False when the queue was full and the entry was lost
+  bool push_log(const LogEntry& entry);
+  // Drops one entry equal to this one, wherever it sits (the engine may order entries differently)
+  void drop_log(const LogEntry& entry);
   bool irq() const { return (irq_status_ & irq_enable_) != 0; }
 
   bool enabled() const { return enable_; }

@@ -64,7 +64,15 @@ KeyStatus Model::key_command(KeyCmd cmd, unsigned keyid, Mode mode, const Key& k
 }
 
 Registers::Access Model::apb_write(uint32_t addr, uint32_t data, uint8_t strb) {
-  return regs_.write(addr, data, strb);
+  std::optional<Registers::LogEntry> head;
+  if (!regs_.log().empty()) head = regs_.log().front();
+  size_t before = regs_.log().size();
+  Registers::Access access = regs_.write(addr, data, strb);
+  if (head && regs_.log().size() < before) {
+    auto found = log_expected_.find(*head);
+    if (found != log_expected_.end()) log_expected_.erase(found);
+  }
+  return access;
 }
 
 Registers::Access Model::apb_read(uint32_t addr) const { return regs_.read(addr); }
@@ -150,8 +158,7 @@ std::map<uint64_t, Model::DramLine> Model::dram_image() const {
 
 void Model::log(LogClass log_class, uint64_t addr, unsigned keyid) {
   Registers::LogEntry entry{log_class, addr & kAddrMask & ~uint64_t{63}, keyid & 0x7F};
-  regs_.push_log(entry);
-  log_expected_.insert(entry);
+  if (regs_.push_log(entry)) log_expected_.insert(entry);
   if (regs_.lockdown_enabled() &&
       (log_class == LogClass::DataTag || log_class == LogClass::CtrTag || log_class == LogClass::NodeTag ||
        log_class == LogClass::EvictFail))
@@ -166,6 +173,7 @@ std::vector<Registers::LogEntry> Model::log_expected() const {
 void Model::log_popped(const Registers::LogEntry& entry) {
   auto found = log_expected_.find(entry);
   if (found != log_expected_.end()) log_expected_.erase(found);
+  regs_.drop_log(entry);
 }
 
 std::string Model::compare_log(const std::vector<Registers::LogEntry>& seen) const {

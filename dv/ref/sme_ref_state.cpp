@@ -237,14 +237,20 @@ Registers::Access Registers::read(uint32_t addr) const {
   return access;
 }
 
-void Registers::push_log(const LogEntry& entry) {
+bool Registers::push_log(const LogEntry& entry) {
   if (log_.size() < kLogDepth) {
     log_.push_back(entry);
     irq_status_ |= reg::kIrqLog;
-  } else {
-    if (log_lost_ < 0xFFFF) log_lost_++;
-    irq_status_ |= reg::kIrqLogOverflow;
+    return true;
   }
+  if (log_lost_ < 0xFFFF) log_lost_++;
+  irq_status_ |= reg::kIrqLogOverflow;
+  return false;
+}
+
+void Registers::drop_log(const LogEntry& entry) {
+  auto found = std::find(log_.begin(), log_.end(), entry);
+  if (found != log_.end()) log_.erase(found);
 }
 
 // GCM counters
