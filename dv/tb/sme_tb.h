@@ -451,6 +451,7 @@ class Tb {
   // Waits for the engine to run (first ready after reset, at most 512 cycles)
   void wait_running();
   uint64_t run_cycle() const { return run_cycle_; }
+  uint64_t release_cycle() const { return reset_release_cycle_; }
   std::vector<std::function<void()>> on_reset;
 
   // Registers, blocking
