@@ -1,0 +1,447 @@
+// Key table of the engine. The key port stages a data key and a tweak key, and a commit or
+// zeroize first holds that key ID at the slave port until its requests have drained, then
+// writes the RAMs (and for GCM the powers of H, with H taken from the mask lane) and the
+// mode table. After reset every RAM entry is cleared before run rises.
+module sme_keys
+  import sme_pkg::*;
+#(
+    parameter int unsigned NUM_KEYS = 128
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Key port
+    input  logic                   kp_valid,
+    output logic                   kp_ready,
+    input  logic [            2:0] kp_cmd,
+    input  logic [SME_KEYID_W-1:0] kp_keyid,
+    input  logic [            1:0] kp_mode,
+    input  logic [  SME_KEY_W-1:0] kp_key,
+    output logic                   kp_rsp_valid,
+    output logic [            2:0] kp_rsp_status,
+
+    sme_run_if.src     run,
+    sme_cfg_if.dst     cfg,
+    sme_keyctl_if.keys keyctl,
+    sme_keyrd_if.owner keyrd_data,
+    sme_keyrd_if.owner keyrd_mask,
+    sme_hpow_if.owner  hpow,
+    sme_aes_if.client  aes
+);
+
+  localparam int unsigned KIDX_W = $clog2(NUM_KEYS);
+  localparam int unsigned HPOW_W = SME_HPOW_N * SME_BLOCK_W;
+  localparam int unsigned POWER_IDX_W = $clog2(SME_HPOW_N);
+  // Cycles between raising the hold and sampling the busy flags
+  localparam int unsigned HOLD_SETTLE = 2;
+  localparam int unsigned SETTLE_W = $clog2(HOLD_SETTLE + 1);
+
+  typedef enum logic [2:0] {
+    KEYS_CLEAR,
+    KEYS_IDLE,
+    KEYS_DRAIN,
+    KEYS_WRITE,
+    KEYS_H_REQ,
+    KEYS_H_WAIT,
+    KEYS_POWERS,
+    KEYS_DONE
+  } sme_keys_state_e;
+
+  sme_keys_state_e                   state;
+  logic                              run_q;
+  logic            [     KIDX_W-1:0] clear_idx;
+  sme_mode_e                         mode_q          [  NUM_KEYS];
+
+  // Staging and internal key
+  sme_key_t                          staged_data;
+  sme_key_t                          staged_tweak;
+  logic                              data_staged;
+  logic                              tweak_staged;
+  sme_key_t                          internal_key;
+  logic            [     HPOW_W-1:0] internal_hpow;
+
+  // Command in progress
+  sme_keyid_t                        cmd_keyid;
+  sme_mode_e                         cmd_mode;
+  logic                              cmd_internal;
+  logic                              cmd_commit;
+  logic                              hold_q;
+  logic            [   SETTLE_W-1:0] settle_count;
+  sme_block_t                        powers          [SME_HPOW_N];
+  logic            [POWER_IDX_W-1:0] power_idx;
+
+  // Command decode
+  sme_key_cmd_e                      cmd;
+  sme_mode_e                         req_mode;
+  logic                              accept;
+  logic                              keyid_ok;
+  logic                              staged_ok;
+  sme_key_status_e                   commit_status;
+  logic                              rsp_valid_q;
+  sme_key_status_e                   rsp_status_q;
+
+  // Helpers and RAM write port
+  logic                              expand_start;
+  logic                              expand_done;
+  sme_key_t                          dec_key;
+  logic                              mul_start;
+  logic                              mul_done;
+  sme_block_t                        mul_a;
+  sme_block_t                        mul_b;
+  sme_block_t                        mul_product;
+  logic                              finish_clear;
+  logic                              key_wr_en;
+  logic            [     KIDX_W-1:0] key_wr_addr;
+  logic                              use_data_key;
+  logic                              use_tweak_key;
+  sme_key_t                          wr_data_key;
+  sme_key_t                          wr_dec_key;
+  sme_key_t                          wr_tweak_key;
+  logic                              hpow_wr_en;
+  logic            [     HPOW_W-1:0] hpow_wr_data;
+  logic            [     HPOW_W-1:0] hpow_ram_data;
+  logic                              hpow_lookup;
+  logic                              hpow_in_range;
+  logic                              hpow_in_range_q;
+  logic                              hpow_internal_q;
+
+  // Command checks
+  assign cmd      = sme_key_cmd_e'(kp_cmd);
+  assign req_mode = sme_mode_e'(kp_mode);
+
+  if (NUM_KEYS == SME_MAX_KEYS) begin : g_full_range
+    assign keyid_ok      = 1'b1;
+    assign hpow_in_range = 1'b1;
+  end else begin : g_part_range
+    assign keyid_ok      = (kp_keyid < SME_KEYID_W'(NUM_KEYS));
+    assign hpow_in_range = (hpow.keyid < SME_KEYID_W'(NUM_KEYS));
+  end
+
+  always_comb begin
+    case (req_mode)
+      SME_MODE_XTS: staged_ok = data_staged && tweak_staged;
+      SME_MODE_GCM: staged_ok = data_staged;
+      default:      staged_ok = 1'b1;
+    endcase
+  end
+
+  always_comb begin
+    if (!keyid_ok) begin
+      commit_status = SME_KSTAT_BAD_KEYID;
+    end else if (req_mode == SME_MODE_OFF) begin
+      commit_status = SME_KSTAT_BAD_CMD;
+    end else if (!staged_ok) begin
+      commit_status = SME_KSTAT_NOT_STAGED;
+    end else if ((req_mode == SME_MODE_GCM) && !cfg.cfg.built) begin
+      commit_status = SME_KSTAT_NOT_BUILT;
+    end else begin
+      commit_status = SME_KSTAT_OK;
+    end
+  end
+
+  // Readys and valids are masked in reset because the first reset edge has not yet
+  // cleared the flops behind them
+  assign kp_ready = rst_n && run_q && (state == KEYS_IDLE);
+  assign kp_rsp_valid = rst_n && rsp_valid_q;
+  assign kp_rsp_status = rsp_status_q;
+  assign accept = kp_valid && kp_ready;
+
+  assign expand_start = accept && (cmd == SME_KCMD_COMMIT) && (commit_status == SME_KSTAT_OK)
+      && (req_mode inside {SME_MODE_XTS, SME_MODE_GCM});
+  assign finish_clear = (state == KEYS_DONE);
+
+  // Command sequence
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state         <= KEYS_CLEAR;
+      run_q         <= 1'b0;
+      clear_idx     <= '0;
+      staged_data   <= '0;
+      staged_tweak  <= '0;
+      data_staged   <= 1'b0;
+      tweak_staged  <= 1'b0;
+      internal_key  <= '0;
+      internal_hpow <= '0;
+      cmd_keyid     <= '0;
+      cmd_mode      <= SME_MODE_OFF;
+      cmd_internal  <= 1'b0;
+      cmd_commit    <= 1'b0;
+      hold_q        <= 1'b0;
+      settle_count  <= '0;
+      power_idx     <= '0;
+      rsp_valid_q   <= 1'b0;
+      rsp_status_q  <= SME_KSTAT_OK;
+      for (int power = 0; power < SME_HPOW_N; power++) begin
+        powers[power] <= '0;
+      end
+      for (int key = 0; key < NUM_KEYS; key++) begin
+        mode_q[key] <= SME_MODE_OFF;
+      end
+    end else begin
+      rsp_valid_q <= 1'b0;
+
+      unique case (state)
+        KEYS_CLEAR: begin
+          clear_idx <= clear_idx + 1'b1;
+          if (clear_idx == KIDX_W'(NUM_KEYS - 1)) begin
+            state <= KEYS_IDLE;
+            run_q <= 1'b1;
+          end
+        end
+
+        KEYS_IDLE: begin
+          if (accept) begin
+            rsp_valid_q  <= 1'b1;
+            rsp_status_q <= SME_KSTAT_OK;
+            cmd_keyid    <= kp_keyid;
+            cmd_internal <= 1'b0;
+            cmd_commit   <= 1'b0;
+            settle_count <= '0;
+
+            case (cmd)
+              SME_KCMD_LOAD_DATA: begin
+                staged_data <= kp_key;
+                data_staged <= 1'b1;
+              end
+
+              SME_KCMD_LOAD_TWEAK: begin
+                staged_tweak <= kp_key;
+                tweak_staged <= 1'b1;
+              end
+
+              SME_KCMD_COMMIT: begin
+                cmd_mode   <= req_mode;
+                cmd_commit <= 1'b1;
+                if (commit_status == SME_KSTAT_OK) begin
+                  rsp_valid_q <= 1'b0;
+                  hold_q      <= 1'b1;
+                  state       <= KEYS_DRAIN;
+                end else begin
+                  rsp_status_q <= commit_status;
+                  staged_data  <= '0;
+                  staged_tweak <= '0;
+                  data_staged  <= 1'b0;
+                  tweak_staged <= 1'b0;
+                end
+              end
+
+              SME_KCMD_COMMIT_INTERNAL: begin
+                cmd_mode     <= SME_MODE_GCM;
+                cmd_commit   <= 1'b1;
+                cmd_internal <= 1'b1;
+                if (data_staged) begin
+                  rsp_valid_q  <= 1'b0;
+                  internal_key <= staged_data;
+                  state        <= KEYS_H_REQ;
+                end else begin
+                  rsp_status_q <= SME_KSTAT_NOT_STAGED;
+                  staged_data  <= '0;
+                  staged_tweak <= '0;
+                  data_staged  <= 1'b0;
+                  tweak_staged <= 1'b0;
+                end
+              end
+
+              SME_KCMD_ZEROIZE: begin
+                cmd_mode <= SME_MODE_OFF;
+                if (keyid_ok) begin
+                  rsp_valid_q <= 1'b0;
+                  hold_q      <= 1'b1;
+                  state       <= KEYS_DRAIN;
+                end else begin
+                  rsp_status_q <= SME_KSTAT_BAD_KEYID;
+                end
+              end
+
+              default: begin
+                rsp_status_q <= SME_KSTAT_BAD_CMD;
+              end
+            endcase
+          end
+        end
+
+        KEYS_DRAIN: begin
+          if (settle_count != SETTLE_W'(HOLD_SETTLE)) begin
+            settle_count <= settle_count + 1'b1;
+          end else if (!keyctl.in_busy && !keyctl.trk_busy && expand_done) begin
+            state <= KEYS_WRITE;
+          end
+        end
+
+        KEYS_WRITE: begin
+          state <= (cmd_mode == SME_MODE_GCM) ? KEYS_H_REQ : KEYS_DONE;
+        end
+
+        KEYS_H_REQ: begin
+          if (aes.req_ready) begin
+            state <= KEYS_H_WAIT;
+          end
+        end
+
+        KEYS_H_WAIT: begin
+          if (aes.rsp_valid) begin
+            powers[0] <= aes.rsp_data[SME_BLOCK_W-1:0];
+            power_idx <= POWER_IDX_W'(1);
+            state     <= KEYS_POWERS;
+          end
+        end
+
+        KEYS_POWERS: begin
+          if (mul_done) begin
+            powers[power_idx] <= mul_product;
+            power_idx         <= power_idx + 1'b1;
+            if (power_idx == POWER_IDX_W'(SME_HPOW_N - 1)) begin
+              state <= KEYS_DONE;
+            end
+          end
+        end
+
+        KEYS_DONE: begin
+          if (cmd_internal) begin
+            for (int power = 0; power < SME_HPOW_N; power++) begin
+              internal_hpow[power*SME_BLOCK_W+:SME_BLOCK_W] <= powers[power];
+            end
+          end else begin
+            mode_q[cmd_keyid[KIDX_W-1:0]] <= cmd_mode;
+          end
+          if (cmd_commit) begin
+            staged_data  <= '0;
+            staged_tweak <= '0;
+            data_staged  <= 1'b0;
+            tweak_staged <= 1'b0;
+          end
+          for (int power = 0; power < SME_HPOW_N; power++) begin
+            powers[power] <= '0;
+          end
+          hold_q       <= 1'b0;
+          rsp_valid_q  <= 1'b1;
+          rsp_status_q <= SME_KSTAT_OK;
+          state        <= KEYS_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Decryption start key
+  sme_keys_expand u_expand (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (expand_start),
+      .clear  (finish_clear),
+      .key    (staged_data),
+      .done   (expand_done),
+      .dec_key(dec_key)
+  );
+
+  // Powers of H, each the previous one times H
+  assign mul_start = ((state == KEYS_H_WAIT) && aes.rsp_valid)
+      || ((state == KEYS_POWERS) && mul_done && (power_idx != POWER_IDX_W'(SME_HPOW_N - 1)));
+  assign mul_a = (state == KEYS_H_WAIT) ? aes.rsp_data[SME_BLOCK_W-1:0] : mul_product;
+  assign mul_b = (state == KEYS_H_WAIT) ? aes.rsp_data[SME_BLOCK_W-1:0] : powers[0];
+
+  sme_keys_gfmul u_gfmul (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (mul_start),
+      .clear  (finish_clear),
+      .a      (mul_a),
+      .b      (mul_b),
+      .done   (mul_done),
+      .product(mul_product)
+  );
+
+  // H request on the mask lane
+  assign aes.req_valid    = (state == KEYS_H_REQ);
+  assign aes.req_keyid    = cmd_keyid;
+  assign aes.req_internal = cmd_internal;
+  assign aes.req_key_sel  = SME_KSEL_ENC;
+  assign aes.req_data     = '0;
+  assign aes.req_tag      = '0;
+
+  // Key RAM writes, zeros while clearing and for halves the mode leaves unused
+  assign use_data_key     = (state == KEYS_WRITE) && (cmd_mode inside {SME_MODE_XTS, SME_MODE_GCM});
+  assign use_tweak_key    = (state == KEYS_WRITE) && (cmd_mode == SME_MODE_XTS);
+  assign key_wr_en        = (state == KEYS_CLEAR) || (state == KEYS_WRITE);
+  assign key_wr_addr      = (state == KEYS_CLEAR) ? clear_idx : cmd_keyid[KIDX_W-1:0];
+  assign wr_data_key      = use_data_key ? staged_data : '0;
+  assign wr_dec_key       = use_data_key ? dec_key : '0;
+  assign wr_tweak_key     = use_tweak_key ? staged_tweak : '0;
+
+  sme_keys_rdport #(
+      .NUM_KEYS(NUM_KEYS)
+  ) u_data_port (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_en       (key_wr_en),
+      .wr_addr     (key_wr_addr),
+      .wr_data_key (wr_data_key),
+      .wr_dec_key  (wr_dec_key),
+      .wr_tweak_key(wr_tweak_key),
+      .internal_key(internal_key),
+      .rd          (keyrd_data)
+  );
+
+  sme_keys_rdport #(
+      .NUM_KEYS(NUM_KEYS)
+  ) u_mask_port (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_en       (key_wr_en),
+      .wr_addr     (key_wr_addr),
+      .wr_data_key (wr_data_key),
+      .wr_dec_key  (wr_dec_key),
+      .wr_tweak_key(wr_tweak_key),
+      .internal_key(internal_key),
+      .rd          (keyrd_mask)
+  );
+
+  // H powers, written when a command finishes. The powers register is zero unless GCM filled it.
+  assign hpow_wr_en = (state == KEYS_CLEAR) || ((state == KEYS_DONE) && !cmd_internal);
+  for (genvar power = 0; power < SME_HPOW_N; power++) begin : g_hpow_wr
+    assign hpow_wr_data[power*SME_BLOCK_W+:SME_BLOCK_W] = powers[power];
+  end
+
+  assign hpow_lookup = hpow.valid && !hpow.internal && hpow_in_range;
+
+  sme_ram_1r1w #(
+      .DEPTH(NUM_KEYS),
+      .WIDTH(HPOW_W)
+  ) u_hpow_ram (
+      .clk    (clk),
+      .wr_en  (hpow_wr_en),
+      .wr_addr(key_wr_addr),
+      .wr_data(hpow_wr_data),
+      .rd_en  (hpow_lookup),
+      .rd_addr(hpow.keyid[KIDX_W-1:0]),
+      .rd_data(hpow_ram_data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hpow_in_range_q <= 1'b0;
+      hpow_internal_q <= 1'b0;
+    end else if (hpow.valid) begin
+      hpow_in_range_q <= hpow_in_range;
+      hpow_internal_q <= hpow.internal;
+    end
+  end
+
+  always_comb begin
+    if (hpow_internal_q) begin
+      hpow.hpow = internal_hpow;
+    end else if (hpow_in_range_q) begin
+      hpow.hpow = hpow_ram_data;
+    end else begin
+      hpow.hpow = '0;
+    end
+  end
+
+  // Control outputs
+  assign run.run           = run_q;
+  assign keyctl.hold_valid = hold_q;
+  assign keyctl.hold_keyid = cmd_keyid;
+  for (genvar key = 0; key < NUM_KEYS; key++) begin : g_mode
+    assign keyctl.mode[key] = mode_q[key];
+  end
+
+endmodule
