@@ -12,7 +12,7 @@ package sme_pkg;
   localparam int unsigned SME_SIZE_W = 3;
   localparam int unsigned SME_BURST_W = 2;
   localparam int unsigned SME_RESP_W = 2;
-  localparam int unsigned SME_LINE_SIZE_LOG2 = 3'd6;
+  localparam int unsigned SME_LINE_SIZE_LOG2 = 6;
   localparam int unsigned SME_PAGE_LINES_LOG2 = 6;
   localparam int unsigned SME_PAGE_LINES = 1 << SME_PAGE_LINES_LOG2;
 
