@@ -379,10 +379,24 @@ Status  Name         Meaning
 3       NOT_STAGED   COMMIT to XTS without both halves loaded since the last commit,
                      COMMIT to GCM or COMMIT_INTERNAL without the data half
 4       NOT_BUILT    COMMIT to GCM before the region is built
+5       IN_USE       COMMIT_INTERNAL while a key ID is in GCM mode
 ======  ===========  ==============================================================
 
-The staged halves are zeroed after every COMMIT or COMMIT_INTERNAL, whatever
-its status. A refused command changes nothing else.
+A COMMIT is checked in the order of the status table: key ID, then mode,
+then staging, then build. Codes 0, 6 and 7 answer BAD_CMD. The staged halves
+are zeroed after every COMMIT or COMMIT_INTERNAL, whatever its status. ZEROIZE
+leaves them alone. A refused command changes nothing else.
+
+XTS and GCM key IDs keep the data key, XTS key IDs also the tweak key, and GCM
+key IDs also the GHASH powers of their data key. What a mode does not use is
+stored as zeros. LOAD_DATA and LOAD_TWEAK respond in the cycle after they are
+accepted. A COMMIT or ZEROIZE responds once its key ID has drained (see
+below) and its key is expanded: an XTS commit with nothing to drain takes
+about 17 cycles and a GCM commit about 120.
+
+COMMIT_INTERNAL replaces the key of the whole metadata tree. It is refused
+while any key ID is in GCM mode, and when it is accepted with the region
+built, the region is no longer built and must be built again.
 
 Keys under traffic
 ~~~~~~~~~~~~~~~~~~

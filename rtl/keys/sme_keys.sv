@@ -75,6 +75,7 @@ module sme_keys
   sme_mode_e                         req_mode;
   logic                              accept;
   logic                              keyid_ok;
+  logic                              gcm_in_use;
   logic                              staged_ok;
   sme_key_status_e                   commit_status;
   logic                              rsp_valid_q;
@@ -123,6 +124,14 @@ module sme_keys
       SME_MODE_GCM: staged_ok = data_staged;
       default:      staged_ok = 1'b1;
     endcase
+  end
+
+  // Internal key swap under a live tree
+  always_comb begin
+    gcm_in_use = 1'b0;
+    for (int key = 0; key < NUM_KEYS; key++) begin
+      gcm_in_use |= (mode_q[key] == SME_MODE_GCM);
+    end
   end
 
   always_comb begin
@@ -229,7 +238,13 @@ module sme_keys
                 cmd_mode     <= SME_MODE_GCM;
                 cmd_commit   <= 1'b1;
                 cmd_internal <= 1'b1;
-                if (data_staged) begin
+                if (gcm_in_use) begin
+                  rsp_status_q <= SME_KSTAT_IN_USE;
+                  staged_data  <= '0;
+                  staged_tweak <= '0;
+                  data_staged  <= 1'b0;
+                  tweak_staged <= 1'b0;
+                end else if (data_staged) begin
                   rsp_valid_q  <= 1'b0;
                   internal_key <= staged_data;
                   state        <= KEYS_H_REQ;

@@ -154,7 +154,8 @@ package sme_pkg;
     SME_KSTAT_BAD_CMD    = 3'd1,
     SME_KSTAT_BAD_KEYID  = 3'd2,
     SME_KSTAT_NOT_STAGED = 3'd3,
-    SME_KSTAT_NOT_BUILT  = 3'd4
+    SME_KSTAT_NOT_BUILT  = 3'd4,
+    SME_KSTAT_IN_USE     = 3'd5
   } sme_key_status_e;
 
   // Key material read from the key table
