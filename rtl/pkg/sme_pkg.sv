@@ -1,6 +1,9 @@
 // Widths, fields and types shared by every unit
 package sme_pkg;
 
+  // Not every constant has a user in every build, so unused ones are not flagged
+  /* verilator lint_off UNUSEDPARAM */
+
   // Bus and line
   localparam int unsigned SME_DATA_W = 512;
   localparam int unsigned SME_STRB_W = SME_DATA_W / 8;
@@ -204,5 +207,7 @@ package sme_pkg;
   function automatic int unsigned sme_region_log2(logic [2:0] size_sel);
     return SME_REGION_LOG2_MIN + int'(size_sel);
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

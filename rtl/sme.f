@@ -1,0 +1,54 @@
+rtl/pkg/sme_pkg.sv
+rtl/axi_in/sme_axi_in_pkg.sv
+rtl/trk/sme_trk_pkg.sv
+rtl/if/sme_run_if.sv
+rtl/if/sme_cfg_if.sv
+rtl/if/sme_keyctl_if.sv
+rtl/if/sme_rd_req_if.sv
+rtl/if/sme_wr_req_if.sv
+rtl/if/sme_rsp_if.sv
+rtl/if/sme_xts_if.sv
+rtl/if/sme_dram_if.sv
+rtl/if/sme_keyrd_if.sv
+rtl/if/sme_hpow_if.sv
+rtl/if/sme_aes_if.sv
+rtl/if/sme_ghash_if.sv
+rtl/if/sme_log_if.sv
+rtl/common/sme_ram_1r1w.sv
+rtl/common/sme_fifo.sv
+rtl/common/sme_dram_idle.sv
+rtl/common/sme_aes_idle.sv
+rtl/common/sme_hpow_idle.sv
+rtl/axi_in/sme_axi_in_skid.sv
+rtl/axi_in/sme_axi_in_decode.sv
+rtl/axi_in/sme_axi_in_check.sv
+rtl/axi_in/sme_axi_in_split.sv
+rtl/axi_in/sme_axi_in.sv
+rtl/trk/sme_trk_idxq.sv
+rtl/trk/sme_trk_lineq.sv
+rtl/trk/sme_trk_pick.sv
+rtl/trk/sme_trk_link.sv
+rtl/trk/sme_trk_pwt.sv
+rtl/trk/sme_trk_bq.sv
+rtl/trk/sme_trk_ent.sv
+rtl/trk/sme_trk_rdp.sv
+rtl/trk/sme_trk_wrp.sv
+rtl/trk/sme_trk.sv
+rtl/keys/sme_keys_sbox.sv
+rtl/keys/sme_keys_expand.sv
+rtl/keys/sme_keys_gfmul.sv
+rtl/keys/sme_keys_rdport.sv
+rtl/keys/sme_keys.sv
+rtl/aes/sme_aes_sbox.sv
+rtl/aes/sme_aes_round.sv
+rtl/aes/sme_aes_lane.sv
+rtl/aes/sme_aes_sched.sv
+rtl/aes/sme_aes.sv
+rtl/xts/sme_xts.sv
+rtl/ghash/sme_ghash_mul.sv
+rtl/ghash/sme_ghash.sv
+rtl/axi_out/sme_axi_out_arb.sv
+rtl/axi_out/sme_axi_out.sv
+rtl/csr/sme_csr_log.sv
+rtl/csr/sme_csr.sv
+rtl/top/sme_top.sv
