@@ -1,0 +1,219 @@
+// GHASH of one line per clock, with the tag mask and the 56-bit compare. A data line
+// is six blocks (AAD, four ciphertext blocks, length), and block i is multiplied by
+// H^(7-i), so the six products add up to the whole GHASH. A metadata line leads with a
+// zero block and puts its four AAD blocks where the ciphertext goes. The sum is reduced
+// once, masked with E(K, J0) and compared on its first 56 bits.
+module sme_ghash
+  import sme_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    sme_ghash_if.unit  ghash,
+    sme_hpow_if.reader hpow
+);
+
+  localparam int unsigned ENTRY_W = ghash.ENTRY_W;
+  localparam int unsigned SLOTS = SME_HPOW_N;
+  localparam int unsigned PRODUCT_W = 2 * SME_BLOCK_W - 1;
+  localparam int unsigned HIGH_W = PRODUCT_W - SME_BLOCK_W;
+  localparam int unsigned FOLD_W = HIGH_W + 7;
+
+  localparam int unsigned AAD_SLOT = 0;
+  localparam int unsigned LINE_SLOT = 1;
+  localparam int unsigned LENGTH_SLOT = SLOTS - 1;
+
+  localparam logic [63:0] DATA_AAD_BITS = 64'(SME_BLOCK_W);
+  localparam logic [63:0] DATA_TEXT_BITS = 64'(SME_DATA_W);
+  localparam logic [63:0] META_AAD_BITS = 64'(SME_DATA_W);
+  localparam logic [63:0] META_TEXT_BITS = 64'd0;
+
+  // Big-endian 64-bit field in bus byte order
+  function automatic logic [63:0] bus_be64(logic [63:0] value);
+    logic [63:0] swapped;
+    for (int unsigned k = 0; k < 8; k++) begin
+      swapped[8*k+:8] = value[8*(7-k)+:8];
+    end
+    return swapped;
+  endfunction
+
+  // Bus byte order to GCM polynomial order and back
+  //
+  // GCM puts x^0 in the top bit of byte 0, so reversing the bits of every byte gives
+  // a vector whose bit i is the coefficient of x^i. The mapping is its own inverse.
+  function automatic sme_block_t poly_order(sme_block_t value);
+    sme_block_t reversed;
+    for (int unsigned i = 0; i < SME_BLOCK_W; i++) begin
+      reversed[i] = value[8*(i/8)+7-(i%8)];
+    end
+    return reversed;
+  endfunction
+
+  // Reduction modulo x^128 + x^7 + x^2 + x + 1
+  function automatic sme_block_t reduce(logic [PRODUCT_W-1:0] value);
+    logic [HIGH_W-1:0] high;
+    logic [FOLD_W-1:0] fold;
+    logic [FOLD_W-SME_BLOCK_W-1:0] spill;
+    logic [SME_BLOCK_W-1:0] spill_fold;
+
+    high = value[PRODUCT_W-1:SME_BLOCK_W];
+    fold = (FOLD_W'(high) ^ (FOLD_W'(high) << 1)) ^ ((FOLD_W'(high) << 2) ^ (FOLD_W'(high) << 7));
+    spill = fold[FOLD_W-1:SME_BLOCK_W];
+    spill_fold = (SME_BLOCK_W'(spill) ^ (SME_BLOCK_W'(spill) << 1)) ^
+        ((SME_BLOCK_W'(spill) << 2) ^ (SME_BLOCK_W'(spill) << 7));
+
+    return (value[SME_BLOCK_W-1:0] ^ fold[SME_BLOCK_W-1:0]) ^ spill_fold;
+  endfunction
+
+  // Only the leading 56 bits of the hash reach the tag
+  //
+  // The rest of the hash is dropped here, and synthesis removes its reduction logic.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SME_TAG_W-1:0] hash_tag(logic [PRODUCT_W-1:0] sum);
+    sme_block_t hash;
+    hash = poly_order(reduce(sum));
+    return hash[SME_TAG_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sme_block_t                 aad_block;
+  sme_data_t                  line_blocks;
+  sme_block_t                 slot_block  [SLOTS];
+
+  logic                       s1_valid;
+  sme_block_t                 s1_block    [SLOTS];
+  logic       [SME_TAG_W-1:0] s1_mask;
+  logic       [SME_TAG_W-1:0] s1_expect;
+  logic       [  ENTRY_W-1:0] s1_entry;
+  sme_block_t                 s1_power    [SLOTS];
+
+  logic                       s2_valid;
+  logic       [SME_TAG_W-1:0] s2_mask;
+  logic       [SME_TAG_W-1:0] s2_expect;
+  logic       [  ENTRY_W-1:0] s2_entry;
+  logic       [PRODUCT_W-1:0] s2_product  [SLOTS];
+  logic       [PRODUCT_W-1:0] s2_sum;
+
+  logic                       s3_valid;
+  logic       [SME_TAG_W-1:0] s3_mask;
+  logic       [SME_TAG_W-1:0] s3_expect;
+  logic       [  ENTRY_W-1:0] s3_entry;
+  logic       [PRODUCT_W-1:0] s3_sum;
+  logic       [SME_TAG_W-1:0] s3_tag;
+
+  logic                       s4_valid;
+  logic       [  ENTRY_W-1:0] s4_entry;
+  logic       [SME_TAG_W-1:0] s4_tag;
+  logic                       s4_match;
+
+  // Powers of H, read one cycle ahead
+  assign hpow.valid = ghash.req_valid;
+  assign hpow.keyid = ghash.req_keyid;
+  assign hpow.internal = ghash.req_internal;
+
+  // Block layout
+  assign aad_block = SME_BLOCK_W'({
+    8'(ghash.req_keyid), bus_be64(64'({ghash.req_line, SME_LINE_OFS_W'(0)}))
+  });
+
+  always_comb begin
+    line_blocks = ghash.req_data;
+    if (ghash.req_meta) begin
+      line_blocks[SME_DATA_W-1:SME_META_TAG_LSB] = '0;
+    end
+
+    slot_block[AAD_SLOT] = ghash.req_meta ? '0 : aad_block;
+    for (int unsigned j = 0; j < SME_LINE_BLOCKS; j++) begin
+      slot_block[LINE_SLOT+j] = line_blocks[j*SME_BLOCK_W+:SME_BLOCK_W];
+    end
+    slot_block[LENGTH_SLOT] = ghash.req_meta ? {bus_be64(META_TEXT_BITS), bus_be64(META_AAD_BITS)} :
+        {bus_be64(DATA_TEXT_BITS), bus_be64(DATA_AAD_BITS)};
+  end
+
+  // Valid pipeline
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+      s3_valid <= 1'b0;
+      s4_valid <= 1'b0;
+    end else begin
+      s1_valid <= ghash.req_valid;
+      s2_valid <= s1_valid;
+      s3_valid <= s2_valid;
+      s4_valid <= s3_valid;
+    end
+  end
+
+  // Stage 1, request and powers
+  always_ff @(posedge clk) begin
+    if (ghash.req_valid) begin
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        s1_block[s] <= poly_order(slot_block[s]);
+      end
+      s1_mask   <= ghash.req_mask;
+      s1_expect <= ghash.req_expect;
+      s1_entry  <= ghash.req_entry;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      s1_power[s] = poly_order(hpow.hpow[(SLOTS-1-s)*SME_BLOCK_W+:SME_BLOCK_W]);
+    end
+  end
+
+  // Stages 2 and 3, six multipliers and their sum
+  for (genvar s = 0; s < SLOTS; s++) begin : g_mul
+    sme_ghash_mul u_mul (
+        .clk    (clk),
+        .enable (s1_valid),
+        .a      (s1_block[s]),
+        .b      (s1_power[s]),
+        .product(s2_product[s])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      s2_mask   <= s1_mask;
+      s2_expect <= s1_expect;
+      s2_entry  <= s1_entry;
+    end
+  end
+
+  always_comb begin
+    logic [PRODUCT_W-1:0] pairs[SLOTS/2];
+
+    for (int unsigned k = 0; k < SLOTS / 2; k++) begin
+      pairs[k] = s2_product[2*k] ^ s2_product[2*k+1];
+    end
+    s2_sum = (pairs[0] ^ pairs[1]) ^ pairs[2];
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid) begin
+      s3_sum    <= s2_sum;
+      s3_mask   <= s2_mask;
+      s3_expect <= s2_expect;
+      s3_entry  <= s2_entry;
+    end
+  end
+
+  // Stage 4, reduce, mask and compare
+  assign s3_tag = hash_tag(s3_sum) ^ s3_mask;
+
+  always_ff @(posedge clk) begin
+    if (s3_valid) begin
+      s4_entry <= s3_entry;
+      s4_tag   <= s3_tag;
+      s4_match <= (s3_tag == s3_expect);
+    end
+  end
+
+  assign ghash.rsp_valid = s4_valid;
+  assign ghash.rsp_entry = s4_entry;
+  assign ghash.rsp_tag   = s4_tag;
+  assign ghash.rsp_match = s4_match;
+
+endmodule
