@@ -1,0 +1,181 @@
+// Assertions on the register block, bound into every sme_csr
+module sme_csr_chk
+  import sme_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic run,
+
+    input logic [11:0] paddr,
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [ 2:0] size_value,
+    input logic        low_lane,
+    input logic        pready,
+    input logic [31:0] prdata,
+    input logic        pslverr,
+    input logic        irq,
+
+    input sme_cfg_t cfg,
+
+    input logic           log_in_valid,
+    input sme_log_class_e log_in_class,
+    input sme_line_t      log_in_line,
+    input sme_keyid_t     log_in_keyid,
+    input logic           log_trk_valid,
+    input sme_log_class_e log_trk_class,
+    input sme_line_t      log_trk_line,
+    input sme_keyid_t     log_trk_keyid,
+
+    input logic                  cfg_lock,
+    input logic           [ 1:0] irq_status,
+    input logic           [ 1:0] irq_enable,
+    input logic                  log_pop,
+    input logic           [ 4:0] log_count,
+    input logic           [15:0] log_lost_count,
+    input logic                  log_head_valid,
+    input sme_log_class_e        log_head_class,
+    input sme_line_t             log_head_line,
+    input sme_keyid_t            log_head_keyid
+);
+
+  localparam int unsigned LOG_DEPTH = 16;
+  localparam int unsigned LOST_MAX = 65535;
+  localparam int unsigned ENTRY_W = 4 + SME_LINE_W + SME_KEYID_W;
+  localparam logic [31:0] ID_VALUE = 32'h534D_4501;
+
+  logic                          access;
+  logic                          mapped;
+  int unsigned                   region_log2;
+  logic                          region_legal;
+  logic            [ENTRY_W-1:0] log_model     [$];
+  int unsigned                   lost_model;
+  logic            [ENTRY_W-1:0] head_expected;
+  longint unsigned               prot_start;
+  longint unsigned               meta_start;
+  longint unsigned               prot_size;
+
+  assign access = psel && penable && pready;
+
+  assign mapped = paddr inside {12'h000, 12'h004, 12'h008, 12'h010, 12'h014, 12'h018, 12'h01C,
+                                12'h020, 12'h024, 12'h040, 12'h044, 12'h048, 12'h04C, 12'h050,
+                                12'h060, 12'h064};
+
+  // Region rules, recomputed from byte addresses
+  always_comb begin
+    region_log2 = sme_region_log2(cfg.prot_size_sel);
+    prot_start = longint'(cfg.prot_base) << 30;
+    meta_start = longint'(cfg.meta_base) << 28;
+    prot_size = 64'd1 << region_log2;
+    region_legal = (cfg.prot_size_sel <= 3'd4) && ((prot_start % prot_size) == 0)
+        && ((meta_start % (prot_size / 4)) == 0)
+        && ((meta_start + prot_size / 4 <= prot_start) || (meta_start >= prot_start + prot_size));
+  end
+
+  // Log queue model
+  always_comb begin
+    head_expected = (log_model.size() != 0) ? log_model[0] : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      log_model.delete();
+      lost_model <= 0;
+    end else begin
+      int unsigned room;
+      int unsigned lost_now;
+      room = LOG_DEPTH - log_model.size();
+      lost_now = 0;
+      if (log_pop && (log_model.size() != 0)) begin
+        void'(log_model.pop_front());
+      end
+      if (log_in_valid) begin
+        if (room != 0) begin
+          log_model.push_back({log_in_class, log_in_line, log_in_keyid});
+          room = room - 1;
+        end else begin
+          lost_now = lost_now + 1;
+        end
+      end
+      if (log_trk_valid) begin
+        if (room != 0) begin
+          log_model.push_back({log_trk_class, log_trk_line, log_trk_keyid});
+        end else begin
+          lost_now = lost_now + 1;
+        end
+      end
+      lost_model <= (lost_model + lost_now > LOST_MAX) ? LOST_MAX : lost_model + lost_now;
+    end
+  end
+
+  // APB
+  assert property (@(posedge clk) disable iff (!rst_n) !run |-> !pready);
+  assert property (@(posedge clk) disable iff (!rst_n) access && !mapped |-> pslverr);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && !pwrite && (paddr == 12'h000) |-> prdata == ID_VALUE && !pslverr);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && pwrite && mapped && (paddr >= 12'h010) && (paddr <= 12'h024) && cfg_lock
+      |-> pslverr);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && pwrite && (paddr == 12'h018) && low_lane && (size_value > 3'd4) |-> pslverr);
+
+  // Region configuration
+  assert property (@(posedge clk) disable iff (!rst_n) cfg.valid |-> region_legal);
+  assert property (@(posedge clk) disable iff (!rst_n) cfg.valid && $past(
+      cfg.valid
+  ) |-> $stable(
+      cfg
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(cfg_lock) |-> cfg_lock);
+
+  // Error log
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(log_count) == log_model.size() && log_head_valid == (log_count != 0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_head_valid |-> {log_head_class, log_head_line, log_head_keyid} == head_expected);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(log_lost_count) == lost_model);
+
+  // Interrupt
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> irq == $past(
+      |(irq_status & irq_enable)
+  ));
+
+endmodule
+
+bind sme_csr sme_csr_chk u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .run           (run.run),
+    .paddr         (apb_paddr),
+    .psel          (apb_psel),
+    .penable       (apb_penable),
+    .pwrite        (apb_pwrite),
+    .size_value    (apb_pwdata[2:0]),
+    .low_lane      (apb_pstrb[0]),
+    .pready        (apb_pready),
+    .prdata        (apb_prdata),
+    .pslverr       (apb_pslverr),
+    .irq           (irq),
+    .cfg           (cfg.cfg),
+    .log_in_valid  (log_in.valid),
+    .log_in_class  (log_in.log_class),
+    .log_in_line   (log_in.line),
+    .log_in_keyid  (log_in.keyid),
+    .log_trk_valid (log_trk.valid),
+    .log_trk_class (log_trk.log_class),
+    .log_trk_line  (log_trk.line),
+    .log_trk_keyid (log_trk.keyid),
+    .cfg_lock      (cfg_lock),
+    .irq_status    (irq_status),
+    .irq_enable    (irq_enable),
+    .log_pop       (log_pop),
+    .log_count     (log_count),
+    .log_lost_count(log_lost_count),
+    .log_head_valid(log_head_valid),
+    .log_head_class(log_head_class),
+    .log_head_line (log_head_line),
+    .log_head_keyid(log_head_keyid)
+);

@@ -1,0 +1,293 @@
+// APB4 registers: region bounds, error log and interrupt. Read data and the error flag are
+// decoded while PSEL is high and registered, so the access phase drives both from flops.
+// Writes take effect in the cycle the access completes, and only if that decode found no error.
+module sme_csr
+  import sme_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [11:0] apb_paddr,
+    input  logic        apb_psel,
+    input  logic        apb_penable,
+    input  logic        apb_pwrite,
+    // verilator lint_off UNUSEDSIGNAL
+    // No field sits in write-data bits 27:8 or byte lanes 2 and 1, and no register
+    // is qualified by the protection type.
+    input  logic [31:0] apb_pwdata,
+    input  logic [ 3:0] apb_pstrb,
+    input  logic [ 2:0] apb_pprot,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic        apb_pready,
+    output logic [31:0] apb_prdata,
+    output logic        apb_pslverr,
+
+    output logic irq,
+
+    sme_run_if.dst run,
+    sme_cfg_if.src cfg,
+    sme_log_if.dst log_in,
+    sme_log_if.dst log_trk
+);
+
+  localparam int unsigned ADDR_W = 12;
+  localparam int unsigned DATA_W = 32;
+  localparam int unsigned IRQ_W = 2;
+  localparam int unsigned SIZE_SEL_W = 3;
+  localparam int unsigned PROT_LSB = SME_REGION_LOG2_MIN;
+  localparam int unsigned META_LSB = SME_REGION_LOG2_MIN - 2;
+  localparam int unsigned LOW_HALF_MSB = 31;
+  localparam int unsigned HIGH_HALF_LSB = 32;
+  localparam int unsigned LOG_COUNT_W = 5;
+  localparam int unsigned LOG_LOST_W = 16;
+  localparam logic [SIZE_SEL_W-1:0] SIZE_SEL_MAX = 3'd4;
+
+  // Offsets
+  localparam logic [ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [ADDR_W-1:0] REG_CTRL = 12'h004;
+  localparam logic [ADDR_W-1:0] REG_STATUS = 12'h008;
+  localparam logic [ADDR_W-1:0] REG_PROT_BASE_LO = 12'h010;
+  localparam logic [ADDR_W-1:0] REG_PROT_BASE_HI = 12'h014;
+  localparam logic [ADDR_W-1:0] REG_PROT_SIZE = 12'h018;
+  localparam logic [ADDR_W-1:0] REG_META_BASE_LO = 12'h01C;
+  localparam logic [ADDR_W-1:0] REG_META_BASE_HI = 12'h020;
+  localparam logic [ADDR_W-1:0] REG_REGION_CTRL = 12'h024;
+  localparam logic [ADDR_W-1:0] REG_LOG_STATUS = 12'h040;
+  localparam logic [ADDR_W-1:0] REG_LOG_ADDR_LO = 12'h044;
+  localparam logic [ADDR_W-1:0] REG_LOG_ADDR_HI = 12'h048;
+  localparam logic [ADDR_W-1:0] REG_LOG_INFO = 12'h04C;
+  localparam logic [ADDR_W-1:0] REG_LOG_POP = 12'h050;
+  localparam logic [ADDR_W-1:0] REG_IRQ_STATUS = 12'h060;
+  localparam logic [ADDR_W-1:0] REG_IRQ_ENABLE = 12'h064;
+
+  localparam logic [DATA_W-1:0] SME_ID_VALUE = 32'h534D_4501;
+
+  // Register state
+  logic                                   cfg_lock;
+  logic                                   lockdown_en;
+  logic           [SME_ADDR_W-1:PROT_LSB] prot_base;
+  logic           [       SIZE_SEL_W-1:0] size_sel;
+  logic           [SME_ADDR_W-1:META_LSB] meta_base;
+  logic                                   region_enable;
+  logic           [            IRQ_W-1:0] irq_status;
+  logic           [            IRQ_W-1:0] irq_enable;
+
+  // Access decode
+  logic                                   access_done;
+  logic                                   write_done;
+  logic                                   mapped;
+  logic                                   region_reg;
+  logic                                   base_reg;
+  logic                                   write_refused;
+  logic           [           DATA_W-1:0] read_value;
+  logic           [           DATA_W-1:0] rdata_q;
+  logic                                   error_q;
+
+  // Region check
+  logic           [SME_ADDR_W-1:PROT_LSB] prot_below;
+  logic           [SME_ADDR_W-1:META_LSB] meta_below;
+  logic           [SME_ADDR_W-1:PROT_LSB] meta_in_prot_diff;
+  logic                                   region_ok;
+
+  // Error log
+  logic                                   log_pop;
+  logic                                   log_head_valid;
+  sme_log_class_e                         log_head_class;
+  sme_line_t                              log_head_line;
+  sme_keyid_t                             log_head_keyid;
+  logic           [      LOG_COUNT_W-1:0] log_count;
+  logic           [       LOG_LOST_W-1:0] log_lost_count;
+  logic                                   log_added;
+  logic                                   log_lost;
+  logic           [       SME_ADDR_W-1:0] log_head_addr;
+  sme_keyid_t                             log_info_keyid;
+  logic           [                  3:0] log_info_class;
+  logic           [            IRQ_W-1:0] irq_set;
+  logic           [            IRQ_W-1:0] irq_clear;
+
+  assign apb_pready  = run.run;
+  assign access_done = apb_psel && apb_penable && run.run;
+  assign write_done  = access_done && apb_pwrite && !error_q;
+
+  // Region check. Base bits below the size must be zero. Because the carve-out is aligned and
+  // smaller than the region, it overlaps the region exactly when it starts inside it.
+  always_comb begin
+    for (int unsigned bit_index = PROT_LSB; bit_index < SME_ADDR_W; bit_index++) begin
+      prot_below[bit_index] = (bit_index < sme_region_log2(size_sel));
+    end
+    for (int unsigned bit_index = META_LSB; bit_index < SME_ADDR_W; bit_index++) begin
+      meta_below[bit_index] = (bit_index + 2 < sme_region_log2(size_sel));
+    end
+  end
+
+  assign meta_in_prot_diff = (meta_base[SME_ADDR_W-1:PROT_LSB] ^ prot_base) & ~prot_below;
+  assign region_ok = (size_sel <= SIZE_SEL_MAX) && ((prot_base & prot_below) == '0)
+      && ((meta_base & meta_below) == '0) && (meta_in_prot_diff != '0);
+
+  // Offset decode
+  always_comb begin
+    mapped = 1'b1;
+    read_value = '0;
+    case (apb_paddr)
+      REG_ID: read_value = SME_ID_VALUE;
+      REG_CTRL: read_value = {30'd0, lockdown_en, cfg_lock};
+      REG_STATUS: read_value = {28'd0, cfg.cfg.lockdown, cfg.cfg.built, region_enable, run.run};
+      REG_PROT_BASE_LO: read_value = {prot_base[LOW_HALF_MSB:PROT_LSB], 30'd0};
+      REG_PROT_BASE_HI: read_value = {24'd0, prot_base[SME_ADDR_W-1:HIGH_HALF_LSB]};
+      REG_PROT_SIZE: read_value = {29'd0, size_sel};
+      REG_META_BASE_LO: read_value = {meta_base[LOW_HALF_MSB:META_LSB], 28'd0};
+      REG_META_BASE_HI: read_value = {24'd0, meta_base[SME_ADDR_W-1:HIGH_HALF_LSB]};
+      REG_REGION_CTRL: read_value = {31'd0, region_enable};
+      REG_LOG_STATUS: read_value = {log_lost_count, 11'd0, log_count};
+      REG_LOG_ADDR_LO: read_value = log_head_addr[LOW_HALF_MSB:0];
+      REG_LOG_ADDR_HI: read_value = {24'd0, log_head_addr[SME_ADDR_W-1:HIGH_HALF_LSB]};
+      REG_LOG_INFO: read_value = {log_head_valid, 16'd0, log_info_keyid, 4'd0, log_info_class};
+      REG_LOG_POP: read_value = '0;
+      REG_IRQ_STATUS: read_value = {30'd0, irq_status};
+      REG_IRQ_ENABLE: read_value = {30'd0, irq_enable};
+      default: mapped = 1'b0;
+    endcase
+  end
+
+  assign region_reg = (apb_paddr >= REG_PROT_BASE_LO) && (apb_paddr <= REG_REGION_CTRL);
+  assign base_reg   = (apb_paddr >= REG_PROT_BASE_LO) && (apb_paddr <= REG_META_BASE_HI);
+
+  // Refused writes
+  always_comb begin
+    write_refused = 1'b0;
+    if (region_reg && cfg_lock) begin
+      write_refused = 1'b1;
+    end
+    if (base_reg && region_enable) begin
+      write_refused = 1'b1;
+    end
+    if ((apb_paddr == REG_PROT_SIZE) && apb_pstrb[0] && (apb_pwdata[2:0] > SIZE_SEL_MAX)) begin
+      write_refused = 1'b1;
+    end
+    if ((apb_paddr == REG_REGION_CTRL) && apb_pstrb[0] && apb_pwdata[0] && !region_ok) begin
+      write_refused = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rdata_q <= '0;
+      error_q <= 1'b0;
+    end else if (apb_psel) begin
+      rdata_q <= apb_pwrite ? '0 : read_value;
+      error_q <= !mapped || (apb_pwrite && write_refused);
+    end else begin
+      rdata_q <= '0;
+      error_q <= 1'b0;
+    end
+  end
+
+  assign apb_prdata  = rdata_q;
+  assign apb_pslverr = error_q;
+
+  // Control and region registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_lock      <= 1'b0;
+      lockdown_en   <= 1'b0;
+      prot_base     <= '0;
+      size_sel      <= '0;
+      meta_base     <= '0;
+      region_enable <= 1'b0;
+      irq_enable    <= '0;
+    end else if (write_done) begin
+      case (apb_paddr)
+        REG_CTRL: begin
+          if (apb_pstrb[0]) begin
+            cfg_lock    <= cfg_lock || apb_pwdata[0];
+            lockdown_en <= apb_pwdata[1];
+          end
+        end
+        REG_PROT_BASE_LO: begin
+          if (apb_pstrb[3]) begin
+            prot_base[LOW_HALF_MSB:PROT_LSB] <= apb_pwdata[LOW_HALF_MSB:PROT_LSB];
+          end
+        end
+        REG_PROT_BASE_HI: begin
+          if (apb_pstrb[0]) begin
+            prot_base[SME_ADDR_W-1:HIGH_HALF_LSB] <= apb_pwdata[7:0];
+          end
+        end
+        REG_PROT_SIZE: begin
+          if (apb_pstrb[0]) begin
+            size_sel <= apb_pwdata[SIZE_SEL_W-1:0];
+          end
+        end
+        REG_META_BASE_LO: begin
+          if (apb_pstrb[3]) begin
+            meta_base[LOW_HALF_MSB:META_LSB] <= apb_pwdata[LOW_HALF_MSB:META_LSB];
+          end
+        end
+        REG_META_BASE_HI: begin
+          if (apb_pstrb[0]) begin
+            meta_base[SME_ADDR_W-1:HIGH_HALF_LSB] <= apb_pwdata[7:0];
+          end
+        end
+        REG_REGION_CTRL: begin
+          if (apb_pstrb[0]) begin
+            region_enable <= apb_pwdata[0];
+          end
+        end
+        REG_IRQ_ENABLE: begin
+          if (apb_pstrb[0]) begin
+            irq_enable <= apb_pwdata[IRQ_W-1:0];
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Error log
+  assign log_pop = write_done && (apb_paddr == REG_LOG_POP) && apb_pstrb[0] && apb_pwdata[0];
+
+  sme_csr_log u_log (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .log_in    (log_in),
+      .log_trk   (log_trk),
+      .pop       (log_pop),
+      .head_valid(log_head_valid),
+      .head_class(log_head_class),
+      .head_line (log_head_line),
+      .head_keyid(log_head_keyid),
+      .count     (log_count),
+      .lost_count(log_lost_count),
+      .added     (log_added),
+      .lost      (log_lost)
+  );
+
+  // Head fields read as zero while the log is empty
+  assign log_head_addr = log_head_valid ? {log_head_line, SME_LINE_OFS_W'(0)} : '0;
+  assign log_info_keyid = log_head_valid ? log_head_keyid : '0;
+  assign log_info_class = log_head_valid ? log_head_class : SME_LOG_NONE;
+
+  // Interrupt. A new event wins over a clear in the same cycle.
+  assign irq_set = {log_lost, log_added};
+  assign irq_clear = (write_done && (apb_paddr == REG_IRQ_STATUS) && apb_pstrb[0])
+      ? apb_pwdata[IRQ_W-1:0] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status <= '0;
+      irq <= 1'b0;
+    end else begin
+      irq_status <= (irq_status & ~irq_clear) | irq_set;
+      irq <= |(irq_status & irq_enable);
+    end
+  end
+
+  // Region configuration
+  assign cfg.cfg.valid         = region_enable;
+  assign cfg.cfg.prot_base     = prot_base;
+  assign cfg.cfg.prot_size_sel = size_sel;
+  assign cfg.cfg.meta_base     = meta_base;
+  assign cfg.cfg.built         = 1'b0;
+  assign cfg.cfg.lockdown      = 1'b0;
+
+endmodule
