@@ -16,7 +16,6 @@ verilator --cc --exe --build -j 2 --assert \
   --x-assign unique --x-initial unique \
   -O3 -CFLAGS -O2 -LDFLAGS -lcrypto \
   -Mdir "$build/obj" --top-module sme_ghash_tb \
-  "$here/sme_ghash_tb.vlt" \
   "$root/rtl/pkg/sme_pkg.sv" \
   "$root/rtl/if/sme_hpow_if.sv" \
   "$root/rtl/if/sme_ghash_if.sv" \
