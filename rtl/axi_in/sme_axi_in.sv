@@ -321,12 +321,12 @@ module sme_axi_in
       .spare_data (wr_spare)
   );
 
-  // Protocol log, one entry per burst at its first bad beat
+  // Protocol log, one entry per burst at its first bad beat. A refused burst is not logged.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       log.valid <= 1'b0;
     end else begin
-      log.valid <= wr_beat && wlast_error && !wr_dropping;
+      log.valid <= wr_beat && wlast_error && !wr_dropping && !wr_cur.reject;
     end
   end
 

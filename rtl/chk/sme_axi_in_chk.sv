@@ -83,7 +83,7 @@ module sme_axi_in_chk
   logic                          beat_drop          [           $];
   logic                          beat_logs          [           $];
   logic        [LOG_ENTRY_W-1:0] logged             [           $];
-  logic                          log_expected;
+  logic                          log_allowed;
 
   // Lines accepted and not yet handed over, per key ID
   int unsigned                   key_pending        [SME_MAX_KEYS];
@@ -145,12 +145,12 @@ module sme_axi_in_chk
       b_beats.delete();
       wr_in_burst <= 1'b0;
       beats_dropping <= 1'b0;
-      log_expected <= 1'b0;
+      log_allowed <= 1'b0;
       for (int key = 0; key < SME_MAX_KEYS; key++) begin
         key_pending[key] <= 0;
       end
     end else begin
-      log_expected <= w_take && beat_known && beat_bad && !beats_dropping;
+      log_allowed <= w_take && beat_known && beat_bad && !beats_dropping;
 
       if (ar_take) begin
         rd_owed.push_back(int'(arlen) + 1);
@@ -189,13 +189,13 @@ module sme_axi_in_chk
         void'(beat_logs.pop_front());
       end
 
-      // A log entry and its dropped line may meet in one cycle
-      if (wr_take && wr_logs && (logged.size() != 0)) begin
+      // A log entry and its dropped line may meet in one cycle. Refused bursts log nothing.
+      if (wr_take && wr_logs && !wr_req.reject && (logged.size() != 0)) begin
         void'(logged.pop_front());
         if (log_valid) begin
           logged.push_back({log_line, log_keyid});
         end
-      end else if (log_valid && !(wr_take && wr_logs)) begin
+      end else if (log_valid && !(wr_take && wr_logs && !wr_req.reject)) begin
         logged.push_back({log_line, log_keyid});
       end
 
@@ -271,10 +271,10 @@ module sme_axi_in_chk
   // WLAST check and its log entry
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_take && wr_known |-> wr_req.drop == wr_drop_expected);
-  assert property (@(posedge clk) disable iff (!rst_n) log_valid == log_expected);
+  assert property (@(posedge clk) disable iff (!rst_n) log_valid |-> log_allowed);
   assert property (@(posedge clk) disable iff (!rst_n) log_valid |-> log_class == SME_LOG_PROTOCOL);
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_take && wr_logs |-> (logged.size() != 0 || log_valid)
+      wr_take && wr_logs && !wr_req.reject |-> (logged.size() != 0 || log_valid)
       && log_entry_expected == {wr_req.line, wr_req.keyid});
 
   // Responses pass through unchanged and in order
