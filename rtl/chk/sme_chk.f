@@ -1,0 +1,7 @@
+rtl/chk/sme_aes_chk.sv
+rtl/chk/sme_axi_in_chk.sv
+rtl/chk/sme_axi_out_chk.sv
+rtl/chk/sme_csr_chk.sv
+rtl/chk/sme_ghash_chk.sv
+rtl/chk/sme_keys_chk.sv
+rtl/chk/sme_xts_chk.sv
