@@ -50,7 +50,7 @@ elif [ -f "$root/rtl/sme.f" ]; then
 else
   shopt -s nullglob
   rtl_args+=("$root"/rtl/pkg/*.sv "$root"/rtl/*/sme_*_pkg.sv "$root"/rtl/if/*.sv)
-  for f in "$root"/rtl/common/*.sv "$root"/rtl/*/sme_*.sv; do
+  for f in "$root"/rtl/*/sme_*.sv; do
     case "$f" in
       */rtl/pkg/*|*/rtl/if/*|*/rtl/chk/*|*_pkg.sv) ;;
       *) rtl_args+=("$f") ;;

@@ -109,25 +109,24 @@ std::vector<MixBurst> make_mix(Tb& tb, int count) {
   return mix;
 }
 
-// Lines per clock from the first handshake to the last response
+// Lines per clock from the first request to the last response
 double mix_rate(Tb& tb, const std::vector<MixBurst>& mix, uint8_t keyid) {
   tb.drain();
-  uint64_t start = 0, lines = 0;
+  uint64_t begin = tb.cycle(), lines = 0;
   size_t issued = 0;
   while (issued < mix.size()) {
     while (issued < mix.size() && tb.cache.pending() < 32) {
       const MixBurst& m = mix[issued];
       uint16_t id = uint16_t(issued % 16);
-      BurstPtr b = m.write ? tb.cache.write(id, m.addr, m.len, keyid, random_lines(tb, m.len + 1))
-                           : tb.cache.read(id, m.addr, m.len, keyid);
+      if (m.write)
+        tb.cache.write(id, m.addr, m.len, keyid, random_lines(tb, m.len + 1));
+      else
+        tb.cache.read(id, m.addr, m.len, keyid);
       lines += m.len + 1u;
       ++issued;
     }
-    if (!start && (tb.cache.completed() || tb.dram.stats().reads || tb.dram.stats().writes))
-      start = tb.cycle();
     tb.tick();
   }
-  uint64_t begin = start ? start : tb.cycle();
   tb.drain();
   return double(lines) / double(tb.cycle() - begin);
 }
