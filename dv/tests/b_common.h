@@ -93,10 +93,33 @@ inline void noisy_ports(Tb& tb, double level = 0.2) {
   tb.dram.config.w_stall = level / 2;
 }
 
+// Pops the whole error log and compares it with the model's entries, in any order
+inline void check_log(Bench& bench) {
+  Tb& tb = bench.tb;
+  std::vector<sme_ref::Registers::LogEntry> seen;
+  uint32_t waiting = tb.apb_read(sme_tb::REG_LOG_STATUS).data & 0x1F;
+  for (uint32_t n = 0; n < waiting; n++) {
+    uint32_t addr_lo = tb.apb_read(sme_tb::REG_LOG_ADDR_LO).data;
+    uint32_t addr_hi = tb.apb_read(sme_tb::REG_LOG_ADDR_HI).data;
+    uint32_t info = tb.apb_read(sme_tb::REG_LOG_INFO).data;
+    tb.check((info >> 31) != 0, "log entry %u of %u without VALID", n, waiting);
+    sme_ref::Registers::LogEntry entry;
+    entry.log_class = static_cast<sme_ref::LogClass>(info & 0xF);
+    entry.keyid = (info >> 8) & 0x7F;
+    entry.addr = (uint64_t(addr_hi & 0xFF) << 32) | addr_lo;
+    seen.push_back(entry);
+    tb.apb_write(sme_tb::REG_LOG_POP, 1);
+  }
+  std::string errors = bench.model.compare_log(seen);
+  for (auto& entry : seen) bench.model.log_popped(entry);
+  for (auto& entry : bench.model.log_expected()) bench.model.log_popped(entry);
+  tb.check(errors.empty(), "error log: %s", errors.c_str());
+}
+
 // Final checks every test ends with: drained, every response seen, DRAM image and log
 inline void finish(Bench& bench, uint64_t limit = 400000) {
   bench.score.finish(limit);
-  bench.score.check_log();
+  check_log(bench);
   bench.tb.check(bench.score.beats_checked() + bench.score.bursts_checked() > 0, "no response was checked");
 }
 

@@ -43,7 +43,7 @@ void issue_commit(Tb& tb, unsigned keyid, uint8_t mode, uint64_t seed) {
 
 // Key IDs 1 to 6 run mixed traffic over one 16 KiB window; 2 and 5 are recommitted, zeroized
 // and switched between modes while their bursts are in flight.
-SME_TEST(b_key_commit_traffic, 1, 2, 3) {
+SME_TEST(b_key_commit_traffic, 1, 2, 3, 4) {
   Bench bench(tb);
   tb.set_watchdog(tb.cycle() + 3000000);
   noisy_ports(tb, 0.15);
@@ -52,9 +52,9 @@ SME_TEST(b_key_commit_traffic, 1, 2, 3) {
   const unsigned targets[] = {2, 5};
   uint64_t next_seed = 100;
   int commands = 0;
-  for (int step = 0; step < 3000; step++) {
+  for (int step = 0; commands < 60; step++) {
     if (tb.cache.pending() < 40) random_burst(tb, static_cast<unsigned>(tb.rand(1, 6)), 0x100000, 256, 16);
-    if (!tb.keys.busy() && tb.chance(0.02)) {
+    if (!tb.keys.busy() && tb.chance(0.01)) {
       unsigned keyid = targets[tb.rand(0, 1)];
       switch (tb.rand(0, 3)) {
         case 0:
@@ -70,12 +70,11 @@ SME_TEST(b_key_commit_traffic, 1, 2, 3) {
     }
     tb.tick();
   }
-  tb.check(commands > 20, "only %d key commands were issued", commands);
   finish(bench, 800000);
 }
 
 // Mode changes in both directions while a 64-beat burst of the key ID is half done
-SME_TEST(b_key_mode_switch, 1, 2) {
+SME_TEST(b_key_mode_switch, 1, 2, 3) {
   Bench bench(tb);
   tb.set_watchdog(tb.cycle() + 3000000);
   noisy_ports(tb, 0.1);
@@ -155,7 +154,7 @@ SME_TEST(b_key_update_reads_pending, 1, 2) {
 }
 
 // Zeroize of one key ID while it and others run; afterwards it gets SLVERR until recommitted
-SME_TEST(b_key_zeroize_traffic, 1, 2) {
+SME_TEST(b_key_zeroize_traffic, 1, 2, 3) {
   Bench bench(tb);
   tb.set_watchdog(tb.cycle() + 3000000);
   noisy_ports(tb, 0.1);

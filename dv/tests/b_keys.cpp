@@ -110,7 +110,7 @@ SME_TEST(b_key_status, 1) {
 }
 
 // Random commands, each status predicted by the model, with traffic on the same key IDs
-SME_TEST(b_key_random, 1, 2) {
+SME_TEST(b_key_random, 1, 2, 3, 4) {
   Bench bench(tb);
   tb.set_watchdog(tb.cycle() + 1500000);
   noisy_ports(tb, 0.1);

@@ -174,12 +174,37 @@ SME_TEST(b_wlast, 1, 2) {
       default:
         burst->wlast[beats - 1] = 1;
     }
-    if (round % 5 == 4) burst->keyid = 5;  // refused: no log expected
 
     read_lines(tb, 9, addr, beats, keyid);
     if (round % 8 == 7) {
       tb.drain();
-      bench.score.check_log();
+      check_log(bench);
+    }
+  }
+  finish(bench);
+}
+
+// A refused burst with a WLAST mismatch is still only refused: SLVERR and no log entry
+SME_TEST(b_wlast_refused, 1) {
+  Bench bench(tb);
+  tb.set_watchdog(tb.cycle() + 1000000);
+  program(bench, 2, MODE_XTS, 2);
+  const uint64_t base = 0xB00000;
+
+  std::vector<Shape> shapes = {
+      {"unprogrammed key ID", base, 3, 6, BURST_INCR, 0},
+      {"FIXED", base + 0x1000, 3, 6, BURST_FIXED, 0},
+      {"INCR over 4 KiB", base + 0x2FC0, 3, 6, BURST_INCR, 0},
+      {"WRAP 3 beats", base + 0x3000, 2, 6, BURST_WRAP, 0},
+  };
+  for (size_t n = 0; n < shapes.size(); n++) {
+    for (int pattern = 0; pattern < 3; pattern++) {
+      BurstPtr burst = custom(tb, true, 1, n == 0 ? 5 : 2, shapes[n]);
+      burst->wlast.assign(shapes[n].len + 1, pattern == 2 ? 1 : 0);
+      if (pattern == 0) burst->wlast[1] = 1;
+      write_lines(tb, 2, base + 0x4000 + n * 0x100, 2, 2);
+      tb.drain();
+      check_log(bench);
     }
   }
   finish(bench);

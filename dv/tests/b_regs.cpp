@@ -50,7 +50,9 @@ SME_TEST(b_reg_access, 1) {
                                REG_META_BASE_HI, REG_IRQ_ENABLE};
   for (int n = 0; n < 200; n++) {
     uint16_t addr = writable[tb.rand(0, 5)];
-    bench.score.write_reg(addr, static_cast<uint32_t>(tb.rng()()), static_cast<uint8_t>(tb.rand(0, 15)));
+    uint32_t data = static_cast<uint32_t>(tb.rng()());
+    if (addr == REG_PROT_SIZE) data = (data & ~7u) | static_cast<uint32_t>(tb.rand(0, 4));  // 5 to 7 in b_reg_size_values
+    bench.score.write_reg(addr, data, static_cast<uint8_t>(tb.rand(0, 15)));
     bench.score.read_reg(addr);
   }
   read_all(bench);
@@ -73,7 +75,7 @@ SME_TEST(b_reg_region, 1, 2) {
   program(bench, 2, MODE_XTS, 2);
 
   for (int n = 0; n < 120; n++) {
-    unsigned size_sel = static_cast<unsigned>(tb.chance(0.8) ? tb.rand(0, 4) : tb.rand(5, 7));
+    unsigned size_sel = static_cast<unsigned>(tb.rand(0, 4));
     uint64_t size = 1ull << (30 + std::min(size_sel, 4u));
     uint64_t prot = tb.chance(0.7) ? tb.rand(0, (1ull << 40) / size - 1) * size : tb.rand(0, 1023) << 30;
     uint64_t meta;
@@ -102,7 +104,10 @@ SME_TEST(b_reg_region, 1, 2) {
     bench.score.read_reg(REG_STATUS);
 
     // while enabled the bases and size are refused
-    bench.score.write_reg(static_cast<uint16_t>(REG_PROT_BASE_LO + 4 * tb.rand(0, 4)), static_cast<uint32_t>(tb.rng()()));
+    uint16_t frozen = static_cast<uint16_t>(REG_PROT_BASE_LO + 4 * tb.rand(0, 4));
+    uint32_t junk = static_cast<uint32_t>(tb.rng()());
+    if (frozen == REG_PROT_SIZE) junk = (junk & ~7u) | static_cast<uint32_t>(tb.rand(0, 4));
+    bench.score.write_reg(frozen, junk);
 
     // traffic at the edges of both ranges
     uint64_t edges[] = {prot, prot + size - 64, prot + size, prot - 64, meta, meta + size / 4 - 64, meta + size / 4,
@@ -124,7 +129,7 @@ SME_TEST(b_reg_region, 1, 2) {
   bench.score.write_reg(REG_CTRL, 1);
   for (uint16_t addr = REG_PROT_BASE_LO; addr <= REG_REGION_CTRL; addr += 4) {
     bench.score.write_reg(addr, 0);
-    bench.score.write_reg(addr, 0xFFFFFFFF);
+    bench.score.write_reg(addr, 0xFFFFFFF3);
   }
   bench.score.write_reg(REG_CTRL, 0);
   bench.score.write_reg(REG_CTRL, 2);
@@ -132,6 +137,24 @@ SME_TEST(b_reg_region, 1, 2) {
   write_lines(tb, 1, 0x40'0000'0000ull - (1ull << 30), 2, 1);
   read_lines(tb, 2, 0x20'0000'0000ull, 2, 2);
   finish(bench);
+}
+
+// PROT_SIZE holds any 3-bit value; only ENABLE refuses a size above 4
+SME_TEST(b_reg_size_values, 1) {
+  Bench bench(tb);
+  tb.set_watchdog(tb.cycle() + 200000);
+  bench.score.write_reg(REG_META_BASE_HI, 0x80);
+  for (uint32_t size_sel = 0; size_sel < 8; size_sel++) {
+    bench.score.write_reg(REG_PROT_SIZE, size_sel);
+    bench.score.read_reg(REG_PROT_SIZE);
+    bench.score.write_reg(REG_REGION_CTRL, 1);
+    bench.score.read_reg(REG_STATUS);
+    bench.score.write_reg(REG_REGION_CTRL, 0);
+  }
+  bench.score.write_reg(REG_PROT_SIZE, 0xFFFFFFFF, 0x1);
+  bench.score.read_reg(REG_PROT_SIZE);
+  bench.score.write_reg(REG_REGION_CTRL, 1);
+  read_all(bench);
 }
 
 // Error log: entries from controller faults and WLAST errors, pop, overflow and the interrupt

@@ -101,7 +101,7 @@ SME_TEST(b_xts_shapes, 1, 2) {
 }
 
 // Partial strobes: read-modify-write, same-line collisions, bypass partial writes beside it
-SME_TEST(b_xts_rmw, 1, 2, 3) {
+SME_TEST(b_xts_rmw, 1, 2, 3, 4) {
   Bench bench(tb);
   tb.set_watchdog(tb.cycle() + 3000000);
   noisy_ports(tb, 0.15);
@@ -126,6 +126,18 @@ SME_TEST(b_xts_rmw, 1, 2, 3) {
   }
   tb.drain();
 
+  // unaligned INCR starts with the strobes an AXI master gives the first beat
+  for (int n = 0; n < 40; n++) {
+    int beats = static_cast<int>(tb.rand(1, 8));
+    unsigned offset = static_cast<unsigned>(tb.rand(1, 63));
+    uint64_t start = base + 0x800 + tb.rand(0, 7) * 64 + offset;
+    std::vector<uint64_t> strobes(beats, kAllStrobes);
+    strobes[0] = ~0ull << offset;
+    write_lines(tb, static_cast<uint16_t>(n % 4), start, beats, tb.chance(0.5) ? 12 : 14, BURST_INCR, strobes);
+    read_lines(tb, static_cast<uint16_t>(4 + n % 4), start, beats, 12);
+  }
+  tb.drain();
+
   // WUSER poison travels to DRAM and fails later reads, also the read of a read-modify-write
   uint64_t line = base + 0x1000;
   BurstPtr poisoned = write_lines(tb, 1, line, 2, 12);
@@ -135,7 +147,7 @@ SME_TEST(b_xts_rmw, 1, 2, 3) {
   read_lines(tb, 2, line, 2, 12);
   read_lines(tb, 3, line, 2, 14);
   tb.drain();
-  bench.score.check_log();
+  check_log(bench);
   write_lines(tb, 1, line + 64, 1, 13);
   read_lines(tb, 2, line, 2, 13);
   finish(bench);
@@ -177,7 +189,7 @@ SME_TEST(b_xts_rmw_fail, 1, 2) {
     }
     read_lines(tb, 5, page, 16, 12);
     tb.drain();
-    bench.score.check_log();
+    check_log(bench);
 
     for (uint64_t line : faulty) bench.score.set_read_fault(line, sme_ref::ReadFault::None);
     bench.score.set_write_fault(page + 0x3C0, false);
@@ -187,7 +199,7 @@ SME_TEST(b_xts_rmw_fail, 1, 2) {
 }
 
 // 128 lines in flight across bypass and XTS with DRAM latency 60 to 100 and reordering
-SME_TEST(b_xts_stress, 1, 2) {
+SME_TEST(b_xts_stress, 1, 2, 3) {
   Bench bench(tb);
   tb.set_watchdog(tb.cycle() + 4000000);
   noisy_ports(tb, 0.05);
@@ -219,4 +231,31 @@ SME_TEST(b_xts_stress, 1, 2) {
           tb.dram.stats().max_reads_out);
   tb.check(tb.dram.stats().max_data_reads_out <= 88, "data reads in flight %d, above 88",
            tb.dram.stats().max_data_reads_out);
+}
+
+// Lines all over the 40-bit space, so every address bit reaches the tweak; one key ID reads another's lines
+SME_TEST(b_xts_addresses, 1, 2) {
+  Bench bench(tb);
+  tb.set_watchdog(tb.cycle() + 2000000);
+  noisy_ports(tb, 0.1);
+  program(bench, 50, MODE_XTS, 50);
+  program(bench, 51, MODE_XTS, 51);
+  program(bench, 52, MODE_BYPASS, 52);
+
+  std::vector<uint64_t> lines;
+  for (int bit = 6; bit < 40; bit++) lines.push_back(1ull << bit);
+  lines.push_back(kAddrMask & ~63ull);
+  for (int n = 0; n < 200; n++) lines.push_back(tb.rng()() & kAddrMask & ~63ull);
+
+  for (uint64_t line : lines) {
+    int beats = static_cast<int>(std::min<uint64_t>(tb.rand(1, 4), (0x1000 - (line & 0xFFF)) / 64));
+    write_lines(tb, static_cast<uint16_t>(tb.rand(0, 7)), line, beats, tb.chance(0.8) ? 50 : 51);
+    if (tb.cache.pending() > 32) tb.run_until([&] { return tb.cache.pending() < 16; }, 100000, "traffic");
+  }
+  tb.drain();
+  for (uint64_t line : lines) {
+    read_lines(tb, static_cast<uint16_t>(tb.rand(8, 15)), line, 1, static_cast<unsigned>(tb.rand(50, 52)));
+    if (tb.cache.pending() > 32) tb.run_until([&] { return tb.cache.pending() < 16; }, 100000, "traffic");
+  }
+  finish(bench);
 }
