@@ -174,3 +174,27 @@ SME_TEST(b_key_zeroize_traffic, 1, 2, 3) {
   }
   finish(bench);
 }
+
+// Commands back to back on three key IDs while every key ID runs long bursts with heavy backpressure
+SME_TEST(b_key_storm, 1, 2) {
+  Bench bench(tb);
+  tb.set_watchdog(tb.cycle() + 4000000);
+  noisy_ports(tb, 0.3);
+  for (unsigned keyid = 60; keyid < 66; keyid++) program(bench, keyid, keyid % 2 ? MODE_BYPASS : MODE_XTS, keyid);
+
+  uint64_t seed = 1000;
+  int commands = 0;
+  while (commands < 150) {
+    if (tb.cache.pending() < 24) random_burst(tb, static_cast<unsigned>(tb.rand(60, 65)), 0x700000, 512, 64, 0.4);
+    if (!tb.keys.busy()) {
+      unsigned keyid = static_cast<unsigned>(tb.rand(60, 62));
+      if (tb.chance(0.2))
+        tb.keys.issue(KCMD_ZEROIZE, static_cast<uint8_t>(keyid));
+      else
+        issue_commit(tb, keyid, tb.chance(0.5) ? MODE_XTS : MODE_BYPASS, seed++);
+      commands++;
+    }
+    tb.tick();
+  }
+  finish(bench, 1000000);
+}

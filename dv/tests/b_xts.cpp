@@ -150,6 +150,12 @@ SME_TEST(b_xts_rmw, 1, 2, 3, 4) {
   check_log(bench);
   write_lines(tb, 1, line + 64, 1, 13);
   read_lines(tb, 2, line, 2, 13);
+
+  // bypass: the poisoned partial line goes out with its strobes and poison
+  BurstPtr bypass = write_lines(tb, 1, line + 0x100, 1, 14, BURST_INCR, {0xFFFF0000ull});
+  bypass->poison[0] = 1;
+  tb.drain();
+  read_lines(tb, 2, line + 0x100, 1, 14);
   finish(bench);
 }
 
