@@ -1,5 +1,6 @@
 // Commits and zeroizes under traffic: every line must check against exactly one key
 #include <algorithm>
+#include <map>
 
 #include "b_common.h"
 
@@ -182,6 +183,29 @@ SME_TEST(b_key_storm, 1, 2) {
   noisy_ports(tb, 0.3);
   for (unsigned keyid = 60; keyid < 66; keyid++) program(bench, keyid, keyid % 2 ? MODE_BYPASS : MODE_XTS, keyid);
 
+  // count bursts of a key ID accepted right around a command on it
+  std::map<unsigned, uint64_t> command_cycle;
+  uint64_t close_calls = 0;
+  auto previous_accept = tb.keys.on_accept;
+  tb.keys.on_accept = [&](KeyCommand& command) {
+    previous_accept(command);
+    if (command.cmd == KCMD_COMMIT || command.cmd == KCMD_ZEROIZE) command_cycle[command.keyid] = command.accept_cycle;
+  };
+  auto near = [&](Burst& burst) {
+    auto found = command_cycle.find(burst.keyid);
+    if (found != command_cycle.end() && burst.addr_cycle <= found->second + 1) close_calls++;
+  };
+  auto previous_ar = tb.cache.on_ar;
+  auto previous_aw = tb.cache.on_aw;
+  tb.cache.on_ar = [&](Burst& burst) {
+    previous_ar(burst);
+    near(burst);
+  };
+  tb.cache.on_aw = [&](Burst& burst) {
+    previous_aw(burst);
+    near(burst);
+  };
+
   uint64_t seed = 1000;
   int commands = 0;
   while (commands < 150) {
@@ -197,4 +221,46 @@ SME_TEST(b_key_storm, 1, 2) {
     tb.tick();
   }
   finish(bench, 1000000);
+  tb.note("bursts accepted in the clock of a command on their key ID or the next: %llu",
+          static_cast<unsigned long long>(close_calls));
+}
+
+// Back-to-back single-line bursts of one key ID on both channels, so AR and AW are valid in the
+// clock a command on that key ID is accepted
+SME_TEST(b_key_race, 1, 2) {
+  Bench bench(tb);
+  tb.set_watchdog(tb.cycle() + 3000000);
+  const unsigned keyid = 70;
+  program(bench, keyid, MODE_XTS, 70);
+  program(bench, 71, MODE_XTS, 71);
+
+  uint64_t close_calls = 0;
+  uint64_t seed = 2000;
+  for (int round = 0; round < 40; round++) {
+    uint64_t base = 0x780000 + (round % 4) * 0x1000;
+    std::vector<BurstPtr> bursts;
+    for (int n = 0; n < 48; n++) {
+      bursts.push_back(write_lines(tb, static_cast<uint16_t>(n % 4), base + (n % 16) * 64, 1, keyid));
+      bursts.push_back(read_lines(tb, static_cast<uint16_t>(n % 4), base + (n % 16) * 64, 1, n % 8 ? keyid : 71));
+    }
+    tb.tick(static_cast<int>(tb.rand(5, 40)));
+    KeyCommandPtr command;
+    if (round % 5 == 4) {
+      command = tb.keys.issue(KCMD_ZEROIZE, keyid);
+    } else {
+      tb.keys.issue(KCMD_LOAD_DATA, 0, 0, make_key(2 * seed));
+      tb.keys.issue(KCMD_LOAD_TWEAK, 0, 0, make_key(2 * seed + 1));
+      command = tb.keys.issue(KCMD_COMMIT, keyid, round % 3 == 1 ? MODE_BYPASS : MODE_XTS);
+      seed++;
+    }
+    tb.drain(400000);
+    tb.check(command->done, "command on key ID %u did not respond", keyid);
+    for (auto& burst : bursts)
+      if (burst->keyid == keyid && burst->addr_cycle + 1 >= command->accept_cycle &&
+          burst->addr_cycle <= command->accept_cycle + 1)
+        close_calls++;
+  }
+  finish(bench);
+  tb.note("bursts accepted within one clock of a command on their key ID: %llu",
+          static_cast<unsigned long long>(close_calls));
 }
