@@ -139,6 +139,36 @@ SME_TEST(b_reg_region, 1, 2) {
   finish(bench);
 }
 
+// ENABLE toggled while bursts stream into the region, the carve-out and plain memory: each burst
+// is checked against the state of its own AR or AW
+SME_TEST(b_reg_enable_traffic, 1, 2) {
+  Bench bench(tb);
+  tb.set_watchdog(tb.cycle() + 2000000);
+  noisy_ports(tb, 0.1);
+  program(bench, 1, MODE_BYPASS, 1);
+  program(bench, 2, MODE_XTS, 2);
+  const uint64_t prot = 0x2'0000'0000ull;
+  const uint64_t meta = 0x1'C000'0000ull;
+  enable_region(bench, prot, 0, meta);
+
+  const uint64_t targets[] = {prot, prot + (1ull << 30) - 0x1000, meta, 0x3'0000'0000ull};
+  for (int round = 0; round < 80; round++) {
+    while (tb.cache.pending() < 24) {
+      uint64_t page = targets[tb.rand(0, 3)];
+      unsigned keyid = static_cast<unsigned>(tb.rand(1, 2));
+      int beats = static_cast<int>(tb.rand(1, 4));
+      uint64_t start = page + tb.rand(0, 60) * 64;
+      if (tb.chance(0.5))
+        write_lines(tb, static_cast<uint16_t>(tb.rand(0, 7)), start, beats, keyid);
+      else
+        read_lines(tb, static_cast<uint16_t>(tb.rand(0, 7)), start, beats, keyid);
+    }
+    bench.score.write_reg(REG_REGION_CTRL, round % 2);
+    tb.tick(static_cast<int>(tb.rand(0, 30)));
+  }
+  finish(bench);
+}
+
 // PROT_SIZE holds any 3-bit value; only ENABLE refuses a size above 4
 SME_TEST(b_reg_size_values, 1) {
   Bench bench(tb);
