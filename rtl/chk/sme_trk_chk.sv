@@ -1,0 +1,265 @@
+// Assertions bound into sme_trk
+module sme_trk_chk
+  import sme_pkg::*;
+  import sme_trk_pkg::*;
+#(
+    parameter int unsigned NUM_TRK = 128,
+    parameter int unsigned NUM_PWT = 128,
+    parameter int unsigned LQ_DEPTH = 32,
+    parameter int unsigned WOQ_DEPTH = 32,
+    localparam int unsigned IDX_W = $clog2(NUM_TRK),
+    localparam int unsigned PWT_W = $clog2(NUM_PWT)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    sme_run_if.dst     run,
+    sme_rd_req_if.dst  rd_req,
+    sme_wr_req_if.dst  wr_req,
+    sme_rsp_if.src     rsp,
+    sme_keyctl_if.trk  keyctl,
+    sme_xts_if.trk     xts,
+    sme_dram_if.client dram,
+
+    input sme_trk_st_e [          NUM_TRK-1:0] e_state,
+    input sme_keyid_t  [          NUM_TRK-1:0] e_keyid,
+    input logic        [          NUM_TRK-1:0] e_xts,
+    input logic        [          NUM_TRK-1:0] e_rmw,
+    input logic        [          NUM_TRK-1:0] e_tw_pend,
+    input logic        [          NUM_TRK-1:0] req_tw,
+    input logic        [          NUM_PWT-1:0] p_valid,
+    input logic        [$clog2(NUM_TRK+1)-1:0] free_count,
+
+    input logic               link_rd_valid,
+    input logic [NUM_TRK-1:0] link_rd_lpred,
+    input logic [NUM_PWT-1:0] link_rd_ppred,
+    input logic [NUM_TRK-1:0] link_rd_ipred,
+    input logic               link_wr_valid,
+    input logic               link_wr_head,
+    input logic [NUM_TRK-1:0] link_wr_lpred,
+    input logic [NUM_PWT-1:0] link_wr_ppred,
+    input logic [NUM_TRK-1:0] link_wr_ipred,
+    input logic               post_valid,
+    input logic [  IDX_W-1:0] post_idx,
+
+    input logic                           lq_push,
+    input logic                           lq_pop,
+    input logic                           lq_head_valid,
+    input logic [ $clog2(LQ_DEPTH+1)-1:0] lq_count,
+    input logic                           woq_push,
+    input logic                           woq_pop,
+    input logic                           woq_head_valid,
+    input logic [$clog2(WOQ_DEPTH+1)-1:0] woq_count,
+    input logic [$clog2(WOQ_DEPTH+1)-1:0] woq_resv,
+    input logic                           eir_push,
+    input logic                           eir_in_ready,
+    input logic [                    1:0] log_in_ready
+);
+
+  logic [NUM_TRK-1:0] entry_valid;
+  logic [NUM_TRK-1:0] entry_busy;
+  logic [  IDX_W-1:0] dram_r_entry;
+  logic [  IDX_W-1:0] dram_ar_entry;
+  logic [  IDX_W-1:0] tw_rsp_entry;
+  logic [  IDX_W-1:0] rd_rsp_entry;
+  logic [  IDX_W-1:0] wr_rsp_entry;
+  logic [  PWT_W-1:0] dram_b_slot;
+
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      entry_valid[i] = (e_state[i] != SME_TST_FREE);
+      entry_busy[i] = entry_valid[i] && (e_keyid[i] == keyctl.hold_keyid) &&
+          (((e_state[i] != SME_TST_DONE) && (e_state[i] != SME_TST_RSP)) || e_tw_pend[i] ||
+           req_tw[i]);
+    end
+  end
+
+  assign dram_r_entry  = IDX_W'(dram.r_idx);
+  assign dram_ar_entry = IDX_W'(dram.ar_idx);
+  assign tw_rsp_entry  = IDX_W'(xts.tw_rsp_entry);
+  assign rd_rsp_entry  = IDX_W'(xts.rd_rsp_entry);
+  assign wr_rsp_entry  = IDX_W'(xts.wr_rsp_entry);
+  assign dram_b_slot   = PWT_W'(dram.b_idx);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Known handshakes
+  a_valid_known :
+  assert property (!$isunknown(
+      {
+        rd_req.ready,
+        wr_req.ready,
+        rsp.r_valid,
+        rsp.b_valid,
+        dram.ar_valid,
+        dram.w_valid,
+        xts.tw_valid,
+        xts.rd_valid,
+        xts.wr_valid,
+        keyctl.trk_busy
+      }
+  ));
+
+  // Nothing accepted while the engine does not run
+  a_rd_ready_run :
+  assert property (rd_req.ready |-> run.run);
+  a_wr_ready_run :
+  assert property (wr_req.ready |-> run.run);
+
+  // Outputs hold until taken
+  a_r_hold :
+  assert property (rsp.r_valid && !rsp.r_ready |=> rsp.r_valid && $stable(
+      {rsp.r_id, rsp.r_data, rsp.r_resp, rsp.r_last, rsp.r_poison}
+  ));
+  a_b_hold :
+  assert property (rsp.b_valid && !rsp.b_ready |=> rsp.b_valid && $stable({rsp.b_id, rsp.b_resp}));
+  a_ar_hold :
+  assert property (dram.ar_valid && !dram.ar_ready |=> dram.ar_valid && $stable(
+      {dram.ar_idx, dram.ar_line}
+  ));
+  a_w_hold :
+  assert property (dram.w_valid && !dram.w_ready |=> dram.w_valid && $stable(
+      {dram.w_idx, dram.w_line, dram.w_data, dram.w_strb, dram.w_poison}
+  ));
+  a_tw_hold :
+  assert property (xts.tw_valid && !xts.tw_ready |=> xts.tw_valid && $stable(
+      {xts.tw_entry, xts.tw_keyid, xts.tw_line}
+  ));
+  a_xrd_hold :
+  assert property (xts.rd_valid && !xts.rd_ready |=> xts.rd_valid && $stable(
+      {xts.rd_entry, xts.rd_keyid, xts.rd_data, xts.rd_tweaks}
+  ));
+  a_xwr_hold :
+  assert property (xts.wr_valid && !xts.wr_ready |=> xts.wr_valid && $stable(
+      {xts.wr_entry, xts.wr_keyid, xts.wr_data, xts.wr_tweaks}
+  ));
+
+  // Requests from the slave port hold too
+  a_rd_req_hold :
+  assert property (rd_req.valid && !rd_req.ready |=> rd_req.valid && $stable(rd_req.req));
+  a_wr_req_hold :
+  assert property (wr_req.valid && !wr_req.ready |=> wr_req.valid && $stable(wr_req.req));
+
+  // Failed beats carry no data
+  a_r_err_zero :
+  assert property (rsp.r_valid && (rsp.r_resp != SME_RESP_OKAY) |-> rsp.r_data == '0);
+  a_r_poison_err :
+  assert property (rsp.r_valid && rsp.r_poison |-> rsp.r_resp == SME_RESP_SLVERR);
+
+  // Responses come back only for work that is out
+  a_dram_r_state :
+  assert property (dram.r_valid |-> e_state[dram_r_entry] == SME_TST_DRAM);
+  a_dram_ar_state :
+  assert property (dram.ar_valid |-> e_state[dram_ar_entry] == SME_TST_DRAM);
+  a_dram_b_slot :
+  assert property (dram.b_valid |-> p_valid[dram_b_slot]);
+  a_tw_rsp_pend :
+  assert property (xts.tw_rsp_valid |-> e_tw_pend[tw_rsp_entry]);
+  a_rd_rsp_state :
+  assert property (xts.rd_rsp_valid |-> e_state[rd_rsp_entry] == SME_TST_DEC);
+  a_wr_rsp_state :
+  assert property (xts.wr_rsp_valid |-> e_state[wr_rsp_entry] == SME_TST_ENC);
+  a_post_state :
+  assert property (post_valid |-> e_state[post_idx] == SME_TST_OUTQ);
+
+  // XTS lines go to DRAM whole
+  a_xts_full_strobes :
+  assert property (dram.w_valid && e_xts[post_idx] |-> dram.w_strb == '1);
+
+  // Entries are either free or in use
+  a_entry_count :
+  assert property (32'(free_count) + 32'($countones(entry_valid)) == NUM_TRK);
+
+  // A new request has at most one predecessor per chain
+  a_link_rd_one :
+  assert property (link_rd_valid |-> $onehot0(
+      {link_rd_lpred, link_rd_ppred}
+  ) && $onehot0(
+      link_rd_ipred
+  ));
+  a_link_wr_one :
+  assert property (link_wr_valid |-> $onehot0({link_wr_lpred, link_wr_ppred}));
+  a_link_wr_no_id :
+  assert property (link_wr_ipred == '0 && (!link_wr_valid || link_wr_head));
+  a_link_idle :
+  assert property (!link_rd_valid && !link_wr_valid |->
+                   {link_rd_lpred, link_rd_ppred, link_wr_lpred, link_wr_ppred} == '0);
+
+  // Queues never overflow
+  a_lq_room :
+  assert property (lq_push && !(lq_pop && lq_head_valid) |-> 32'(lq_count) < LQ_DEPTH);
+  a_woq_room :
+  assert property (woq_push && !(woq_pop && woq_head_valid) |-> 32'(woq_count) < WOQ_DEPTH);
+  a_woq_resv :
+  assert property (32'(woq_count) <= 32'(woq_resv) && 32'(woq_resv) <= WOQ_DEPTH);
+  a_eir_room :
+  assert property (eir_push |-> eir_in_ready);
+
+  // Key drain is never late
+  a_busy_entries :
+  assert property (keyctl.hold_valid && (|entry_busy) |-> keyctl.trk_busy);
+  a_busy_accept :
+  assert property (keyctl.hold_valid && ((rd_req.valid && rd_req.ready &&
+      (rd_req.req.keyid == keyctl.hold_keyid)) || (wr_req.valid && wr_req.ready &&
+      (wr_req.req.keyid == keyctl.hold_keyid))) |-> keyctl.trk_busy);
+
+  // Partial XTS writes only when the mode says so
+  a_rmw_xts :
+  assert property (e_rmw == (e_rmw & e_xts));
+
+  // Log entries lost inside the tracker
+  c_log_drop :
+  cover property ((log_in_ready != 2'b11));
+
+endmodule
+
+bind sme_trk sme_trk_chk #(
+    .NUM_TRK  (NUM_TRK),
+    .NUM_PWT  (NUM_PWT),
+    .LQ_DEPTH (LQ_DEPTH),
+    .WOQ_DEPTH(WOQ_DEPTH)
+) u_trk_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .run           (run),
+    .rd_req        (rd_req),
+    .wr_req        (wr_req),
+    .rsp           (rsp),
+    .keyctl        (keyctl),
+    .xts           (xts),
+    .dram          (dram),
+    .e_state       (e_state),
+    .e_keyid       (e_keyid),
+    .e_xts         (e_xts),
+    .e_rmw         (e_rmw),
+    .e_tw_pend     (e_tw_pend),
+    .req_tw        (req_tw),
+    .p_valid       (p_valid),
+    .free_count    (free_count),
+    .link_rd_valid (link_rd_valid),
+    .link_rd_lpred (link_rd_lpred),
+    .link_rd_ppred (link_rd_ppred),
+    .link_rd_ipred (link_rd_ipred),
+    .link_wr_valid (link_wr_valid),
+    .link_wr_head  (link_wr_head),
+    .link_wr_lpred (link_wr_lpred),
+    .link_wr_ppred (link_wr_ppred),
+    .link_wr_ipred (link_wr_ipred),
+    .post_valid    (post_valid),
+    .post_idx      (post_idx),
+    .lq_push       (u_rdp.lq_push),
+    .lq_pop        (u_rdp.lq_pop),
+    .lq_head_valid (u_rdp.lq_head_valid),
+    .lq_count      (u_rdp.lq_count),
+    .woq_push      (u_wrp.woq_push),
+    .woq_pop       (u_wrp.woq_pop),
+    .woq_head_valid(u_wrp.woq_head_valid),
+    .woq_count     (u_wrp.woq_count),
+    .woq_resv      (u_wrp.woq_resv),
+    .eir_push      (u_wrp.eir_push),
+    .eir_in_ready  (u_wrp.eir_in_ready),
+    .log_in_ready  (log_in_ready)
+);

@@ -1,0 +1,772 @@
+// Line tracker. Every line request from the slave port takes an entry, waits behind
+// older requests to its 64-byte line, goes to DRAM and, in XTS mode, through the
+// cipher, and answers in per-ID order. Writes leave their entry once DRAM has their
+// data and stay in the posted-write table until the DRAM B. Each entry keeps the key
+// ID and mode it was accepted with, and everything after acceptance uses those.
+module sme_trk
+  import sme_pkg::*;
+  import sme_trk_pkg::*;
+#(
+    // Kept so that every unit takes the same parameters from the top level
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned NUM_KEYS = 128,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter int unsigned NUM_TRK = 128,
+    parameter int unsigned NUM_PWT = SME_PWT_MAX,
+    parameter int unsigned NUM_BQ = NUM_TRK / 2,
+    parameter int unsigned LQ_DEPTH = 32,
+    parameter int unsigned WOQ_DEPTH = 32
+) (
+    input logic clk,
+    input logic rst_n,
+
+    sme_run_if.dst    run,
+    sme_cfg_if.dst    cfg,
+    sme_rd_req_if.dst rd_req,
+    sme_wr_req_if.dst wr_req,
+    sme_rsp_if.src    rsp,
+    sme_keyctl_if.trk keyctl,
+    sme_xts_if.trk    xts,
+    sme_dram_if.client dram,
+    sme_log_if.src    log
+);
+
+  localparam int unsigned IDX_W = $clog2(NUM_TRK);
+  localparam int unsigned PWT_W = $clog2(NUM_PWT);
+  localparam int unsigned BQ_W = $clog2(NUM_BQ);
+  localparam int unsigned FREE_CNT_W = $clog2(NUM_TRK + 1);
+  localparam int unsigned LOG_W = $bits(sme_trk_log_t);
+
+  // Entry state
+  sme_trk_st_e [NUM_TRK-1:0] e_state;
+  sme_line_t [NUM_TRK-1:0] e_line;
+  sme_keyid_t [NUM_TRK-1:0] e_keyid;
+  sme_axi_id_t [NUM_TRK-1:0] e_axi_id;
+  logic [NUM_TRK-1:0][BQ_W-1:0] e_bq;
+  logic [NUM_TRK-1:0][IDX_W-1:0] e_lsucc;
+  logic [NUM_TRK-1:0] e_valid;
+  logic [NUM_TRK-1:0] e_wr;
+  logic [NUM_TRK-1:0] e_xts;
+  logic [NUM_TRK-1:0] e_rmw;
+  logic [NUM_TRK-1:0] e_last;
+  logic [NUM_TRK-1:0] e_poison;
+  logic [NUM_TRK-1:0] e_err;
+  logic [NUM_TRK-1:0] e_reject;
+  logic [NUM_TRK-1:0] e_has_tw;
+  logic [NUM_TRK-1:0] e_tw_pend;
+  logic [NUM_TRK-1:0] e_llive;
+  logic [NUM_TRK-1:0] e_lsucc_valid;
+  logic [NUM_TRK-1:0] e_isucc_valid;
+  logic [NUM_TRK-1:0] fin_e;
+  logic fail_valid;
+  logic [IDX_W-1:0] fail_idx;
+
+  // Picker requests and picks
+  logic [NUM_TRK-1:0] req_ar;
+  logic [NUM_TRK-1:0] req_tw;
+  logic [NUM_TRK-1:0] req_wsel_byp;
+  logic [NUM_TRK-1:0] req_wsel_xts;
+  logic [NUM_TRK-1:0] req_wsel_rmw;
+  logic [NUM_TRK-1:0] req_redo;
+  logic [NUM_TRK-1:0] req_rsp;
+  logic [NUM_TRK-1:0] pick_ar;
+  logic [NUM_TRK-1:0] pick_tw;
+  logic [NUM_TRK-1:0] pick_wsel;
+  logic [NUM_TRK-1:0] pick_redo;
+  logic [NUM_TRK-1:0] pick_rsp;
+
+  // Acceptance
+  logic [FREE_CNT_W-1:0] free_count;
+  logic [1:0][IDX_W-1:0] free_head;
+  logic [2:0] free_push;
+  logic [2:0][IDX_W-1:0] free_push_idx;
+  logic rd_acc;
+  logic wr_acc;
+  logic wr_alloc;
+  logic rd_reject;
+  logic wr_skip;
+  logic wr_rmw;
+  logic [IDX_W-1:0] rd_idx;
+  logic [IDX_W-1:0] wr_idx;
+  logic [BQ_W-1:0] wr_bq;
+  logic bq_space;
+
+  // Links
+  logic link_rd_valid;
+  logic [IDX_W-1:0] link_rd_idx;
+  logic link_rd_wait;
+  logic link_rd_head;
+  logic [NUM_TRK-1:0] link_rd_lpred;
+  logic [NUM_PWT-1:0] link_rd_ppred;
+  logic [NUM_TRK-1:0] link_rd_ipred;
+  logic link_wr_valid;
+  logic [IDX_W-1:0] link_wr_idx;
+  logic link_wr_wait;
+  logic link_wr_head;
+  logic [NUM_TRK-1:0] link_wr_lpred;
+  logic [NUM_PWT-1:0] link_wr_ppred;
+  logic [NUM_TRK-1:0] link_wr_ipred;
+
+  // Posted writes
+  logic pwt_slot_avail;
+  logic [PWT_W-1:0] pwt_slot_idx;
+  logic [NUM_PWT-1:0] p_valid;
+  sme_line_t [NUM_PWT-1:0] p_line;
+  logic [NUM_PWT-1:0] p_has_succ;
+  logic [NUM_PWT-1:0] fin_p;
+  logic pwt_wake_valid;
+  logic [IDX_W-1:0] pwt_wake_idx;
+  logic post_valid;
+  logic [IDX_W-1:0] post_idx;
+  logic post_succ_valid;
+  logic [IDX_W-1:0] post_succ;
+  logic post_q_valid;
+  logic [IDX_W-1:0] post_q_idx;
+  logic [PWT_W-1:0] post_q_slot;
+
+  // Datapath events
+  logic direct_valid;
+  logic [IDX_W-1:0] direct_idx;
+  logic rrb_valid;
+  logic [IDX_W-1:0] rrb_idx;
+  sme_rrb_kind_e rrb_kind;
+  logic rsp_done_valid;
+  logic [IDX_W-1:0] rsp_done_idx;
+  logic [NUM_TRK-1:0] rsp_now;
+
+  // Shared buffer ports
+  logic ptb_rd_en_rd;
+  logic [IDX_W-1:0] ptb_rd_addr_rd;
+  logic ptb_rd_en_wr;
+  logic [IDX_W-1:0] ptb_rd_addr_wr;
+  sme_data_t ptb_rd_data;
+  logic ptb_free_wr;
+  logic rrb_free_wr;
+  logic rmw_block;
+  logic rrb_rd_en_wr;
+  logic [IDX_W-1:0] rrb_rd_addr_wr;
+  sme_data_t rrb_rd_data;
+
+  // Issue registers
+  logic ar_valid;
+  logic [IDX_W-1:0] ar_idx;
+  sme_line_t ar_line;
+  sme_line_t ar_pick_line;
+  logic ar_take;
+  logic ar_pick_valid;
+  logic [IDX_W-1:0] ar_pick_idx;
+  logic tw_valid;
+  logic [IDX_W-1:0] tw_idx;
+  sme_keyid_t tw_keyid;
+  sme_line_t tw_line;
+  sme_keyid_t tw_pick_keyid;
+  sme_line_t tw_pick_line;
+  logic tw_take;
+  logic tw_pick_valid;
+  logic [IDX_W-1:0] tw_pick_idx;
+
+  // Log
+  logic log_rd_valid;
+  sme_trk_log_t log_rd;
+  logic log_wr_valid;
+  sme_trk_log_t log_wr;
+  logic [1:0] log_in_ready;
+  logic [1:0] log_out_valid;
+  logic [1:0] log_out_ready;
+  logic [1:0][LOG_W-1:0] log_out;
+  logic log_turn_q;
+  logic log_sel;
+  logic log_valid_q;
+  sme_trk_log_t log_q;
+
+  // Key drain
+  logic [NUM_TRK-1:0] busy_vec;
+  logic busy_q;
+  logic acc_match;
+  logic acc_match_q;
+  logic hold_valid_q;
+  sme_keyid_t hold_keyid_q;
+  logic hold_new;
+  logic hold_new_q;
+
+  // Acceptance
+  assign rd_reject = rd_req.req.reject ||
+      !((rd_req.req.mode == SME_MODE_BYPASS) || (rd_req.req.mode == SME_MODE_XTS));
+  assign wr_skip = wr_req.req.reject || wr_req.req.drop ||
+      !((wr_req.req.mode == SME_MODE_BYPASS) || (wr_req.req.mode == SME_MODE_XTS));
+  assign wr_rmw = (wr_req.req.mode == SME_MODE_XTS) && (wr_req.req.strb != '1);
+
+  // Two free entries are kept back so that both ports can allocate without a priority
+  assign rd_req.ready = run.run && (free_count >= FREE_CNT_W'(2));
+  assign wr_req.ready = run.run && (free_count >= FREE_CNT_W'(2)) && bq_space;
+
+  assign rd_acc = rd_req.valid && rd_req.ready;
+  assign wr_acc = wr_req.valid && wr_req.ready;
+  assign wr_alloc = wr_acc && !wr_skip;
+  assign rd_idx = free_head[0];
+  assign wr_idx = rd_acc ? free_head[1] : free_head[0];
+
+  assign free_push = {fail_valid, post_valid, rsp_done_valid};
+  assign free_push_idx = {fail_idx, post_idx, rsp_done_idx};
+
+  sme_trk_idxq #(
+      .DEPTH     (NUM_TRK),
+      .PUSH      (3),
+      .POP       (2),
+      .RESET_FULL(1'b1)
+  ) u_free (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(free_push),
+      .push_idx  (free_push_idx),
+      .pop_count (2'(rd_acc) + 2'(wr_alloc)),
+      .head      (free_head),
+      .count     (free_count)
+  );
+
+  sme_trk_bq #(
+      .NUM_TRK(NUM_TRK),
+      .NUM_BQ (NUM_BQ)
+  ) u_bq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .acc_valid (wr_acc),
+      .acc_first (wr_req.req.first),
+      .acc_last  (wr_req.req.last),
+      .acc_axi_id(wr_req.req.axi_id),
+      .acc_err   (wr_skip),
+      .acc_alloc (wr_alloc),
+      .acc_slot  (wr_bq),
+      .acc_space (bq_space),
+      .post_valid(post_valid),
+      .post_slot (e_bq[post_idx]),
+      .fail_valid(fail_valid),
+      .fail_slot (e_bq[fail_idx]),
+      .b_valid   (rsp.b_valid),
+      .b_ready   (rsp.b_ready),
+      .b_id      (rsp.b_id),
+      .b_resp    (rsp.b_resp)
+  );
+
+  // Entries
+  sme_trk_ent #(
+      .NUM_TRK(NUM_TRK),
+      .NUM_BQ (NUM_BQ)
+  ) u_ent (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .acc_rd_valid  (rd_acc),
+      .acc_rd_idx    (rd_idx),
+      .acc_rd_req    (rd_req.req),
+      .acc_rd_reject (rd_reject),
+      .acc_wr_valid  (wr_alloc),
+      .acc_wr_idx    (wr_idx),
+      .acc_wr_req    (wr_req.req),
+      .acc_wr_rmw    (wr_rmw),
+      .acc_wr_bq     (wr_bq),
+      .link_rd_valid (link_rd_valid),
+      .link_rd_idx   (link_rd_idx),
+      .link_rd_wait  (link_rd_wait),
+      .link_rd_head  (link_rd_head),
+      .link_rd_lpred (link_rd_lpred),
+      .link_rd_ipred (link_rd_ipred),
+      .link_wr_valid (link_wr_valid),
+      .link_wr_idx   (link_wr_idx),
+      .link_wr_wait  (link_wr_wait),
+      .link_wr_lpred (link_wr_lpred),
+      .pwt_wake_valid(pwt_wake_valid),
+      .pwt_wake_idx  (pwt_wake_idx),
+      .pick_ar       (pick_ar),
+      .pick_tw       (pick_tw),
+      .pick_wsel     (pick_wsel),
+      .pick_redo     (pick_redo),
+      .pick_rsp      (pick_rsp),
+      .direct_valid  (direct_valid),
+      .direct_idx    (direct_idx),
+      .rrb_valid     (rrb_valid),
+      .rrb_idx       (rrb_idx),
+      .rrb_kind      (rrb_kind),
+      .tw_rsp_valid  (xts.tw_rsp_valid),
+      .tw_rsp_idx    (IDX_W'(xts.tw_rsp_entry)),
+      .wr_rsp_valid  (xts.wr_rsp_valid),
+      .wr_rsp_idx    (IDX_W'(xts.wr_rsp_entry)),
+      .post_valid    (post_valid),
+      .post_idx      (post_idx),
+      .rsp_done_valid(rsp_done_valid),
+      .rsp_done_idx  (rsp_done_idx),
+      .e_state       (e_state),
+      .e_line        (e_line),
+      .e_keyid       (e_keyid),
+      .e_axi_id      (e_axi_id),
+      .e_bq          (e_bq),
+      .e_valid       (e_valid),
+      .e_wr          (e_wr),
+      .e_xts         (e_xts),
+      .e_rmw         (e_rmw),
+      .e_last        (e_last),
+      .e_poison      (e_poison),
+      .e_err         (e_err),
+      .e_reject      (e_reject),
+      .e_has_tw      (e_has_tw),
+      .e_tw_pend     (e_tw_pend),
+      .e_llive       (e_llive),
+      .e_lsucc_valid (e_lsucc_valid),
+      .e_lsucc       (e_lsucc),
+      .e_isucc_valid (e_isucc_valid),
+      .req_ar        (req_ar),
+      .req_tw        (req_tw),
+      .req_wsel_byp  (req_wsel_byp),
+      .req_wsel_xts  (req_wsel_xts),
+      .req_wsel_rmw  (req_wsel_rmw),
+      .req_redo      (req_redo),
+      .req_rsp       (req_rsp),
+      .fin_now       (fin_e),
+      .fail_valid    (fail_valid),
+      .fail_idx      (fail_idx)
+  );
+
+  // Links; a write accepted with a read counts as older
+  always_comb begin
+    rsp_now = '0;
+    if (rsp_done_valid) begin
+      rsp_now[rsp_done_idx] = 1'b1;
+    end
+  end
+
+  sme_trk_link #(
+      .NUM_TRK      (NUM_TRK),
+      .NUM_PWT      (NUM_PWT),
+      .ID_CHAIN     (1'b1),
+      .PARTNER_OLDER(1'b1)
+  ) u_link_rd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (rd_acc),
+      .in_idx       (rd_idx),
+      .in_line      (rd_req.req.line),
+      .in_axi_id    (rd_req.req.axi_id),
+      .in_chain     (!rd_reject),
+      .part_valid   (wr_alloc),
+      .part_idx     (wr_idx),
+      .part_line    (wr_req.req.line),
+      .e_valid      (e_valid),
+      .e_wr         (e_wr),
+      .e_line       (e_line),
+      .e_axi_id     (e_axi_id),
+      .e_llive      (e_llive),
+      .e_lsucc_valid(e_lsucc_valid),
+      .e_isucc_valid(e_isucc_valid),
+      .p_valid      (p_valid),
+      .p_line       (p_line),
+      .p_has_succ   (p_has_succ),
+      .fin_e        (fin_e),
+      .fin_p        (fin_p),
+      .rsp_now      (rsp_now),
+      .post_q_valid (post_q_valid),
+      .post_q_idx   (post_q_idx),
+      .post_q_slot  (post_q_slot),
+      .out_valid    (link_rd_valid),
+      .out_idx      (link_rd_idx),
+      .out_wait     (link_rd_wait),
+      .out_head     (link_rd_head),
+      .lpred_e      (link_rd_lpred),
+      .lpred_p      (link_rd_ppred),
+      .ipred_e      (link_rd_ipred)
+  );
+
+  sme_trk_link #(
+      .NUM_TRK      (NUM_TRK),
+      .NUM_PWT      (NUM_PWT),
+      .ID_CHAIN     (1'b0),
+      .PARTNER_OLDER(1'b0)
+  ) u_link_wr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (wr_alloc),
+      .in_idx       (wr_idx),
+      .in_line      (wr_req.req.line),
+      .in_axi_id    (wr_req.req.axi_id),
+      .in_chain     (1'b1),
+      .part_valid   (rd_acc),
+      .part_idx     (rd_idx),
+      .part_line    (rd_req.req.line),
+      .e_valid      (e_valid),
+      .e_wr         (e_wr),
+      .e_line       (e_line),
+      .e_axi_id     (e_axi_id),
+      .e_llive      (e_llive),
+      .e_lsucc_valid(e_lsucc_valid),
+      .e_isucc_valid(e_isucc_valid),
+      .p_valid      (p_valid),
+      .p_line       (p_line),
+      .p_has_succ   (p_has_succ),
+      .fin_e        (fin_e),
+      .fin_p        (fin_p),
+      .rsp_now      (rsp_now),
+      .post_q_valid (post_q_valid),
+      .post_q_idx   (post_q_idx),
+      .post_q_slot  (post_q_slot),
+      .out_valid    (link_wr_valid),
+      .out_idx      (link_wr_idx),
+      .out_wait     (link_wr_wait),
+      .out_head     (link_wr_head),
+      .lpred_e      (link_wr_lpred),
+      .lpred_p      (link_wr_ppred),
+      .ipred_e      (link_wr_ipred)
+  );
+
+  // Posted writes; a link written in the posting cycle moves with the line
+  always_comb begin
+    post_succ_valid = e_lsucc_valid[post_idx];
+    post_succ       = e_lsucc[post_idx];
+    if (link_rd_lpred[post_idx]) begin
+      post_succ_valid = 1'b1;
+      post_succ       = link_rd_idx;
+    end else if (link_wr_lpred[post_idx]) begin
+      post_succ_valid = 1'b1;
+      post_succ       = link_wr_idx;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      post_q_valid <= 1'b0;
+    end else begin
+      post_q_valid <= post_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    post_q_idx  <= post_idx;
+    post_q_slot <= pwt_slot_idx;
+  end
+
+  sme_trk_pwt #(
+      .NUM_TRK(NUM_TRK),
+      .NUM_PWT(NUM_PWT)
+  ) u_pwt (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slot_avail     (pwt_slot_avail),
+      .slot_idx       (pwt_slot_idx),
+      .post_valid     (post_valid),
+      .post_line      (e_line[post_idx]),
+      .post_keyid     (e_keyid[post_idx]),
+      .post_succ_valid(post_succ_valid),
+      .post_succ      (post_succ),
+      .lpred_rd       (link_rd_ppred),
+      .rd_idx         (link_rd_idx),
+      .lpred_wr       (link_wr_ppred),
+      .wr_idx         (link_wr_idx),
+      .b_valid        (dram.b_valid),
+      .b_idx          (dram.b_idx),
+      .b_resp         (dram.b_resp),
+      .p_valid        (p_valid),
+      .p_line         (p_line),
+      .p_has_succ     (p_has_succ),
+      .fin_now        (fin_p),
+      .wake_valid     (pwt_wake_valid),
+      .wake_idx       (pwt_wake_idx),
+      .log_valid      (log_wr_valid),
+      .log_entry      (log_wr)
+  );
+
+  // DRAM reads
+  assign ar_take = !ar_valid || dram.ar_ready;
+
+  sme_trk_pick #(
+      .N(NUM_TRK)
+  ) u_ar_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (req_ar),
+      .req_now    (req_ar),
+      .take       (ar_take),
+      .pick_valid (ar_pick_valid),
+      .pick_onehot(pick_ar),
+      .pick_idx   (ar_pick_idx),
+      // Only the parked-line picker needs to know whether it may pick
+      /* verilator lint_off PINCONNECTEMPTY */
+      .any_q      ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  always_comb begin
+    ar_pick_line = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      ar_pick_line = ar_pick_line | (e_line[i] & {SME_LINE_W{pick_ar[i]}});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_valid <= 1'b0;
+    end else begin
+      ar_valid <= ar_pick_valid || (ar_valid && !dram.ar_ready);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_pick_valid) begin
+      ar_idx  <= ar_pick_idx;
+      ar_line <= ar_pick_line;
+    end
+  end
+
+  assign dram.ar_valid = ar_valid;
+  assign dram.ar_idx = SME_DRAM_IDX_W'(ar_idx);
+  assign dram.ar_line = ar_line;
+
+  // Tweak requests
+  assign tw_take = !tw_valid || xts.tw_ready;
+
+  sme_trk_pick #(
+      .N(NUM_TRK)
+  ) u_tw_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (req_tw),
+      .req_now    (req_tw),
+      .take       (tw_take),
+      .pick_valid (tw_pick_valid),
+      .pick_onehot(pick_tw),
+      .pick_idx   (tw_pick_idx),
+      // Only the parked-line picker needs to know whether it may pick
+      /* verilator lint_off PINCONNECTEMPTY */
+      .any_q      ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  always_comb begin
+    tw_pick_line  = '0;
+    tw_pick_keyid = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      tw_pick_line  = tw_pick_line | (e_line[i] & {SME_LINE_W{pick_tw[i]}});
+      tw_pick_keyid = tw_pick_keyid | (e_keyid[i] & {SME_KEYID_W{pick_tw[i]}});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tw_valid <= 1'b0;
+    end else begin
+      tw_valid <= tw_pick_valid || (tw_valid && !xts.tw_ready);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tw_pick_valid) begin
+      tw_idx   <= tw_pick_idx;
+      tw_keyid <= tw_pick_keyid;
+      tw_line  <= tw_pick_line;
+    end
+  end
+
+  assign xts.tw_valid = tw_valid;
+  assign xts.tw_entry = SME_TRK_IDX_W'(tw_idx);
+  assign xts.tw_keyid = tw_keyid;
+  assign xts.tw_line  = tw_line;
+
+  // Pad and tweak buffer; the read side has its read port first
+  sme_ram_1r1w #(
+      .DEPTH(NUM_TRK),
+      .WIDTH(SME_DATA_W)
+  ) u_ptb (
+      .clk    (clk),
+      .wr_en  (xts.tw_rsp_valid),
+      .wr_addr(IDX_W'(xts.tw_rsp_entry)),
+      .wr_data(xts.tw_rsp_tweaks),
+      .rd_en  (ptb_rd_en_rd || ptb_rd_en_wr),
+      .rd_addr(ptb_rd_en_rd ? ptb_rd_addr_rd : ptb_rd_addr_wr),
+      .rd_data(ptb_rd_data)
+  );
+
+  // Read side
+  sme_trk_rdp #(
+      .NUM_TRK (NUM_TRK),
+      .LQ_DEPTH(LQ_DEPTH)
+  ) u_rdp (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dram_r_valid    (dram.r_valid),
+      .dram_r_idx      (dram.r_idx),
+      .dram_r_data     (dram.r_data),
+      .dram_r_resp     (dram.r_resp),
+      .dram_r_poison   (dram.r_poison),
+      .e_xts           (e_xts),
+      .e_has_tw        (e_has_tw),
+      .e_last          (e_last),
+      .e_err           (e_err),
+      .e_reject        (e_reject),
+      .e_keyid         (e_keyid),
+      .e_line          (e_line),
+      .e_axi_id        (e_axi_id),
+      .req_redo        (req_redo),
+      .req_rsp         (req_rsp),
+      .pick_redo       (pick_redo),
+      .pick_rsp        (pick_rsp),
+      .direct_valid    (direct_valid),
+      .direct_idx      (direct_idx),
+      .rrb_valid       (rrb_valid),
+      .rrb_idx         (rrb_idx),
+      .rrb_kind        (rrb_kind),
+      .rsp_done_valid  (rsp_done_valid),
+      .rsp_done_idx    (rsp_done_idx),
+      .xts_rd_valid    (xts.rd_valid),
+      .xts_rd_ready    (xts.rd_ready),
+      .xts_rd_entry    (xts.rd_entry),
+      .xts_rd_keyid    (xts.rd_keyid),
+      .xts_rd_data     (xts.rd_data),
+      .xts_rd_tweaks   (xts.rd_tweaks),
+      .xts_rd_rsp_valid(xts.rd_rsp_valid),
+      .xts_rd_rsp_entry(xts.rd_rsp_entry),
+      .xts_rd_rsp_data (xts.rd_rsp_data),
+      .ptb_rd_en       (ptb_rd_en_rd),
+      .ptb_rd_addr     (ptb_rd_addr_rd),
+      .ptb_rd_data     (ptb_rd_data),
+      .ptb_free_wr     (ptb_free_wr),
+      .rrb_free_wr     (rrb_free_wr),
+      .rmw_block       (rmw_block),
+      .rrb_rd_en_wr    (rrb_rd_en_wr),
+      .rrb_rd_addr_wr  (rrb_rd_addr_wr),
+      .rrb_rd_data     (rrb_rd_data),
+      .r_valid         (rsp.r_valid),
+      .r_ready         (rsp.r_ready),
+      .r_id            (rsp.r_id),
+      .r_data          (rsp.r_data),
+      .r_resp          (rsp.r_resp),
+      .r_last          (rsp.r_last),
+      .r_poison        (rsp.r_poison),
+      .log_valid       (log_rd_valid),
+      .log_entry       (log_rd)
+  );
+
+  // Write side
+  sme_trk_wrp #(
+      .NUM_TRK  (NUM_TRK),
+      .NUM_PWT  (NUM_PWT),
+      .WOQ_DEPTH(WOQ_DEPTH)
+  ) u_wrp (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .wdb_wr_en       (wr_alloc),
+      .wdb_wr_addr     (wr_idx),
+      .wdb_wr_data     (wr_req.req.data),
+      .wdb_wr_strb     (wr_req.req.strb),
+      .e_keyid         (e_keyid),
+      .e_line          (e_line),
+      .e_poison        (e_poison),
+      .req_wsel_byp    (req_wsel_byp),
+      .req_wsel_xts    (req_wsel_xts),
+      .req_wsel_rmw    (req_wsel_rmw),
+      .pick_wsel       (pick_wsel),
+      .ptb_free_wr     (ptb_free_wr),
+      .ptb_rd_en       (ptb_rd_en_wr),
+      .ptb_rd_addr     (ptb_rd_addr_wr),
+      .ptb_rd_data     (ptb_rd_data),
+      .rrb_free_wr     (rrb_free_wr),
+      .rrb_rd_en       (rrb_rd_en_wr),
+      .rrb_rd_addr     (rrb_rd_addr_wr),
+      .rrb_rd_data     (rrb_rd_data),
+      .rmw_block       (rmw_block),
+      .xts_wr_valid    (xts.wr_valid),
+      .xts_wr_ready    (xts.wr_ready),
+      .xts_wr_entry    (xts.wr_entry),
+      .xts_wr_keyid    (xts.wr_keyid),
+      .xts_wr_data     (xts.wr_data),
+      .xts_wr_tweaks   (xts.wr_tweaks),
+      .xts_wr_rsp_valid(xts.wr_rsp_valid),
+      .xts_wr_rsp_entry(xts.wr_rsp_entry),
+      .xts_wr_rsp_data (xts.wr_rsp_data),
+      .dram_w_valid    (dram.w_valid),
+      .dram_w_ready    (dram.w_ready),
+      .dram_w_idx      (dram.w_idx),
+      .dram_w_line     (dram.w_line),
+      .dram_w_data     (dram.w_data),
+      .dram_w_strb     (dram.w_strb),
+      .dram_w_poison   (dram.w_poison),
+      .slot_avail      (pwt_slot_avail),
+      .slot_idx        (pwt_slot_idx),
+      .post_valid      (post_valid),
+      .post_idx        (post_idx)
+  );
+
+  // Log: one small queue per source, taken in turn
+  for (genvar k = 0; k < 2; k++) begin : g_log
+    sme_fifo #(
+        .WIDTH(LOG_W),
+        .DEPTH(4)
+    ) u_log_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid ((k == 0) ? log_rd_valid : log_wr_valid),
+        .in_ready (log_in_ready[k]),
+        .in_data  ((k == 0) ? log_rd : log_wr),
+        .out_valid(log_out_valid[k]),
+        .out_ready(log_out_ready[k]),
+        .out_data (log_out[k]),
+        // Entries that find the queue full are dropped; the checker covers that case
+        /* verilator lint_off PINCONNECTEMPTY */
+        .count    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+  end
+
+  assign log_sel = log_out_valid[1] && (!log_out_valid[0] || log_turn_q);
+  assign log_out_ready = log_sel ? 2'b10 : {1'b0, log_out_valid[0]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      log_valid_q <= 1'b0;
+      log_turn_q  <= 1'b0;
+    end else begin
+      log_valid_q <= |log_out_valid;
+      if (|log_out_valid) begin
+        log_turn_q <= !log_sel;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    log_q <= log_out[log_sel];
+  end
+
+  assign log.valid     = log_valid_q;
+  assign log.log_class = log_q.log_class;
+  assign log.line      = log_q.line;
+  assign log.keyid     = log_q.keyid;
+
+  // Key drain. The entry scan is a cycle old, so lines accepted in the last two
+  // cycles and a key ID that has just changed count as busy on their own.
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      busy_vec[i] = e_valid[i] && (e_keyid[i] == keyctl.hold_keyid) &&
+          (((e_state[i] != SME_TST_DONE) && (e_state[i] != SME_TST_RSP)) ||
+           e_tw_pend[i] || req_tw[i]);
+    end
+  end
+
+  assign acc_match = (rd_acc && (rd_req.req.keyid == keyctl.hold_keyid)) ||
+                     (wr_acc && (wr_req.req.keyid == keyctl.hold_keyid));
+  assign hold_new = keyctl.hold_valid && (!hold_valid_q || (keyctl.hold_keyid != hold_keyid_q));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q       <= 1'b0;
+      acc_match_q  <= 1'b0;
+      hold_valid_q <= 1'b0;
+      hold_keyid_q <= '0;
+      hold_new_q   <= 1'b0;
+    end else begin
+      busy_q       <= |busy_vec;
+      acc_match_q  <= acc_match;
+      hold_valid_q <= keyctl.hold_valid;
+      hold_keyid_q <= keyctl.hold_keyid;
+      hold_new_q   <= hold_new;
+    end
+  end
+
+  assign keyctl.trk_busy = keyctl.hold_valid &&
+      (busy_q || acc_match || acc_match_q || hold_new || hold_new_q);
+
+endmodule

@@ -1,0 +1,128 @@
+// Round-robin pick of one request per clock, in two stages. The first stage keeps
+// the two lowest requests of every group; the second drops those that no longer
+// request and takes the first group after the last winner. Because the winner's
+// state changes in the cycle it is picked, a stale first-stage choice is simply
+// replaced by its group's second.
+module sme_trk_pick #(
+    parameter int unsigned N = 128,
+    parameter int unsigned GROUP = 8,
+    localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic [    N-1:0] req,
+    input  logic [    N-1:0] req_now,
+    input  logic             take,
+    output logic             pick_valid,
+    output logic [    N-1:0] pick_onehot,
+    output logic [IDX_W-1:0] pick_idx,
+    output logic             any_q
+);
+
+  localparam int unsigned GROUPS = (N + GROUP - 1) / GROUP;
+  localparam int unsigned PAD = GROUPS * GROUP;
+  localparam int unsigned GSEL_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+
+  logic [PAD-1:0] req_pad;
+  logic [PAD-1:0] now_pad;
+  logic [PAD-1:0] first_d;
+  logic [PAD-1:0] second_d;
+  logic [PAD-1:0] first_q;
+  logic [PAD-1:0] second_q;
+  logic [PAD-1:0] cand;
+  logic [PAD-1:0] win;
+  logic [GROUPS-1:0] group_any;
+  logic [GROUPS-1:0] group_after;
+  logic [GROUPS-1:0] group_sel;
+  logic [GSEL_W-1:0] group_idx;
+  logic [GSEL_W-1:0] ptr_q;
+
+  function automatic logic [GROUP-1:0] lowest_in_group(logic [GROUP-1:0] bits);
+    return bits & (~bits + GROUP'(1));
+  endfunction
+
+  function automatic logic [GROUPS-1:0] lowest_group(logic [GROUPS-1:0] bits);
+    return bits & (~bits + GROUPS'(1));
+  endfunction
+
+  assign req_pad = PAD'(req);
+  assign now_pad = PAD'(req_now);
+
+  // Stage one
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      first_d[g*GROUP+:GROUP] = lowest_in_group(req_pad[g*GROUP+:GROUP]);
+      second_d[g*GROUP+:GROUP] =
+          lowest_in_group(req_pad[g*GROUP+:GROUP] & ~first_d[g*GROUP+:GROUP]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_q  <= '0;
+      second_q <= '0;
+      any_q    <= 1'b0;
+    end else begin
+      first_q  <= first_d;
+      second_q <= second_d;
+      any_q    <= |req;
+    end
+  end
+
+  // Stage two
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      if (|(first_q[g*GROUP+:GROUP] & now_pad[g*GROUP+:GROUP])) begin
+        cand[g*GROUP+:GROUP] = first_q[g*GROUP+:GROUP] & now_pad[g*GROUP+:GROUP];
+      end else begin
+        cand[g*GROUP+:GROUP] = second_q[g*GROUP+:GROUP] & now_pad[g*GROUP+:GROUP];
+      end
+      group_any[g]   = |cand[g*GROUP+:GROUP];
+      group_after[g] = group_any[g] && (GSEL_W'(g) >= ptr_q);
+    end
+  end
+
+  assign group_sel = (|group_after) ? lowest_group(group_after) : lowest_group(group_any);
+
+  always_comb begin
+    group_idx = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (group_sel[g]) begin
+        group_idx = group_idx | GSEL_W'(g);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      win[g*GROUP+:GROUP] = cand[g*GROUP+:GROUP] & {GROUP{group_sel[g] && take}};
+    end
+  end
+
+  assign pick_onehot = win[N-1:0];
+  assign pick_valid  = take && (|group_any);
+
+  always_comb begin
+    pick_idx = '0;
+    for (int i = 0; i < N; i++) begin
+      if (win[i]) begin
+        pick_idx = pick_idx | IDX_W'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ptr_q <= '0;
+    end else if (pick_valid) begin
+      ptr_q <= (group_idx == GSEL_W'(GROUPS - 1)) ? '0 : group_idx + 1'b1;
+    end
+  end
+
+  // Padding bits never request
+  if (PAD > N) begin : g_pad_unused
+    logic unused_pad;
+    assign unused_pad = ^{win[PAD-1:N]};
+  end
+
+endmodule

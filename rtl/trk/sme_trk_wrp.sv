@@ -1,0 +1,294 @@
+// Write side of the tracker: the write data buffer, XTS encryption with its merge
+// for partial lines, and the DRAM write queue. A line is picked only when the queue
+// has a place reserved for it, because the cipher result arrives a fixed time later
+// and cannot wait. The queue hands each line to DRAM with a posted-write slot.
+module sme_trk_wrp
+  import sme_pkg::*;
+#(
+    parameter int unsigned NUM_TRK = 128,
+    parameter int unsigned NUM_PWT = 128,
+    parameter int unsigned WOQ_DEPTH = 32,
+    localparam int unsigned IDX_W = $clog2(NUM_TRK),
+    localparam int unsigned PWT_W = $clog2(NUM_PWT)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // W data of accepted lines
+    input logic                  wdb_wr_en,
+    input logic      [IDX_W-1:0] wdb_wr_addr,
+    input sme_data_t             wdb_wr_data,
+    input sme_strb_t             wdb_wr_strb,
+
+    // Entry state
+    input  sme_keyid_t [NUM_TRK-1:0] e_keyid,
+    input  sme_line_t  [NUM_TRK-1:0] e_line,
+    input  logic       [NUM_TRK-1:0] e_poison,
+    input  logic       [NUM_TRK-1:0] req_wsel_byp,
+    input  logic       [NUM_TRK-1:0] req_wsel_xts,
+    input  logic       [NUM_TRK-1:0] req_wsel_rmw,
+    output logic       [NUM_TRK-1:0] pick_wsel,
+
+    // Buffers shared with the read side
+    input  logic                  ptb_free_wr,
+    output logic                  ptb_rd_en,
+    output logic      [IDX_W-1:0] ptb_rd_addr,
+    input  sme_data_t             ptb_rd_data,
+    input  logic                  rrb_free_wr,
+    output logic                  rrb_rd_en,
+    output logic      [IDX_W-1:0] rrb_rd_addr,
+    input  sme_data_t             rrb_rd_data,
+    output logic                  rmw_block,
+
+    // XTS encryption
+    output logic         xts_wr_valid,
+    input  logic         xts_wr_ready,
+    output sme_trk_idx_t xts_wr_entry,
+    output sme_keyid_t   xts_wr_keyid,
+    output sme_data_t    xts_wr_data,
+    output sme_data_t    xts_wr_tweaks,
+    input  logic         xts_wr_rsp_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Index bits above the entry count are always zero
+    input  sme_trk_idx_t xts_wr_rsp_entry,
+    // verilator lint_on UNUSEDSIGNAL
+    input  sme_data_t    xts_wr_rsp_data,
+
+    // DRAM write
+    output logic          dram_w_valid,
+    input  logic          dram_w_ready,
+    output sme_dram_idx_t dram_w_idx,
+    output sme_line_t     dram_w_line,
+    output sme_data_t     dram_w_data,
+    output sme_strb_t     dram_w_strb,
+    output logic          dram_w_poison,
+
+    // Posted-write slot and the post
+    input  logic             slot_avail,
+    input  logic [PWT_W-1:0] slot_idx,
+    output logic             post_valid,
+    output logic [IDX_W-1:0] post_idx
+);
+
+  localparam int unsigned EIR_W = IDX_W + SME_KEYID_W + 2 * SME_DATA_W;
+  localparam int unsigned WOQ_W = IDX_W + SME_STRB_W + SME_DATA_W;
+  localparam int unsigned WOQ_CNT_W = $clog2(WOQ_DEPTH + 1);
+  localparam int unsigned EIR_DEPTH = 2;
+  localparam int unsigned EIR_CNT_W = $clog2(EIR_DEPTH + 1);
+
+  typedef enum logic [1:0] {
+    WSEL_BYP = 2'd0,
+    WSEL_XTS = 2'd1,
+    WSEL_RMW = 2'd2
+  } wsel_kind_e;
+
+  logic       [              NUM_TRK-1:0] req_any;
+  logic       [              NUM_TRK-1:0] req_now;
+  logic                                   take;
+  logic                                   pick_valid;
+  logic       [                IDX_W-1:0] pick_idx;
+  wsel_kind_e                             pick_kind;
+  sme_keyid_t                             pick_keyid;
+  logic                                   rmw_any_q;
+  logic                                   xts_ok;
+  logic                                   rmw_ok;
+
+  // Read stage, one cycle after the pick
+  logic                                   x1_valid;
+  logic       [                IDX_W-1:0] x1_idx;
+  wsel_kind_e                             x1_kind;
+  sme_keyid_t                             x1_keyid;
+  logic                                   x1_byp_hold;
+  logic       [SME_STRB_W+SME_DATA_W-1:0] wdb_rd_data;
+  sme_strb_t                              wdb_strb;
+  sme_data_t                              wdb_data;
+  sme_data_t                              merged;
+
+  // Encryption input queue
+  logic                                   eir_push;
+  logic                                   eir_in_ready;
+  logic                                   eir_out_valid;
+  logic       [                EIR_W-1:0] eir_out;
+  logic       [            EIR_CNT_W-1:0] eir_count;
+  logic                                   eir_ok;
+
+  // DRAM write queue
+  logic                                   woq_push;
+  logic       [                WOQ_W-1:0] woq_push_data;
+  logic                                   woq_pop;
+  logic                                   woq_head_valid;
+  logic       [                WOQ_W-1:0] woq_head;
+  logic       [            WOQ_CNT_W-1:0] woq_count;
+  logic       [            WOQ_CNT_W-1:0] woq_resv;
+  logic       [                IDX_W-1:0] woq_head_idx;
+
+  // Write data buffer
+  sme_ram_1r1w #(
+      .DEPTH(NUM_TRK),
+      .WIDTH(SME_STRB_W + SME_DATA_W)
+  ) u_wdb (
+      .clk    (clk),
+      .wr_en  (wdb_wr_en),
+      .wr_addr(wdb_wr_addr),
+      .wr_data({wdb_wr_strb, wdb_wr_data}),
+      .rd_en  (pick_valid),
+      .rd_addr(pick_idx),
+      .rd_data(wdb_rd_data)
+  );
+
+  assign wdb_strb = wdb_rd_data[SME_DATA_W+:SME_STRB_W];
+  assign wdb_data = wdb_rd_data[SME_DATA_W-1:0];
+
+  // Pick
+  assign eir_ok = ({1'b0, eir_count} + (EIR_CNT_W + 1)'(x1_valid && (x1_kind != WSEL_BYP)) -
+                   (EIR_CNT_W + 1)'(eir_out_valid && xts_wr_ready)) < (EIR_CNT_W + 1)'(EIR_DEPTH);
+  assign xts_ok = eir_ok && ptb_free_wr;
+  assign rmw_ok = xts_ok && rrb_free_wr;
+  assign take = (woq_resv != WOQ_CNT_W'(WOQ_DEPTH)) && !x1_byp_hold;
+
+  assign req_any = req_wsel_byp | req_wsel_xts | req_wsel_rmw;
+  assign req_now = req_wsel_byp | (req_wsel_xts & {NUM_TRK{xts_ok}}) |
+                   (req_wsel_rmw & {NUM_TRK{rmw_ok}});
+
+  sme_trk_pick #(
+      .N(NUM_TRK)
+  ) u_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (req_any),
+      .req_now    (req_now),
+      .take       (take),
+      .pick_valid (pick_valid),
+      .pick_onehot(pick_wsel),
+      .pick_idx   (pick_idx),
+      // Only the parked-line picker needs to know whether it may pick
+      /* verilator lint_off PINCONNECTEMPTY */
+      .any_q      ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  always_comb begin
+    pick_keyid = '0;
+    pick_kind  = WSEL_BYP;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      pick_keyid = pick_keyid | (e_keyid[i] & {SME_KEYID_W{pick_wsel[i]}});
+      if (pick_wsel[i] && req_wsel_xts[i]) begin
+        pick_kind = WSEL_XTS;
+      end
+      if (pick_wsel[i] && req_wsel_rmw[i]) begin
+        pick_kind = WSEL_RMW;
+      end
+    end
+  end
+
+  // The read side must leave the buffer read port to a merge that can go
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rmw_any_q <= 1'b0;
+    end else begin
+      rmw_any_q <= |req_wsel_rmw;
+    end
+  end
+
+  assign rmw_block   = rmw_any_q && take && rmw_ok;
+
+  assign ptb_rd_en   = pick_valid && (pick_kind != WSEL_BYP);
+  assign ptb_rd_addr = pick_idx;
+  assign rrb_rd_en   = pick_valid && (pick_kind == WSEL_RMW);
+  assign rrb_rd_addr = pick_idx;
+
+  // Read stage
+  assign x1_byp_hold = x1_valid && (x1_kind == WSEL_BYP) && xts_wr_rsp_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      x1_valid <= 1'b0;
+    end else begin
+      x1_valid <= pick_valid || x1_byp_hold;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_valid) begin
+      x1_idx   <= pick_idx;
+      x1_kind  <= pick_kind;
+      x1_keyid <= pick_keyid;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < SME_STRB_W; b++) begin
+      merged[b*8+:8] = wdb_strb[b] ? wdb_data[b*8+:8] : rrb_rd_data[b*8+:8];
+    end
+  end
+
+  // Encryption input
+  assign eir_push = x1_valid && (x1_kind != WSEL_BYP);
+
+  sme_fifo #(
+      .WIDTH(EIR_W),
+      .DEPTH(EIR_DEPTH)
+  ) u_eir (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (eir_push),
+      .in_ready (eir_in_ready),
+      .in_data  ({x1_idx, x1_keyid, (x1_kind == WSEL_RMW) ? merged : wdb_data, ptb_rd_data}),
+      .out_valid(eir_out_valid),
+      .out_ready(xts_wr_ready),
+      .out_data (eir_out),
+      .count    (eir_count)
+  );
+
+  assign xts_wr_valid  = eir_out_valid;
+  assign xts_wr_entry  = SME_TRK_IDX_W'(eir_out[EIR_W-1-:IDX_W]);
+  assign xts_wr_keyid  = eir_out[2*SME_DATA_W+:SME_KEYID_W];
+  assign xts_wr_data   = eir_out[SME_DATA_W+:SME_DATA_W];
+  assign xts_wr_tweaks = eir_out[SME_DATA_W-1:0];
+
+  // DRAM write queue: cipher results first, because they cannot wait
+  always_comb begin
+    woq_push      = 1'b0;
+    woq_push_data = {x1_idx, wdb_strb, wdb_data};
+    if (xts_wr_rsp_valid) begin
+      woq_push      = 1'b1;
+      woq_push_data = {IDX_W'(xts_wr_rsp_entry), {SME_STRB_W{1'b1}}, xts_wr_rsp_data};
+    end else if (x1_valid && (x1_kind == WSEL_BYP)) begin
+      woq_push = 1'b1;
+    end
+  end
+
+  sme_trk_lineq #(
+      .DEPTH(WOQ_DEPTH),
+      .WIDTH(WOQ_W)
+  ) u_woq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (woq_push),
+      .push_data (woq_push_data),
+      .pop       (woq_pop),
+      .head_valid(woq_head_valid),
+      .head_data (woq_head),
+      .count     (woq_count)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      woq_resv <= '0;
+    end else begin
+      woq_resv <= woq_resv + WOQ_CNT_W'(pick_valid) - WOQ_CNT_W'(woq_pop);
+    end
+  end
+
+  assign woq_head_idx  = woq_head[WOQ_W-1-:IDX_W];
+  assign dram_w_valid  = woq_head_valid && slot_avail;
+  assign dram_w_idx    = SME_DRAM_IDX_W'(slot_idx);
+  assign dram_w_line   = e_line[woq_head_idx];
+  assign dram_w_data   = woq_head[SME_DATA_W-1:0];
+  assign dram_w_strb   = woq_head[SME_DATA_W+:SME_STRB_W];
+  assign dram_w_poison = e_poison[woq_head_idx];
+  assign woq_pop       = dram_w_valid && dram_w_ready;
+  assign post_valid    = woq_pop;
+  assign post_idx      = woq_head_idx;
+
+endmodule
