@@ -2,7 +2,7 @@
 # Builds the top-level testbench and runs its tests
 #
 #   dv/tb/run_tests.sh [--config default|keys16|trk32] [--build DIR] [--jobs N]
-#                      [--timeout SECONDS] [--rtl FILELIST] [TEST[:SEED] ...]
+#                      [--timeout SECONDS] [--rtl FILELIST] [--no-build] [TEST[:SEED] ...]
 #
 # Without TEST arguments every registered test runs on each of its seeds.
 
@@ -14,6 +14,7 @@ build=""
 jobs=2
 timeout=900
 rtl_list=""
+rebuild=1
 selected=()
 
 while [ $# -gt 0 ]; do
@@ -23,7 +24,8 @@ while [ $# -gt 0 ]; do
     --jobs) jobs=$2; shift 2 ;;
     --timeout) timeout=$2; shift 2 ;;
     --rtl) rtl_list=$2; shift 2 ;;
-    -h|--help) sed -n '2,7p' "$0"; exit 0 ;;
+    --no-build) rebuild=0; shift ;;
+    -h|--help) sed -n '2,8p' "$0"; exit 0 ;;
     *) selected+=("$1"); shift ;;
   esac
 done
@@ -67,14 +69,21 @@ for f in "$root"/dv/tb/*.cpp "$root"/dv/ref/*.cpp "$root"/dv/tests/*.cpp; do
 done
 
 # Build; Verilator skips the steps whose inputs did not change
-echo "building $build"
-(cd "$root" && verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-  -O2 -Wno-fatal --top-module sme_top "${params[@]}" -Mdir "$build/obj" -o "$build/sme_tb" \
-  -CFLAGS "-std=c++17 -O2 -I$root/dv/tb -I$root/dv/ref $defines" -LDFLAGS -lcrypto \
-  "${rtl_args[@]}" "${sources[@]}") >"$build/build.log" 2>&1
-if [ $? -ne 0 ] || [ ! -x "$build/sme_tb" ]; then
-  tail -40 "$build/build.log"
-  echo "FAIL build (log in $build/build.log)"
+if [ $rebuild -eq 1 ]; then
+  echo "building $build"
+  (cd "$root" && verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+    -O2 -Wno-fatal --top-module sme_top "${params[@]}" -Mdir "$build/obj" -o "$build/sme_tb" \
+    -CFLAGS "-std=c++17 -O2 -I$root/dv/tb -I$root/dv/ref $defines" -LDFLAGS -lcrypto \
+    "${rtl_args[@]}" "${sources[@]}") >"$build/build.log" 2>&1
+  if [ $? -ne 0 ] || [ ! -x "$build/sme_tb" ]; then
+    tail -40 "$build/build.log"
+    echo "FAIL build (log in $build/build.log)"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+fi
+if [ ! -x "$build/sme_tb" ]; then
+  echo "FAIL no testbench binary in $build"
   echo "0 passed, 1 failed"
   exit 1
 fi
