@@ -1,0 +1,146 @@
+Design review
+=============
+
+The plan was reviewed before design work by readers who had only the
+requirements and the plan, and who worked concrete cases through it. A later
+second reading added cases R1 to R6. Each row below gives the failing case,
+its severity, the fix now in the specification, and the test or run that
+covers it. Where the covering test does not exist yet, the row says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 7 30 19
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Eight cold 16 GiB demand walks fill all 32 MSHRs with verified nodes
+       that wait for victim ways, while the dirty victims wait for those same
+       nodes as parents. Deadlock.
+     - high
+     - Evictions never allocate. The victim moves to the write-back buffer at
+       once and its eviction walk bumps the parent's version wherever the
+       parent is, or writes uncached ancestors straight through. Demand walks
+       get their whole chain of MSHRs at once, and 7 MSHRs are kept for walks.
+     - Metadata protocol model (``make model``). Top-level stress test not
+       yet built (integrity mode).
+   * - 2
+     - A partly valid MAC line in the write-back buffer is read for a slot it
+       never held.
+     - high
+     - Partly valid MAC lines are written back with strobes on their valid
+       slots, and a miss that finds its line in the write-back buffer waits
+       for the DRAM B and fetches it.
+     - Not yet built (integrity mode).
+   * - 3
+     - A key ID changes mode while one of its bursts is half split, so the
+       burst runs under two states.
+     - high
+     - Mode, key and region are checked once per burst. A key update lets a
+       begun burst finish and stalls that key ID's next burst at the slave
+       port until the update is applied.
+     - Key-under-traffic tests (``make test``).
+   * - 4
+     - A same-ID read burst spans a page, and the page's overflow waits for
+       lines that wait for their AXI turn. Deadlock.
+     - high
+     - A line counts as finished once its result is in the line buffer. The
+       AXI response can come later.
+     - Not yet built (re-encryption).
+   * - 5
+     - One key ID re-encrypting a page fails every line that another key ID
+       wrote.
+     - high
+     - Each MAC slot records its writer's key ID, and re-encryption uses it.
+       A line that cannot be re-encrypted is logged in its own class, which
+       does not trigger lockdown.
+     - Not yet built (re-encryption).
+   * - 6
+     - A read's DRAM fetch goes out before its page overflows and is then
+       checked against the new major.
+     - high
+     - The page hold covers requests not yet sent to DRAM. Those already sent
+       finish under the current counters first.
+     - Not yet built (re-encryption).
+   * - 7
+     - A dirty counter line whose parent walk fails is dropped and later
+       refetched with an older minor, so a line replays and an IV repeats.
+     - high
+     - A dirty line is never dropped. Its eviction is retried once, and a
+       second failure locks integrity mode down.
+     - Metadata protocol model (``make model``). Top-level test not yet built.
+   * - 8
+     - One shared line buffer needs two writes and two reads per line, which
+       caps XTS at 75 % and GCM at 50 %.
+     - high
+     - Three 1R1W buffers (write data, pads and tweaks, read returns), and
+       write ciphertext goes straight to the DRAM queue.
+     - XTS throughput measurement (``make test``).
+   * - 9
+     - Cold integrity writes hold entries for a walk and a DRAM round trip,
+       about 170 entries at 75 % against 128.
+     - high
+     - Writes are posted. The entry is freed when the ciphertext reaches the
+       master port, and a posted-write table keeps same-line order until the
+       DRAM B.
+     - Posted writes run in every write test (``make test``). GCM stream
+       measurement not yet built.
+   * - 10
+     - A round stage that selects encrypt or decrypt, with its key step, may
+       not fit 1.67 ns at the slow corner.
+     - high
+     - The round stage is synthesized and timed alone before the lanes are
+       replicated.
+     - Round-stage timing run (``syn/round``), see the README.
+   * - 11
+     - Hammering one line overflowed every 63 writes.
+     - medium
+     - The overflowing write's data becomes its line's minor-0 content.
+     - Not yet built (re-encryption).
+   * - 12
+     - A region build per test would overrun CI.
+     - medium
+     - Tests share one build across phases, and the 16 GiB build runs only in
+       the size-range tests.
+     - Not yet built (integrity mode).
+   * - R1
+     - A line that failed re-encryption was rewritten with the complement of
+       its valid tag. A bus attacker complements the slot back and the line
+       passes.
+     - high
+     - A failed line is rewritten as zero ciphertext with an all-zero tag, so
+       no value derived from a valid tag ever leaves the chip.
+     - Not yet built (re-encryption).
+   * - R2
+     - The overflowing write was encrypted under the key ID recorded for its
+       line, which is its previous owner's.
+     - high
+     - The overflowing line is encrypted under the write's own key ID, which
+       is recorded in its slot. Its old content is not decrypted.
+     - Not yet built (re-encryption).
+   * - R3
+     - The page hold caught a write that had already taken its minor, so the
+       re-encryption checked stale ciphertext against the new minor.
+     - high
+     - The hold catches only requests that have not taken a counter. A write
+       that has taken one finishes, tag and DRAM B included, before the page
+       is handed over.
+     - Not yet built (re-encryption).
+   * - R5
+     - A second region build left trusted lines of the old tree in the
+       metadata cache.
+     - medium
+     - Before its first write, a build drains running evictions and
+       invalidates the metadata cache and write-back buffer without writing
+       them back.
+     - Not yet built (integrity mode).
+   * - R6
+     - Reset of the engine alone leaves the controller holding a write
+       address without its data, so every later write lands one line late.
+     - high
+     - ``rst_n`` must also reset both neighbours' AXI port logic, which
+       discard every outstanding transfer. The testbench models do so.
+     - Reset-in-traffic tests (``make test``).

@@ -1,0 +1,208 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into dv/mutants.tsv, or run the active rows."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants.tsv"
+FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "active", "note"]
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("eq_to_ne", r"==", "!="),
+    ("ne_to_eq", r"!=", "=="),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("not_dropped", r"!(?=[\w(])", ""),
+    ("inv_dropped", r"~(?=[\w(])", ""),
+    ("ge_to_gt", r">=", ">"),
+    ("lt_to_le", r"(?<![<=])<(?![<=])", "<="),
+    ("gt_to_ge", r"(?<![>=-])>(?![>=])", ">="),
+    ("plus_to_minus", r"(?<=\s)\+(?=\s)", "-"),
+    ("minus_to_plus", r"(?<=\s)-(?=\s)", "+"),
+    ("xor_to_or", r"(?<=\s)\^(?=\s)", "|"),
+    ("and_to_or_bit", r"(?<=\s)&(?=\s)", "|"),
+    ("or_to_and_bit", r"(?<=\s)\|(?=\s)", "&"),
+]
+
+CONTROL = re.compile(
+    r"\b(if|case|valid|ready|state|busy|hold|full|empty|count|ptr|grant|done|last|err|reject|drop|free|wait|pend|credit|age)\w*",
+    re.IGNORECASE,
+)
+SKIP = re.compile(r"^\s*(//|logic\b|input\b|output\b|localparam\b|parameter\b|import\b|module\b|typedef\b|`)")
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE, newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def candidates(unit):
+    found = []
+    folder = os.path.join("rtl", unit)
+    for name in sorted(os.listdir(folder)):
+        if not name.endswith(".sv"):
+            continue
+        path = os.path.join(folder, name)
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                code = text.split("//")[0]
+                if SKIP.match(text) or not code.strip():
+                    continue
+                for operator, pattern, replacement in OPERATORS:
+                    if re.search(pattern, code):
+                        found.append((path, number, text.rstrip("\n")))
+                        break
+    return found
+
+
+def shuffled(lines, seed):
+    # shuf with a keyed stream makes the draw repeatable
+    stream = subprocess.run(
+        ["bash", "-c", f"openssl enc -aes-256-ctr -pass pass:{seed} -nosalt -pbkdf2 </dev/zero 2>/dev/null | head -c 1048576"],
+        capture_output=True,
+        check=True,
+    ).stdout
+    random_file = os.path.join(os.environ.get("TMPDIR", "/tmp"), f"sme_shuf_{seed}")
+    with open(random_file, "wb") as handle:
+        handle.write(stream)
+    text = "\n".join(f"{path}:{number}" for path, number, _ in lines) + "\n"
+    out = subprocess.run(
+        ["shuf", f"--random-source={random_file}"], input=text, capture_output=True, text=True, check=True
+    ).stdout
+    order = [entry for entry in out.split("\n") if entry]
+    index = {f"{path}:{number}": (path, number, line) for path, number, line in lines}
+    return [index[entry] for entry in order]
+
+
+def mutate(text, salt):
+    code = text.split("//")[0]
+    start = salt % len(OPERATORS)
+    for step in range(len(OPERATORS)):
+        operator, pattern, replacement = OPERATORS[(start + step) % len(OPERATORS)]
+        match = re.search(pattern, code)
+        if match:
+            return operator, text[: match.start()] + replacement + text[match.end() :]
+    return None, None
+
+
+def draw(args):
+    rows = read_table()
+    if any(row["unit"] == args.unit for row in rows):
+        sys.exit(f"{args.unit} already has rows; later draws only add units")
+    lines = candidates(args.unit)
+    control = [entry for entry in lines if CONTROL.search(entry[2].split("//")[0])]
+    data = [entry for entry in lines if entry not in control]
+    want_control = (args.count + 1) // 2
+    picked = shuffled(control, f"{args.seed}-c")[:want_control]
+    picked += shuffled(data, f"{args.seed}-d")[: args.count - len(picked)]
+    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    for path, number, text in picked:
+        operator, new = mutate(text, number)
+        rows.append(
+            {
+                "id": str(next_id),
+                "unit": args.unit,
+                "kind": "control" if (path, number, text) in control else "data",
+                "file": path,
+                "line": str(number),
+                "operator": operator,
+                "old": text.strip(),
+                "new": new.strip(),
+                "test": args.test,
+                "active": "no",
+                "note": "",
+            }
+        )
+        next_id += 1
+    write_table(rows)
+
+
+def run_one(row, build):
+    work = os.path.abspath(os.path.join(build, f"m{row['id']}"))
+    shutil.rmtree(work, ignore_errors=True)
+    for folder in ("rtl", "dv", "include"):
+        shutil.copytree(folder, os.path.join(work, folder))
+    shutil.copy("Makefile", work)
+    path = os.path.join(work, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return row, "ERROR line changed"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+
+    # A mutant that does not build is no kill; its row must leave the table
+    lint = subprocess.run(
+        ["verilator", "--lint-only", "-Wno-fatal", "--top-module", "sme_top", "-f", "rtl/sme.f"],
+        cwd=work,
+        capture_output=True,
+        text=True,
+    )
+    if lint.returncode != 0:
+        return row, "ERROR does not build"
+    try:
+        result = subprocess.run(
+            ["bash", "-c", row["test"]], cwd=work, capture_output=True, text=True, timeout=1800
+        )
+    except subprocess.TimeoutExpired:
+        return row, "ERROR wall-clock time-out (no kill)"
+    shutil.rmtree(work, ignore_errors=True)
+    return row, "killed" if result.returncode != 0 else "survived"
+
+
+def run(args):
+    rows = [row for row in read_table() if row["active"] == "yes"]
+    if not rows:
+        sys.exit("no active mutants")
+    os.makedirs(args.build, exist_ok=True)
+    jobs = int(os.environ.get("MUTANT_JOBS", "4"))
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, state in pool.map(lambda row: run_one(row, args.build), rows):
+            waived = row["note"].startswith("waived:")
+            if state == "survived" and waived:
+                state = "survived (waived)"
+            elif state != "killed":
+                failed += 1
+            print(f"mutant {row['id']} {row['unit']} {row['kind']} {row['operator']} {row['file']}:{row['line']} {state}")
+    print(f"{len(rows) - failed} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("unit")
+    draw_parser.add_argument("count", type=int)
+    draw_parser.add_argument("test")
+    draw_parser.add_argument("--seed", default="sangamon")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("build")
+    args = parser.parse_args()
+    draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    main()
