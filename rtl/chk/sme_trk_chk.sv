@@ -208,7 +208,7 @@ module sme_trk_chk
 
   // Partial XTS writes only when the mode says so
   a_rmw_xts :
-  assert property (e_rmw == (e_rmw & e_xts));
+  assert property ((e_rmw & ~e_xts & entry_valid) == '0);
 
   // Log entries lost inside the tracker
   c_log_drop :

@@ -130,6 +130,7 @@ module sme_trk
   logic rrb_valid;
   logic [IDX_W-1:0] rrb_idx;
   sme_rrb_kind_e rrb_kind;
+  logic rrb_rmw;
   logic rsp_done_valid;
   logic [IDX_W-1:0] rsp_done_idx;
   logic [NUM_TRK-1:0] rsp_now;
@@ -150,17 +151,11 @@ module sme_trk
   // Issue registers
   logic ar_valid;
   logic [IDX_W-1:0] ar_idx;
-  sme_line_t ar_line;
-  sme_line_t ar_pick_line;
   logic ar_take;
   logic ar_pick_valid;
   logic [IDX_W-1:0] ar_pick_idx;
   logic tw_valid;
   logic [IDX_W-1:0] tw_idx;
-  sme_keyid_t tw_keyid;
-  sme_line_t tw_line;
-  sme_keyid_t tw_pick_keyid;
-  sme_line_t tw_pick_line;
   logic tw_take;
   logic tw_pick_valid;
   logic [IDX_W-1:0] tw_pick_idx;
@@ -286,6 +281,7 @@ module sme_trk
       .rrb_valid     (rrb_valid),
       .rrb_idx       (rrb_idx),
       .rrb_kind      (rrb_kind),
+      .rrb_rmw       (rrb_rmw),
       .tw_rsp_valid  (xts.tw_rsp_valid),
       .tw_rsp_idx    (IDX_W'(xts.tw_rsp_entry)),
       .wr_rsp_valid  (xts.wr_rsp_valid),
@@ -481,22 +477,17 @@ module sme_trk
       .rst_n      (rst_n),
       .req        (req_ar),
       .req_now    (req_ar),
+      .attr       ('0),
       .take       (ar_take),
       .pick_valid (ar_pick_valid),
       .pick_onehot(pick_ar),
       .pick_idx   (ar_pick_idx),
-      // Only the parked-line picker needs to know whether it may pick
+      // No attribute, and only the parked-line picker needs to know whether it may pick
       /* verilator lint_off PINCONNECTEMPTY */
+      .pick_attr  (),
       .any_q      ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
-
-  always_comb begin
-    ar_pick_line = '0;
-    for (int i = 0; i < NUM_TRK; i++) begin
-      ar_pick_line = ar_pick_line | (e_line[i] & {SME_LINE_W{pick_ar[i]}});
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -508,14 +499,13 @@ module sme_trk
 
   always_ff @(posedge clk) begin
     if (ar_pick_valid) begin
-      ar_idx  <= ar_pick_idx;
-      ar_line <= ar_pick_line;
+      ar_idx <= ar_pick_idx;
     end
   end
 
   assign dram.ar_valid = ar_valid;
   assign dram.ar_idx = SME_DRAM_IDX_W'(ar_idx);
-  assign dram.ar_line = ar_line;
+  assign dram.ar_line = e_line[ar_idx];
 
   // Tweak requests
   assign tw_take = !tw_valid || xts.tw_ready;
@@ -527,24 +517,17 @@ module sme_trk
       .rst_n      (rst_n),
       .req        (req_tw),
       .req_now    (req_tw),
+      .attr       ('0),
       .take       (tw_take),
       .pick_valid (tw_pick_valid),
       .pick_onehot(pick_tw),
       .pick_idx   (tw_pick_idx),
-      // Only the parked-line picker needs to know whether it may pick
+      // No attribute, and only the parked-line picker needs to know whether it may pick
       /* verilator lint_off PINCONNECTEMPTY */
+      .pick_attr  (),
       .any_q      ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
-
-  always_comb begin
-    tw_pick_line  = '0;
-    tw_pick_keyid = '0;
-    for (int i = 0; i < NUM_TRK; i++) begin
-      tw_pick_line  = tw_pick_line | (e_line[i] & {SME_LINE_W{pick_tw[i]}});
-      tw_pick_keyid = tw_pick_keyid | (e_keyid[i] & {SME_KEYID_W{pick_tw[i]}});
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -556,16 +539,14 @@ module sme_trk
 
   always_ff @(posedge clk) begin
     if (tw_pick_valid) begin
-      tw_idx   <= tw_pick_idx;
-      tw_keyid <= tw_pick_keyid;
-      tw_line  <= tw_pick_line;
+      tw_idx <= tw_pick_idx;
     end
   end
 
   assign xts.tw_valid = tw_valid;
   assign xts.tw_entry = SME_TRK_IDX_W'(tw_idx);
-  assign xts.tw_keyid = tw_keyid;
-  assign xts.tw_line  = tw_line;
+  assign xts.tw_keyid = e_keyid[tw_idx];
+  assign xts.tw_line  = e_line[tw_idx];
 
   // Pad and tweak buffer; the read side has its read port first
   sme_ram_1r1w #(
@@ -594,6 +575,7 @@ module sme_trk
       .dram_r_resp     (dram.r_resp),
       .dram_r_poison   (dram.r_poison),
       .e_xts           (e_xts),
+      .e_rmw           (e_rmw),
       .e_has_tw        (e_has_tw),
       .e_last          (e_last),
       .e_err           (e_err),
@@ -610,6 +592,7 @@ module sme_trk
       .rrb_valid       (rrb_valid),
       .rrb_idx         (rrb_idx),
       .rrb_kind        (rrb_kind),
+      .rrb_rmw         (rrb_rmw),
       .rsp_done_valid  (rsp_done_valid),
       .rsp_done_idx    (rsp_done_idx),
       .xts_rd_valid    (xts.rd_valid),

@@ -57,6 +57,7 @@ module sme_trk_ent
     input logic                      rrb_valid,
     input logic          [IDX_W-1:0] rrb_idx,
     input sme_rrb_kind_e             rrb_kind,
+    input logic                      rrb_rmw,
     input logic                      tw_rsp_valid,
     input logic          [IDX_W-1:0] tw_rsp_idx,
     input logic                      wr_rsp_valid,
@@ -119,7 +120,7 @@ module sme_trk_ent
   assign e_lsucc = lsucc_q;
 
   // Finishing line and its successors
-  assign rrb_is_rmw = e_rmw[rrb_idx];
+  assign rrb_is_rmw = rrb_rmw;
   assign rrb_finish = rrb_valid &&
       ((rrb_kind == SME_RRB_DATA) || (rrb_kind == SME_RRB_ERR) ||
        ((rrb_kind == SME_RRB_PLAIN) && !rrb_is_rmw));

@@ -2,7 +2,7 @@
 // the two lowest requests of every group; the second drops those that no longer
 // request and takes the first group after the last winner. Because the winner's
 // state changes in the cycle it is picked, a stale first-stage choice is simply
-// replaced by its group's second.
+// replaced by its group's second. One attribute bit of the winner comes out with it.
 module sme_trk_pick #(
     parameter int unsigned N = 128,
     parameter int unsigned GROUP = 8,
@@ -12,30 +12,34 @@ module sme_trk_pick #(
     input  logic             rst_n,
     input  logic [    N-1:0] req,
     input  logic [    N-1:0] req_now,
+    input  logic [    N-1:0] attr,
     input  logic             take,
     output logic             pick_valid,
     output logic [    N-1:0] pick_onehot,
     output logic [IDX_W-1:0] pick_idx,
+    output logic             pick_attr,
     output logic             any_q
 );
 
-  localparam int unsigned GROUPS = (N + GROUP - 1) / GROUP;
-  localparam int unsigned PAD = GROUPS * GROUP;
+  localparam int unsigned GROUPS = N / GROUP;
   localparam int unsigned GSEL_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
 
-  logic [PAD-1:0] req_pad;
-  logic [PAD-1:0] now_pad;
-  logic [PAD-1:0] first_d;
-  logic [PAD-1:0] second_d;
-  logic [PAD-1:0] first_q;
-  logic [PAD-1:0] second_q;
-  logic [PAD-1:0] cand;
-  logic [PAD-1:0] win;
+  logic [N-1:0] first_d;
+  logic [N-1:0] second_d;
+  logic [N-1:0] first_q;
+  logic [N-1:0] second_q;
+  logic [N-1:0] cand;
+  logic [N-1:0] win;
   logic [GROUPS-1:0] group_any;
+  logic [GROUPS-1:0] group_attr;
   logic [GROUPS-1:0] group_after;
   logic [GROUPS-1:0] group_sel;
   logic [GSEL_W-1:0] group_idx;
   logic [GSEL_W-1:0] ptr_q;
+
+  if (N % GROUP != 0) begin : g_size_check
+    $error("sme_trk_pick: N must be a multiple of GROUP");
+  end
 
   function automatic logic [GROUP-1:0] lowest_in_group(logic [GROUP-1:0] bits);
     return bits & (~bits + GROUP'(1));
@@ -45,15 +49,11 @@ module sme_trk_pick #(
     return bits & (~bits + GROUPS'(1));
   endfunction
 
-  assign req_pad = PAD'(req);
-  assign now_pad = PAD'(req_now);
-
   // Stage one
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
-      first_d[g*GROUP+:GROUP] = lowest_in_group(req_pad[g*GROUP+:GROUP]);
-      second_d[g*GROUP+:GROUP] =
-          lowest_in_group(req_pad[g*GROUP+:GROUP] & ~first_d[g*GROUP+:GROUP]);
+      first_d[g*GROUP+:GROUP]  = lowest_in_group(req[g*GROUP+:GROUP]);
+      second_d[g*GROUP+:GROUP] = lowest_in_group(req[g*GROUP+:GROUP] & ~first_d[g*GROUP+:GROUP]);
     end
   end
 
@@ -72,12 +72,13 @@ module sme_trk_pick #(
   // Stage two
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
-      if (|(first_q[g*GROUP+:GROUP] & now_pad[g*GROUP+:GROUP])) begin
-        cand[g*GROUP+:GROUP] = first_q[g*GROUP+:GROUP] & now_pad[g*GROUP+:GROUP];
+      if (|(first_q[g*GROUP+:GROUP] & req_now[g*GROUP+:GROUP])) begin
+        cand[g*GROUP+:GROUP] = first_q[g*GROUP+:GROUP] & req_now[g*GROUP+:GROUP];
       end else begin
-        cand[g*GROUP+:GROUP] = second_q[g*GROUP+:GROUP] & now_pad[g*GROUP+:GROUP];
+        cand[g*GROUP+:GROUP] = second_q[g*GROUP+:GROUP] & req_now[g*GROUP+:GROUP];
       end
       group_any[g]   = |cand[g*GROUP+:GROUP];
+      group_attr[g]  = |(cand[g*GROUP+:GROUP] & attr[g*GROUP+:GROUP]);
       group_after[g] = group_any[g] && (GSEL_W'(g) >= ptr_q);
     end
   end
@@ -99,8 +100,9 @@ module sme_trk_pick #(
     end
   end
 
-  assign pick_onehot = win[N-1:0];
+  assign pick_onehot = win;
   assign pick_valid  = take && (|group_any);
+  assign pick_attr   = |(group_attr & group_sel);
 
   always_comb begin
     pick_idx = '0;
@@ -117,12 +119,6 @@ module sme_trk_pick #(
     end else if (pick_valid) begin
       ptr_q <= (group_idx == GSEL_W'(GROUPS - 1)) ? '0 : group_idx + 1'b1;
     end
-  end
-
-  // Padding bits never request
-  if (PAD > N) begin : g_pad_unused
-    logic unused_pad;
-    assign unused_pad = ^{win[PAD-1:N]};
   end
 
 endmodule

@@ -28,6 +28,7 @@ module sme_trk_rdp
 
     // Entry state
     input logic        [NUM_TRK-1:0] e_xts,
+    input logic        [NUM_TRK-1:0] e_rmw,
     input logic        [NUM_TRK-1:0] e_has_tw,
     input logic        [NUM_TRK-1:0] e_last,
     input logic        [NUM_TRK-1:0] e_err,
@@ -46,6 +47,7 @@ module sme_trk_rdp
     output logic                        rrb_valid,
     output logic          [  IDX_W-1:0] rrb_idx,
     output sme_rrb_kind_e               rrb_kind,
+    output logic                        rrb_rmw,
     output logic                        rsp_done_valid,
     output logic          [  IDX_W-1:0] rsp_done_idx,
 
@@ -114,12 +116,11 @@ module sme_trk_rdp
   logic                         cir_valid;
   logic                         cir_from_rrb;
   logic          [   IDX_W-1:0] cir_idx;
-  sme_keyid_t                   cir_keyid;
   sme_data_t                    cir_data;
   logic                         cir_can_load;
-  logic          [LQ_CNT_W-1:0] dec_in_flight;
-  logic                         credit_ok;
   logic                         cir_load;
+  logic          [LQ_CNT_W-1:0] room_q;
+  logic                         credit_ok;
 
   // Second pass of parked lines
   logic                         redo_take;
@@ -127,7 +128,6 @@ module sme_trk_rdp
   logic          [   IDX_W-1:0] redo_idx;
   logic                         redo_any;
   logic                         redo_block;
-  sme_keyid_t                   redo_keyid;
 
   // Landing queue
   logic                         lq_push;
@@ -140,6 +140,7 @@ module sme_trk_rdp
   logic                         rrb_wr_en;
   logic          [   IDX_W-1:0] rrb_wr_addr;
   sme_data_t                    rrb_wr_data;
+  sme_rrb_kind_e                rrb_wr_kind;
   logic                         rrb_hold;
   logic                         rrb_rd_en;
   logic          [   IDX_W-1:0] rrb_rd_addr;
@@ -150,14 +151,6 @@ module sme_trk_rdp
   logic          [   IDX_W-1:0] rsp_idx;
   logic                         out_valid;
   logic          [   IDX_W-1:0] out_idx;
-  sme_axi_id_t                  out_id;
-  logic                         out_last;
-  logic                         out_err;
-  logic                         out_reject;
-  sme_axi_id_t                  pick_id;
-  logic                         pick_last;
-  logic                         pick_err;
-  logic                         pick_reject;
 
   // DRAM return
   always_ff @(posedge clk) begin
@@ -179,22 +172,32 @@ module sme_trk_rdp
     r0_line   <= e_line[IDX_W'(dram_r_idx)];
   end
 
-  assign log_valid = r0_valid && r0_err;
+  assign log_valid           = r0_valid && r0_err;
   assign log_entry.log_class = r0_poison ? SME_LOG_DATA_POISON : SME_LOG_DRAM_RDERR;
-  assign log_entry.line = r0_line;
-  assign log_entry.keyid = r0_keyid;
+  assign log_entry.line      = r0_line;
+  assign log_entry.keyid     = r0_keyid;
 
-  // Decryption credits: the landing queue must hold every result in flight
-  assign credit_ok = ({1'b0, lq_count} + {1'b0, dec_in_flight}) < (LQ_CNT_W + 1)'(LQ_DEPTH);
+  // Decryption credits. The landing queue plus the decryptions in flight never
+  // exceed its depth, so a result that takes the buffer port can always push the
+  // landing line it displaces.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      room_q <= LQ_CNT_W'(LQ_DEPTH);
+    end else begin
+      room_q <= room_q - LQ_CNT_W'(cir_load) + LQ_CNT_W'(xts_rd_rsp_valid) - LQ_CNT_W'(lq_push) +
+          LQ_CNT_W'(lq_pop);
+    end
+  end
+
+  assign credit_ok    = (room_q != '0);
   assign cir_can_load = !cir_valid || xts_rd_ready;
-
   assign direct_valid = r0_valid && r0_xts && r0_has_tw && !r0_err && cir_can_load && credit_ok;
-  assign direct_idx = r0_idx;
+  assign direct_idx   = r0_idx;
 
   // Parked lines wait for the direct path and for the buffers
-  assign rrb_hold = (out_valid && !r_ready) || (cir_valid && cir_from_rrb && !xts_rd_ready);
-  assign redo_take = cir_can_load && !direct_valid && credit_ok && !rrb_hold;
-  assign redo_block = redo_any && redo_take;
+  assign rrb_hold     = (out_valid && !r_ready) || (cir_valid && cir_from_rrb && !xts_rd_ready);
+  assign redo_take    = cir_can_load && !direct_valid && credit_ok && !rrb_hold;
+  assign redo_block   = redo_any && redo_take;
 
   sme_trk_pick #(
       .N(NUM_TRK)
@@ -203,30 +206,26 @@ module sme_trk_rdp
       .rst_n      (rst_n),
       .req        (req_redo),
       .req_now    (req_redo),
+      .attr       ('0),
       .take       (redo_take),
       .pick_valid (redo_valid),
       .pick_onehot(pick_redo),
       .pick_idx   (redo_idx),
+      // No attribute needed
+      /* verilator lint_off PINCONNECTEMPTY */
+      .pick_attr  (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .any_q      (redo_any)
   );
-
-  always_comb begin
-    redo_keyid = '0;
-    for (int i = 0; i < NUM_TRK; i++) begin
-      redo_keyid = redo_keyid | (e_keyid[i] & {SME_KEYID_W{pick_redo[i]}});
-    end
-  end
 
   // Cipher input register
   assign cir_load = direct_valid || redo_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cir_valid     <= 1'b0;
-      dec_in_flight <= '0;
+      cir_valid <= 1'b0;
     end else begin
-      cir_valid     <= cir_load || (cir_valid && !xts_rd_ready);
-      dec_in_flight <= dec_in_flight + LQ_CNT_W'(cir_load) - LQ_CNT_W'(xts_rd_rsp_valid);
+      cir_valid <= cir_load || (cir_valid && !xts_rd_ready);
     end
   end
 
@@ -234,18 +233,16 @@ module sme_trk_rdp
     if (direct_valid) begin
       cir_from_rrb <= 1'b0;
       cir_idx      <= r0_idx;
-      cir_keyid    <= r0_keyid;
       cir_data     <= r0_data;
     end else if (redo_valid) begin
       cir_from_rrb <= 1'b1;
       cir_idx      <= redo_idx;
-      cir_keyid    <= redo_keyid;
     end
   end
 
   assign xts_rd_valid  = cir_valid;
   assign xts_rd_entry  = SME_TRK_IDX_W'(cir_idx);
-  assign xts_rd_keyid  = cir_keyid;
+  assign xts_rd_keyid  = e_keyid[cir_idx];
   assign xts_rd_data   = cir_from_rrb ? rrb_rd_data : cir_data;
   assign xts_rd_tweaks = ptb_rd_data;
 
@@ -294,22 +291,34 @@ module sme_trk_rdp
     rrb_wr_en   = 1'b1;
     rrb_wr_addr = r1_idx;
     rrb_wr_data = r1_data;
-    rrb_kind    = r1_kind;
+    rrb_wr_kind = r1_kind;
     if (xts_rd_rsp_valid) begin
       rrb_wr_addr = IDX_W'(xts_rd_rsp_entry);
       rrb_wr_data = xts_rd_rsp_data;
-      rrb_kind    = SME_RRB_PLAIN;
+      rrb_wr_kind = SME_RRB_PLAIN;
     end else if (lq_head_valid) begin
       rrb_wr_addr = lq_head[SME_DATA_W+:IDX_W];
       rrb_wr_data = lq_head[SME_DATA_W-1:0];
-      rrb_kind    = sme_rrb_kind_e'(lq_head[SME_DATA_W+IDX_W+:2]);
+      rrb_wr_kind = sme_rrb_kind_e'(lq_head[SME_DATA_W+IDX_W+:2]);
     end else if (!r1_valid) begin
       rrb_wr_en = 1'b0;
     end
   end
 
-  assign rrb_valid = rrb_wr_en;
-  assign rrb_idx   = rrb_wr_addr;
+  // Entries see the write one cycle later, which keeps the lookup off their paths
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rrb_valid <= 1'b0;
+    end else begin
+      rrb_valid <= rrb_wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rrb_idx  <= rrb_wr_addr;
+    rrb_kind <= rrb_wr_kind;
+    rrb_rmw  <= e_rmw[rrb_wr_addr];
+  end
 
   // Read port: parked lines, then the write side's merge, then R
   assign rrb_free_wr = !rrb_hold && !redo_block;
@@ -348,28 +357,17 @@ module sme_trk_rdp
       .rst_n      (rst_n),
       .req        (req_rsp),
       .req_now    (req_rsp),
+      .attr       ('0),
       .take       (rsp_take),
       .pick_valid (rsp_valid),
       .pick_onehot(pick_rsp),
       .pick_idx   (rsp_idx),
-      // Only the parked-line picker needs to know whether it may pick
+      // No attribute, and only the parked-line picker needs to know whether it may pick
       /* verilator lint_off PINCONNECTEMPTY */
+      .pick_attr  (),
       .any_q      ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
-
-  always_comb begin
-    pick_id     = '0;
-    pick_last   = 1'b0;
-    pick_err    = 1'b0;
-    pick_reject = 1'b0;
-    for (int i = 0; i < NUM_TRK; i++) begin
-      pick_id     = pick_id | (e_axi_id[i] & {SME_AXI_ID_W{pick_rsp[i]}});
-      pick_last   = pick_last | (e_last[i] && pick_rsp[i]);
-      pick_err    = pick_err | (e_err[i] && pick_rsp[i]);
-      pick_reject = pick_reject | (e_reject[i] && pick_rsp[i]);
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -381,20 +379,16 @@ module sme_trk_rdp
 
   always_ff @(posedge clk) begin
     if (rsp_valid) begin
-      out_idx    <= rsp_idx;
-      out_id     <= pick_id;
-      out_last   <= pick_last;
-      out_err    <= pick_err;
-      out_reject <= pick_reject;
+      out_idx <= rsp_idx;
     end
   end
 
   assign r_valid        = out_valid;
-  assign r_id           = out_id;
-  assign r_data         = out_err ? '0 : rrb_rd_data;
-  assign r_resp         = out_err ? SME_RESP_SLVERR : SME_RESP_OKAY;
-  assign r_last         = out_last;
-  assign r_poison       = out_err && !out_reject;
+  assign r_id           = e_axi_id[out_idx];
+  assign r_data         = e_err[out_idx] ? '0 : rrb_rd_data;
+  assign r_resp         = e_err[out_idx] ? SME_RESP_SLVERR : SME_RESP_OKAY;
+  assign r_last         = e_last[out_idx];
+  assign r_poison       = e_err[out_idx] && !e_reject[out_idx];
   assign rsp_done_valid = out_valid && r_ready;
   assign rsp_done_idx   = out_idx;
 

@@ -82,22 +82,28 @@ module sme_trk_wrp
     WSEL_RMW = 2'd2
   } wsel_kind_e;
 
-  logic       [              NUM_TRK-1:0] req_any;
-  logic       [              NUM_TRK-1:0] req_now;
   logic                                   take;
+  logic                                   xts_ok;
+  logic                                   rmw_ok;
+  logic       [              NUM_TRK-1:0] line_now;
+  logic                                   line_take;
+  logic                                   line_valid;
+  logic       [              NUM_TRK-1:0] line_onehot;
+  logic       [                IDX_W-1:0] line_idx;
+  logic                                   line_xts;
+  logic                                   rmw_take;
+  logic                                   rmw_valid;
+  logic       [              NUM_TRK-1:0] rmw_onehot;
+  logic       [                IDX_W-1:0] rmw_idx;
+  logic                                   rmw_any;
   logic                                   pick_valid;
   logic       [                IDX_W-1:0] pick_idx;
   wsel_kind_e                             pick_kind;
-  sme_keyid_t                             pick_keyid;
-  logic                                   rmw_any_q;
-  logic                                   xts_ok;
-  logic                                   rmw_ok;
 
   // Read stage, one cycle after the pick
   logic                                   x1_valid;
   logic       [                IDX_W-1:0] x1_idx;
   wsel_kind_e                             x1_kind;
-  sme_keyid_t                             x1_keyid;
   logic                                   x1_byp_hold;
   logic       [SME_STRB_W+SME_DATA_W-1:0] wdb_rd_data;
   sme_strb_t                              wdb_strb;
@@ -139,63 +145,67 @@ module sme_trk_wrp
   assign wdb_strb = wdb_rd_data[SME_DATA_W+:SME_STRB_W];
   assign wdb_data = wdb_rd_data[SME_DATA_W-1:0];
 
-  // Pick
+  // Pick: full lines and partial lines separately, because only a partial line
+  // needs the read return buffer and its picker must say so before the pick
   assign eir_ok = ({1'b0, eir_count} + (EIR_CNT_W + 1)'(x1_valid && (x1_kind != WSEL_BYP)) -
                    (EIR_CNT_W + 1)'(eir_out_valid && xts_wr_ready)) < (EIR_CNT_W + 1)'(EIR_DEPTH);
   assign xts_ok = eir_ok && ptb_free_wr;
   assign rmw_ok = xts_ok && rrb_free_wr;
   assign take = (woq_resv != WOQ_CNT_W'(WOQ_DEPTH)) && !x1_byp_hold;
 
-  assign req_any = req_wsel_byp | req_wsel_xts | req_wsel_rmw;
-  assign req_now = req_wsel_byp | (req_wsel_xts & {NUM_TRK{xts_ok}}) |
-                   (req_wsel_rmw & {NUM_TRK{rmw_ok}});
+  assign rmw_take = take && rmw_ok;
+  assign rmw_block = rmw_any && rmw_take;
+  assign line_take = take && !rmw_block;
+  assign line_now = req_wsel_byp | (req_wsel_xts & {NUM_TRK{xts_ok}});
 
   sme_trk_pick #(
       .N(NUM_TRK)
-  ) u_pick (
+  ) u_line_pick (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (req_any),
-      .req_now    (req_now),
-      .take       (take),
-      .pick_valid (pick_valid),
-      .pick_onehot(pick_wsel),
-      .pick_idx   (pick_idx),
-      // Only the parked-line picker needs to know whether it may pick
+      .req        (req_wsel_byp | req_wsel_xts),
+      .req_now    (line_now),
+      .attr       (req_wsel_xts),
+      .take       (line_take),
+      .pick_valid (line_valid),
+      .pick_onehot(line_onehot),
+      .pick_idx   (line_idx),
+      .pick_attr  (line_xts),
+      // Only the parked-line and partial-line pickers need to know whether they may pick
       /* verilator lint_off PINCONNECTEMPTY */
       .any_q      ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  always_comb begin
-    pick_keyid = '0;
-    pick_kind  = WSEL_BYP;
-    for (int i = 0; i < NUM_TRK; i++) begin
-      pick_keyid = pick_keyid | (e_keyid[i] & {SME_KEYID_W{pick_wsel[i]}});
-      if (pick_wsel[i] && req_wsel_xts[i]) begin
-        pick_kind = WSEL_XTS;
-      end
-      if (pick_wsel[i] && req_wsel_rmw[i]) begin
-        pick_kind = WSEL_RMW;
-      end
-    end
-  end
+  sme_trk_pick #(
+      .N(NUM_TRK)
+  ) u_rmw_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (req_wsel_rmw),
+      .req_now    (req_wsel_rmw),
+      .attr       ('0),
+      .take       (rmw_take),
+      .pick_valid (rmw_valid),
+      .pick_onehot(rmw_onehot),
+      .pick_idx   (rmw_idx),
+      // No attribute needed
+      /* verilator lint_off PINCONNECTEMPTY */
+      .pick_attr  (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .any_q      (rmw_any)
+  );
 
-  // The read side must leave the buffer read port to a merge that can go
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rmw_any_q <= 1'b0;
-    end else begin
-      rmw_any_q <= |req_wsel_rmw;
-    end
-  end
+  assign pick_valid  = line_valid || rmw_valid;
+  assign pick_idx    = line_idx | rmw_idx;
+  assign pick_wsel   = line_onehot | rmw_onehot;
+  assign pick_kind   = rmw_valid ? WSEL_RMW : (line_xts ? WSEL_XTS : WSEL_BYP);
 
-  assign rmw_block   = rmw_any_q && take && rmw_ok;
-
-  assign ptb_rd_en   = pick_valid && (pick_kind != WSEL_BYP);
+  // A bypass line may read the pad buffer for nothing while nobody else needs it
+  assign ptb_rd_en   = pick_valid && ptb_free_wr;
   assign ptb_rd_addr = pick_idx;
-  assign rrb_rd_en   = pick_valid && (pick_kind == WSEL_RMW);
-  assign rrb_rd_addr = pick_idx;
+  assign rrb_rd_en   = rmw_valid;
+  assign rrb_rd_addr = rmw_idx;
 
   // Read stage
   assign x1_byp_hold = x1_valid && (x1_kind == WSEL_BYP) && xts_wr_rsp_valid;
@@ -210,9 +220,8 @@ module sme_trk_wrp
 
   always_ff @(posedge clk) begin
     if (pick_valid) begin
-      x1_idx   <= pick_idx;
-      x1_kind  <= pick_kind;
-      x1_keyid <= pick_keyid;
+      x1_idx  <= pick_idx;
+      x1_kind <= pick_kind;
     end
   end
 
@@ -233,7 +242,7 @@ module sme_trk_wrp
       .rst_n    (rst_n),
       .in_valid (eir_push),
       .in_ready (eir_in_ready),
-      .in_data  ({x1_idx, x1_keyid, (x1_kind == WSEL_RMW) ? merged : wdb_data, ptb_rd_data}),
+      .in_data  ({x1_idx, e_keyid[x1_idx], (x1_kind == WSEL_RMW) ? merged : wdb_data, ptb_rd_data}),
       .out_valid(eir_out_valid),
       .out_ready(xts_wr_ready),
       .out_data (eir_out),
