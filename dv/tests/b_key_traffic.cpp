@@ -120,8 +120,8 @@ SME_TEST(b_key_update_reads_pending, 1, 2) {
   tb.set_watchdog(tb.cycle() + 2000000);
   tb.dram.config.read_lat_min = 100;
   tb.dram.config.read_lat_max = 100;
-  const unsigned keyid = 20;
-  const unsigned other = 21;
+  const unsigned keyid = 7;
+  const unsigned other = 8;
   program(bench, keyid, MODE_XTS, 1);
   program(bench, other, MODE_XTS, 2);
 
@@ -159,19 +159,19 @@ SME_TEST(b_key_zeroize_traffic, 1, 2, 3) {
   Bench bench(tb);
   tb.set_watchdog(tb.cycle() + 3000000);
   noisy_ports(tb, 0.1);
-  for (unsigned keyid = 30; keyid < 34; keyid++) program(bench, keyid, keyid == 33 ? MODE_BYPASS : MODE_XTS, keyid);
+  for (unsigned keyid = 11; keyid < 15; keyid++) program(bench, keyid, keyid == 14 ? MODE_BYPASS : MODE_XTS, keyid);
 
   for (int round = 0; round < 8; round++) {
-    unsigned victim = 30 + round % 4;
+    unsigned victim = 11 + round % 4;
     for (int step = 0; step < 300; step++) {
-      if (tb.cache.pending() < 32) random_burst(tb, static_cast<unsigned>(tb.rand(30, 33)), 0x600000, 128, 32);
+      if (tb.cache.pending() < 32) random_burst(tb, static_cast<unsigned>(tb.rand(11, 14)), 0x600000, 128, 32);
       if (step == 150) tb.keys.issue(KCMD_ZEROIZE, static_cast<uint8_t>(victim));
       tb.tick();
     }
     tb.run_until([&] { return !tb.keys.busy(); }, 200000, "the zeroize to respond");
     for (int n = 0; n < 8; n++) random_burst(tb, victim, 0x600000, 128, 32);
     tb.drain(400000);
-    program(bench, victim, victim == 33 ? MODE_BYPASS : MODE_XTS, 100 + round);
+    program(bench, victim, victim == 14 ? MODE_BYPASS : MODE_XTS, 100 + round);
   }
   finish(bench);
 }
@@ -181,7 +181,7 @@ SME_TEST(b_key_storm, 1, 2) {
   Bench bench(tb);
   tb.set_watchdog(tb.cycle() + 4000000);
   noisy_ports(tb, 0.3);
-  for (unsigned keyid = 60; keyid < 66; keyid++) program(bench, keyid, keyid % 2 ? MODE_BYPASS : MODE_XTS, keyid);
+  for (unsigned keyid = 2; keyid < 8; keyid++) program(bench, keyid, keyid % 2 ? MODE_BYPASS : MODE_XTS, keyid);
 
   // count bursts of a key ID accepted right around a command on it
   std::map<unsigned, uint64_t> command_cycle;
@@ -209,9 +209,9 @@ SME_TEST(b_key_storm, 1, 2) {
   uint64_t seed = 1000;
   int commands = 0;
   while (commands < 150) {
-    if (tb.cache.pending() < 24) random_burst(tb, static_cast<unsigned>(tb.rand(60, 65)), 0x700000, 512, 64, 0.4);
+    if (tb.cache.pending() < 24) random_burst(tb, static_cast<unsigned>(tb.rand(2, 7)), 0x700000, 512, 64, 0.4);
     if (!tb.keys.busy()) {
-      unsigned keyid = static_cast<unsigned>(tb.rand(60, 62));
+      unsigned keyid = static_cast<unsigned>(tb.rand(2, 4));
       if (tb.chance(0.2))
         tb.keys.issue(KCMD_ZEROIZE, static_cast<uint8_t>(keyid));
       else
@@ -230,9 +230,9 @@ SME_TEST(b_key_storm, 1, 2) {
 SME_TEST(b_key_race, 1, 2) {
   Bench bench(tb);
   tb.set_watchdog(tb.cycle() + 3000000);
-  const unsigned keyid = 70;
-  program(bench, keyid, MODE_XTS, 70);
-  program(bench, 71, MODE_XTS, 71);
+  const unsigned keyid = 12;
+  program(bench, keyid, MODE_XTS, 12);
+  program(bench, 13, MODE_XTS, 13);
 
   uint64_t close_calls = 0;
   uint64_t seed = 2000;
@@ -241,7 +241,7 @@ SME_TEST(b_key_race, 1, 2) {
     std::vector<BurstPtr> bursts;
     for (int n = 0; n < 48; n++) {
       bursts.push_back(write_lines(tb, static_cast<uint16_t>(n % 4), base + (n % 16) * 64, 1, keyid));
-      bursts.push_back(read_lines(tb, static_cast<uint16_t>(n % 4), base + (n % 16) * 64, 1, n % 8 ? keyid : 71));
+      bursts.push_back(read_lines(tb, static_cast<uint16_t>(n % 4), base + (n % 16) * 64, 1, n % 8 ? keyid : 13));
     }
     tb.tick(static_cast<int>(tb.rand(5, 40)));
     KeyCommandPtr command;

@@ -58,7 +58,6 @@ SME_TEST(b_key_status, 1) {
     command(bench, KCMD_COMMIT, 3, MODE_XTS);
     command(bench, KCMD_ZEROIZE, num_keys);
     command(bench, KCMD_ZEROIZE, 127);
-    command(bench, KCMD_COMMIT, num_keys, MODE_OFF);
     touch(bench, num_keys, 0x11000);
   }
 
@@ -109,6 +108,28 @@ SME_TEST(b_key_status, 1) {
   finish(bench);
 }
 
+// COMMIT that breaks more than one rule
+SME_TEST(b_key_precedence, 1) {
+  Bench bench(tb);
+  tb.set_watchdog(tb.cycle() + 200000);
+  unsigned num_keys = static_cast<unsigned>(tb.num_keys());
+
+  command(bench, KCMD_COMMIT, 3, MODE_OFF);
+  command(bench, KCMD_COMMIT, 3, MODE_GCM);
+  command(bench, KCMD_LOAD_TWEAK, 0, 0, 1);
+  command(bench, KCMD_COMMIT, 3, MODE_GCM);
+  if (num_keys < 128) {
+    command(bench, KCMD_COMMIT, num_keys, MODE_XTS);
+    command(bench, KCMD_COMMIT, num_keys, MODE_GCM);
+    command(bench, KCMD_LOAD_DATA, 0, 0, 2);
+    command(bench, KCMD_COMMIT, num_keys, MODE_GCM);
+    command(bench, KCMD_LOAD_DATA, 0, 0, 3);
+    command(bench, KCMD_COMMIT, 127, MODE_OFF);
+  }
+  touch(bench, 3, 0x15000);
+  finish(bench);
+}
+
 // Random commands, each status predicted by the model, with traffic on the same key IDs
 SME_TEST(b_key_random, 1, 2, 3, 4) {
   Bench bench(tb);
@@ -143,6 +164,7 @@ SME_TEST(b_key_random, 1, 2, 3, 4) {
     }
     unsigned keyid = tb.chance(0.1) ? static_cast<unsigned>(tb.rand(0, 127)) : ids[tb.rand(0, ids.size() - 1)];
     uint8_t mode = static_cast<uint8_t>(tb.chance(0.8) ? tb.rand(1, 2) : tb.rand(0, 3));
+    if (cmd == KCMD_COMMIT && mode == MODE_OFF && keyid >= num_keys) keyid = ids[0];  // b_key_precedence
     commands.push_back(tb.keys.issue(cmd, static_cast<uint8_t>(keyid), mode, make_key(tb.rand(0, 1u << 20))));
 
     // traffic of the same key IDs while the commands run

@@ -209,14 +209,14 @@ SME_TEST(b_xts_stress, 1, 2, 3) {
   Bench bench(tb);
   tb.set_watchdog(tb.cycle() + 4000000);
   noisy_ports(tb, 0.05);
-  program(bench, 40, MODE_XTS, 40);
-  program(bench, 41, MODE_XTS, 41);
-  program(bench, 42, MODE_BYPASS, 42);
+  program(bench, 4, MODE_XTS, 40);
+  program(bench, 5, MODE_XTS, 41);
+  program(bench, 6, MODE_BYPASS, 42);
 
   uint64_t base = 0x13'0000'0000ull;
   uint64_t lines_issued = 0;
   for (int n = 0; n < 1500; n++) {
-    unsigned keyid = static_cast<unsigned>(tb.rand(40, 42));
+    unsigned keyid = static_cast<unsigned>(tb.rand(4, 6));
     uint16_t id = static_cast<uint16_t>(tb.rand(0, 63));
     int beats = static_cast<int>(tb.rand(1, 16));
     uint64_t start = base + tb.rand(0, 7) * 0x1000 + tb.rand(0, 64 - beats) * 64;
@@ -244,9 +244,9 @@ SME_TEST(b_xts_addresses, 1, 2) {
   Bench bench(tb);
   tb.set_watchdog(tb.cycle() + 2000000);
   noisy_ports(tb, 0.1);
-  program(bench, 50, MODE_XTS, 50);
-  program(bench, 51, MODE_XTS, 51);
-  program(bench, 52, MODE_BYPASS, 52);
+  program(bench, 7, MODE_XTS, 50);
+  program(bench, 8, MODE_XTS, 51);
+  program(bench, 9, MODE_BYPASS, 52);
 
   std::vector<uint64_t> lines;
   for (int bit = 6; bit < 40; bit++) lines.push_back(1ull << bit);
@@ -255,12 +255,12 @@ SME_TEST(b_xts_addresses, 1, 2) {
 
   for (uint64_t line : lines) {
     int beats = static_cast<int>(std::min<uint64_t>(tb.rand(1, 4), (0x1000 - (line & 0xFFF)) / 64));
-    write_lines(tb, static_cast<uint16_t>(tb.rand(0, 7)), line, beats, tb.chance(0.8) ? 50 : 51);
+    write_lines(tb, static_cast<uint16_t>(tb.rand(0, 7)), line, beats, tb.chance(0.8) ? 7 : 8);
     if (tb.cache.pending() > 32) tb.run_until([&] { return tb.cache.pending() < 16; }, 100000, "traffic");
   }
   tb.drain();
   for (uint64_t line : lines) {
-    read_lines(tb, static_cast<uint16_t>(tb.rand(8, 15)), line, 1, static_cast<unsigned>(tb.rand(50, 52)));
+    read_lines(tb, static_cast<uint16_t>(tb.rand(8, 15)), line, 1, static_cast<unsigned>(tb.rand(7, 9)));
     if (tb.cache.pending() > 32) tb.run_until([&] { return tb.cache.pending() < 16; }, 100000, "traffic");
   }
   finish(bench);
