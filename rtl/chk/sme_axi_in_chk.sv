@@ -106,6 +106,15 @@ module sme_axi_in_chk
   logic        [   B_BEAT_W-1:0] b_expected;
   logic                          hold_pending;
 
+  logic                          rd_stalled;
+  logic                          wr_stalled;
+  logic                          r_stalled;
+  logic                          b_stalled;
+  sme_rd_req_t                   rd_held;
+  sme_wr_req_t                   wr_held;
+  logic        [   R_BEAT_W-1:0] r_held;
+  logic        [   B_BEAT_W-1:0] b_held;
+
   assign ar_take = arvalid && arready;
   assign aw_take = awvalid && awready;
   assign w_take  = wvalid && wready;
@@ -128,6 +137,28 @@ module sme_axi_in_chk
     b_known = (b_beats.size() != 0);
     b_expected = b_known ? b_beats[0] : '0;
     hold_pending = (key_pending[hold_keyid] != 0);
+  end
+
+  // Outputs waiting for ready, one cycle back
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_stalled <= 1'b0;
+      wr_stalled <= 1'b0;
+      r_stalled  <= 1'b0;
+      b_stalled  <= 1'b0;
+    end else begin
+      rd_stalled <= rd_valid && !rd_ready;
+      wr_stalled <= wr_valid && !wr_ready;
+      r_stalled  <= rvalid && !rready;
+      b_stalled  <= bvalid && !bready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_held <= rd_req;
+    wr_held <= wr_req;
+    r_held  <= {rid, rdata, rresp, rlast, ruser};
+    b_held  <= {bid, bresp};
   end
 
   // Reference bookkeeping. Queue heads are updated in place, like push and pop, and are
@@ -239,19 +270,13 @@ module sme_axi_in_chk
 
   // Handshakes hold their payload
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid && !rd_ready |=> rd_valid && $stable(
-      rd_req
-  ));
+      rd_stalled |-> rd_valid && rd_req == rd_held);
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid && !wr_ready |=> wr_valid && $stable(
-      wr_req
-  ));
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
-      {rid, rdata, rresp, rlast, ruser}
-  ));
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
-      {bid, bresp}
-  ));
+      wr_stalled |-> wr_valid && wr_req == wr_held);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_stalled |-> rvalid && {rid, rdata, rresp, rlast, ruser} == r_held);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_stalled |-> bvalid && {bid, bresp} == b_held);
 
   // Key IDs beyond the table are always refused
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -10,8 +10,6 @@ module sme_csr_chk
     input logic        psel,
     input logic        penable,
     input logic        pwrite,
-    input logic [ 2:0] size_value,
-    input logic        low_lane,
     input logic        pready,
     input logic [31:0] prdata,
     input logic        pslverr,
@@ -55,6 +53,9 @@ module sme_csr_chk
   longint unsigned               prot_start;
   longint unsigned               meta_start;
   longint unsigned               prot_size;
+  sme_cfg_t                      cfg_before;
+  logic                          lock_before;
+  logic                          irq_expected;
 
   assign access = psel && penable && pready;
 
@@ -71,6 +72,19 @@ module sme_csr_chk
     region_legal = (cfg.prot_size_sel <= 3'd4) && ((prot_start % prot_size) == 0)
         && ((meta_start % (prot_size / 4)) == 0)
         && ((meta_start + prot_size / 4 <= prot_start) || (meta_start >= prot_start + prot_size));
+  end
+
+  // Values one cycle back
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_before   <= '0;
+      lock_before  <= 1'b0;
+      irq_expected <= 1'b0;
+    end else begin
+      cfg_before   <= cfg;
+      lock_before  <= cfg_lock;
+      irq_expected <= |(irq_status & irq_enable);
+    end
   end
 
   // Log queue model
@@ -117,17 +131,12 @@ module sme_csr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       access && pwrite && mapped && (paddr >= 12'h010) && (paddr <= 12'h024) && cfg_lock
       |-> pslverr);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      access && pwrite && (paddr == 12'h018) && low_lane && (size_value > 3'd4) |-> pslverr);
 
   // Region configuration
   assert property (@(posedge clk) disable iff (!rst_n) cfg.valid |-> region_legal);
-  assert property (@(posedge clk) disable iff (!rst_n) cfg.valid && $past(
-      cfg.valid
-  ) |-> $stable(
-      cfg
-  ));
-  assert property (@(posedge clk) disable iff (!rst_n) $past(cfg_lock) |-> cfg_lock);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg.valid && cfg_before.valid |-> cfg == cfg_before);
+  assert property (@(posedge clk) disable iff (!rst_n) lock_before |-> cfg_lock);
 
   // Error log
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -137,11 +146,7 @@ module sme_csr_chk
   assert property (@(posedge clk) disable iff (!rst_n) int'(log_lost_count) == lost_model);
 
   // Interrupt
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> irq == $past(
-      |(irq_status & irq_enable)
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) irq == irq_expected);
 
 endmodule
 
@@ -153,8 +158,6 @@ bind sme_csr sme_csr_chk u_chk (
     .psel          (apb_psel),
     .penable       (apb_penable),
     .pwrite        (apb_pwrite),
-    .size_value    (apb_pwdata[2:0]),
-    .low_lane      (apb_pstrb[0]),
     .pready        (apb_pready),
     .prdata        (apb_prdata),
     .pslverr       (apb_pslverr),

@@ -1,6 +1,6 @@
-// APB4 registers: region bounds, error log and interrupt. Read data and the error flag are
-// decoded while PSEL is high and registered, so the access phase drives both from flops.
-// Writes take effect in the cycle the access completes, and only if that decode found no error.
+// APB4 registers: region bounds, error log and interrupt. Once the engine runs, an access
+// completes in its first access cycle. Read data and PSLVERR are decoded from PADDR in that
+// cycle, and a write that is not refused takes effect at its end.
 module sme_csr
   import sme_pkg::*;
 (
@@ -73,15 +73,14 @@ module sme_csr
   logic           [            IRQ_W-1:0] irq_enable;
 
   // Access decode
-  logic                                   access_done;
+  logic                                   access;
   logic                                   write_done;
   logic                                   mapped;
   logic                                   region_reg;
   logic                                   base_reg;
   logic                                   write_refused;
+  logic                                   access_error;
   logic           [           DATA_W-1:0] read_value;
-  logic           [           DATA_W-1:0] rdata_q;
-  logic                                   error_q;
 
   // Region check
   logic           [SME_ADDR_W-1:PROT_LSB] prot_below;
@@ -105,9 +104,8 @@ module sme_csr
   logic           [            IRQ_W-1:0] irq_set;
   logic           [            IRQ_W-1:0] irq_clear;
 
-  assign apb_pready  = run.run;
-  assign access_done = apb_psel && apb_penable && run.run;
-  assign write_done  = access_done && apb_pwrite && !error_q;
+  assign apb_pready = run.run;
+  assign access     = apb_psel && apb_penable;
 
   // Region check. Base bits below the size must be zero. Because the carve-out is aligned and
   // smaller than the region, it overlaps the region exactly when it starts inside it.
@@ -152,7 +150,7 @@ module sme_csr
   assign region_reg = (apb_paddr >= REG_PROT_BASE_LO) && (apb_paddr <= REG_REGION_CTRL);
   assign base_reg   = (apb_paddr >= REG_PROT_BASE_LO) && (apb_paddr <= REG_META_BASE_HI);
 
-  // Refused writes
+  // Refused writes. A size above 4 is stored and only refused when ENABLE is set.
   always_comb begin
     write_refused = 1'b0;
     if (region_reg && cfg_lock) begin
@@ -161,29 +159,16 @@ module sme_csr
     if (base_reg && region_enable) begin
       write_refused = 1'b1;
     end
-    if ((apb_paddr == REG_PROT_SIZE) && apb_pstrb[0] && (apb_pwdata[2:0] > SIZE_SEL_MAX)) begin
-      write_refused = 1'b1;
-    end
     if ((apb_paddr == REG_REGION_CTRL) && apb_pstrb[0] && apb_pwdata[0] && !region_ok) begin
       write_refused = 1'b1;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rdata_q <= '0;
-      error_q <= 1'b0;
-    end else if (apb_psel) begin
-      rdata_q <= apb_pwrite ? '0 : read_value;
-      error_q <= !mapped || (apb_pwrite && write_refused);
-    end else begin
-      rdata_q <= '0;
-      error_q <= 1'b0;
-    end
-  end
+  assign access_error = !mapped || (apb_pwrite && write_refused);
+  assign write_done   = access && run.run && apb_pwrite && !access_error;
 
-  assign apb_prdata  = rdata_q;
-  assign apb_pslverr = error_q;
+  assign apb_prdata   = (access && !apb_pwrite) ? read_value : '0;
+  assign apb_pslverr  = access && access_error;
 
   // Control and region registers
   always_ff @(posedge clk) begin
