@@ -233,6 +233,8 @@ struct DramStats {
   uint64_t busy_cycles = 0;  // cycles with an R or W transfer
   int max_reads_out = 0;
   int max_data_reads_out = 0;
+  uint64_t cycles = 0;
+  uint64_t read_occupancy = 0;  // reads outstanding, summed over cycles
 };
 
 class DramModel {

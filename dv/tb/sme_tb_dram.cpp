@@ -200,6 +200,8 @@ void DramModel::edge(const Snapshot& snap) {
   }
 
   if (m.r.fire() || m.w.fire()) ++stats_.busy_cycles;
+  ++stats_.cycles;
+  stats_.read_occupancy += uint64_t(reads_outstanding());
 }
 
 void DramModel::drive(Vsme_top& t) {

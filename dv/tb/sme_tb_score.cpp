@@ -137,13 +137,21 @@ void Scoreboard::check_dram() {
 }
 
 void Scoreboard::check_log() {
+  tb_.drain();
   std::vector<sme_ref::Registers::LogEntry> expected = model_.log_expected();
+  auto listing = [&] {
+    std::string text;
+    for (auto& e : expected)
+      text += strf("\n  expected class %s addr 0x%010llx key ID %u", sme_ref::name(e.log_class),
+                   (unsigned long long)e.addr, e.keyid);
+    return text;
+  };
   std::multiset<sme_ref::Registers::LogEntry> left(expected.begin(), expected.end());
 
   uint32_t status = tb_.apb_read(REG_LOG_STATUS).data;
   unsigned waiting = status & 0x1F;
   tb_.check(waiting == std::min<size_t>(left.size(), sme_ref::kLogDepth),
-            "error log holds %u entries, expected %zu", waiting, left.size());
+            "error log holds %u entries, expected %zu%s", waiting, left.size(), listing().c_str());
   for (unsigned n = 0; n < waiting; ++n) {
     uint32_t addr_lo = tb_.apb_read(REG_LOG_ADDR_LO).data;
     uint32_t addr_hi = tb_.apb_read(REG_LOG_ADDR_HI).data;
@@ -154,8 +162,9 @@ void Scoreboard::check_log() {
     entry.addr = uint64_t(addr_hi & 0xFF) << 32 | addr_lo;
     tb_.check(info >> 31, "log entry %u: VALID clear while %u entries wait", n, waiting);
     auto it = left.find(entry);
-    tb_.check(it != left.end(), "log entry class %s addr 0x%010llx key ID %u not expected",
-              sme_ref::name(entry.log_class), (unsigned long long)entry.addr, entry.keyid);
+    tb_.check(it != left.end(), "log entry class %s addr 0x%010llx key ID %u not expected%s",
+              sme_ref::name(entry.log_class), (unsigned long long)entry.addr, entry.keyid,
+              listing().c_str());
     left.erase(it);
     model_.log_popped(entry);
     tb_.apb_write(REG_LOG_POP, 1);

@@ -51,7 +51,7 @@ SME_TEST(a_refusals, 1, 2) {
       {"size 1 byte", kPlain, 0, 1, BURST_INCR, 0, 0},
       {"AxLOCK", kPlain, 0, 1, BURST_INCR, 6, 1},
       {"INCR over 4 KiB", kPlain + 0xFC0, 1, 1, BURST_INCR, 6, 0},
-      {"INCR over 4 KiB, unaligned", kPlain + 0xF81, 1, 2, BURST_INCR, 6, 0},
+      {"INCR over 4 KiB, unaligned", kPlain + 0xFC1, 1, 2, BURST_INCR, 6, 0},
       {"INCR of 64 over 4 KiB", kPlain + 0x40, 63, 1, BURST_INCR, 6, 0},
       {"WRAP of 3", kPlain, 2, 1, BURST_WRAP, 6, 0},
       {"WRAP of 6", kPlain, 5, 2, BURST_WRAP, 6, 0},

@@ -34,9 +34,13 @@ double read_latency(Tb& tb, uint8_t keyid, uint64_t base) {
 }
 
 // Lines per clock between the first and last quarter of a stream of 64-line bursts
-double stream_rate(Tb& tb, bool write, uint8_t keyid, int bursts) {
+double stream_rate(Tb& tb, bool write, uint8_t keyid, int bursts, double* dram_reads = nullptr) {
   std::vector<uint64_t> cycles;
-  auto record_r = [&](Burst& b, int index) { cycles.push_back(b.beats[index].cycle); };
+  std::vector<std::pair<uint64_t, uint64_t>> occupancy;  // cycle count and sum at each beat
+  auto record_r = [&](Burst& b, int index) {
+    cycles.push_back(b.beats[index].cycle);
+    occupancy.push_back({tb.dram.stats().cycles, tb.dram.stats().read_occupancy});
+  };
   auto record_w = [&](Burst& b, int beat) { cycles.push_back(b.w_cycles[beat]); };
   auto old_r = tb.cache.on_r;
   auto old_w = tb.cache.on_w;
@@ -67,6 +71,9 @@ double stream_rate(Tb& tb, bool write, uint8_t keyid, int bursts) {
 
   size_t lo = cycles.size() / 4, hi = cycles.size() * 3 / 4;
   tb.check(cycles.size() == size_t(bursts) * 64, "%zu beats seen of %d", cycles.size(), bursts * 64);
+  if (dram_reads && !write)
+    *dram_reads = double(occupancy[hi].second - occupancy[lo].second) /
+                  double(occupancy[hi].first - occupancy[lo].first);
   return double(hi - lo) / double(cycles[hi] - cycles[lo]);
 }
 
@@ -77,13 +84,15 @@ void bypass_figures(Tb& tb, int latency) {
   fixed_dram(tb, latency);
 
   double latency_cycles = read_latency(tb, 1, kBase);
-  double read_rate = stream_rate(tb, false, 1, 64);
+  double dram_reads = 0;
+  double read_rate = stream_rate(tb, false, 1, 64, &dram_reads);
   double write_rate = stream_rate(tb, true, 1, 64);
   score.finish();
 
   std::string suffix = "_lat" + std::to_string(latency);
   tb.measure("bypass_read_latency" + suffix, latency_cycles);
   tb.measure("bypass_read_lines_per_clock" + suffix, read_rate);
+  tb.measure("bypass_read_stream_dram_reads_outstanding" + suffix, dram_reads);
   tb.measure("bypass_write_lines_per_clock" + suffix, write_rate);
 
   // One line per clock; the window allows for a single bubble in a hundred

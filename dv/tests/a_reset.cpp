@@ -72,7 +72,9 @@ SME_TEST(a_reset_traffic, 1, 2, 3) {
     tb.check(first.load->done && first.load->status == KSTAT_OK,
              "first-cycle LOAD_DATA status %u", first.load->status);
     tb.check(first.apb_done && !first.apb.slverr && (first.apb.data & 1),
-             "first-cycle SME_STATUS read 0x%08x slverr %d", first.apb.data, first.apb.slverr);
+             "SME_STATUS read queued during reset: 0x%08x slverr %d, completed %lld cycles "
+             "after the first ready",
+             first.apb.data, first.apb.slverr, (long long)(first.apb.cycle - tb.run_cycle()));
     tb.check(tb.dram.stats().reads == dram_reads,
              "DRAM reads after reset for refused bursts or a stale transfer");
     tb.note("round %d: run %llu cycles after reset, first AR accepted at +%lld, first AW at +%lld",
