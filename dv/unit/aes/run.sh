@@ -1,0 +1,25 @@
+#!/bin/sh
+# Build the sme_aes unit testbench and run it. Usage: dv/unit/aes/run.sh <build dir>
+set -eu
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+build=${1:?build directory}
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+cd "$root"
+
+# The DFG optimizer takes most of the conversion time on the flattened S-boxes and gains
+# little at run time, so we leave it off
+verilator --cc --exe --build -j 2 \
+  --top-module sme_aes_tb -fno-dfg \
+  --assert --x-assign unique --x-initial unique \
+  -Mdir "$build/obj" \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" \
+  -CFLAGS "-std=c++17 -DOPENSSL_SUPPRESS_DEPRECATED" \
+  -LDFLAGS "-lcrypto" \
+  dv/unit/aes/sme_aes.vlt \
+  -f dv/unit/aes/sme_aes.f \
+  dv/unit/aes/sme_aes_tb.cpp
+
+"$build/obj/Vsme_aes_tb" +verilator+rand+reset+2 +verilator+seed+1

@@ -1,0 +1,10 @@
+rtl/pkg/sme_pkg.sv
+rtl/if/sme_keyrd_if.sv
+rtl/if/sme_aes_if.sv
+rtl/aes/sme_aes_sbox.sv
+rtl/aes/sme_aes_round.sv
+rtl/aes/sme_aes_lane.sv
+rtl/aes/sme_aes_sched.sv
+rtl/aes/sme_aes.sv
+rtl/chk/sme_aes_chk.sv
+dv/unit/aes/sme_aes_tb.sv

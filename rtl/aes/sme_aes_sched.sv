@@ -1,0 +1,106 @@
+// Admission scheduler of one lane group. It grants one requester per clock, combinationally on
+// req_valid, and starts the key read of the chosen request in the same cycle. Requester 0 has the
+// highest priority, but a requester that has waited AGE_LIMIT cycles turns urgent and urgent ones
+// go first in the same order, so a held request waits at most AGE_LIMIT + REQUESTERS - 1 cycles.
+module sme_aes_sched
+  import sme_pkg::*;
+#(
+    parameter int unsigned REQUESTERS = 5,
+    parameter int unsigned AGE_LIMIT  = 48,
+    parameter int unsigned DATA_W     = SME_BLOCK_W,
+    parameter int unsigned TAG_W      = 8
+) (
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic               [REQUESTERS-1:0]             req_valid,
+    input  sme_keyid_t         [REQUESTERS-1:0]             req_keyid,
+    input  logic               [REQUESTERS-1:0]             req_internal,
+    input  sme_key_sel_e       [REQUESTERS-1:0]             req_key_sel,
+    input  logic               [REQUESTERS-1:0][DATA_W-1:0] req_data,
+    input  logic               [REQUESTERS-1:0][ TAG_W-1:0] req_tag,
+    output logic               [REQUESTERS-1:0]             req_ready,
+           sme_keyrd_if.reader                              keyrd,
+    output logic                                            sel_valid,
+    output logic                                            sel_decrypt,
+    output logic               [REQUESTERS-1:0]             sel_route,
+    output logic               [     TAG_W-1:0]             sel_tag,
+    output logic               [    DATA_W-1:0]             sel_data
+);
+
+  localparam int unsigned AGE_W = $clog2(AGE_LIMIT + 1);
+  localparam logic [AGE_W-1:0] AGE_MAX = AGE_W'(AGE_LIMIT);
+
+  logic [REQUESTERS-1:0][AGE_W-1:0] age;
+  logic [REQUESTERS-1:0] urgent;
+  logic [REQUESTERS-1:0] candidates;
+  logic [REQUESTERS-1:0] grant;
+
+  // Urgent requesters first, then fixed priority
+  for (genvar i = 0; i < REQUESTERS; i++) begin : g_urgent
+    assign urgent[i] = req_valid[i] && (age[i] == AGE_MAX);
+  end
+
+  assign candidates = (|urgent) ? urgent : req_valid;
+
+  always_comb begin
+    grant = '0;
+    for (int unsigned i = 0; i < REQUESTERS; i++) begin
+      if (candidates[i] && grant == '0) begin
+        grant[i] = 1'b1;
+      end
+    end
+  end
+
+  // Nothing is accepted while in reset
+  assign req_ready = rst_n ? grant : '0;
+
+  // Waiting time of each requester
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      age <= '0;
+    end else begin
+      for (int unsigned i = 0; i < REQUESTERS; i++) begin
+        if (!req_valid[i] || grant[i]) begin
+          age[i] <= '0;
+        end else if (age[i] != AGE_MAX) begin
+          age[i] <= age[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Selected request
+  always_comb begin
+    sme_keyid_t         keyid;
+    logic               internal;
+    logic         [1:0] key_sel_bits;
+    sme_key_sel_e       key_sel;
+
+    keyid = '0;
+    internal = 1'b0;
+    key_sel_bits = '0;
+    sel_tag = '0;
+    sel_data = '0;
+    for (int unsigned i = 0; i < REQUESTERS; i++) begin
+      if (req_ready[i]) begin
+        keyid = keyid | req_keyid[i];
+        internal = internal | req_internal[i];
+        key_sel_bits = key_sel_bits | req_key_sel[i];
+        sel_tag = sel_tag | req_tag[i];
+        sel_data = sel_data | req_data[i];
+      end
+    end
+
+    // The internal key always encrypts
+    key_sel = internal ? SME_KSEL_ENC : sme_key_sel_e'(key_sel_bits);
+
+    keyrd.valid = |req_ready;
+    keyrd.keyid = keyid;
+    keyrd.internal = internal;
+    keyrd.key_sel = key_sel;
+    sel_valid = |req_ready;
+    sel_decrypt = (key_sel == SME_KSEL_DEC);
+    sel_route = req_ready;
+  end
+
+endmodule
