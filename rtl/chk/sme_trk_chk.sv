@@ -53,7 +53,8 @@ module sme_trk_chk
     input logic [$clog2(WOQ_DEPTH+1)-1:0] woq_resv,
     input logic                           eir_push,
     input logic                           eir_in_ready,
-    input logic [                    1:0] log_in_ready
+    input logic [                    1:0] log_in_ready,
+    input logic                           bq_open
 );
 
   logic [NUM_TRK-1:0] entry_valid;
@@ -142,6 +143,10 @@ module sme_trk_chk
   assert property (rd_req.valid && !rd_req.ready |=> rd_req.valid && $stable(rd_req.req));
   a_wr_req_hold :
   assert property (wr_req.valid && !wr_req.ready |=> wr_req.valid && $stable(wr_req.req));
+
+  // The lines of one write burst arrive back to back
+  a_wr_burst_order :
+  assert property (wr_req.valid |-> wr_req.req.first == !bq_open);
 
   // Failed beats carry no data
   a_r_err_zero :
@@ -261,5 +266,6 @@ bind sme_trk sme_trk_chk #(
     .woq_resv      (u_wrp.woq_resv),
     .eir_push      (u_wrp.eir_push),
     .eir_in_ready  (u_wrp.eir_in_ready),
-    .log_in_ready  (log_in_ready)
+    .log_in_ready  (log_in_ready),
+    .bq_open       (u_bq.open_q)
 );

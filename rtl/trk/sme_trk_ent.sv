@@ -279,9 +279,11 @@ module sme_trk_ent
                 unique case (rrb_kind)
                   SME_RRB_PARK: state_q[i] <= SME_TST_PARK;
                   SME_RRB_ERR: begin
-                    e_llive[i] <= 1'b0;
-                    e_err[i]   <= 1'b1;
-                    state_q[i] <= e_rmw[i] ? SME_TST_FREE : SME_TST_DONE;
+                    // A failed read needs no tweaks; one already requested must still return
+                    tw_need_q[i] <= 1'b0;
+                    e_llive[i]   <= 1'b0;
+                    e_err[i]     <= 1'b1;
+                    state_q[i]   <= e_rmw[i] ? SME_TST_FREE : SME_TST_DONE;
                   end
                   default: begin
                     e_llive[i] <= 1'b0;
