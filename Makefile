@@ -26,7 +26,7 @@ lint: $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(CONFIGS)))
 
 $(BUILD)/lint/%.ok: $(RTL_F) $(CHK_F) FORCE
 	@mkdir -p $(dir $@)
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(PARAMS_$*) -f $(RTL_F) -f $(CHK_F)
+	$(VERILATOR) --lint-only -Wall -fno-dfg --top-module $(TOP) $(PARAMS_$*) rtl/sme.vlt -f $(RTL_F) -f $(CHK_F)
 	$(SLANG) --quiet --top $(TOP) $(subst -G,-G ,$(PARAMS_$*)) -f $(RTL_F) -f $(CHK_F)
 	@touch $@
 
