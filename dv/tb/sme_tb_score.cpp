@@ -13,6 +13,7 @@ Scoreboard::Scoreboard(Tb& tb, sme_ref::Model& model) : tb_(tb), model_(model) {
   cache.on_ar = [this](Burst& b) { model_.accept_read(ax_request(b)); };
   cache.on_aw = [this](Burst& b) { model_.accept_write(ax_request(b)); };
   cache.on_w = [this](Burst& b, int beat) {
+    written_lines_.insert(b.line_addrs()[beat]);
     model_.write_beat(b.data[beat], b.strb[beat], b.wlast_at(beat), b.poison[beat] != 0);
   };
   cache.on_r = [this](Burst& b, int index) {
@@ -44,9 +45,14 @@ Scoreboard::Scoreboard(Tb& tb, sme_ref::Model& model) : tb_(tb), model_(model) {
     expected_status_.erase(it);
   };
 
+  // Writes caught by the reset may or may not have reached DRAM, and both are allowed. The
+  // model cannot tell which, so it takes those lines from the DRAM image as it is now.
   tb.on_reset.push_back([this] {
     expected_status_.clear();
     model_.reset();
+    for (uint64_t line : written_lines_)
+      if (model_.dram_unknown(line))
+        model_.preload(line, tb_.dram.peek(line), tb_.dram.poisoned(line));
   });
 }
 
@@ -150,8 +156,16 @@ void Scoreboard::check_log() {
 
   uint32_t status = tb_.apb_read(REG_LOG_STATUS).data;
   unsigned waiting = status & 0x1F;
+  uint32_t lost = status >> 16;
+  tb_.check(lost == std::min<uint32_t>(model_.regs().log_lost(), 0xFFFF),
+            "error log lost %u entries, expected %u", lost, model_.regs().log_lost());
   tb_.check(waiting == std::min<size_t>(left.size(), sme_ref::kLogDepth),
             "error log holds %u entries, expected %zu%s", waiting, left.size(), listing().c_str());
+
+  // After an overflow, which entries were kept depends on the order of concurrent events, so
+  // only the class and key ID of each entry are compared then
+  bool overflowed = lost > lost_seen_;
+  lost_seen_ = lost;
   for (unsigned n = 0; n < waiting; ++n) {
     uint32_t addr_lo = tb_.apb_read(REG_LOG_ADDR_LO).data;
     uint32_t addr_hi = tb_.apb_read(REG_LOG_ADDR_HI).data;
@@ -162,11 +176,16 @@ void Scoreboard::check_log() {
     entry.addr = uint64_t(addr_hi & 0xFF) << 32 | addr_lo;
     tb_.check(info >> 31, "log entry %u: VALID clear while %u entries wait", n, waiting);
     auto it = left.find(entry);
+    if (it == left.end() && overflowed)
+      it = std::find_if(left.begin(), left.end(), [&](const sme_ref::Registers::LogEntry& e) {
+        return e.log_class == entry.log_class && e.keyid == entry.keyid;
+      });
     tb_.check(it != left.end(), "log entry class %s addr 0x%010llx key ID %u not expected%s",
               sme_ref::name(entry.log_class), (unsigned long long)entry.addr, entry.keyid,
               listing().c_str());
+    sme_ref::Registers::LogEntry expected_entry = *it;
     left.erase(it);
-    model_.log_popped(entry);
+    model_.log_popped(expected_entry);
     tb_.apb_write(REG_LOG_POP, 1);
   }
   uint32_t after = tb_.apb_read(REG_LOG_STATUS).data;

@@ -1,6 +1,7 @@
 // Checks every handshake of the harness against the reference model
 #pragma once
 
+#include <algorithm>
 #include <map>
 
 #include "sme_ref.h"
@@ -53,9 +54,11 @@ class Scoreboard {
   Tb& tb_;
   sme_ref::Model& model_;
   std::map<const KeyCommand*, uint8_t> expected_status_;
+  std::set<uint64_t> written_lines_;
   uint64_t beats_ = 0;
   uint64_t bursts_ = 0;
   uint64_t lines_compared_ = 0;
+  uint32_t lost_seen_ = 0;
 };
 
 }  // namespace sme_tb

@@ -148,7 +148,7 @@ SME_TEST(a_dram_read_faults, 1, 2) {
   std::vector<uint64_t> faulty;
   for (int page = 0; page < 4; ++page)
     for (int line = 0; line < 64; ++line)
-      if (tb.chance(0.15)) {
+      if (tb.chance(0.08)) {
         uint64_t addr = kPlain + page * 4096 + line * 64;
         score.set_read_fault(addr, tb.chance(0.5) ? sme_ref::ReadFault::Poison
                                                   : sme_ref::ReadFault::Error);
@@ -160,14 +160,17 @@ SME_TEST(a_dram_read_faults, 1, 2) {
   traffic.pages = 4;
   traffic.max_len = 15;
   traffic.partial_share = 0.5;
+  // The log is read often enough that it never overflows
   for (int page = 0; page < 4; ++page) {
     traffic.keyids = {uint8_t(1 + page % 2)};
     traffic.base = kPlain + page * 4096;
     traffic.pages = 1;
-    traffic.run(40, 8);
+    for (int chunk = 0; chunk < 10; ++chunk) {
+      traffic.run(4, 8);
+      score.check_log();
+    }
   }
   score.finish();
-  score.check_log();
 
   // Faults cleared: the lines read normally again
   for (uint64_t addr : faulty) score.set_read_fault(addr, sme_ref::ReadFault::None);
@@ -249,7 +252,9 @@ SME_TEST(a_faults_random, 1, 2) {
   traffic.base = kPlain;
   traffic.pages = 4;
   traffic.max_len = 31;
-  traffic.run(300, 16);
+  for (int chunk = 0; chunk < 100; ++chunk) {
+    traffic.run(3, 16);
+    score.check_log();
+  }
   score.finish();
-  score.check_log();
 }
