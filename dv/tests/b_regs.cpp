@@ -259,3 +259,48 @@ SME_TEST(b_reg_log_irq, 1) {
   read_lines(tb, 1, base, 4, 1);
   finish(bench);
 }
+
+namespace {
+
+// A failed read and a second log event, swept over the clock distance between them
+void log_collision(Tb& tb, bool protocol_error) {
+  Bench bench(tb);
+  tb.set_watchdog(tb.cycle() + 1000000);
+  program(bench, 1, MODE_BYPASS, 1);
+  program(bench, 2, MODE_XTS, 2);
+  tb.dram.config.read_lat_min = 60;
+  tb.dram.config.read_lat_max = 60;
+  tb.dram.config.write_lat_min = 2;
+  tb.dram.config.write_lat_max = 2;
+
+  const uint64_t written = 0x7'1000'0000ull;
+  const uint64_t poisoned = 0x7'1000'1000ull;
+  const uint64_t failing = 0x7'1000'2000ull;
+  if (!protocol_error) bench.score.set_write_fault(written, true);
+  bench.score.set_read_fault(poisoned, sme_ref::ReadFault::Poison);
+  bench.score.set_read_fault(failing, sme_ref::ReadFault::Error);
+
+  for (int delay = 0; delay < 100; delay++) {
+    unsigned keyid = delay % 2 ? 2 : 1;
+    read_lines(tb, 1, delay % 3 ? poisoned : failing, 1, keyid);
+    tb.tick(delay);
+    BurstPtr write = write_lines(tb, 2, written, 2, keyid);
+    if (protocol_error) write->wlast = {1, 0};
+    tb.drain();
+    try {
+      check_log(bench);
+    } catch (const Failure& failure) {
+      tb.fail("read issued %d clocks before the write (write W at cycle %llu): %s", delay,
+              static_cast<unsigned long long>(write->w_cycles.empty() ? 0 : write->w_cycles[0]), failure.what());
+    }
+  }
+  finish(bench);
+}
+
+}  // namespace
+
+// A DRAM write error and a failed read reach the log around the same clock; neither may be lost
+SME_TEST(b_reg_log_collision, 1) { log_collision(tb, false); }
+
+// The same with a WLAST error in place of the write error
+SME_TEST(b_reg_log_collision_protocol, 1) { log_collision(tb, true); }
