@@ -290,8 +290,9 @@ void log_collision(Tb& tb, bool protocol_error) {
     try {
       check_log(bench);
     } catch (const Failure& failure) {
-      tb.fail("read issued %d clocks before the write (write W at cycle %llu): %s", delay,
-              static_cast<unsigned long long>(write->w_cycles.empty() ? 0 : write->w_cycles[0]), failure.what());
+      uint32_t status = tb.apb_read(REG_LOG_STATUS).data;
+      tb.fail("read issued %d clocks before the write (write W at cycle %llu), LOG_STATUS 0x%08x: %s", delay,
+              static_cast<unsigned long long>(write->w_cycles.empty() ? 0 : write->w_cycles[0]), status, failure.what());
     }
   }
   finish(bench);
