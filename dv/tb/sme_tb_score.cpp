@@ -49,6 +49,7 @@ Scoreboard::Scoreboard(Tb& tb, sme_ref::Model& model) : tb_(tb), model_(model) {
   // model cannot tell which, so it takes those lines from the DRAM image as it is now.
   tb.on_reset.push_back([this] {
     expected_status_.clear();
+    lost_seen_ = 0;
     model_.reset();
     for (uint64_t line : written_lines_)
       if (model_.dram_unknown(line))
