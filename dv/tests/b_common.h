@@ -97,6 +97,9 @@ inline void noisy_ports(Tb& tb, double level = 0.2) {
 inline void check_log(Bench& bench) {
   Tb& tb = bench.tb;
   std::vector<sme_ref::Registers::LogEntry> seen;
+
+  // The specification gives no latency from a failure to its log entry, so we let the log settle
+  tb.tick(100);
   uint32_t waiting = tb.apb_read(sme_tb::REG_LOG_STATUS).data & 0x1F;
   for (uint32_t n = 0; n < waiting; n++) {
     uint32_t addr_lo = tb.apb_read(sme_tb::REG_LOG_ADDR_LO).data;
