@@ -75,11 +75,15 @@ module sme_axi_in
   logic              rd_cur_valid;
   logic              rd_cur_last;
   logic              rd_advance;
+  logic              rd_line_valid;
   logic              rd_line_ready;
   sme_rd_req_t       rd_line;
   logic              rd_spare_valid;
   logic              rd_handed;
   sme_keyid_t        rd_handed_keyid;
+  sme_ar_seq_t       ar_count;
+  sme_ar_seq_t       rd_cur_seq;
+  logic              rd_write_older;
 
   // Write address
   logic              aw_hold;
@@ -102,6 +106,8 @@ module sme_axi_in
   logic              wr_line_valid;
   logic              wr_line_ready;
   sme_wr_req_t       wr_line;
+  sme_axi_in_w_t     wr_entry;
+  sme_axi_in_w_t     wr_head;
   logic              wr_spare_valid;
   logic              wr_handed;
   sme_keyid_t        wr_handed_keyid;
@@ -126,7 +132,7 @@ module sme_axi_in
   sme_rd_req_t       rd_spare;
   sme_axi_in_addr_t  aw_spare;
   sme_axi_in_burst_t wr_cur;
-  sme_wr_req_t       wr_spare;
+  sme_axi_in_w_t     wr_spare;
   logic              r_spare_valid;
   sme_axi_in_r_t     r_spare;
   logic              b_spare_valid;
@@ -222,8 +228,31 @@ module sme_axi_in
       .burst  (aw_burst)
   );
 
-  // Read lines, one per clock
-  assign rd_advance = rd_cur_valid && rd_line_ready;
+  // Read lines, one per clock. A read waits in the split until every W beat accepted up to
+  // its AR cycle has gone to the tracker, because the tracker may take reads while it holds
+  // writes back.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_count   <= '0;
+      rd_cur_seq <= '1;
+    end else begin
+      if (s_axi_arvalid && s_axi_arready) begin
+        ar_count <= ar_count + 1'b1;
+      end
+      if (ar_head_valid && ar_head_ready) begin
+        rd_cur_seq <= rd_cur_seq + 1'b1;
+      end
+    end
+  end
+
+  assign rd_write_older = (wr_req.valid && sme_axi_in_seq_not_after(
+      wr_head.ar_seq, rd_cur_seq
+  )) || (wr_spare_valid && sme_axi_in_seq_not_after(
+      wr_spare.ar_seq, rd_cur_seq
+  ));
+
+  assign rd_line_valid = rd_cur_valid && !rd_write_older;
+  assign rd_advance = rd_line_valid && rd_line_ready;
 
   sme_axi_in_split u_rd_split (
       .clk        (clk),
@@ -252,7 +281,7 @@ module sme_axi_in
   ) u_rd_slice (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (rd_cur_valid),
+      .in_valid   (rd_line_valid),
       .in_ready   (rd_line_ready),
       .in_data    (rd_line),
       .out_valid  (rd_req.valid),
@@ -306,20 +335,25 @@ module sme_axi_in
     wr_line.data   = s_axi_wdata;
   end
 
+  assign wr_entry.line   = wr_line;
+  assign wr_entry.ar_seq = ar_count;
+
   sme_axi_in_skid #(
-      .ENTRY_T(sme_wr_req_t)
+      .ENTRY_T(sme_axi_in_w_t)
   ) u_wr_slice (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (wr_line_valid),
       .in_ready   (wr_line_ready),
-      .in_data    (wr_line),
+      .in_data    (wr_entry),
       .out_valid  (wr_req.valid),
       .out_ready  (wr_req.ready),
-      .out_data   (wr_req.req),
+      .out_data   (wr_head),
       .spare_valid(wr_spare_valid),
       .spare_data (wr_spare)
   );
+
+  assign wr_req.req = wr_head.line;
 
   // Protocol log, one entry per burst at its first bad beat. A refused burst is not logged.
   always_ff @(posedge clk) begin
@@ -367,7 +401,7 @@ module sme_axi_in
       || (aw_spare_valid && (aw_spare.keyid == keyctl.hold_keyid))
       || (wr_cur_valid && (wr_cur.keyid == keyctl.hold_keyid))
       || (wr_req.valid && (wr_req.req.keyid == keyctl.hold_keyid))
-      || (wr_spare_valid && (wr_spare.keyid == keyctl.hold_keyid))
+      || (wr_spare_valid && (wr_spare.line.keyid == keyctl.hold_keyid))
       || (wr_handed && (wr_handed_keyid == keyctl.hold_keyid));
 
   // Read responses

@@ -7,6 +7,12 @@ package sme_axi_in_pkg;
 
   typedef logic [SME_WRAP_W-1:0] sme_wrap_t;
 
+  // AR count modulo 16. A write and a read that are both still here are never more than
+  // three ARs apart, so the difference of two counts is never ambiguous.
+  localparam int unsigned SME_AR_SEQ_W = 4;
+
+  typedef logic [SME_AR_SEQ_W-1:0] sme_ar_seq_t;
+
   // Burst as taken at the address handshake, with the checks that need cfg
   typedef struct packed {
     sme_axi_id_t          id;
@@ -30,6 +36,12 @@ package sme_axi_in_pkg;
     logic                 reject;
   } sme_axi_in_burst_t;
 
+  // Write line with the number of ARs accepted before its W beat
+  typedef struct packed {
+    sme_wr_req_t line;
+    sme_ar_seq_t ar_seq;
+  } sme_axi_in_w_t;
+
   typedef struct packed {
     sme_axi_id_t id;
     sme_data_t   data;
@@ -52,6 +64,13 @@ package sme_axi_in_pkg;
       return line + 1'b1;
     end
     return {line[SME_LINE_W-1:SME_WRAP_W], (line[SME_WRAP_W-1:0] & ~wrap_mask) | (low & wrap_mask)};
+  endfunction
+
+  // True when count a is not later than count b
+  function automatic logic sme_axi_in_seq_not_after(sme_ar_seq_t a, sme_ar_seq_t b);
+    sme_ar_seq_t distance;
+    distance = b - a;
+    return !distance[SME_AR_SEQ_W-1];
   endfunction
 
 endpackage

@@ -72,6 +72,12 @@ module sme_axi_in_chk
 
   // Lines still owed per burst, oldest first
   int unsigned                   rd_owed            [           $];
+
+  // W beats accepted before each pending AR, and W beats seen so far
+  int unsigned                   rd_writes_before   [           $];
+  int unsigned                   w_accepted;
+  int unsigned                   w_handed;
+  int unsigned                   rd_writes_needed;
   int unsigned                   beat_owed          [           $];
   int unsigned                   wr_owed            [           $];
   logic                          wr_in_burst;
@@ -124,6 +130,7 @@ module sme_axi_in_chk
   always_comb begin
     rd_known = (rd_owed.size() != 0);
     rd_last_expected = rd_known && (rd_owed[0] == 1);
+    rd_writes_needed = (rd_writes_before.size() != 0) ? rd_writes_before[0] : 0;
     beat_known = (beat_owed.size() != 0);
     beat_last = beat_known && (beat_owed[0] == 1);
     beat_bad = (wlast != beat_last);
@@ -167,6 +174,9 @@ module sme_axi_in_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rd_owed.delete();
+      rd_writes_before.delete();
+      w_accepted <= 0;
+      w_handed   <= 0;
       beat_owed.delete();
       wr_owed.delete();
       beat_drop.delete();
@@ -183,12 +193,17 @@ module sme_axi_in_chk
     end else begin
       log_allowed <= w_take && beat_known && beat_bad && !beats_dropping;
 
+      w_accepted <= w_accepted + (w_take ? 1 : 0);
+      w_handed <= w_handed + (wr_take ? 1 : 0);
+
       if (ar_take) begin
         rd_owed.push_back(int'(arlen) + 1);
+        rd_writes_before.push_back(w_accepted);
       end
       if (rd_take && rd_known) begin
         if (rd_last_expected) begin
           void'(rd_owed.pop_front());
+          void'(rd_writes_before.pop_front());
         end else begin
           rd_owed[0] = rd_owed[0] - 1;
         end
@@ -283,6 +298,11 @@ module sme_axi_in_chk
       rd_take && (int'(rd_req.keyid) >= NUM_KEYS) |-> rd_req.reject);
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_take && (int'(wr_req.keyid) >= NUM_KEYS) |-> wr_req.reject);
+
+  // A read line enters the tracker no earlier than every W beat accepted before its AR. A
+  // write line entering in the same cycle counts as older.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_take && rd_known |-> w_handed + (wr_take ? 1 : 0) >= rd_writes_needed);
 
   // Lines of each burst, in order
   assert property (@(posedge clk) disable iff (!rst_n) rd_take |-> rd_known);
