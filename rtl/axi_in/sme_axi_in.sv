@@ -84,6 +84,8 @@ module sme_axi_in
   sme_ar_seq_t       ar_count;
   sme_ar_seq_t       rd_cur_seq;
   logic              rd_write_older;
+  logic              wr_head_older;
+  logic              wr_spare_older;
 
   // Write address
   logic              aw_hold;
@@ -245,11 +247,9 @@ module sme_axi_in
     end
   end
 
-  assign rd_write_older = (wr_req.valid && sme_axi_in_seq_not_after(
-      wr_head.ar_seq, rd_cur_seq
-  )) || (wr_spare_valid && sme_axi_in_seq_not_after(
-      wr_spare.ar_seq, rd_cur_seq
-  ));
+  assign wr_head_older = sme_axi_in_seq_not_after(wr_head.ar_seq, rd_cur_seq);
+  assign wr_spare_older = sme_axi_in_seq_not_after(wr_spare.ar_seq, rd_cur_seq);
+  assign rd_write_older = (wr_req.valid && wr_head_older) || (wr_spare_valid && wr_spare_older);
 
   assign rd_line_valid = rd_cur_valid && !rd_write_older;
   assign rd_advance = rd_line_valid && rd_line_ready;
