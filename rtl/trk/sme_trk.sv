@@ -57,6 +57,11 @@ module sme_trk
   logic [NUM_TRK-1:0] e_llive;
   logic [NUM_TRK-1:0] e_lsucc_valid;
   logic [NUM_TRK-1:0] e_isucc_valid;
+  logic [NUM_TRK-1:0][IDX_W-1:0] e_isucc;
+  logic [NUM_TRK-1:0] e_id_live;
+  logic [NUM_TRK-1:0] rsp_ready;
+  logic id_wake_valid;
+  logic [IDX_W-1:0] id_wake_idx;
   logic [NUM_TRK-1:0] fin_e;
   logic fail_valid;
   logic [IDX_W-1:0] fail_idx;
@@ -133,7 +138,6 @@ module sme_trk
   logic rrb_rmw;
   logic rsp_done_valid;
   logic [IDX_W-1:0] rsp_done_idx;
-  logic [NUM_TRK-1:0] rsp_now;
 
   // Shared buffer ports
   logic ptb_rd_en_rd;
@@ -290,6 +294,8 @@ module sme_trk
       .post_idx      (post_idx),
       .rsp_done_valid(rsp_done_valid),
       .rsp_done_idx  (rsp_done_idx),
+      .id_wake_valid (id_wake_valid),
+      .id_wake_idx   (id_wake_idx),
       .e_state       (e_state),
       .e_line        (e_line),
       .e_keyid       (e_keyid),
@@ -309,6 +315,8 @@ module sme_trk
       .e_lsucc_valid (e_lsucc_valid),
       .e_lsucc       (e_lsucc),
       .e_isucc_valid (e_isucc_valid),
+      .e_isucc       (e_isucc),
+      .e_id_live     (e_id_live),
       .req_ar        (req_ar),
       .req_tw        (req_tw),
       .req_wsel_byp  (req_wsel_byp),
@@ -316,19 +324,13 @@ module sme_trk
       .req_wsel_rmw  (req_wsel_rmw),
       .req_redo      (req_redo),
       .req_rsp       (req_rsp),
+      .rsp_ready     (rsp_ready),
       .fin_now       (fin_e),
       .fail_valid    (fail_valid),
       .fail_idx      (fail_idx)
   );
 
   // Links; a write accepted with a read counts as older
-  always_comb begin
-    rsp_now = '0;
-    if (rsp_done_valid) begin
-      rsp_now[rsp_done_idx] = 1'b1;
-    end
-  end
-
   sme_trk_link #(
       .NUM_TRK      (NUM_TRK),
       .NUM_PWT      (NUM_PWT),
@@ -352,12 +354,12 @@ module sme_trk
       .e_llive      (e_llive),
       .e_lsucc_valid(e_lsucc_valid),
       .e_isucc_valid(e_isucc_valid),
+      .e_id_live    (e_id_live),
       .p_valid      (p_valid),
       .p_line       (p_line),
       .p_has_succ   (p_has_succ),
       .fin_e        (fin_e),
       .fin_p        (fin_p),
-      .rsp_now      (rsp_now),
       .post_q_valid (post_q_valid),
       .post_q_idx   (post_q_idx),
       .post_q_slot  (post_q_slot),
@@ -393,12 +395,12 @@ module sme_trk
       .e_llive      (e_llive),
       .e_lsucc_valid(e_lsucc_valid),
       .e_isucc_valid(e_isucc_valid),
+      .e_id_live    (e_id_live),
       .p_valid      (p_valid),
       .p_line       (p_line),
       .p_has_succ   (p_has_succ),
       .fin_e        (fin_e),
       .fin_p        (fin_p),
-      .rsp_now      (rsp_now),
       .post_q_valid (post_q_valid),
       .post_q_idx   (post_q_idx),
       .post_q_slot  (post_q_slot),
@@ -585,6 +587,9 @@ module sme_trk
       .e_axi_id        (e_axi_id),
       .req_redo        (req_redo),
       .req_rsp         (req_rsp),
+      .rsp_ready       (rsp_ready),
+      .e_isucc_valid   (e_isucc_valid),
+      .e_isucc         (e_isucc),
       .pick_redo       (pick_redo),
       .pick_rsp        (pick_rsp),
       .direct_valid    (direct_valid),
@@ -595,6 +600,8 @@ module sme_trk
       .rrb_rmw         (rrb_rmw),
       .rsp_done_valid  (rsp_done_valid),
       .rsp_done_idx    (rsp_done_idx),
+      .id_wake_valid   (id_wake_valid),
+      .id_wake_idx     (id_wake_idx),
       .xts_rd_valid    (xts.rd_valid),
       .xts_rd_ready    (xts.rd_ready),
       .xts_rd_entry    (xts.rd_entry),

@@ -66,6 +66,8 @@ module sme_trk_ent
     input logic          [IDX_W-1:0] post_idx,
     input logic                      rsp_done_valid,
     input logic          [IDX_W-1:0] rsp_done_idx,
+    input logic                      id_wake_valid,
+    input logic          [IDX_W-1:0] id_wake_idx,
 
     // Entry state
     output sme_trk_st_e [NUM_TRK-1:0]            e_state,
@@ -87,6 +89,8 @@ module sme_trk_ent
     output logic        [NUM_TRK-1:0]            e_lsucc_valid,
     output logic        [NUM_TRK-1:0][IDX_W-1:0] e_lsucc,
     output logic        [NUM_TRK-1:0]            e_isucc_valid,
+    output logic        [NUM_TRK-1:0][IDX_W-1:0] e_isucc,
+    output logic        [NUM_TRK-1:0]            e_id_live,
 
     // Picker requests
     output logic [NUM_TRK-1:0] req_ar,
@@ -96,6 +100,7 @@ module sme_trk_ent
     output logic [NUM_TRK-1:0] req_wsel_rmw,
     output logic [NUM_TRK-1:0] req_redo,
     output logic [NUM_TRK-1:0] req_rsp,
+    output logic [NUM_TRK-1:0] rsp_ready,
 
     // Line finished through the read return buffer this cycle
     output logic [NUM_TRK-1:0] fin_now,
@@ -113,8 +118,6 @@ module sme_trk_ent
   logic rrb_is_rmw;
   logic line_wake_valid;
   logic [IDX_W-1:0] line_wake_idx;
-  logic id_wake_valid;
-  logic [IDX_W-1:0] id_wake_idx;
 
   assign e_state = state_q;
   assign e_lsucc = lsucc_q;
@@ -129,8 +132,7 @@ module sme_trk_ent
 
   assign line_wake_valid = rrb_finish && e_lsucc_valid[rrb_idx];
   assign line_wake_idx = lsucc_q[rrb_idx];
-  assign id_wake_valid = rsp_done_valid && e_isucc_valid[rsp_done_idx];
-  assign id_wake_idx = isucc_q[rsp_done_idx];
+  assign e_isucc = isucc_q;
 
   always_comb begin
     fin_now = '0;
@@ -149,7 +151,10 @@ module sme_trk_ent
       req_wsel_xts[i] = (state_q[i] == SME_TST_WSEL) && e_xts[i] && e_has_tw[i] && !e_rmw[i];
       req_wsel_rmw[i] = (state_q[i] == SME_TST_WSEL) && e_rmw[i] && e_has_tw[i];
       req_redo[i] = (state_q[i] == SME_TST_PARK) && e_has_tw[i];
-      req_rsp[i] = (state_q[i] == SME_TST_DONE) && ihead_q[i] && !e_tw_pend[i] && !tw_need_q[i];
+      rsp_ready[i] = (state_q[i] == SME_TST_DONE) && !e_tw_pend[i] && !tw_need_q[i];
+      req_rsp[i] = rsp_ready[i] && ihead_q[i];
+      // A read leaves its ID chain once its beat is picked and its successor woken
+      e_id_live[i] = e_valid[i] && !e_wr[i] && (state_q[i] != SME_TST_RSP);
     end
   end
 

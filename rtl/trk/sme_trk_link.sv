@@ -35,6 +35,7 @@ module sme_trk_link
     input logic        [NUM_TRK-1:0] e_llive,
     input logic        [NUM_TRK-1:0] e_lsucc_valid,
     input logic        [NUM_TRK-1:0] e_isucc_valid,
+    input logic        [NUM_TRK-1:0] e_id_live,
     input logic        [NUM_PWT-1:0] p_valid,
     input sme_line_t   [NUM_PWT-1:0] p_line,
     input logic        [NUM_PWT-1:0] p_has_succ,
@@ -42,7 +43,6 @@ module sme_trk_link
     // Chain exits in the link cycle
     input logic [NUM_TRK-1:0] fin_e,
     input logic [NUM_PWT-1:0] fin_p,
-    input logic [NUM_TRK-1:0] rsp_now,
 
     // Write posted in the previous cycle
     input logic             post_q_valid,
@@ -155,7 +155,7 @@ module sme_trk_link
       cand_e = '0;
       cand_p = '0;
     end
-    cand_id = c_valid ? (c_eq_id & e_valid & ~e_wr & ~e_isucc_valid & ~rsp_now) : '0;
+    cand_id = c_valid ? (c_eq_id & e_id_live & ~e_isucc_valid) : '0;
   end
 
   assign out_valid = c_valid;

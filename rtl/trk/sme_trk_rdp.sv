@@ -27,17 +27,20 @@ module sme_trk_rdp
     input logic          dram_r_poison,
 
     // Entry state
-    input logic        [NUM_TRK-1:0] e_xts,
-    input logic        [NUM_TRK-1:0] e_rmw,
-    input logic        [NUM_TRK-1:0] e_has_tw,
-    input logic        [NUM_TRK-1:0] e_last,
-    input logic        [NUM_TRK-1:0] e_err,
-    input logic        [NUM_TRK-1:0] e_reject,
-    input sme_keyid_t  [NUM_TRK-1:0] e_keyid,
-    input sme_line_t   [NUM_TRK-1:0] e_line,
-    input sme_axi_id_t [NUM_TRK-1:0] e_axi_id,
-    input logic        [NUM_TRK-1:0] req_redo,
-    input logic        [NUM_TRK-1:0] req_rsp,
+    input logic        [NUM_TRK-1:0]            e_xts,
+    input logic        [NUM_TRK-1:0]            e_rmw,
+    input logic        [NUM_TRK-1:0]            e_has_tw,
+    input logic        [NUM_TRK-1:0]            e_last,
+    input logic        [NUM_TRK-1:0]            e_err,
+    input logic        [NUM_TRK-1:0]            e_reject,
+    input sme_keyid_t  [NUM_TRK-1:0]            e_keyid,
+    input sme_line_t   [NUM_TRK-1:0]            e_line,
+    input sme_axi_id_t [NUM_TRK-1:0]            e_axi_id,
+    input logic        [NUM_TRK-1:0]            req_redo,
+    input logic        [NUM_TRK-1:0]            req_rsp,
+    input logic        [NUM_TRK-1:0]            rsp_ready,
+    input logic        [NUM_TRK-1:0]            e_isucc_valid,
+    input logic        [NUM_TRK-1:0][IDX_W-1:0] e_isucc,
 
     // Entry events
     output logic          [NUM_TRK-1:0] pick_redo,
@@ -50,6 +53,8 @@ module sme_trk_rdp
     output logic                        rrb_rmw,
     output logic                        rsp_done_valid,
     output logic          [  IDX_W-1:0] rsp_done_idx,
+    output logic                        id_wake_valid,
+    output logic          [  IDX_W-1:0] id_wake_idx,
 
     // XTS decryption
     output logic         xts_rd_valid,
@@ -149,8 +154,15 @@ module sme_trk_rdp
   logic                         rsp_take;
   logic                         rsp_valid;
   logic          [   IDX_W-1:0] rsp_idx;
+  logic                         pick_valid;
+  logic          [ NUM_TRK-1:0] pick_onehot;
+  logic          [   IDX_W-1:0] pick_idx_rsp;
   logic                         out_valid;
+  logic                         out_new;
   logic          [   IDX_W-1:0] out_idx;
+  logic                         follow_ok;
+  logic                         follow_valid;
+  logic          [   IDX_W-1:0] follow_idx;
 
   // DRAM return
   always_ff @(posedge clk) begin
@@ -358,10 +370,10 @@ module sme_trk_rdp
       .req        (req_rsp),
       .req_now    (req_rsp),
       .attr       ('0),
-      .take       (rsp_take),
-      .pick_valid (rsp_valid),
-      .pick_onehot(pick_rsp),
-      .pick_idx   (rsp_idx),
+      .take       (rsp_take && !follow_ok),
+      .pick_valid (pick_valid),
+      .pick_onehot(pick_onehot),
+      .pick_idx   (pick_idx_rsp),
       // No attribute, and only the parked-line picker needs to know whether it may pick
       /* verilator lint_off PINCONNECTEMPTY */
       .pick_attr  (),
@@ -369,11 +381,31 @@ module sme_trk_rdp
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // The successor of the beat just picked may follow it in the next cycle, which
+  // keeps a burst streaming without a pass through the picker
+  assign follow_idx    = e_isucc[out_idx];
+  assign follow_ok     = out_new && e_isucc_valid[out_idx] && rsp_ready[follow_idx];
+  assign follow_valid  = follow_ok && rsp_take;
+  assign id_wake_valid = out_new && e_isucc_valid[out_idx];
+  assign id_wake_idx   = follow_idx;
+
+  assign rsp_valid     = pick_valid || follow_valid;
+  assign rsp_idx       = follow_valid ? follow_idx : pick_idx_rsp;
+
+  always_comb begin
+    pick_rsp = pick_onehot;
+    if (follow_valid) begin
+      pick_rsp[follow_idx] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
+      out_new   <= 1'b0;
     end else begin
       out_valid <= rsp_valid || (out_valid && !r_ready);
+      out_new   <= rsp_valid;
     end
   end
 
