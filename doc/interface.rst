@@ -509,7 +509,8 @@ Offset      Name                 Access  Fields
 ==========  ===================  ======  ==========================================================
 0x000       SME_ID               RO      0x534D4501
 0x004       SME_CTRL             RW      bit 0 CFG_LOCK (write 1 sets it, only reset clears it),
-                                         bit 1 LOCKDOWN_EN
+                                         bit 1 LOCKDOWN_EN (a write that sets CFG_LOCK still
+                                         writes it, later writes do not)
 0x008       SME_STATUS           RO      bit 0 RUN, bit 1 REGION_VALID, bit 2 BUILT, bit 3 LOCKDOWN
 0x010       SME_PROT_BASE_LO     RW      bits 31:30, address bits 31:30
 0x014       SME_PROT_BASE_HI     RW      bits 7:0, address bits 39:32

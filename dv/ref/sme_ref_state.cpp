@@ -122,8 +122,8 @@ Registers::Access Registers::write(uint32_t addr, uint32_t data, uint8_t strb) {
 
     case reg::kCtrl:
       if (mask & 0xFF) {
+        if (!cfg_lock_) lockdown_en_ = (data & reg::kCtrlLockdownEn) != 0;
         if (data & reg::kCtrlCfgLock) cfg_lock_ = true;
-        lockdown_en_ = (data & reg::kCtrlLockdownEn) != 0;
       }
       break;
 

@@ -184,8 +184,10 @@ module sme_csr
       case (apb_paddr)
         REG_CTRL: begin
           if (apb_pstrb[0]) begin
-            cfg_lock    <= cfg_lock || apb_pwdata[0];
-            lockdown_en <= apb_pwdata[1];
+            cfg_lock <= cfg_lock || apb_pwdata[0];
+            if (!cfg_lock) begin
+              lockdown_en <= apb_pwdata[1];
+            end
           end
         end
         REG_PROT_BASE_LO: begin
