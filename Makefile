@@ -18,11 +18,14 @@ PARAMS_default :=
 PARAMS_keys16  := -GNUM_KEYS=16
 PARAMS_trk32   := -GNUM_TRK=32
 
-.PHONY: all lint elab test unit model synth mutants clean
+.PHONY: all lint format elab test unit model synth mutants clean
 
 all: lint elab test
 
-lint: $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(CONFIGS)))
+lint: format $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(CONFIGS)))
+
+format:
+	@for file in $$(find rtl -name '*.sv' | sort); do verible-verilog-format --verify $$file >/dev/null || { echo "not formatted: $$file"; exit 1; }; done
 
 $(BUILD)/lint/%.ok: $(RTL_F) $(CHK_F) FORCE
 	@mkdir -p $(dir $@)

@@ -1,7 +1,7 @@
 // Flop FIFO with valid/ready on both sides
 module sme_fifo #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 4,
+    parameter  int unsigned WIDTH = 8,
+    parameter  int unsigned DEPTH = 4,
     localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
@@ -16,7 +16,7 @@ module sme_fifo #(
     output logic [CNT_W-1:0] count
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] mem    [DEPTH];
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;
   logic             push;

@@ -1,7 +1,7 @@
 // One read and one write port, synchronous read
 module sme_ram_1r1w #(
-    parameter int unsigned DEPTH = 128,
-    parameter int unsigned WIDTH = 64,
+    parameter  int unsigned DEPTH  = 128,
+    parameter  int unsigned WIDTH  = 64,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,

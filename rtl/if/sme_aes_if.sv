@@ -5,17 +5,17 @@ interface sme_aes_if #(
 );
   import sme_pkg::*;
 
-  logic                            req_valid;
-  logic                            req_ready;
-  sme_keyid_t                      req_keyid;
-  logic                            req_internal;
-  sme_key_sel_e                    req_key_sel;
-  logic [BLOCKS*SME_BLOCK_W-1:0]   req_data;
-  logic [TAG_W-1:0]                req_tag;
+  logic                                  req_valid;
+  logic                                  req_ready;
+  sme_keyid_t                            req_keyid;
+  logic                                  req_internal;
+  sme_key_sel_e                          req_key_sel;
+  logic         [BLOCKS*SME_BLOCK_W-1:0] req_data;
+  logic         [             TAG_W-1:0] req_tag;
 
-  logic                            rsp_valid;
-  logic [BLOCKS*SME_BLOCK_W-1:0]   rsp_data;
-  logic [TAG_W-1:0]                rsp_tag;
+  logic                                  rsp_valid;
+  logic         [BLOCKS*SME_BLOCK_W-1:0] rsp_data;
+  logic         [             TAG_W-1:0] rsp_tag;
 
   modport client(
       output req_valid,

@@ -4,7 +4,7 @@ interface sme_keyctl_if #(
 );
   import sme_pkg::*;
 
-  sme_mode_e  mode[NUM_KEYS];
+  sme_mode_e  mode       [NUM_KEYS];
   logic       hold_valid;
   sme_keyid_t hold_keyid;
   logic       in_busy;

@@ -170,12 +170,12 @@ package sme_pkg;
 
   // Region configuration, as the registers hold it
   typedef struct packed {
-    logic                                  valid;
-    logic [SME_ADDR_W-1:SME_REGION_LOG2_MIN] prot_base;
-    logic [2:0]                            prot_size_sel;
+    logic                                      valid;
+    logic [SME_ADDR_W-1:SME_REGION_LOG2_MIN]   prot_base;
+    logic [2:0]                                prot_size_sel;
     logic [SME_ADDR_W-1:SME_REGION_LOG2_MIN-2] meta_base;
-    logic                                  built;
-    logic                                  lockdown;
+    logic                                      built;
+    logic                                      lockdown;
   } sme_cfg_t;
 
   // One read line from the slave port
