@@ -13,7 +13,7 @@ module sme_trk
     /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned NUM_TRK = 128,
     parameter int unsigned NUM_PWT = SME_PWT_MAX,
-    parameter int unsigned NUM_BQ = NUM_TRK / 2,
+    parameter int unsigned NUM_BQ = NUM_TRK,
     parameter int unsigned LQ_DEPTH = 32,
     parameter int unsigned WOQ_DEPTH = 32
 ) (
@@ -72,6 +72,7 @@ module sme_trk
   logic [NUM_TRK-1:0] req_wsel_byp;
   logic [NUM_TRK-1:0] req_wsel_xts;
   logic [NUM_TRK-1:0] req_wsel_rmw;
+  logic [NUM_TRK-1:0] req_wsel_fwd;
   logic [NUM_TRK-1:0] req_redo;
   logic [NUM_TRK-1:0] req_rsp;
   logic [NUM_TRK-1:0] pick_ar;
@@ -156,11 +157,24 @@ module sme_trk
   logic ar_valid;
   logic [IDX_W-1:0] ar_idx;
   logic ar_take;
+  logic [2:0] rd_issue_push;
+  logic [2:0][IDX_W-1:0] rd_issue_idx;
+  logic [0:0][IDX_W-1:0] ar_head;
+  logic [FREE_CNT_W-1:0] ar_count;
+  logic ar_pop;
+  logic [NUM_TRK-1:0] ar_pick_onehot;
+  logic rmw_ar_any;
+  logic rmw_turn_q;
+  logic rmw_turn_now;
   logic ar_pick_valid;
   logic [IDX_W-1:0] ar_pick_idx;
   logic tw_valid;
   logic [IDX_W-1:0] tw_idx;
   logic tw_take;
+  logic [1:0] tw_push;
+  logic [1:0][IDX_W-1:0] tw_push_idx;
+  logic [0:0][IDX_W-1:0] tw_head;
+  logic [FREE_CNT_W-1:0] tw_count;
   logic tw_pick_valid;
   logic [IDX_W-1:0] tw_pick_idx;
 
@@ -318,10 +332,15 @@ module sme_trk
       .e_isucc       (e_isucc),
       .e_id_live     (e_id_live),
       .req_ar        (req_ar),
+      .rd_issue_push (rd_issue_push),
+      .rd_issue_idx  (rd_issue_idx),
+      .tw_push       (tw_push),
+      .tw_push_idx   (tw_push_idx),
       .req_tw        (req_tw),
       .req_wsel_byp  (req_wsel_byp),
       .req_wsel_xts  (req_wsel_xts),
       .req_wsel_rmw  (req_wsel_rmw),
+      .req_wsel_fwd  (req_wsel_fwd),
       .req_redo      (req_redo),
       .req_rsp       (req_rsp),
       .rsp_ready     (rsp_ready),
@@ -469,8 +488,26 @@ module sme_trk
       .log_entry      (log_wr)
   );
 
-  // DRAM reads
+  // DRAM reads: plain reads in the order they became ready, partial writes by pick,
+  // taking turns when both wait
+  sme_trk_idxq #(
+      .DEPTH     (NUM_TRK),
+      .PUSH      (3),
+      .POP       (1),
+      .RESET_FULL(1'b0)
+  ) u_ar_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(rd_issue_push),
+      .push_idx  (rd_issue_idx),
+      .pop_count (ar_pop),
+      .head      (ar_head),
+      .count     (ar_count)
+  );
+
   assign ar_take = !ar_valid || dram.ar_ready;
+  assign rmw_turn_now = rmw_turn_q && rmw_ar_any;
+  assign ar_pop = ar_take && (ar_count != '0) && !rmw_turn_now;
 
   sme_trk_pick #(
       .N(NUM_TRK)
@@ -480,56 +517,76 @@ module sme_trk
       .req        (req_ar),
       .req_now    (req_ar),
       .attr       ('0),
-      .take       (ar_take),
+      .take       (ar_take && ((ar_count == '0) || rmw_turn_now)),
       .pick_valid (ar_pick_valid),
-      .pick_onehot(pick_ar),
+      .pick_onehot(ar_pick_onehot),
       .pick_idx   (ar_pick_idx),
-      // No attribute, and only the parked-line picker needs to know whether it may pick
+      // No attribute needed
       /* verilator lint_off PINCONNECTEMPTY */
       .pick_attr  (),
-      .any_q      ()
       /* verilator lint_on PINCONNECTEMPTY */
+      .any_q      (rmw_ar_any)
   );
+
+  always_comb begin
+    pick_ar = ar_pick_onehot;
+    if (ar_pop) begin
+      pick_ar[ar_head[0]] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ar_valid <= 1'b0;
+      ar_valid   <= 1'b0;
+      rmw_turn_q <= 1'b0;
     end else begin
-      ar_valid <= ar_pick_valid || (ar_valid && !dram.ar_ready);
+      ar_valid <= ar_pick_valid || ar_pop || (ar_valid && !dram.ar_ready);
+      if (ar_pick_valid) begin
+        rmw_turn_q <= 1'b0;
+      end else if (ar_pop && rmw_ar_any) begin
+        rmw_turn_q <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (ar_pick_valid) begin
       ar_idx <= ar_pick_idx;
+    end else if (ar_pop) begin
+      ar_idx <= ar_head[0];
     end
   end
 
   assign dram.ar_valid = ar_valid;
-  assign dram.ar_idx = SME_DRAM_IDX_W'(ar_idx);
-  assign dram.ar_line = e_line[ar_idx];
+  assign dram.ar_idx   = SME_DRAM_IDX_W'(ar_idx);
+  assign dram.ar_line  = e_line[ar_idx];
 
-  // Tweak requests
-  assign tw_take = !tw_valid || xts.tw_ready;
-
-  sme_trk_pick #(
-      .N(NUM_TRK)
-  ) u_tw_pick (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (req_tw),
-      .req_now    (req_tw),
-      .attr       ('0),
-      .take       (tw_take),
-      .pick_valid (tw_pick_valid),
-      .pick_onehot(pick_tw),
-      .pick_idx   (tw_pick_idx),
-      // No attribute, and only the parked-line picker needs to know whether it may pick
-      /* verilator lint_off PINCONNECTEMPTY */
-      .pick_attr  (),
-      .any_q      ()
-      /* verilator lint_on PINCONNECTEMPTY */
+  // Tweak requests, in acceptance order
+  sme_trk_idxq #(
+      .DEPTH     (NUM_TRK),
+      .PUSH      (2),
+      .POP       (1),
+      .RESET_FULL(1'b0)
+  ) u_tw_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(tw_push),
+      .push_idx  (tw_push_idx),
+      .pop_count (tw_pick_valid),
+      .head      (tw_head),
+      .count     (tw_count)
   );
+
+  assign tw_take       = !tw_valid || xts.tw_ready;
+  assign tw_pick_valid = tw_take && (tw_count != '0);
+  assign tw_pick_idx   = tw_head[0];
+
+  always_comb begin
+    pick_tw = '0;
+    if (tw_pick_valid) begin
+      pick_tw[tw_pick_idx] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -649,6 +706,10 @@ module sme_trk
       .req_wsel_byp    (req_wsel_byp),
       .req_wsel_xts    (req_wsel_xts),
       .req_wsel_rmw    (req_wsel_rmw),
+      .req_wsel_fwd    (req_wsel_fwd),
+      .tw_rsp_valid    (xts.tw_rsp_valid),
+      .tw_rsp_idx      (IDX_W'(xts.tw_rsp_entry)),
+      .tw_rsp_tweaks   (xts.tw_rsp_tweaks),
       .pick_wsel       (pick_wsel),
       .ptb_free_wr     (ptb_free_wr),
       .ptb_rd_en       (ptb_rd_en_wr),

@@ -94,10 +94,15 @@ module sme_trk_ent
 
     // Picker requests
     output logic [NUM_TRK-1:0] req_ar,
+    output logic [2:0] rd_issue_push,
+    output logic [2:0][IDX_W-1:0] rd_issue_idx,
+    output logic [1:0] tw_push,
+    output logic [1:0][IDX_W-1:0] tw_push_idx,
     output logic [NUM_TRK-1:0] req_tw,
     output logic [NUM_TRK-1:0] req_wsel_byp,
     output logic [NUM_TRK-1:0] req_wsel_xts,
     output logic [NUM_TRK-1:0] req_wsel_rmw,
+    output logic [NUM_TRK-1:0] req_wsel_fwd,
     output logic [NUM_TRK-1:0] req_redo,
     output logic [NUM_TRK-1:0] req_rsp,
     output logic [NUM_TRK-1:0] rsp_ready,
@@ -132,6 +137,20 @@ module sme_trk_ent
 
   assign line_wake_valid = rrb_finish && e_lsucc_valid[rrb_idx];
   assign line_wake_idx = lsucc_q[rrb_idx];
+
+  // Tweak requests in acceptance order
+  assign tw_push[0] = acc_rd_valid && !acc_rd_reject && (acc_rd_req.mode == SME_MODE_XTS);
+  assign tw_push_idx[0] = acc_rd_idx;
+  assign tw_push[1] = acc_wr_valid && (acc_wr_req.mode == SME_MODE_XTS);
+  assign tw_push_idx[1] = acc_wr_idx;
+
+  // Reads that may go to DRAM now, in the order they became ready
+  assign rd_issue_push[0] = link_rd_valid && !link_rd_wait && !e_reject[link_rd_idx];
+  assign rd_issue_idx[0] = link_rd_idx;
+  assign rd_issue_push[1] = line_wake_valid && !e_wr[line_wake_idx];
+  assign rd_issue_idx[1] = line_wake_idx;
+  assign rd_issue_push[2] = pwt_wake_valid && !e_wr[pwt_wake_idx];
+  assign rd_issue_idx[2] = pwt_wake_idx;
   assign e_isucc = isucc_q;
 
   always_comb begin
@@ -145,11 +164,12 @@ module sme_trk_ent
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
       e_valid[i] = (state_q[i] != SME_TST_FREE);
-      req_ar[i] = (state_q[i] == SME_TST_AR) && (!e_rmw[i] || e_has_tw[i]);
+      req_ar[i] = (state_q[i] == SME_TST_AR) && e_rmw[i] && e_has_tw[i];
       req_tw[i] = tw_need_q[i];
       req_wsel_byp[i] = (state_q[i] == SME_TST_WSEL) && !e_xts[i];
       req_wsel_xts[i] = (state_q[i] == SME_TST_WSEL) && e_xts[i] && e_has_tw[i] && !e_rmw[i];
       req_wsel_rmw[i] = (state_q[i] == SME_TST_WSEL) && e_rmw[i] && e_has_tw[i];
+      req_wsel_fwd[i] = (state_q[i] == SME_TST_WSEL) && e_xts[i] && !e_has_tw[i] && !e_rmw[i];
       req_redo[i] = (state_q[i] == SME_TST_PARK) && e_has_tw[i];
       rsp_ready[i] = (state_q[i] == SME_TST_DONE) && !e_tw_pend[i] && !tw_need_q[i];
       req_rsp[i] = rsp_ready[i] && ihead_q[i];
@@ -219,8 +239,7 @@ module sme_trk_ent
 
         if (is_rd_acc || is_wr_acc) begin
           state_q[i] <= SME_TST_LINK;
-          tw_need_q[i]     <= is_rd_acc ? (!acc_rd_reject && (acc_rd_req.mode == SME_MODE_XTS))
-                                        : (acc_wr_req.mode == SME_MODE_XTS);
+          tw_need_q[i] <= is_rd_acc ? tw_push[0] : tw_push[1];
           e_tw_pend[i] <= 1'b0;
           e_has_tw[i] <= 1'b0;
           e_llive[i] <= is_rd_acc ? !acc_rd_reject : 1'b1;
@@ -284,11 +303,9 @@ module sme_trk_ent
                 unique case (rrb_kind)
                   SME_RRB_PARK: state_q[i] <= SME_TST_PARK;
                   SME_RRB_ERR: begin
-                    // A failed read needs no tweaks; one already requested must still return
-                    tw_need_q[i] <= 1'b0;
-                    e_llive[i]   <= 1'b0;
-                    e_err[i]     <= 1'b1;
-                    state_q[i]   <= e_rmw[i] ? SME_TST_FREE : SME_TST_DONE;
+                    e_llive[i] <= 1'b0;
+                    e_err[i]   <= 1'b1;
+                    state_q[i] <= e_rmw[i] ? SME_TST_FREE : SME_TST_DONE;
                   end
                   default: begin
                     e_llive[i] <= 1'b0;

@@ -1,8 +1,9 @@
 // Round-robin pick of one request per clock, in two stages. The first stage keeps
-// the two lowest requests of every group; the second drops those that no longer
-// request and takes the first group after the last winner. Because the winner's
-// state changes in the cycle it is picked, a stale first-stage choice is simply
-// replaced by its group's second. One attribute bit of the winner comes out with it.
+// the next two requests of every group after that group's last winner; the second
+// drops those that no longer request and takes the first group after the last
+// winning group. Because the winner's state changes in the cycle it is picked, a
+// stale first-stage choice is simply replaced by its group's second. One attribute
+// bit of the winner comes out with it.
 module sme_trk_pick #(
     parameter int unsigned N = 128,
     parameter int unsigned GROUP = 8,
@@ -23,6 +24,7 @@ module sme_trk_pick #(
 
   localparam int unsigned GROUPS = N / GROUP;
   localparam int unsigned GSEL_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int unsigned MEMBER_W = (GROUP > 1) ? $clog2(GROUP) : 1;
 
   logic [N-1:0] first_d;
   logic [N-1:0] second_d;
@@ -36,13 +38,24 @@ module sme_trk_pick #(
   logic [GROUPS-1:0] group_sel;
   logic [GSEL_W-1:0] group_idx;
   logic [GSEL_W-1:0] ptr_q;
+  logic [GROUPS-1:0][MEMBER_W-1:0] member_ptr_q;
+  logic [MEMBER_W-1:0] member_idx;
 
-  if (N % GROUP != 0) begin : g_size_check
-    $error("sme_trk_pick: N must be a multiple of GROUP");
+  if ((N % GROUP != 0) || (GROUP & (GROUP - 1)) != 0) begin : g_size_check
+    $error("sme_trk_pick: GROUP must be a power of two that divides N");
   end
 
   function automatic logic [GROUP-1:0] lowest_in_group(logic [GROUP-1:0] bits);
     return bits & (~bits + GROUP'(1));
+  endfunction
+
+  // Rotations by the group's pointer, so that "lowest" means "next after the last winner"
+  function automatic logic [GROUP-1:0] rotate_down(logic [GROUP-1:0] bits, logic [MEMBER_W-1:0] by);
+    return GROUP'({bits, bits} >> by);
+  endfunction
+
+  function automatic logic [GROUP-1:0] rotate_up(logic [GROUP-1:0] bits, logic [MEMBER_W-1:0] by);
+    return rotate_down(bits, MEMBER_W'(0) - by);
   endfunction
 
   function automatic logic [GROUPS-1:0] lowest_group(logic [GROUPS-1:0] bits);
@@ -52,8 +65,13 @@ module sme_trk_pick #(
   // Stage one
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
-      first_d[g*GROUP+:GROUP]  = lowest_in_group(req[g*GROUP+:GROUP]);
-      second_d[g*GROUP+:GROUP] = lowest_in_group(req[g*GROUP+:GROUP] & ~first_d[g*GROUP+:GROUP]);
+      logic [GROUP-1:0] turned;
+      logic [GROUP-1:0] first_turned;
+      turned = rotate_down(req[g*GROUP+:GROUP], member_ptr_q[g]);
+      first_turned = lowest_in_group(turned);
+      first_d[g*GROUP+:GROUP] = rotate_up(first_turned, member_ptr_q[g]);
+      second_d[g*GROUP+:GROUP] =
+          rotate_up(lowest_in_group(turned & ~first_turned), member_ptr_q[g]);
     end
   end
 
@@ -113,11 +131,22 @@ module sme_trk_pick #(
     end
   end
 
+  always_comb begin
+    member_idx = '0;
+    for (int i = 0; i < N; i++) begin
+      if (win[i]) begin
+        member_idx = member_idx | MEMBER_W'(i % GROUP);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ptr_q <= '0;
+      ptr_q        <= '0;
+      member_ptr_q <= '0;
     end else if (pick_valid) begin
       ptr_q <= (group_idx == GSEL_W'(GROUPS - 1)) ? '0 : group_idx + 1'b1;
+      member_ptr_q[group_idx] <= member_idx + 1'b1;
     end
   end
 

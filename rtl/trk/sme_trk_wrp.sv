@@ -27,7 +27,13 @@ module sme_trk_wrp
     input  logic       [NUM_TRK-1:0] req_wsel_byp,
     input  logic       [NUM_TRK-1:0] req_wsel_xts,
     input  logic       [NUM_TRK-1:0] req_wsel_rmw,
+    input  logic       [NUM_TRK-1:0] req_wsel_fwd,
     output logic       [NUM_TRK-1:0] pick_wsel,
+
+    // Tweaks as they arrive
+    input logic                  tw_rsp_valid,
+    input logic      [IDX_W-1:0] tw_rsp_idx,
+    input sme_data_t             tw_rsp_tweaks,
 
     // Buffers shared with the read side
     input  logic                  ptb_free_wr,
@@ -97,6 +103,10 @@ module sme_trk_wrp
   logic       [                IDX_W-1:0] rmw_idx;
   logic                                   rmw_any;
   logic                                   pick_valid;
+  logic                                   fwd_valid;
+  logic                                   line_any;
+  sme_data_t                              fwd_tweaks;
+  logic                                   x1_fwd;
   logic       [                IDX_W-1:0] pick_idx;
   wsel_kind_e                             pick_kind;
 
@@ -155,7 +165,7 @@ module sme_trk_wrp
 
   assign rmw_take = take && rmw_ok;
   assign rmw_block = rmw_any && rmw_take;
-  assign line_take = take && !rmw_block;
+  assign line_take = take && !rmw_block && !fwd_valid;
   assign line_now = req_wsel_byp | (req_wsel_xts & {NUM_TRK{xts_ok}});
 
   sme_trk_pick #(
@@ -171,10 +181,7 @@ module sme_trk_wrp
       .pick_onehot(line_onehot),
       .pick_idx   (line_idx),
       .pick_attr  (line_xts),
-      // Only the parked-line and partial-line pickers need to know whether they may pick
-      /* verilator lint_off PINCONNECTEMPTY */
-      .any_q      ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .any_q      (line_any)
   );
 
   sme_trk_pick #(
@@ -196,10 +203,28 @@ module sme_trk_wrp
       .any_q      (rmw_any)
   );
 
-  assign pick_valid  = line_valid || rmw_valid;
-  assign pick_idx    = line_idx | rmw_idx;
-  assign pick_wsel   = line_onehot | rmw_onehot;
-  assign pick_kind   = rmw_valid ? WSEL_RMW : (line_xts ? WSEL_XTS : WSEL_BYP);
+  // A full XTS line whose tweaks arrive now is encrypted with them straight away, so
+  // that writes need the pad buffer's read port, which reads keep busy, only rarely.
+  // Lines that missed this wait in the picker, which goes first whenever it can.
+  assign fwd_valid = tw_rsp_valid && req_wsel_fwd[tw_rsp_idx] && take && eir_ok && !rmw_block &&
+      !(line_any && xts_ok);
+
+  always_ff @(posedge clk) begin
+    if (tw_rsp_valid) begin
+      fwd_tweaks <= tw_rsp_tweaks;
+    end
+  end
+
+  assign pick_valid = line_valid || rmw_valid || fwd_valid;
+  assign pick_idx   = fwd_valid ? tw_rsp_idx : (line_idx | rmw_idx);
+  assign pick_kind  = rmw_valid ? WSEL_RMW : ((line_xts || fwd_valid) ? WSEL_XTS : WSEL_BYP);
+
+  always_comb begin
+    pick_wsel = line_onehot | rmw_onehot;
+    if (fwd_valid) begin
+      pick_wsel[tw_rsp_idx] = 1'b1;
+    end
+  end
 
   // A bypass line may read the pad buffer for nothing while nobody else needs it
   assign ptb_rd_en   = pick_valid && ptb_free_wr;
@@ -222,6 +247,7 @@ module sme_trk_wrp
     if (pick_valid) begin
       x1_idx  <= pick_idx;
       x1_kind <= pick_kind;
+      x1_fwd  <= fwd_valid;
     end
   end
 
@@ -238,15 +264,20 @@ module sme_trk_wrp
       .WIDTH(EIR_W),
       .DEPTH(EIR_DEPTH)
   ) u_eir (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (eir_push),
-      .in_ready (eir_in_ready),
-      .in_data  ({x1_idx, e_keyid[x1_idx], (x1_kind == WSEL_RMW) ? merged : wdb_data, ptb_rd_data}),
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(eir_push),
+      .in_ready(eir_in_ready),
+      .in_data({
+        x1_idx,
+        e_keyid[x1_idx],
+        (x1_kind == WSEL_RMW) ? merged : wdb_data,
+        x1_fwd ? fwd_tweaks : ptb_rd_data
+      }),
       .out_valid(eir_out_valid),
       .out_ready(xts_wr_ready),
-      .out_data (eir_out),
-      .count    (eir_count)
+      .out_data(eir_out),
+      .count(eir_count)
   );
 
   assign xts_wr_valid  = eir_out_valid;
