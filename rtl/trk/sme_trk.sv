@@ -349,7 +349,7 @@ module sme_trk
       .fail_idx      (fail_idx)
   );
 
-  // Links; a write accepted with a read counts as older
+  // Links, where a write accepted with a read counts as older
   sme_trk_link #(
       .NUM_TRK      (NUM_TRK),
       .NUM_PWT      (NUM_PWT),
@@ -432,7 +432,7 @@ module sme_trk
       .ipred_e      (link_wr_ipred)
   );
 
-  // Posted writes; a link written in the posting cycle moves with the line
+  // Posted writes. A link written in the posting cycle moves with the line.
   always_comb begin
     post_succ_valid = e_lsucc_valid[post_idx];
     post_succ       = e_lsucc[post_idx];
@@ -488,8 +488,8 @@ module sme_trk
       .log_entry      (log_wr)
   );
 
-  // DRAM reads: plain reads in the order they became ready, partial writes by pick,
-  // taking turns when both wait
+  // DRAM reads. Plain reads go in the order they became ready and partial writes by
+  // pick, taking turns when both wait.
   sme_trk_idxq #(
       .DEPTH     (NUM_TRK),
       .PUSH      (3),
@@ -607,7 +607,7 @@ module sme_trk
   assign xts.tw_keyid = e_keyid[tw_idx];
   assign xts.tw_line  = e_line[tw_idx];
 
-  // Pad and tweak buffer; the read side has its read port first
+  // Pad and tweak buffer, read side first on the read port
   sme_ram_1r1w #(
       .DEPTH(NUM_TRK),
       .WIDTH(SME_DATA_W)
@@ -742,7 +742,7 @@ module sme_trk
       .post_idx        (post_idx)
   );
 
-  // Log: one small queue per source, taken in turn
+  // Log, one small queue per source taken in turn
   for (genvar k = 0; k < 2; k++) begin : g_log
     sme_fifo #(
         .WIDTH(LOG_W),
@@ -756,7 +756,7 @@ module sme_trk
         .out_valid(log_out_valid[k]),
         .out_ready(log_out_ready[k]),
         .out_data (log_out[k]),
-        // Entries that find the queue full are dropped; the checker covers that case
+        // An entry that finds the queue full is dropped, which the checker covers
         /* verilator lint_off PINCONNECTEMPTY */
         .count    ()
         /* verilator lint_on PINCONNECTEMPTY */

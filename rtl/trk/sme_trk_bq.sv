@@ -1,5 +1,5 @@
 // Write bursts waiting for their B, in acceptance order. Each slot counts the lines
-// of its burst that are still in the tracker and collects their errors; the head
+// of its burst that are still in the tracker and collects their errors. The head
 // answers once its last line has arrived and the count is zero.
 module sme_trk_bq
   import sme_pkg::*;

@@ -120,19 +120,18 @@ module sme_trk_ent
   logic [NUM_TRK-1:0] ihead_q;
 
   logic rrb_finish;
-  logic rrb_is_rmw;
   logic line_wake_valid;
   logic [IDX_W-1:0] line_wake_idx;
 
   assign e_state = state_q;
   assign e_lsucc = lsucc_q;
+  assign e_isucc = isucc_q;
 
   // Finishing line and its successors
-  assign rrb_is_rmw = rrb_rmw;
   assign rrb_finish = rrb_valid &&
       ((rrb_kind == SME_RRB_DATA) || (rrb_kind == SME_RRB_ERR) ||
-       ((rrb_kind == SME_RRB_PLAIN) && !rrb_is_rmw));
-  assign fail_valid = rrb_valid && (rrb_kind == SME_RRB_ERR) && rrb_is_rmw;
+       ((rrb_kind == SME_RRB_PLAIN) && !rrb_rmw));
+  assign fail_valid = rrb_valid && (rrb_kind == SME_RRB_ERR) && rrb_rmw;
   assign fail_idx = rrb_idx;
 
   assign line_wake_valid = rrb_finish && e_lsucc_valid[rrb_idx];
@@ -151,7 +150,6 @@ module sme_trk_ent
   assign rd_issue_idx[1] = line_wake_idx;
   assign rd_issue_push[2] = pwt_wake_valid && !e_wr[pwt_wake_idx];
   assign rd_issue_idx[2] = pwt_wake_idx;
-  assign e_isucc = isucc_q;
 
   always_comb begin
     fin_now = '0;

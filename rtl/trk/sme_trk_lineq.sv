@@ -1,5 +1,5 @@
 // Line queue in a RAM. The head waits in the RAM output register until popped, so a
-// pushed line is visible two cycles later. The caller reserves space; a push into a
+// pushed line is visible two cycles later. The caller reserves space, and a push into a
 // full queue is allowed only together with a pop.
 module sme_trk_lineq #(
     parameter  int unsigned DEPTH = 32,

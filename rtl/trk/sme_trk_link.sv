@@ -108,7 +108,7 @@ module sme_trk_link
     b_part_line  <= part_line;
   end
 
-  // Stage B: compares only
+  // Stage B, compares only
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
       eq_e[i] = e_valid[i] && (e_line[i] == b_line) && (b_idx != IDX_W'(i));
@@ -135,7 +135,7 @@ module sme_trk_link
     c_eq_id    <= eq_id;
   end
 
-  // Stage C: the tail of each chain
+  // Stage C, tail of each chain
   always_comb begin
     moved = '0;
     if (post_q_valid && c_eq_e[post_q_idx]) begin

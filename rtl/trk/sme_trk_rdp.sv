@@ -1,9 +1,9 @@
-// Read side of the tracker: DRAM read data, XTS decryption, the read return buffer
-// and the R beats. An XTS line whose tweaks are already parked goes from the DRAM
-// straight into the cipher; any other line lands in the read return buffer, where a
-// parked ciphertext waits for its tweaks and takes a second pass. Decrypted data
-// has the buffer's write port first, so landing lines that lose the port queue in
-// a small RAM, and decryption is started only while that queue has room for every
+// Read side of the tracker, with DRAM read data, XTS decryption, the read return
+// buffer and the R beats. An XTS line whose tweaks are already parked goes from the
+// DRAM straight into the cipher, and any other line lands in the read return buffer,
+// where a parked ciphertext waits for its tweaks and takes a second pass. Decrypted
+// data has the buffer's write port first, so landing lines that lose the port queue
+// in a small RAM, and decryption starts only while that queue has room for every
 // result still in flight.
 module sme_trk_rdp
   import sme_pkg::*;
@@ -281,7 +281,7 @@ module sme_trk_rdp
     end
   end
 
-  // Buffer write port: decrypted data, then queued landings, then the landing stage
+  // Buffer write port, decrypted data first
   assign lq_pop  = !xts_rd_rsp_valid && lq_head_valid;
   assign lq_push = r1_valid && (xts_rd_rsp_valid || lq_head_valid);
 
@@ -332,7 +332,7 @@ module sme_trk_rdp
     rrb_rmw  <= e_rmw[rrb_wr_addr];
   end
 
-  // Read port: parked lines, then the write side's merge, then R
+  // Buffer read port, parked lines first and R last
   assign rrb_free_wr = !rrb_hold && !redo_block;
   assign rsp_take    = !rrb_hold && !redo_block && !rmw_block;
 

@@ -1,7 +1,7 @@
-// Write side of the tracker: the write data buffer, XTS encryption with its merge
-// for partial lines, and the DRAM write queue. A line is picked only when the queue
-// has a place reserved for it, because the cipher result arrives a fixed time later
-// and cannot wait. The queue hands each line to DRAM with a posted-write slot.
+// Write side of the tracker, with the write data buffer, XTS encryption with its
+// merge for partial lines, and the DRAM write queue. A line is picked only when the
+// queue has a place reserved for it, because the cipher result cannot wait. The
+// queue hands each line to DRAM together with a posted-write slot.
 module sme_trk_wrp
   import sme_pkg::*;
 #(
@@ -155,7 +155,7 @@ module sme_trk_wrp
   assign wdb_strb = wdb_rd_data[SME_DATA_W+:SME_STRB_W];
   assign wdb_data = wdb_rd_data[SME_DATA_W-1:0];
 
-  // Pick: full lines and partial lines separately, because only a partial line
+  // Full lines and partial lines are picked separately, because only a partial line
   // needs the read return buffer and its picker must say so before the pick
   assign eir_ok = ({1'b0, eir_count} + (EIR_CNT_W + 1)'(x1_valid && (x1_kind != WSEL_BYP)) -
                    (EIR_CNT_W + 1)'(eir_out_valid && xts_wr_ready)) < (EIR_CNT_W + 1)'(EIR_DEPTH);
@@ -286,7 +286,7 @@ module sme_trk_wrp
   assign xts_wr_data   = eir_out[SME_DATA_W+:SME_DATA_W];
   assign xts_wr_tweaks = eir_out[SME_DATA_W-1:0];
 
-  // DRAM write queue: cipher results first, because they cannot wait
+  // DRAM write queue, cipher results first because they cannot wait
   always_comb begin
     woq_push      = 1'b0;
     woq_push_data = {x1_idx, wdb_strb, wdb_data};
