@@ -25,7 +25,7 @@ constexpr uint64_t kGiB = uint64_t{1} << 30;
 
 enum class Mode : uint8_t { Off = 0, Bypass = 1, Xts = 2, Gcm = 3 };
 enum class KeyCmd : uint8_t { Nop = 0, LoadData = 1, LoadTweak = 2, Commit = 3, CommitInternal = 4, Zeroize = 5 };
-enum class KeyStatus : uint8_t { Ok = 0, BadCmd = 1, BadKeyId = 2, NotStaged = 3, NotBuilt = 4 };
+enum class KeyStatus : uint8_t { Ok = 0, BadCmd = 1, BadKeyId = 2, NotStaged = 3, NotBuilt = 4, InUse = 5 };
 enum class BurstType : uint8_t { Fixed = 0, Incr = 1, Wrap = 2, Reserved = 3 };
 enum class Resp : uint8_t { Okay = 0, ExOkay = 1, SlvErr = 2, DecErr = 3 };
 enum class Refusal : uint8_t { None = 0, KeyId, Shape, Area, Lockdown };

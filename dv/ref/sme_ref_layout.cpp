@@ -11,9 +11,9 @@ const char* name(Mode mode) {
 }
 
 const char* name(KeyStatus status) {
-  static const char* names[] = {"OK", "BAD_CMD", "BAD_KEYID", "NOT_STAGED", "NOT_BUILT"};
+  static const char* names[] = {"OK", "BAD_CMD", "BAD_KEYID", "NOT_STAGED", "NOT_BUILT", "IN_USE"};
   unsigned index = static_cast<unsigned>(status);
-  return index < 5 ? names[index] : "?";
+  return index < 6 ? names[index] : "?";
 }
 
 const char* name(Refusal refusal) {

@@ -60,7 +60,11 @@ void Model::dram_quiet() { recent_writes_.clear(); }
 // Key port and registers
 
 KeyStatus Model::key_command(KeyCmd cmd, unsigned keyid, Mode mode, const Key& key) {
-  return keys_.command(cmd, keyid, mode, key, regs_.built());
+  KeyStatus status = keys_.command(cmd, keyid, mode, key, regs_.built());
+
+  // a new internal key voids the tree built under the old one
+  if (cmd == KeyCmd::CommitInternal && status == KeyStatus::Ok) regs_.set_built(false);
+  return status;
 }
 
 Registers::Access Model::apb_write(uint32_t addr, uint32_t data, uint8_t strb) {

@@ -410,6 +410,13 @@ void test_keys() {
   expect(table.command(KeyCmd::LoadData, 0, Mode::Off, a, false) == KeyStatus::Ok, "LOAD_DATA again");
   expect(table.command(KeyCmd::LoadTweak, 0, Mode::Off, b, false) == KeyStatus::Ok, "LOAD_TWEAK");
   expect(table.command(KeyCmd::Commit, 3, Mode::Off, a, false) == KeyStatus::BadCmd, "COMMIT mode off");
+  table.command(KeyCmd::LoadData, 0, Mode::Off, a, false);
+  expect(table.command(KeyCmd::Commit, 16, Mode::Off, a, false) == KeyStatus::BadKeyId,
+         "key ID checked before mode");
+  expect(table.command(KeyCmd::Commit, 16, Mode::Gcm, a, false) == KeyStatus::BadKeyId,
+         "key ID checked before staging");
+  table.command(KeyCmd::LoadTweak, 0, Mode::Off, a, false);
+  expect(table.command(KeyCmd::Commit, 3, Mode::Off, a, false) == KeyStatus::BadCmd, "mode checked before staging");
   expect(table.command(KeyCmd::Commit, 3, Mode::Xts, a, false) == KeyStatus::NotStaged,
          "staging cleared by the refused COMMIT");
   table.command(KeyCmd::LoadData, 0, Mode::Off, a, false);
@@ -427,6 +434,12 @@ void test_keys() {
   expect(table.command(KeyCmd::Commit, 5, Mode::Gcm, a, true) == KeyStatus::Ok, "GCM after the build");
   expect(table.command(KeyCmd::CommitInternal, 0, Mode::Off, a, false) == KeyStatus::NotStaged,
          "internal key needs the data half");
+  table.command(KeyCmd::LoadData, 0, Mode::Off, b, false);
+  expect(table.command(KeyCmd::CommitInternal, 0, Mode::Off, a, false) == KeyStatus::InUse,
+         "internal key refused while key ID 5 is in GCM mode");
+  expect(table.command(KeyCmd::CommitInternal, 0, Mode::Off, a, false) == KeyStatus::NotStaged,
+         "refused COMMIT_INTERNAL cleared the staging");
+  table.command(KeyCmd::Zeroize, 5, Mode::Off, a, false);
   table.command(KeyCmd::LoadData, 0, Mode::Off, b, false);
   expect(table.command(KeyCmd::CommitInternal, 0, Mode::Off, a, false) == KeyStatus::Ok &&
              table.internal_key() == b,
@@ -472,11 +485,12 @@ void test_registers() {
   expect(regs.write(reg::kRegionCtrl, 1, 0xF).slverr, "size 5 refused");
   regs.write(reg::kProtSize, 1, 0xF);
 
-  regs.write(reg::kCtrl, reg::kCtrlCfgLock, 0xF);
+  regs.write(reg::kCtrl, reg::kCtrlCfgLock | reg::kCtrlLockdownEn, 0xF);
+  expect(regs.lockdown_enabled(), "the write that sets CFG_LOCK also writes LOCKDOWN_EN");
   expect(regs.write(reg::kProtSize, 0, 0xF).slverr && regs.write(reg::kRegionCtrl, 1, 0xF).slverr,
          "CFG_LOCK refuses region writes");
   regs.write(reg::kCtrl, 0, 0xF);
-  expect(regs.cfg_locked(), "CFG_LOCK only cleared by reset");
+  expect(regs.cfg_locked() && regs.lockdown_enabled(), "CFG_LOCK only cleared by reset, LOCKDOWN_EN frozen");
 
   regs.write(reg::kIrqEnable, 3, 0xF);
   for (unsigned k = 0; k < 18; k++) regs.push_log({LogClass::DataPoison, 0x1000 + 64 * k, k});
@@ -617,6 +631,10 @@ void test_model_gcm(std::mt19937_64& rng) {
   model.key_command(KeyCmd::LoadData, 0, Mode::Off, key_bytes(40));
   model.key_command(KeyCmd::CommitInternal, 0, Mode::Off, Key{});
   expect(model.build_region(), "build");
+  model.key_command(KeyCmd::LoadData, 0, Mode::Off, key_bytes(41));
+  model.key_command(KeyCmd::CommitInternal, 0, Mode::Off, Key{});
+  expect(!model.regs().built(), "a new internal key clears BUILT");
+  expect(model.build_region() && model.regs().built(), "second build");
   commit(model, 8, Mode::Gcm, 8);
   commit(model, 9, Mode::Gcm, 9);
   const RegionMap region = model.regs().region();

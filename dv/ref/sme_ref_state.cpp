@@ -37,10 +37,10 @@ KeyStatus KeyTable::command(KeyCmd cmd, unsigned keyid, Mode mode, const Key& ke
       return KeyStatus::Ok;
 
     case KeyCmd::Commit:
-      if (mode == Mode::Off)
-        status = KeyStatus::BadCmd;
-      else if (keyid >= num_keys_)
+      if (keyid >= num_keys_)
         status = KeyStatus::BadKeyId;
+      else if (mode == Mode::Off)
+        status = KeyStatus::BadCmd;
       else if ((mode == Mode::Xts && !(data_loaded_ && tweak_loaded_)) || (mode == Mode::Gcm && !data_loaded_))
         status = KeyStatus::NotStaged;
       else if (mode == Mode::Gcm && !region_built)
@@ -50,6 +50,9 @@ KeyStatus KeyTable::command(KeyCmd cmd, unsigned keyid, Mode mode, const Key& ke
 
     case KeyCmd::CommitInternal:
       status = data_loaded_ ? KeyStatus::Ok : KeyStatus::NotStaged;
+      if (status == KeyStatus::Ok)
+        for (const KeyEntry& entry : entries_)
+          if (entry.mode == Mode::Gcm) status = KeyStatus::InUse;
       if (status == KeyStatus::Ok) {
         internal_ = staged_data_;
         internal_fresh_ = true;

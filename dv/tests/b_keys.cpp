@@ -164,7 +164,6 @@ SME_TEST(b_key_random, 1, 2, 3, 4) {
     }
     unsigned keyid = tb.chance(0.1) ? static_cast<unsigned>(tb.rand(0, 127)) : ids[tb.rand(0, ids.size() - 1)];
     uint8_t mode = static_cast<uint8_t>(tb.chance(0.8) ? tb.rand(1, 2) : tb.rand(0, 3));
-    if (cmd == KCMD_COMMIT && mode == MODE_OFF && keyid >= num_keys) keyid = ids[0];  // b_key_precedence
     commands.push_back(tb.keys.issue(cmd, static_cast<uint8_t>(keyid), mode, make_key(tb.rand(0, 1u << 20))));
 
     // traffic of the same key IDs while the commands run
