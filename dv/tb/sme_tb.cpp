@@ -281,8 +281,18 @@ void Tb::run_until(const std::function<bool()>& pred, uint64_t limit, const std:
 }
 
 void Tb::drain(uint64_t limit) {
-  run_until([this] { return !cache.pending() && dram.idle() && !keys.busy() && !apb.busy(); },
-            limit, "the engine to drain");
+  // Writes are posted, so DRAM can still see one after the cache has its B. Wait until nothing
+  // has moved for a while as well.
+  auto idle = [this] { return !cache.pending() && dram.idle() && !keys.busy() && !apb.busy(); };
+  uint64_t start = cycle_;
+  uint64_t quiet = 0;
+  while (quiet < 64) {
+    if (cycle_ - start >= limit)
+      fail_str(strf("timeout after %llu cycles waiting for the engine to drain",
+                    (unsigned long long)limit));
+    tick();
+    quiet = idle() && last_activity_ < cycle_ ? quiet + 1 : 0;
+  }
 }
 
 void Tb::assert_reset() {
