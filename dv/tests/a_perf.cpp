@@ -10,6 +10,13 @@ namespace {
 
 constexpr uint64_t kBase = 0x1000000;
 
+// The targets assume the default tracker; smaller builds print their figures only
+bool targets_apply(Tb& tb) {
+  if (tb.num_trk() >= 128) return true;
+  tb.note("NUM_TRK %d: figures printed, targets not checked", tb.num_trk());
+  return false;
+}
+
 // Quiet ports and a controller of fixed latency that answers in order
 void fixed_dram(Tb& tb, int latency) {
   tb.dram.config.read_lat_min = latency;
@@ -96,6 +103,7 @@ void bypass_figures(Tb& tb, int latency) {
   tb.measure("bypass_write_lines_per_clock" + suffix, write_rate);
 
   // One line per clock; the window allows for a single bubble in a hundred
+  if (!targets_apply(tb)) return;
   tb.check(read_rate >= 0.99, "bypass read stream at %.3f lines per clock, target 1", read_rate);
   tb.check(write_rate >= 0.99, "bypass write stream at %.3f lines per clock, target 1",
            write_rate);
@@ -157,6 +165,7 @@ void xts_mix(Tb& tb, int latency_min, int latency_max, const std::string& name) 
   tb.measure("bypass_mix_lines_per_clock_" + name, bypass);
   tb.measure("xts_mix_lines_per_clock_" + name, xts);
   tb.measure("xts_mix_percent_of_bypass_" + name, percent);
+  if (!targets_apply(tb)) return;
   tb.check(percent >= 95.0, "XTS 2:1 mix at %.1f %% of bypass, target 95 %%", percent);
 }
 
@@ -184,6 +193,7 @@ SME_TEST(a_perf_xts_latency, 1) {
     tb.measure("bypass_read_latency" + suffix, bypass);
     tb.measure("xts_read_latency" + suffix, xts);
     tb.measure("xts_added_latency" + suffix, xts - bypass);
+    if (!targets_apply(tb)) continue;
     tb.check(xts - bypass <= 18, "XTS read adds %.0f cycles over bypass at latency %d, target 18",
              xts - bypass, latency);
   }
