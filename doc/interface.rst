@@ -382,7 +382,7 @@ Status  Name         Meaning
 5       IN_USE       COMMIT_INTERNAL while a key ID is in GCM mode
 ======  ===========  ==============================================================
 
-A COMMIT is checked in the order of the status table: key ID, then mode,
+A COMMIT or COMMIT_INTERNAL is checked in the order of the status table: key ID, then mode,
 then staging, then build. Codes 0, 6 and 7 answer BAD_CMD. The staged halves
 are zeroed after every COMMIT or COMMIT_INTERNAL, whatever its status. ZEROIZE
 leaves them alone. A refused command changes nothing else.
@@ -456,14 +456,15 @@ Errors
 Case                                                   Outcome
 =====================================================  ==================================================
 Refused burst (see "Checks at the slave port")         SLVERR on every beat or on B, data zero,
-                                                       poison 0, no DRAM access, no log entry
+                                                       poison 0, no DRAM access, no log entry,
+                                                       even if its WLAST also disagrees
 WLAST disagrees with AxLEN                             SLVERR on B, log PROTOCOL
 Controller poison on a data line's read                SLVERR, poison 1, data zero, log DATA_POISON
 Controller error response on a data line's read        SLVERR, poison 1, data zero, log DRAM_RDERR
 Read-modify-write read fails                           write dropped, SLVERR on B, logged with the
                                                        read's class
 Controller error response on a write                   log DRAM_WRERR
-Data tag mismatch (GCM)                                SLVERR, poison 1, log DATA_TAG
+Data tag mismatch (GCM)                                SLVERR, poison 1, data zero, log DATA_TAG
 Counter or tree tag mismatch                           SLVERR, poison 1 on every waiting line, log
                                                        CTR_TAG or NODE_TAG
 Controller poison on a metadata line                   same, log META_POISON
@@ -471,11 +472,14 @@ Line failing its check during re-encryption, or whose  rewritten as 64 zero ciph
 recorded key ID is no longer in GCM mode               all-zero tag, so it keeps failing until it is
                                                        written again; log REKEY_TAG or REKEY_KEY, no
                                                        lockdown
-Integrity failure other than the above, with           GCM key IDs get SLVERR (refused) until reset
-lockdown enabled
+Tag mismatch of any class (DATA_TAG, CTR_TAG,           GCM key IDs get SLVERR (refused) until reset.
+NODE_TAG) with lockdown enabled, or EVICT_FAIL          Poison and DRAM errors never lock down
 =====================================================  ==================================================
 
 A burst with failed lines still returns every beat, each with its own response.
+A line rewritten after a failed re-encryption keeps the key ID recorded in its
+MAC slot. A DRAM write error may come back after the burst's B, which is then
+OKAY, or before it, which makes it SLVERR.
 
 Error log classes
 ~~~~~~~~~~~~~~~~~
@@ -501,8 +505,10 @@ Registers
 ---------
 
 Offsets are bytes. Reserved bits read 0 and ignore writes. An access to an
-unmapped offset completes with PSLVERR. Writes honour PSTRB. While the engine
-does not run, PREADY stays low.
+unmapped offset completes with PSLVERR. A read of a write-only register
+returns 0, and a write to a read-only register is ignored, neither with
+PSLVERR. Writes honour PSTRB. While the engine does not run, PREADY stays
+low. Once it runs, every access completes in its first access cycle.
 
 ==========  ===================  ======  ==========================================================
 Offset      Name                 Access  Fields
@@ -529,14 +535,21 @@ Offset      Name                 Access  Fields
 ==========  ===================  ======  ==========================================================
 
 Region registers (0x010 to 0x024) refuse writes with PSLVERR while CFG_LOCK is
-set, and 0x010 to 0x020 also while ENABLE is 1. A write of ENABLE = 1 is
+set, whatever PSTRB says, and 0x010 to 0x020 also while ENABLE is 1.
+SME_PROT_SIZE stores any value from 0 to 7. A write of ENABLE = 1 is
 refused with PSLVERR, and ENABLE stays 0, unless the size value is at most 4,
 the protected base is aligned to the region size, the carve-out base is
 aligned to a quarter of it, and the carve-out does not overlap the region.
 
-The error log is a 16-entry queue. An entry that finds it full is lost,
-counted in SME_LOG_STATUS and flagged by LOG_OVERFLOW. ``irq`` is the OR of
-SME_IRQ_STATUS and SME_IRQ_ENABLE, bit by bit, one cycle later.
+The error log is a 16-entry queue of line-aligned addresses. An entry is in
+the queue at most 16 cycles after the response that reports its failure, or
+after the DRAM B for a write error. When two units log in one cycle, the
+slave port's entry goes first. An entry that finds the queue full is lost,
+counted in SME_LOG_STATUS and flagged by LOG_OVERFLOW, without setting LOG. A
+pop in the same cycle does not make room for it. While the queue is empty
+the head registers read 0, and a pop is ignored. ``irq`` is the OR over the
+bits of SME_IRQ_STATUS AND SME_IRQ_ENABLE, one cycle later. A new event wins
+over a write-1-to-clear of its bit in the same cycle.
 
 The C header ``include/sme_regs.h`` gives these offsets and fields to
 software.

@@ -238,18 +238,12 @@ module sme_keys
                 cmd_mode     <= SME_MODE_GCM;
                 cmd_commit   <= 1'b1;
                 cmd_internal <= 1'b1;
-                if (gcm_in_use) begin
-                  rsp_status_q <= SME_KSTAT_IN_USE;
-                  staged_data  <= '0;
-                  staged_tweak <= '0;
-                  data_staged  <= 1'b0;
-                  tweak_staged <= 1'b0;
-                end else if (data_staged) begin
+                if (data_staged && !gcm_in_use) begin
                   rsp_valid_q  <= 1'b0;
                   internal_key <= staged_data;
                   state        <= KEYS_H_REQ;
                 end else begin
-                  rsp_status_q <= SME_KSTAT_NOT_STAGED;
+                  rsp_status_q <= data_staged ? SME_KSTAT_IN_USE : SME_KSTAT_NOT_STAGED;
                   staged_data  <= '0;
                   staged_tweak <= '0;
                   data_staged  <= 1'b0;
