@@ -157,7 +157,8 @@ SME_TEST(a_key_update_reads_pending, 1) {
   for (int round = 0; round < 3; ++round) {
     for (int page = 0; page < 4; ++page)
       tb.cache.read(uint16_t(page), kPlain + page * 4096, 63, page < 2 ? 2 : 5);
-    tb.run_until([&] { return tb.dram.reads_outstanding() > 40; }, 2000, "reads in DRAM");
+    int enough = std::min(40, tb.num_trk() * 3 / 4);
+    tb.run_until([&] { return tb.dram.reads_outstanding() > enough; }, 2000, "reads in DRAM");
 
     // New key for 2 while its reads are pending; reads of 2 behind it wait for the update
     tb.keys.issue(KCMD_LOAD_DATA, 0, 0, random_key(tb));
