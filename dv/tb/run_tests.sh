@@ -71,10 +71,11 @@ done
 # Build; Verilator skips the steps whose inputs did not change
 if [ $rebuild -eq 1 ]; then
   echo "building $build"
-  (cd "$root" && verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-    -O2 -Wno-fatal --top-module sme_top "${params[@]}" -Mdir "$build/obj" -o "$build/sme_tb" \
+  (cd "$root" && verilator --cc --exe --build -j "${BUILD_JOBS:-4}" --assert --x-assign unique --x-initial unique \
+    -O2 -fno-dfg -Wno-fatal --top-module sme_top "${params[@]}" -Mdir "$build/obj" -o "$build/sme_tb" \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" \
     -CFLAGS "-std=c++17 -O2 -I$root/dv/tb -I$root/dv/ref $defines" -LDFLAGS -lcrypto \
-    "${rtl_args[@]}" "${sources[@]}") >"$build/build.log" 2>&1
+    "$root/rtl/sme.vlt" "${rtl_args[@]}" "${sources[@]}") >"$build/build.log" 2>&1
   if [ $? -ne 0 ] || [ ! -x "$build/sme_tb" ]; then
     tail -40 "$build/build.log"
     echo "FAIL build (log in $build/build.log)"
