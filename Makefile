@@ -18,7 +18,7 @@ PARAMS_default :=
 PARAMS_keys16  := -GNUM_KEYS=16
 PARAMS_trk32   := -GNUM_TRK=32
 
-.PHONY: all lint format elab test unit model synth mutants clean
+.PHONY: all lint format elab test unit model round mutants clean
 
 all: lint elab test
 
@@ -43,6 +43,9 @@ test:
 unit:
 	dv/unit/aes/run.sh $(BUILD)/unit_aes
 	dv/unit/ghash/run.sh $(BUILD)/unit_ghash
+
+round:
+	syn/round/run.sh $(BUILD)/round 1 4
 
 model:
 	dv/murphi/run.sh $(BUILD)/model
