@@ -169,6 +169,11 @@ then starts to run. The first cycle in which any ready may be high comes at
 most 512 cycles after reset ends (``SME_STATUS.RUN`` reads 1 from then on). A
 request in that first cycle is handled normally.
 
+A write burst whose B was sent before the reset may be lost if the
+controller had not yet accepted its lines, because writes are posted (see
+"Ordering and collisions"). Reset also loses every key, so lines written
+under XTS or GCM before a reset cannot be read back after it anyway.
+
 Reset leaves every key ID unprogrammed (mode off), the internal key zero, the
 region registers zero and disabled, the region not built, the metadata cache
 empty, the error log empty and the statistics zero. Key material is never
@@ -477,7 +482,8 @@ NODE_TAG) with lockdown enabled, or EVICT_FAIL          Poison and DRAM errors n
 =====================================================  ==================================================
 
 A burst with failed lines still returns every beat, each with its own response.
-A line rewritten after a failed re-encryption keeps the key ID recorded in its
+A data line's read that returns both controller poison and an error response
+is logged once, as DATA_POISON. A line rewritten after a failed re-encryption keeps the key ID recorded in its
 MAC slot. A DRAM write error may come back after the burst's B, which is then
 OKAY, or before it, which makes it SLVERR.
 
