@@ -417,7 +417,10 @@ A COMMIT or ZEROIZE of key ID K takes effect as follows:
    command responds.
 
 So every burst runs entirely under the state of its acceptance, and no line
-ever uses two keys. A burst accepted before the command completes under the
+ever uses two keys. A burst of K accepted in the same clock as the command
+runs under the old state. The new state is in place from the clock of the
+response, so a burst accepted in that clock or later runs under it.
+``kp_mode`` is ignored by every command but COMMIT. A burst accepted before the command completes under the
 old key. A burst accepted after the response uses the new one.
 
 Ordering and collisions
