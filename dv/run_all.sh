@@ -19,7 +19,8 @@ unexpected=()
 tally() {
   local name=$1 log=$2 status=$3
   local line
-  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
+  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" |
+    awk '{p += $1; f += $3} END {if (NR) printf "%d passed, %d failed\n", p, f}')
   if [ -z "$line" ]; then
     echo "FAIL $name: no result line (exit $status, log $log)"
     failed=$((failed + 1))

@@ -135,6 +135,14 @@ def draw(args):
     write_table(rows)
 
 
+def locate(lines, row):
+    # Edits above a drawn line move it; the nearest line with the same text is the same line
+    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return None
+    return min(matches, key=lambda number: abs(number - int(row["line"])))
+
+
 def run_one(row, build):
     work = os.path.abspath(os.path.join(build, f"m{row['id']}"))
     shutil.rmtree(work, ignore_errors=True)
@@ -144,9 +152,9 @@ def run_one(row, build):
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return row, "ERROR line changed"
+    number = locate(lines, row)
+    if number is None:
+        return row, "ERROR line gone"
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
@@ -173,6 +181,9 @@ def run_one(row, build):
 
 def run(args):
     rows = [row for row in read_table() if row["active"] == "yes"]
+    only = os.environ.get("MUTANT_IDS")
+    if only:
+        rows = [row for row in rows if row["id"] in only.split(",")]
     if not rows:
         sys.exit("no active mutants")
     os.makedirs(args.build, exist_ok=True)
