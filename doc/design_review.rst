@@ -129,6 +129,15 @@ covers it. Where the covering test does not exist yet, the row says so.
        that has taken one finishes, tag and DRAM B included, before the page
        is handed over.
      - Not yet built (re-encryption).
+   * - R4
+     - A dirty counter line is evicted while a demand walk for a sibling holds
+       their parent in an MSHR, not yet verified. A second fetch of the
+       parent would make two copies, and a plain wait looked like a deadlock.
+     - high
+     - The eviction walk waits for that check and then bumps the verified
+       copy. The wait is safe because every wait points at a higher line, so
+       no cycle can form (``metadata_protocol.rst``, rule 12).
+     - Metadata protocol model (``make model``). Top-level test not yet built.
    * - R5
      - A second region build left trusted lines of the old tree in the
        metadata cache.

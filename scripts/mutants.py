@@ -192,8 +192,11 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, state in pool.map(lambda row: run_one(row, args.build), rows):
             waived = row["note"].startswith("waived:")
+            known = row["note"].startswith("known issue:")
             if state == "survived" and waived:
                 state = "survived (waived)"
+            elif state == "survived" and known:
+                state = "survived (known issue)"
             elif state != "killed":
                 failed += 1
             print(f"mutant {row['id']} {row['unit']} {row['kind']} {row['operator']} {row['file']}:{row['line']} {state}")

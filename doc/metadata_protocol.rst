@@ -1,0 +1,456 @@
+Integrity metadata protocol
+===========================
+
+In integrity mode a data line depends on three kinds of metadata line: its
+counter line (one per 4 KiB page), its MAC line (one per 8 data lines) and the
+tree nodes above the counter line. These lines move between DRAM, the two banks
+of ``sme_mcache`` (bank C for counter lines and nodes, bank M for MAC lines),
+the MSHRs, the write-back buffer and the buffers of ``sme_walk``, while
+``sme_rekey`` re-encrypts pages and ``sme_keys`` swaps keys under traffic. The
+rules below keep that traffic safe. We checked them with two Murphi models in
+``dv/murphi`` before writing the RTL, and each choice that the models settled is
+given with the case that decided it.
+
+The rules serve the three invariants of the engine: a delivered line is
+authentic or flagged, no (key, IV) pair is used twice, and every cached
+metadata line has a verified ancestor chain.
+
+Ownership and trust
+-------------------
+
+1. A metadata line has one on-chip copy at a time. The copy is in a bank way, an
+   MSHR, the write-back buffer or an eviction walk's buffer, and a lookup
+   compares against all four.
+2. A lookup that finds its line in the write-back buffer waits for that write's
+   DRAM B and then misses normally. This holds for MAC write-validate too,
+   which would otherwise open a second, partly valid copy.
+3. Counter lines and nodes are trusted only after a walk has checked the whole
+   chain up to a trusted ancestor. A demand walk is granted MSHRs for its whole
+   missing chain at once, and 7 of the 32 MSHRs are kept for walks, so MAC
+   misses cannot starve a walk.
+4. A walk merges with a fetch of the same ancestor that another demand walk
+   already owns. A node's check waits until every leaf fetch below it has
+   returned, so a failing node drops its whole chain and the requests waiting on
+   that chain fail together.
+5. A verified MSHR copy counts as trusted. A line is installed from its MSHR
+   once verified, and a dirty victim moves to the write-back buffer in the same
+   clock, so an install never waits for a write-back.
+
+Requests
+--------
+
+6. The tracker starts a request on a line only after every older request to
+   that line has finished, and a posted write keeps its line busy until its
+   DRAM B. Same-line requests therefore finish in acceptance order.
+7. A write takes its minor in one bank C pipeline pass (see below). Its IV is
+   fixed at that moment, before the cipher runs.
+8. A read sends its DRAM fetch as soon as its line may go, in parallel with the
+   counter lookup. It takes its MAC slot after the counter, and a counter of
+   zero (major 0, minor 0) needs no MAC slot.
+9. MAC lines are write-validate. A read that needs a slot missing from a partly
+   valid line moves the whole line into an MSHR for the fill, which keeps rule
+   1. The fill is merged under the valid mask, and a partly valid line is
+   written back with byte strobes on its valid slots only.
+10. A poisoned MAC fill merges nothing. The line's valid slots, which may be
+    dirty, are installed, and a read waiting on a missing slot fails with
+    SLVERR and poison.
+
+Dirty evictions
+---------------
+
+11. The eviction walk of a dirty counter line bumps the line's version in its
+    parent wherever the parent is on chip:
+
+    * in a bank C way,
+    * in a verified MSHR copy, which is later installed dirty,
+    * in the parent's write-back entry, if that entry has not been sent.
+
+    If the parent's write-back has been sent, the eviction walk waits for its B.
+    If the parent is off chip, the eviction walk fetches it into its buffer,
+    checks it, bumps it and writes it straight back with a new tag. The victim's
+    tag is always computed under the bumped version.
+12. If a demand walk is still fetching the parent (the MSHR holds it unchecked),
+    the eviction walk waits for that check and then bumps the verified copy.
+    It does not fetch a second copy or take over the MSHR.
+13. The eviction walk counts itself finished on the B of its victim write,
+    not on the state of the write-back slot, because that slot can be refilled
+    by a new victim in the clock it frees.
+14. A dirty line is never dropped. If the eviction walk's parent fails its check
+    (tamper, replay or poison), the line stays in the write-back buffer and the
+    walk is retried once. A second failure locks integrity mode down, whatever
+    the lockdown setting.
+
+Rule 12 waits on a demand walk, which looks like a deadlock risk, so here is why
+it is safe. The check it waits for depends only on DRAM responses, and walk
+fetches have reserved read slots. In a deeper tree a demand walk may in turn
+wait for an eviction walk that holds a higher ancestor. Each such wait points at
+a line higher in the tree than the one waiting, so a chain of waits climbs to
+the on-chip top and cannot close into a cycle.
+
+Re-encryption
+-------------
+
+15. The write that finds its minor at 63 pins its counter line's way and is
+    queued at ``sme_rekey``. The pin stops the line from being evicted until the
+    page is released.
+16. When ``sme_rekey`` takes the page, the tracker holds every request on it
+    that has neither sent its DRAM access nor taken a counter. A request that
+    has done either finishes first. A write that took its minor finishes its tag
+    update and its DRAM B, and a read whose fetch is out finishes its counter
+    lookup and its check. Then the page is handed over.
+17. ``sme_rekey`` re-encrypts the page line by line under major + 1, writes the
+    new tags through bank M, then writes the counter line (new major, zero
+    minors) and releases the page. The overflowing writes finish at the release,
+    and held requests start again under the new counters.
+
+For example, take a page whose line 5 sits at minor 7 and whose line 6 sits at
+minor 63. A write to line 5 takes minor 8 and enters the cipher, and on the
+next clock a write to line 6 overflows. The write to line 5 has taken a
+counter, so it is not held. It writes its ciphertext and MAC slot and gets its
+B, and only then does ``sme_rekey`` read line 5, now at minor 8 in both the
+counter line and DRAM.
+
+Keys and region builds
+----------------------
+
+18. A key update stalls new bursts of its key ID and is applied once the lines
+    of that key ID and any running re-encryption have finished.
+19. A region build starts after the same drain for every integrity key ID. It
+    then starts no new eviction walk and waits until the running eviction walk
+    and the write-backs already sent have their B. Then it invalidates both
+    banks, the MSHRs and the write-back buffer without writing anything back,
+    which drops dirty victims still queued. Only then is the first build write
+    issued.
+
+Bank C pipeline
+---------------
+
+A counter update reads a 64-bit column, changes one minor (or one version) and
+writes the column back. A column holds about ten 6-bit minors, so the 64 writes
+of a sequential page stream hit the same column on back-to-back clocks, and the
+pipeline forwards instead of stalling.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Lookup
+     - Tag compare in flops against ways, MSHRs and write-back buffer. Read of
+       the column is issued. Tags, the dirty bit and a fill's victim change
+       here.
+   * - Read
+     - Column data from ``sme_ram_1r1w``.
+   * - Modify
+     - Forwarding, then the increment. A fill assembles its victim copy here and
+       hands it to its write-back entry.
+   * - Write
+     - Column (or whole line, for a fill) written to the RAM.
+
+The RAM returns the old contents when a read meets a write of the same address,
+so an update misses the writes of the clock of its lookup and of the next two
+clocks. The modify stage therefore takes each column from the youngest of
+three sources: the operation in the write stage, then the writes of one and
+two clocks before. A source matches on way and column, and a fill matches every
+column of its way. A fill's victim copy uses the same forwarding, so an
+increment still in flight reaches the write-back buffer.
+
+The dirty bit is set at lookup, not at write. A fill that looks up right behind
+an increment then sees its victim dirty and writes it back.
+
+The pipeline stalls in one case only. A fill waits at lookup until it has a
+victim way that is not pinned and, if the victim is dirty, a free write-back
+entry. There is no stall for an increment that follows an update or a fill of
+the same line.
+
+Decisions
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Question
+     - Decision
+     - Reason
+   * - Which requests does the page hold catch?
+     - Those that have neither sent their DRAM access nor taken a counter (rule
+       16).
+     - Holding a write that took its minor fails the re-encryption check
+       (counterexample 1). Holding a read whose fetch is out fails the read
+       (counterexample 2).
+   * - Dirty victim whose parent a demand walk is still fetching
+     - The eviction walk waits for that check (rule 12).
+     - Both waiting and taking over the MSHR pass the model. Waiting keeps one
+       owner per MSHR and spares the demand walk a second fetch of the parent.
+   * - Counter line of a page waiting for re-encryption
+     - Pinned from the overflow to the release (rule 15).
+     - Re-encryption reads the counters it replaces, and an eviction in between
+       would need a walk while the page is held.
+   * - Second region build without reset
+     - Drain, let running evictions finish, then invalidate without write-back
+       (rule 19).
+     - Skipping the drain leaves a write-back in flight over the build
+       (counterexample 3). Keeping the cache leaves old trusted lines
+       (counterexample 4).
+   * - Eviction walk whose parent fails
+     - Keep the line, retry once, then lock down (rule 14).
+     - Dropping the line rolls its counters back (counterexample 5).
+   * - When does the eviction walk finish?
+     - On the B of its victim write (rule 13).
+     - Watching the slot deadlocks (counterexample 6).
+   * - Partly valid MAC line that needs a fill
+     - The line moves into the MSHR for the fill (rule 9).
+     - Filling into the way next to an MSHR copy would make two copies.
+   * - Poisoned MAC fill
+     - Install only the valid slots, fail the waiters (rule 10).
+     - The valid slots can be the only copy of recent tags.
+   * - Node check
+     - Waits for the leaf fetches below it (rule 4).
+     - A failure then drops the whole chain at once, with no leaf left in
+       flight.
+   * - Forwarding window and dirty bit
+     - Write stage plus two earlier writes, dirty at lookup.
+     - Fewer sources lose updates (counterexample 7). A late dirty bit drops a
+       dirty victim (counterexample 8).
+
+Models
+------
+
+``dv/murphi/run.sh <build dir>`` generates each model with rumur, compiles it
+with ``cc -O2 -mcx16`` and runs it on two threads with a 5-minute limit. ``make
+model`` calls it with ``build/model``. The script fails if a model reports an
+error, misses a cover point, does not build or does not finish, and it also
+fails if a rejected rule is not caught. The whole run takes about 20 minutes
+on two cores and stays outside CI.
+
+Both models keep values relative to the committed ones rather than as numbers. A
+counter line copy is either current or stale, a data image or MAC slot is
+current, stale, written for the next major by a running re-encryption, or junk,
+and a node version is equal to, behind or one ahead of its child's newest DRAM
+image. The models check the same orderings as with numbers, and the state count
+no longer grows with the counter values.
+
+The message model (``sme_meta_msg.m``) has these parts:
+
+* data lines L0 and L1 on page P0 and L2 on page P1, with MAC lines M0 (L0, L1)
+  and M1 (L2),
+* counter lines C0 and C1 under one node N0, whose version sits in the on-chip
+  top,
+* bank C with two ways in one set and bank M with one way,
+* 3 MSHRs with one kept for walks, 2 demand walks, one eviction walk with a
+  one-line buffer and a 2-entry write-back buffer,
+* two tracker entries, each a read or a full-line write.
+
+The minor counter is modelled as zero, middle or top, and an increment from the
+middle may stay or reach the top. A 2-bit minor is one of these behaviours.
+Only L1 can reach the top, and the major stops at 1, so each run has at most
+one re-encryption. DRAM answers each metadata read with its newest image, any
+older image or poison, up to a per-run number of attacks. Data lines are always
+answered honestly. A response that its receiver does not expect is an error, and
+so is freeing a slot that still has a DRAM response owed.
+
+Checked properties:
+
+* ownership: one on-chip copy of each metadata line,
+* data: trusted counter lines hold the committed value, clean lines match DRAM,
+  versions never go back, a bumped version has its child write in flight, cached
+  lines have a verified ancestor chain, no write increments a stale counter, no
+  metadata tag is written under a used version, no old image is accepted, and no
+  check fails without an attack or a key change,
+* order: same-line requests finish in acceptance order, and no request runs
+  under two keys,
+* deadlock: a state in which every enabled rule only waits is reported. In the
+  lockdown configuration rumur also proves that each state can drain.
+
+The full model is too large for 5 minutes, so it runs as six configurations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Configuration
+     - Setting
+     - What it adds or leaves out
+   * - tree
+     - Defaults: MAC slots in an on-chip table, one attack per run
+     - Walks, merges, dirty evictions, retry after one failure, re-encryption
+       holds
+   * - evict
+     - Line X of another subtree can be installed while a demand walk runs, no
+       attack, no overflow
+     - Rule 12. In a one-node tree no install can evict a dirty counter line
+       while N0 is being fetched, so X stands in for the rest of the set.
+   * - lockdown
+     - One tracker, two attacks, drain proof
+     - Retry and lockdown
+   * - mac
+     - Bank M with one way, bank C warm with three ways, three trackers
+     - MAC misses, fills, poison and write-backs. No counter evictions or walks.
+   * - update
+     - One key update, no attack
+     - Key drain with re-encryption. New requests stop after the update.
+   * - build
+     - One region build, no attack
+     - Build drain and invalidation. New requests stop after the build.
+
+The pipeline model (``sme_meta_pipe.m``) steps the four stages of bank C one
+clock per rule, with the RAM read returning old data. It has three lines in one
+set of two ways, and each line has three minors in two columns (minors 0 and 1
+share a column). It also has one MSHR whose fill arrives already verified, a
+one-entry write-back buffer and at most one pinned way. Each clock takes an
+increment, a fill or nothing. The model checks that no increment reads an old
+value, that a line has one copy, that a line off chip or clean in a way is
+current in DRAM, that write-back entries are current, and that a drained bank
+holds current lines. The deadlock check is the same as in the message model.
+
+The models leave these out:
+
+* partial writes and their read-modify-write,
+* AXI response order per ID (a read counts as finished at its check),
+* more than one integrity key ID, and re-encryption under the key ID recorded
+  in each MAC slot,
+* deeper trees, more sets, several eviction walks, and more than one page
+  waiting for re-encryption,
+* reset in mid-operation,
+* MAC and counter evictions in one run,
+* traffic after the first key update or build, and a key update together with
+  a build,
+* the posted-write table, which is folded into the tracker entry (a write keeps
+  its entry until its B),
+* in the pipeline model, reads and the whole-line counter write of a
+  re-encryption, which use the same forwarding as increments and fills.
+
+Results
+-------
+
+All runs were made with rumur 2025.02.02 on two threads. A rejected rule passes
+when the model stops on the expected error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 12 42
+
+   * - Run
+     - States
+     - Time (s)
+     - Result
+   * - msg_tree
+     - 3,244,250
+     - 178
+     - pass
+   * - msg_evict
+     - 1,090,396
+     - 65
+     - pass
+   * - msg_evict_takeover
+     - 1,304,512
+     - 79
+     - pass (the alternative to rule 12)
+   * - msg_lockdown
+     - 313,694
+     - 24
+     - pass, drain proved
+   * - msg_mac
+     - 1,964,990
+     - 134
+     - pass
+   * - msg_update
+     - 2,832,103
+     - 163
+     - pass
+   * - msg_build
+     - 2,832,111
+     - 151
+     - pass
+   * - msg_hold_until_sent
+     - 166,872
+     - 6
+     - caught, counterexample 1
+   * - msg_hold_until_counter
+     - 662,151
+     - 28
+     - caught, counterexample 2
+   * - msg_build_no_drain
+     - 169
+     - 0
+     - caught, counterexample 3
+   * - msg_build_keep_cache
+     - 5,471
+     - 0
+     - caught, counterexample 4
+   * - msg_evict_drop_dirty
+     - 2,550
+     - 0
+     - caught, counterexample 5
+   * - pipe
+     - 4,326,041
+     - 197
+     - pass
+   * - pipe_forward_write_only
+     - 195
+     - 0
+     - caught, counterexample 7
+   * - pipe_dirty_at_write
+     - 63
+     - 0
+     - caught, counterexample 8
+   * - pipe_fill_no_forward
+     - 1,459
+     - 0
+     - caught, counterexample 9
+
+Counterexamples
+---------------
+
+Each case below is a model trace cut down to a sequence that a directed
+top-level test can drive. Lines A and B share page P, and line C is on another
+page under the same node.
+
+1. **Hold catches a write that took its minor.** Write A twice and write B until
+   its minor is 63. Write A again and stall it between its counter update and
+   its DRAM write (for example with DRAM write backpressure), then write B. If
+   the hold catches the write to A, re-encryption checks A's old ciphertext
+   against the new minor and logs a false re-encryption failure. Expected: the
+   write to A gets its B first, A reads back its last data, and no error is
+   logged.
+2. **Hold catches a read whose fetch is out.** Write A once and write B until
+   its minor is 63. Evict P's counter line, then read A and right behind it
+   write B, so that both wait on one walk. If the hold catches the read after
+   its fetch, the read later checks the old ciphertext under major + 1 and
+   fails. Expected: the read returns A's data, and re-encryption of A happens
+   after it.
+3. **Build over a running write-back.** Write A, then force P's counter line
+   out dirty so that its eviction write-back is in flight, and start a region
+   build. Without the drain the build invalidates the write-back buffer with a
+   write outstanding, and the old line can land over the new tree. Expected: the
+   build waits for the B, and A then reads as zeros.
+4. **Build leaves old trusted lines.** Write A so that P's counter line is
+   cached and dirty, then rebuild the region without reset and read A. A kept
+   line still claims A's old minor. Expected: A reads as zeros, and the next
+   write to A takes minor 1 under major 0.
+5. **Dirty line dropped after a failed eviction walk.** Write C, then touch page
+   P so that C's counter line is evicted dirty while the node is not cached, and
+   answer the eviction walk's node fetch with an old image. Dropping the line
+   lets a later fetch verify the old counter line, so C's minor rolls back and
+   an IV repeats. Expected: one retry, then C reads back its data. With a second
+   bad answer integrity mode locks down.
+6. **Eviction walk waiting on its slot.** Found while building the model. Evict
+   a dirty counter line, and on the clock its write-back B frees the slot, evict
+   the node into the same slot. A walk that waits for its slot to be free never
+   finishes, and later misses on the page hang. Expected: the eviction walk
+   finishes on the B of its victim write, and the node's eviction follows.
+7. **Forwarding from the write stage only.** Install a counter line, increment a
+   minor in its second column on two consecutive clocks, and on the next clock
+   increment a minor in the first column. That increment looked up while the
+   install was writing, and only the write two clocks back holds its column.
+   Expected: each minor reads back incremented once.
+8. **Dirty bit set at write.** Install a counter line, increment a minor, and
+   within two clocks install another line into the same way. With the dirty bit
+   set at write, the victim looks clean and is dropped with its increment.
+   Expected: the victim goes to the write-back buffer and keeps the increment.
+9. **Fill without forwarding into its victim.** Install a counter line,
+   increment a minor, and on the next clock but one install another line over
+   it. The victim copy is read before the increment is written. Expected: the
+   write-back carries the increment, as seen when the line is read back after
+   it lands.

@@ -85,9 +85,15 @@ The full design has not been synthesized or laid out yet (`make synth` and
 - Integrity mode, re-encryption, region build, lockdown and statistics are not
   built. No register starts a region build yet, so GCM key IDs cannot be
   committed.
-- The metadata protocol model (`make model`) covers the message level only.
+- `make model` (the Murphi models of the metadata protocol, rules in
+  `doc/metadata_protocol.rst`) is not part of CI.
 - `make synth`, `make pnr`, `make coverage` and `make formal` do not exist yet.
 - `sme_keys` and `sme_aes` each have their own S-box module.
+- Mutants: rows 5 and 6 of `dv/mutants.tsv` are waived as equivalent, and
+  row 17 survives as a known issue. It is equivalent by reading, but its eqy
+  proof did not finish, and the limit of two waivers is already used.
+- The tracker queues at most four log entries of its own, and an entry lost
+  there is not counted in `SME_LOG_STATUS`.
 - AxREADY on the slave port depends combinationally on AxUSER (the key
   update hold compare), which the port constraints must allow for.
 
