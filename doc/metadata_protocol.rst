@@ -324,8 +324,10 @@ The models leave these out:
 Results
 -------
 
-All runs were made with rumur 2025.02.02 on two threads. A rejected rule passes
-when the model stops on the expected error.
+All runs were made with rumur 2025.02.02 on two threads, and the whole script
+took 21 minutes. A rejected rule passes when the model stops on the expected
+error. Its state count is where the first thread stopped, so it changes from
+run to run.
 
 .. list-table::
    :header-rows: 1
@@ -337,58 +339,58 @@ when the model stops on the expected error.
      - Result
    * - msg_tree
      - 3,244,250
-     - 178
+     - 201
      - pass
    * - msg_evict
      - 1,090,396
-     - 65
+     - 67
      - pass
    * - msg_evict_takeover
      - 1,304,512
-     - 79
+     - 77
      - pass (the alternative to rule 12)
    * - msg_lockdown
      - 313,694
-     - 24
+     - 23
      - pass, drain proved
    * - msg_mac
      - 1,964,990
-     - 134
+     - 135
      - pass
    * - msg_update
      - 2,832,103
-     - 163
+     - 168
      - pass
    * - msg_build
      - 2,832,111
-     - 151
+     - 158
      - pass
    * - msg_hold_until_sent
-     - 166,872
+     - 157,347
      - 6
      - caught, counterexample 1
    * - msg_hold_until_counter
-     - 662,151
-     - 28
+     - 623,133
+     - 29
      - caught, counterexample 2
    * - msg_build_no_drain
-     - 169
+     - 17,250
      - 0
      - caught, counterexample 3
    * - msg_build_keep_cache
-     - 5,471
-     - 0
+     - 7,564
+     - 1
      - caught, counterexample 4
    * - msg_evict_drop_dirty
-     - 2,550
+     - 2,846
      - 0
      - caught, counterexample 5
    * - pipe
      - 4,326,041
-     - 197
+     - 192
      - pass
    * - pipe_forward_write_only
-     - 195
+     - 348
      - 0
      - caught, counterexample 7
    * - pipe_dirty_at_write
@@ -396,7 +398,7 @@ when the model stops on the expected error.
      - 0
      - caught, counterexample 8
    * - pipe_fill_no_forward
-     - 1,459
+     - 3,775
      - 0
      - caught, counterexample 9
 
