@@ -176,6 +176,8 @@ def run_one(row, build):
     except subprocess.TimeoutExpired:
         return row, "ERROR wall-clock time-out (no kill)"
     shutil.rmtree(work, ignore_errors=True)
+    if "FAIL build" in result.stdout:
+        return row, "ERROR testbench build failed (no kill)"
     return row, "killed" if result.returncode != 0 else "survived"
 
 
