@@ -24,6 +24,7 @@ Parameter      Default  Range      Meaning
 =============  =======  =========  ===============================================
 ``NUM_KEYS``   128      16 to 128  Key IDs 0 to NUM_KEYS-1 exist
 ``NUM_TRK``    128      32 to 128  Line transactions in flight in the tracker
+``META_KB``    64       16 to 64   Metadata cache capacity in KiB, a power of two
 =============  =======  =========  ===============================================
 
 Ports
@@ -357,6 +358,18 @@ A build is refused unless the internal key has been committed since the last
 build and no key ID is in GCM mode. GCM mode cannot be committed before the
 build has finished.
 
+Software starts a build by writing 1 to ``SME_REGION_CTRL.BUILD``. The write
+is refused with PSLVERR, and nothing starts, unless ``ENABLE`` is 1 (already,
+or set by the same write), the internal key has been committed since the
+last build started, no key ID is in GCM mode and no build is running. An
+accepted build clears ``SME_STATUS.BUILT`` and sets ``BUILDING``. When the
+last counter line and node have their DRAM B, ``BUILDING`` clears and
+``BUILT`` sets. A 1 GiB build takes about 300,000 cycles. While a build runs
+or any key ID is in GCM mode, every write to ``SME_REGION_CTRL`` is refused
+with PSLVERR, so the region cannot move under protected data. Clearing
+``ENABLE`` clears ``BUILT``. A COMMIT_INTERNAL during a build answers
+IN_USE.
+
 Key port
 --------
 
@@ -384,7 +397,7 @@ Status  Name         Meaning
 3       NOT_STAGED   COMMIT to XTS without both halves loaded since the last commit,
                      COMMIT to GCM or COMMIT_INTERNAL without the data half
 4       NOT_BUILT    COMMIT to GCM before the region is built
-5       IN_USE       COMMIT_INTERNAL while a key ID is in GCM mode
+5       IN_USE       COMMIT_INTERNAL while a key ID is in GCM mode or a build runs
 ======  ===========  ==============================================================
 
 A COMMIT or COMMIT_INTERNAL is checked in the order of the status table: key ID, then mode,
@@ -526,13 +539,15 @@ Offset      Name                 Access  Fields
 0x004       SME_CTRL             RW      bit 0 CFG_LOCK (write 1 sets it, only reset clears it),
                                          bit 1 LOCKDOWN_EN (a write that sets CFG_LOCK still
                                          writes it, later writes do not)
-0x008       SME_STATUS           RO      bit 0 RUN, bit 1 REGION_VALID, bit 2 BUILT, bit 3 LOCKDOWN
+0x008       SME_STATUS           RO      bit 0 RUN, bit 1 REGION_VALID, bit 2 BUILT, bit 3 LOCKDOWN,
+                                         bit 4 BUILDING
 0x010       SME_PROT_BASE_LO     RW      bits 31:30, address bits 31:30
 0x014       SME_PROT_BASE_HI     RW      bits 7:0, address bits 39:32
 0x018       SME_PROT_SIZE        RW      bits 2:0, region size 1 GiB << value, 0 to 4
 0x01C       SME_META_BASE_LO     RW      bits 31:28, address bits 31:28
 0x020       SME_META_BASE_HI     RW      bits 7:0, address bits 39:32
-0x024       SME_REGION_CTRL      RW      bit 0 ENABLE
+0x024       SME_REGION_CTRL      RW      bit 0 ENABLE, bit 1 BUILD (write 1 starts a region build,
+                                         reads 0)
 0x040       SME_LOG_STATUS       RO      bits 4:0 entries waiting (0 to 16), bits 31:16 entries
                                          lost (saturating)
 0x044       SME_LOG_ADDR_LO      RO      head entry's byte address, bits 31:0

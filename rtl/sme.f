@@ -14,6 +14,10 @@ rtl/if/sme_hpow_if.sv
 rtl/if/sme_aes_if.sv
 rtl/if/sme_ghash_if.sv
 rtl/if/sme_log_if.sv
+rtl/if/sme_meta_if.sv
+rtl/if/sme_keyst_if.sv
+rtl/if/sme_build_if.sv
+rtl/if/sme_inval_if.sv
 rtl/common/sme_ram_1r1w.sv
 rtl/common/sme_fifo.sv
 rtl/common/sme_dram_idle.sv

@@ -275,6 +275,8 @@ module sme_csr
   assign cfg.cfg.prot_size_sel = size_sel;
   assign cfg.cfg.meta_base     = meta_base;
   assign cfg.cfg.built         = 1'b0;
+  assign cfg.cfg.building      = 1'b0;
   assign cfg.cfg.lockdown      = 1'b0;
+  assign cfg.cfg.meta_reads    = 1'b0;
 
 endmodule

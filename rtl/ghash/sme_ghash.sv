@@ -107,6 +107,9 @@ module sme_ghash
   logic                       s4_match;
 
   // Powers of H, read one cycle ahead
+  // One client, so every request is taken
+  assign ghash.req_ready = 1'b1;
+
   assign hpow.valid = ghash.req_valid;
   assign hpow.keyid = ghash.req_keyid;
   assign hpow.internal = ghash.req_internal;

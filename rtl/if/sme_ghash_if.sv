@@ -4,11 +4,12 @@ interface sme_ghash_if #(
 );
   import sme_pkg::*;
 
-  // Cycles from a request to its result
+  // Cycles from a granted request to its result
   localparam int unsigned LATENCY = 4;
 
-  // Request, taken every cycle that req_valid is high
+  // Request, taken when req_valid and req_ready are both high
   logic                       req_valid;
+  logic                       req_ready;
   logic                       req_meta;
   sme_keyid_t                 req_keyid;
   logic                       req_internal;
@@ -34,6 +35,7 @@ interface sme_ghash_if #(
       output req_mask,
       output req_expect,
       output req_entry,
+      input req_ready,
       input rsp_valid,
       input rsp_entry,
       input rsp_tag,
@@ -49,6 +51,7 @@ interface sme_ghash_if #(
       input req_mask,
       input req_expect,
       input req_entry,
+      output req_ready,
       output rsp_valid,
       output rsp_entry,
       output rsp_tag,

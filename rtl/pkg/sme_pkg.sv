@@ -51,6 +51,14 @@ package sme_pkg;
   localparam int unsigned SME_IV_W = 96;
   localparam int unsigned SME_TREE_ARITY = 8;
   localparam int unsigned SME_TOP_VERSIONS = 64;
+  localparam int unsigned SME_TREE_LEVELS_MAX = 6;
+
+  // Metadata cache and walks
+  localparam int unsigned SME_META_KB_MAX = 64;
+  localparam int unsigned SME_META_WAYS = 8;
+  localparam int unsigned SME_MSHRS = 32;
+  localparam int unsigned SME_MSHRS_WALK = 7;
+  localparam int unsigned SME_WALKS = 8;
 
   // Counter line layout
   localparam int unsigned SME_CTR_MINOR_LSB = 0;
@@ -175,8 +183,18 @@ package sme_pkg;
     logic [2:0]                                prot_size_sel;
     logic [SME_ADDR_W-1:SME_REGION_LOG2_MIN-2] meta_base;
     logic                                      built;
+    logic                                      building;
     logic                                      lockdown;
+    // Metadata reads can happen: a key ID in GCM mode, or a build or re-encryption running
+    logic                                      meta_reads;
   } sme_cfg_t;
+
+  // Metadata line kinds, as they sit in the carve-out
+  typedef enum logic [1:0] {
+    SME_META_MAC  = 2'd0,
+    SME_META_CTR  = 2'd1,
+    SME_META_NODE = 2'd2
+  } sme_meta_kind_e;
 
   // One read line from the slave port
   typedef struct packed {

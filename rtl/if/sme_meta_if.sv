@@ -1,0 +1,96 @@
+// Tracker to metadata cache: counters and MAC slots of integrity lines
+//
+// Requests carry the tracker entry, and every response names it again. Responses
+// are always accepted. A read asks for its counter first and for its MAC slot once
+// the counter is known and nonzero. A write takes its next minor with an increment
+// and later stores its tag and key ID with a MAC write, which has no response.
+interface sme_meta_if #(
+    parameter int unsigned ENTRY_W = 7
+);
+  import sme_pkg::*;
+
+  // Counter request: read it, or take the next minor
+  logic                            ctr_req_valid;
+  logic                            ctr_req_ready;
+  logic                            ctr_req_inc;
+  sme_line_t                       ctr_req_line;
+  sme_keyid_t                      ctr_req_keyid;
+  logic       [       ENTRY_W-1:0] ctr_req_entry;
+
+  // Counter response. For an increment the minor is the new one. Overflow means the
+  // minor was 63 and nothing changed. Fail means the counter line or an ancestor
+  // failed its check or came back poisoned; the metadata side logs it.
+  logic                            ctr_rsp_valid;
+  logic       [       ENTRY_W-1:0] ctr_rsp_entry;
+  logic       [   SME_MAJOR_W-1:0] ctr_rsp_major;
+  logic       [   SME_MINOR_W-1:0] ctr_rsp_minor;
+  logic                            ctr_rsp_overflow;
+  logic                            ctr_rsp_fail;
+
+  // MAC slot request: read the line's slot, or write tag and key ID into it
+  logic                            mac_req_valid;
+  logic                            mac_req_ready;
+  logic                            mac_req_write;
+  sme_line_t                       mac_req_line;
+  logic       [     SME_TAG_W-1:0] mac_req_tag;
+  sme_keyid_t                      mac_req_keyid;
+  logic       [       ENTRY_W-1:0] mac_req_entry;
+
+  // MAC slot response to a read, the whole 64-bit slot. Fail means the MAC line's
+  // fill came back poisoned; the metadata side logs it.
+  logic                            mac_rsp_valid;
+  logic       [       ENTRY_W-1:0] mac_rsp_entry;
+  logic       [SME_MAC_SLOT_W-1:0] mac_rsp_slot;
+  logic                            mac_rsp_fail;
+
+  modport trk(
+      output ctr_req_valid,
+      output ctr_req_inc,
+      output ctr_req_line,
+      output ctr_req_keyid,
+      output ctr_req_entry,
+      input ctr_req_ready,
+      input ctr_rsp_valid,
+      input ctr_rsp_entry,
+      input ctr_rsp_major,
+      input ctr_rsp_minor,
+      input ctr_rsp_overflow,
+      input ctr_rsp_fail,
+      output mac_req_valid,
+      output mac_req_write,
+      output mac_req_line,
+      output mac_req_tag,
+      output mac_req_keyid,
+      output mac_req_entry,
+      input mac_req_ready,
+      input mac_rsp_valid,
+      input mac_rsp_entry,
+      input mac_rsp_slot,
+      input mac_rsp_fail
+  );
+  modport cache(
+      input ctr_req_valid,
+      input ctr_req_inc,
+      input ctr_req_line,
+      input ctr_req_keyid,
+      input ctr_req_entry,
+      output ctr_req_ready,
+      output ctr_rsp_valid,
+      output ctr_rsp_entry,
+      output ctr_rsp_major,
+      output ctr_rsp_minor,
+      output ctr_rsp_overflow,
+      output ctr_rsp_fail,
+      input mac_req_valid,
+      input mac_req_write,
+      input mac_req_line,
+      input mac_req_tag,
+      input mac_req_keyid,
+      input mac_req_entry,
+      output mac_req_ready,
+      output mac_rsp_valid,
+      output mac_rsp_entry,
+      output mac_rsp_slot,
+      output mac_rsp_fail
+  );
+endinterface
