@@ -84,6 +84,9 @@ constexpr uint32_t kStatusRun = 1u << 0;
 constexpr uint32_t kStatusRegionValid = 1u << 1;
 constexpr uint32_t kStatusBuilt = 1u << 2;
 constexpr uint32_t kStatusLockdown = 1u << 3;
+constexpr uint32_t kStatusBuilding = 1u << 4;
+constexpr uint32_t kRegionEnable = 1u << 0;
+constexpr uint32_t kRegionBuild = 1u << 1;
 constexpr uint32_t kInfoValid = 1u << 31;
 constexpr uint32_t kIrqLog = 1u << 0;
 constexpr uint32_t kIrqLogOverflow = 1u << 1;
@@ -112,6 +115,8 @@ bool gcm_decrypt(const Key& key, const Iv& iv, const uint8_t* aad, size_t aad_by
 Iv meta_iv(uint64_t meta_line_addr, uint64_t version);
 uint64_t meta_tag(const Key& internal_key, uint64_t meta_line_addr, uint64_t version, const Line& content);
 bool meta_tag_ok(const Key& internal_key, uint64_t meta_line_addr, uint64_t version, const Line& stored);
+// A counter line or node as the region build writes it: zero content, tag under version 0
+Line built_meta_line(const Key& internal_key, uint64_t meta_line_addr);
 
 // Metadata line layouts
 struct MacSlot {
@@ -138,6 +143,8 @@ Line pack(const TreeNode& node);
 TreeNode unpack_node(const Line& line);
 
 // Protected region and carve-out map
+enum class MetaKind : uint8_t { None = 0, Mac, Counter, Node, Unused };
+
 struct RegionMap {
   uint64_t prot_base = 0;
   uint64_t prot_size = 0;  // bytes, 1 to 16 GiB
@@ -155,6 +162,12 @@ struct RegionMap {
   uint64_t level_base(unsigned level) const;
   uint64_t node_addr(unsigned level, uint64_t index) const;
   uint64_t meta_end() const;  // first byte past the used metadata
+  // Which part of the carve-out holds this address; level is 0 for counter lines
+  MetaKind meta_kind(uint64_t addr, unsigned* level = nullptr) const;
+  // Data line address of MAC slot s of a MAC line
+  uint64_t mac_data_line(uint64_t mac_line_addr, unsigned slot) const;
+  // Page index of a counter line
+  uint64_t counter_page(uint64_t counter_line_addr) const;
 };
 
 // AXI request as seen at the slave port
@@ -198,8 +211,10 @@ class Registers {
   bool cfg_locked() const { return cfg_lock_; }
   bool lockdown_enabled() const { return lockdown_en_; }
   bool built() const { return built_; }
+  bool building() const { return building_; }
   bool lockdown() const { return lockdown_; }
   void set_built(bool built) { built_ = built; }
+  void set_building(bool building) { building_ = building; }
   void set_lockdown(bool lockdown) { lockdown_ = lockdown; }
   RegionMap region() const;
   bool valid_region(const RegionMap& region, unsigned size_sel) const;
@@ -211,6 +226,7 @@ class Registers {
   bool lockdown_en_ = false;
   bool enable_ = false;
   bool built_ = false;
+  bool building_ = false;
   bool lockdown_ = false;
   uint32_t prot_base_lo_ = 0;
   uint32_t prot_base_hi_ = 0;
@@ -235,7 +251,8 @@ class KeyTable {
   explicit KeyTable(unsigned num_keys = kMaxKeys) : num_keys_(num_keys) { reset(); }
   void reset();
   // Applies one accepted command and returns the status the port must give
-  KeyStatus command(KeyCmd cmd, unsigned keyid, Mode mode, const Key& key, bool region_built);
+  KeyStatus command(KeyCmd cmd, unsigned keyid, Mode mode, const Key& key, bool region_built,
+                    bool building = false);
   const KeyEntry& entry(unsigned keyid) const;
   const Key& internal_key() const { return internal_; }
   unsigned num_keys() const { return num_keys_; }
@@ -277,12 +294,15 @@ class GcmState {
   uint64_t bump_major(uint64_t page);
   // A line that failed re-encryption: zero tag, keeps failing
   void poison_slot(uint64_t addr, const Counter& counter);
+  // Every slot value a line has held since the build, oldest first
+  const std::vector<MacSlot>& slot_history(uint64_t addr) const;
 
  private:
   RegionMap region_;
   std::map<uint64_t, uint64_t> major_;  // page index -> major
   std::map<uint64_t, uint8_t> minor_;   // line address -> minor
   std::map<uint64_t, MacSlot> slots_;   // line address -> slot
+  std::map<uint64_t, std::vector<MacSlot>> slot_history_;
   uint64_t overflows_ = 0;
 };
 
@@ -363,7 +383,8 @@ class Model {
   // Expected DRAM image of every line the model knows (written or read)
   std::map<uint64_t, DramLine> dram_image() const;
   // Lines whose contents the model cannot predict (a faulted DRAM write)
-  bool dram_unknown(uint64_t line_addr) const { return unknown_.count(line_addr) != 0; }
+  // The carve-out of a built region counts as unknown here, its writes are checked as they happen
+  bool dram_unknown(uint64_t line_addr) const;
   void reset_dram();
   // The test knows the controller holds no write (drained before a reset)
   void dram_quiet();
@@ -377,9 +398,31 @@ class Model {
   void log_popped(const Registers::LogEntry& entry);
   std::string compare_log(const std::vector<Registers::LogEntry>& seen) const;
 
-  // Region build, as the engine must run it when asked (the trigger is up to the test)
+  // Region build. SME_REGION_CTRL.BUILD starts it through apb_write; the test ends it once the
+  // engine shows BUILT. build_region() does both at once.
   bool build_region();
+  void finish_build();
+  bool building() const { return regs_.building(); }
   const GcmState& gcm() const { return gcm_; }
+
+  // Every DRAM write of a GCM data line the engine owes, in order per line
+  struct DataWrite {
+    uint64_t line_addr = 0;
+    Line cipher{};
+    bool encrypted = false;  // false for the constant line of a failed re-encryption
+    unsigned keyid = 0;
+    Key key{};
+    Iv iv{};
+    bool poison = false;
+  };
+  bool take_data_write(uint64_t line_addr, DataWrite& write);
+  size_t data_writes_owed() const;
+
+  // Directed metadata failure: the next accepted line of this address fails with this class,
+  // logged at the metadata line (the test knows the engine must fetch it)
+  void expect_meta_failure(uint64_t line_addr, LogClass log_class, uint64_t meta_line_addr);
+  // Changes a stored line behind the engine and keeps its counter and slot
+  void tamper(uint64_t line_addr, const Line& data);
 
  private:
   struct Snapshot {
@@ -387,12 +430,17 @@ class Model {
     Mode mode = Mode::Off;
     KeyEntry key;
   };
+  struct MetaFailure {
+    LogClass log_class = LogClass::None;
+    uint64_t meta_line_addr = 0;
+  };
   struct ReadLine {
     uint64_t line_addr = 0;
     uint64_t seq_at_accept = 0;
     bool last = false;
     Snapshot state;
     unsigned keyid = 0;
+    MetaFailure meta;
   };
   struct WriteBurst {
     AxReq req;
@@ -416,6 +464,10 @@ class Model {
   void store(uint64_t line_addr, const DramLine& value);
   void apply_write_line(WriteBurst& burst, unsigned beat, const Line& data, Strobe strobes, bool poison);
   void rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, const Line& plain, bool poison);
+  bool start_build();
+  void owe_data_write(uint64_t line_addr, const Line& cipher, unsigned keyid, const Key& key,
+                      const GcmState::Counter& counter, bool encrypted, bool poison);
+  MetaFailure take_meta_failure(uint64_t line_addr);
   void log(LogClass log_class, uint64_t addr, unsigned keyid);
   ReadFault read_fault(uint64_t line_addr, const DramLine& stored) const;
   Line decrypt_for(const ReadLine& line, const DramLine& stored, LogClass& fail) const;
@@ -442,6 +494,9 @@ class Model {
   std::deque<EarlyBeat> early_beats_;
   std::map<uint16_t, std::deque<std::shared_ptr<WriteBurst>>> b_queue_;
   std::multiset<Registers::LogEntry> log_expected_;
+  std::map<uint64_t, std::deque<DataWrite>> data_writes_;
+  std::map<uint64_t, MetaFailure> meta_failures_;
+  std::vector<std::pair<uint64_t, uint64_t>> meta_ranges_;  // carve-outs of the builds so far
 };
 
 }  // namespace sme_ref

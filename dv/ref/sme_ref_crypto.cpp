@@ -161,6 +161,12 @@ bool meta_tag_ok(const Key& internal_key, uint64_t meta_line_addr, uint64_t vers
   return meta_tag(internal_key, meta_line_addr, version, stored) == get_bits(stored, 456, 56);
 }
 
+Line built_meta_line(const Key& internal_key, uint64_t meta_line_addr) {
+  Line line{};
+  set_bits(line, 456, 56, meta_tag(internal_key, meta_line_addr, 0, line));
+  return line;
+}
+
 LogClass gcm_open(const RegionMap& region, uint64_t addr, unsigned keyid, const Key& key,
                   const GcmState::Counter& counter, const MacSlot& slot, const Line& cipher, Line& plain) {
   plain = Line{};

@@ -176,6 +176,27 @@ uint64_t RegionMap::node_addr(unsigned level, uint64_t index) const { return lev
 
 uint64_t RegionMap::meta_end() const { return level_base(node_levels() + 1); }
 
+MetaKind RegionMap::meta_kind(uint64_t addr, unsigned* level) const {
+  if (!in_meta(addr)) return MetaKind::None;
+  if (addr < level_base(0)) return MetaKind::Mac;
+  unsigned levels = node_levels();
+  for (unsigned k = 0; k <= levels; k++) {
+    if (addr < level_base(k + 1)) {
+      if (level) *level = k;
+      return k == 0 ? MetaKind::Counter : MetaKind::Node;
+    }
+  }
+  return MetaKind::Unused;
+}
+
+uint64_t RegionMap::mac_data_line(uint64_t mac_line_addr, unsigned slot) const {
+  return prot_base + (((mac_line_addr - meta_base) / kLineBytes) * 8 + slot) * kLineBytes;
+}
+
+uint64_t RegionMap::counter_page(uint64_t counter_line_addr) const {
+  return (counter_line_addr - level_base(0)) / kLineBytes;
+}
+
 // Bursts
 
 bool shape_ok(const AxReq& req) {

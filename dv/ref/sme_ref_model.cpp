@@ -42,6 +42,8 @@ void Model::reset() {
   early_beats_.clear();
   b_queue_.clear();
   log_expected_.clear();
+  data_writes_.clear();
+  meta_failures_.clear();
   for (auto& [line, history] : lines_) {
     history.readers = 0;
     history.base_seq += history.versions.size() - 1;
@@ -60,7 +62,7 @@ void Model::dram_quiet() { recent_writes_.clear(); }
 // Key port and registers
 
 KeyStatus Model::key_command(KeyCmd cmd, unsigned keyid, Mode mode, const Key& key) {
-  KeyStatus status = keys_.command(cmd, keyid, mode, key, regs_.built());
+  KeyStatus status = keys_.command(cmd, keyid, mode, key, regs_.built(), regs_.building());
 
   // a new internal key voids the tree built under the old one
   if (cmd == KeyCmd::CommitInternal && status == KeyStatus::Ok) regs_.set_built(false);
@@ -68,6 +70,18 @@ KeyStatus Model::key_command(KeyCmd cmd, unsigned keyid, Mode mode, const Key& k
 }
 
 Registers::Access Model::apb_write(uint32_t addr, uint32_t data, uint8_t strb) {
+  // SME_REGION_CTRL is frozen while a build runs or a key ID is in GCM mode, and BUILD has
+  // conditions of its own. A refused write changes nothing, ENABLE included.
+  bool build = false;
+  if (addr == reg::kRegionCtrl && !regs_.cfg_locked()) {
+    bool gcm_key = false;
+    for (unsigned k = 0; k < keys_.num_keys(); k++) gcm_key |= keys_.entry(k).mode == Mode::Gcm;
+    if (regs_.building() || gcm_key) return Registers::Access{true, 0};
+    build = (strb & 1) && (data & reg::kRegionBuild);
+    if (build && (!(data & reg::kRegionEnable) || !keys_.internal_committed_since_build()))
+      return Registers::Access{true, 0};
+  }
+
   std::optional<Registers::LogEntry> head;
   if (!regs_.log().empty()) head = regs_.log().front();
   size_t before = regs_.log().size();
@@ -76,19 +90,91 @@ Registers::Access Model::apb_write(uint32_t addr, uint32_t data, uint8_t strb) {
     auto found = log_expected_.find(*head);
     if (found != log_expected_.end()) log_expected_.erase(found);
   }
+  if (build && !access.slverr) start_build();
   return access;
 }
 
 Registers::Access Model::apb_read(uint32_t addr) const { return regs_.read(addr); }
 
-bool Model::build_region() {
-  if (!regs_.enabled() || !keys_.internal_committed_since_build()) return false;
+bool Model::start_build() {
+  if (!regs_.enabled() || !keys_.internal_committed_since_build() || regs_.building()) return false;
   for (unsigned k = 0; k < keys_.num_keys(); k++)
     if (keys_.entry(k).mode == Mode::Gcm) return false;
-  gcm_.reset(regs_.region());
+  RegionMap region = regs_.region();
+  gcm_.reset(region);
   keys_.mark_build();
-  regs_.set_built(true);
+  regs_.set_built(false);
+  regs_.set_building(true);
+  meta_ranges_.push_back({region.meta_base, region.meta_base + region.prot_size / 4});
   return true;
+}
+
+void Model::finish_build() {
+  if (!regs_.building()) return;
+  regs_.set_building(false);
+  regs_.set_built(true);
+}
+
+bool Model::build_region() {
+  if (!regs_.enabled() || !start_build()) return false;
+  finish_build();
+  return true;
+}
+
+bool Model::dram_unknown(uint64_t line_addr) const {
+  if (unknown_.count(line_addr)) return true;
+  for (auto& [begin, end] : meta_ranges_)
+    if (line_addr >= begin && line_addr < end) return true;
+  return false;
+}
+
+// GCM data writes and directed metadata failures
+
+void Model::owe_data_write(uint64_t line_addr, const Line& cipher, unsigned keyid, const Key& key,
+                           const GcmState::Counter& counter, bool encrypted, bool poison) {
+  DataWrite write;
+  write.line_addr = line_addr;
+  write.cipher = cipher;
+  write.encrypted = encrypted;
+  write.keyid = keyid;
+  write.key = key;
+  write.iv = gcm_data_iv(gcm_.region().line_index(line_addr), counter.major, counter.minor);
+  write.poison = poison;
+  data_writes_[line_addr].push_back(write);
+}
+
+bool Model::take_data_write(uint64_t line_addr, DataWrite& write) {
+  auto found = data_writes_.find(line_addr);
+  if (found == data_writes_.end() || found->second.empty()) return false;
+  write = found->second.front();
+  found->second.pop_front();
+  if (found->second.empty()) data_writes_.erase(found);
+  return true;
+}
+
+size_t Model::data_writes_owed() const {
+  size_t count = 0;
+  for (auto& [line, queue] : data_writes_) count += queue.size();
+  return count;
+}
+
+void Model::expect_meta_failure(uint64_t line_addr, LogClass log_class, uint64_t meta_line_addr) {
+  meta_failures_[line_addr & ~uint64_t{63}] = MetaFailure{log_class, meta_line_addr & ~uint64_t{63}};
+}
+
+Model::MetaFailure Model::take_meta_failure(uint64_t line_addr) {
+  auto found = meta_failures_.find(line_addr);
+  if (found == meta_failures_.end()) return MetaFailure{};
+  MetaFailure failure = found->second;
+  meta_failures_.erase(found);
+  return failure;
+}
+
+void Model::tamper(uint64_t line_addr, const Line& data) {
+  DramLine value = current(line_addr);
+  value.data = data;
+  store(line_addr, value);
+  recent_writes_.erase(line_addr);
 }
 
 // DRAM behaviour
@@ -241,6 +327,7 @@ void Model::accept_read(const AxReq& req) {
       History& history = this->history(lines[i]);
       history.readers++;
       line.seq_at_accept = history.base_seq + history.versions.size() - 1;
+      if (state.mode == Mode::Gcm) line.meta = take_meta_failure(lines[i]);
     }
     queue.push_back(line);
   }
@@ -296,6 +383,20 @@ std::string Model::check_read_beat(uint16_t id, const Line& data, Resp resp, boo
   History& history = this->history(line.line_addr);
   if (history.readers) history.readers--;
   bool unknown = unknown_.count(line.line_addr) != 0;
+
+  if (line.meta.log_class != LogClass::None) {
+    if (history.readers == 0) {
+      history.base_seq += history.versions.size() - 1;
+      history.versions.erase(history.versions.begin(), history.versions.end() - 1);
+    }
+    std::string error;
+    if (resp != Resp::SlvErr) error += std::string(": metadata failure (") + name(line.meta.log_class) + ") but resp " + resp_name(resp);
+    if (!poison) error += ": metadata failure without poison";
+    if (data != Line{}) error += ": metadata failure with nonzero data";
+    if (!error.empty()) return where + error;
+    log(line.meta.log_class, line.meta.meta_line_addr, line.keyid);
+    return "";
+  }
 
   // any version from the one at AR to the newest is allowed
   size_t first = line.seq_at_accept >= history.base_seq ? line.seq_at_accept - history.base_seq : 0;
@@ -373,6 +474,15 @@ void Model::apply_write_line(WriteBurst& burst, unsigned beat, const Line& data,
   next.poison = poison;
   bool partial = strobes != kAllStrobes;
 
+  if (burst.state.mode == Mode::Gcm) {
+    MetaFailure meta = take_meta_failure(line_addr);
+    if (meta.log_class != LogClass::None) {
+      burst.failed = true;
+      log(meta.log_class, meta.meta_line_addr, keyid);
+      return;
+    }
+  }
+
   // read half of a read-modify-write
   Line old_plain{};
   if (partial && burst.state.mode != Mode::Bypass) {
@@ -417,6 +527,7 @@ void Model::apply_write_line(WriteBurst& burst, unsigned beat, const Line& data,
       next.major = counter.major;
       next.minor = counter.minor;
       next.slot = gcm_.slot(line_addr);
+      owe_data_write(line_addr, next.data, keyid, key.data, counter, true, poison);
       break;
     }
     default:
@@ -488,8 +599,10 @@ void Model::rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, 
     if (line.fail != LogClass::None) {
       gcm_.poison_slot(addr, counter);
       log(line.fail, addr, line.keyid);
+      owe_data_write(addr, next.data, line.keyid, line.key, counter, false, line.poison);
     } else {
       next.data = gcm_.seal(addr, line.keyid, line.key, counter, line.plain);
+      owe_data_write(addr, next.data, line.keyid, line.key, counter, true, line.poison);
     }
     next.slot = gcm_.slot(addr);
     store(addr, next);

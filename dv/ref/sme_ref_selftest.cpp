@@ -723,6 +723,154 @@ void test_model_gcm(std::mt19937_64& rng) {
   expect(!monitor.use(key_bytes(1), gcm_data_iv(1, 2, 3)), "repeated IV caught");
 }
 
+// Region build through SME_REGION_CTRL.BUILD, the metadata map and the owed GCM writes
+void test_model_build(std::mt19937_64& rng) {
+  Model model;
+  model.apb_write(reg::kProtBaseHi, 1, 0xF);
+  model.apb_write(reg::kMetaBaseLo, 0x40000000, 0xF);
+  model.apb_write(reg::kMetaBaseHi, 1, 0xF);
+  uint32_t run = reg::kStatusRun;
+
+  // refusals before the first build
+  expect(model.apb_write(reg::kRegionCtrl, reg::kRegionBuild, 0xF).slverr, "BUILD with ENABLE 0 refused");
+  expect(model.apb_write(reg::kRegionCtrl, 3, 0xF).slverr, "BUILD without an internal key refused");
+  expect(model.apb_read(reg::kRegionCtrl).rdata == 0, "refused BUILD leaves ENABLE 0");
+  model.key_command(KeyCmd::LoadData, 0, Mode::Off, key_bytes(50));
+  expect(model.key_command(KeyCmd::Commit, 3, Mode::Gcm, Key{}) == KeyStatus::NotBuilt, "GCM before the build");
+  model.key_command(KeyCmd::LoadData, 0, Mode::Off, key_bytes(51));
+  expect(model.key_command(KeyCmd::CommitInternal, 0, Mode::Off, Key{}) == KeyStatus::Ok, "internal key");
+  expect(!model.apb_write(reg::kRegionCtrl, 1, 0xF).slverr, "ENABLE alone");
+  expect(model.apb_write(reg::kRegionCtrl, reg::kRegionBuild, 0xF).slverr, "BUILD that clears ENABLE refused");
+  expect(model.apb_read(reg::kRegionCtrl).rdata == 1, "refused write leaves ENABLE set");
+  expect(!model.apb_write(reg::kRegionCtrl, reg::kRegionBuild, 0xE).slverr && !model.building(),
+         "BUILD without its byte strobe does nothing");
+
+  // a running build
+  expect(!model.apb_write(reg::kRegionCtrl, 3, 0xF).slverr, "BUILD accepted");
+  expect(model.apb_read(reg::kStatus).rdata == (run | reg::kStatusRegionValid | reg::kStatusBuilding),
+         "STATUS during the build");
+  expect(model.apb_read(reg::kRegionCtrl).rdata == 1, "BUILD reads 0");
+  expect(model.apb_write(reg::kRegionCtrl, 3, 0xF).slverr, "second BUILD refused");
+  expect(model.apb_write(reg::kRegionCtrl, 0, 0xF).slverr, "ENABLE cannot clear during a build");
+  model.key_command(KeyCmd::LoadData, 0, Mode::Off, key_bytes(52));
+  expect(model.key_command(KeyCmd::CommitInternal, 0, Mode::Off, Key{}) == KeyStatus::InUse,
+         "COMMIT_INTERNAL during a build");
+  expect(model.key_command(KeyCmd::CommitInternal, 0, Mode::Off, Key{}) == KeyStatus::NotStaged,
+         "NOT_STAGED before IN_USE");
+  model.key_command(KeyCmd::LoadData, 0, Mode::Off, key_bytes(53));
+  expect(model.key_command(KeyCmd::Commit, 3, Mode::Gcm, Key{}) == KeyStatus::NotBuilt, "GCM during the build");
+  model.finish_build();
+  expect(model.apb_read(reg::kStatus).rdata == (run | reg::kStatusRegionValid | reg::kStatusBuilt), "STATUS after");
+
+  // after the build
+  expect(model.apb_write(reg::kRegionCtrl, 3, 0xF).slverr, "BUILD with a used internal key refused");
+  commit(model, 3, Mode::Gcm, 3);
+  commit(model, 4, Mode::Gcm, 4);
+  expect(model.apb_write(reg::kRegionCtrl, 1, 0xF).slverr, "REGION_CTRL frozen by a GCM key ID");
+  const RegionMap region = model.regs().region();
+  expect(model.dram_unknown(region.meta_base) && model.dram_unknown(region.meta_end() - 64) &&
+             !model.dram_unknown(region.prot_base),
+         "carve-out left to the metadata monitor");
+
+  // metadata map of 1 GiB
+  unsigned level = 99;
+  expect(region.meta_kind(region.meta_base) == MetaKind::Mac, "MAC lines first");
+  expect(region.meta_kind(region.meta_base + region.prot_size / 8, &level) == MetaKind::Counter && level == 0,
+         "counter lines after the MAC lines");
+  expect(region.meta_kind(region.meta_base + region.prot_size / 8 + region.prot_size / 64, &level) ==
+                 MetaKind::Node && level == 1,
+         "level 1 after the counter lines");
+  expect(region.meta_kind(region.meta_end() - 64, &level) == MetaKind::Node && level == 4, "level 4 last");
+  expect(region.meta_kind(region.meta_end()) == MetaKind::Unused, "unused upper carve-out");
+  expect(region.meta_kind(region.prot_base) == MetaKind::None, "data line is no metadata");
+  expect(region.meta_end() - region.level_base(0) == 299584ull * 64, "1 GiB builds 299,584 lines");
+  for (int round = 0; round < 20; round++) {
+    uint64_t data_line = region.prot_base + (rng() % (region.prot_size / 64)) * 64;
+    expect(region.mac_data_line(region.mac_line_addr(data_line), region.mac_slot(data_line)) == data_line,
+           "MAC slot maps back to its data line");
+    expect(region.counter_page(region.counter_line_addr(data_line)) == region.line_index(data_line) / 64,
+           "counter line maps back to its page");
+  }
+
+  // build image: zero content, tag under version 0, checked against EVP
+  Key internal = key_bytes(51);
+  uint64_t node = region.level_base(2) + 64 * 17;
+  Line built = built_meta_line(internal, node);
+  std::vector<uint8_t> tag;
+  evp_gcm(internal.data(), pack_msb_first({{node >> 6, 34}, {0, 56}, {0, 6}}), std::vector<uint8_t>(64, 0), {}, tag);
+  expect(get_bits(built, 456, 56) == first7(tag) && get_bits(built, 0, 456) == 0, "built node matches EVP");
+
+  // a GCM write owes exactly one DRAM write, the EVP encryption under the model's IV
+  uint64_t line = region.prot_base + 0x12340;
+  AxReq write;
+  write.id = 1;
+  write.addr = line;
+  write.keyid = 3;
+  Line plain = random_line(rng);
+  model.accept_write(write);
+  model.write_beat(plain, kAllStrobes, true, false);
+  expect(model.check_b(1, Resp::Okay).empty(), "GCM write B");
+  Model::DataWrite owed;
+  expect(model.data_writes_owed() == 1 && model.take_data_write(line, owed), "one data write owed");
+  auto iv = pack_msb_first({{region.line_index(line), 28}, {0, 58}, {1, 6}, {0, 4}});
+  auto aad = pack_msb_first({{line, 64}, {3, 8}, {0, 56}});
+  auto reference = evp_gcm(key_bytes(3).data(), iv, aad, std::vector<uint8_t>(plain.begin(), plain.end()), tag);
+  expect(std::memcmp(owed.cipher.data(), reference.data(), 64) == 0 && owed.encrypted && owed.keyid == 3 &&
+             std::memcmp(owed.iv.data(), iv.data(), 12) == 0,
+         "owed write is EVP's ciphertext under minor 1");
+  expect(model.gcm().slot_history(line).size() == 1 && model.gcm().slot_history(line)[0].tag == first7(tag),
+         "slot history holds the tag");
+
+  // metadata poison fails the waiting read and logs the metadata line
+  uint64_t counter_line = region.counter_line_addr(line);
+  model.expect_meta_failure(line, LogClass::MetaPoison, counter_line);
+  AxReq read;
+  read.id = 2;
+  read.addr = line;
+  read.keyid = 3;
+  model.accept_read(read);
+  expect(!model.check_read_beat(2, plain, Resp::Okay, false, true).empty(), "read under a failed walk is caught");
+  model.accept_read(read);
+  expect(model.check_read_beat(2, plain, Resp::Okay, false, true).empty(), "failure taken by one line only");
+  bool logged = false;
+  for (auto& entry : model.log_expected())
+    logged |= entry.log_class == LogClass::MetaPoison && entry.addr == counter_line && entry.keyid == 3;
+  expect(!logged, "mismatched beat logs nothing");
+  model.expect_meta_failure(line, LogClass::MetaPoison, counter_line);
+  model.accept_read(read);
+  expect(model.check_read_beat(2, Line{}, Resp::SlvErr, true, true).empty(), "META_POISON read");
+  for (auto& entry : model.log_expected())
+    logged |= entry.log_class == LogClass::MetaPoison && entry.addr == counter_line && entry.keyid == 3;
+  expect(logged, "META_POISON logged at the counter line");
+
+  // a write under a failed walk is dropped
+  model.expect_meta_failure(line, LogClass::NodeTag, region.node_addr(1, 0));
+  model.accept_write(write);
+  model.write_beat(random_line(rng), kAllStrobes, true, false);
+  expect(model.check_b(1, Resp::SlvErr).empty() && model.gcm().counter(line).minor == 1 &&
+             model.data_writes_owed() == 0,
+         "write under a failed walk dropped");
+
+  // tampered ciphertext fails the read-modify-write, which changes nothing
+  Line flipped = model.dram_line(line).data;
+  flipped[5] ^= 0x10;
+  model.tamper(line, flipped);
+  model.accept_write(write);
+  model.write_beat(random_line(rng), 0xFF, true, false);
+  expect(model.check_b(1, Resp::SlvErr).empty() && model.gcm().counter(line).minor == 1 &&
+             model.data_writes_owed() == 0 && model.dram_line(line).data == flipped,
+         "failed read-modify-write drops the write");
+  model.accept_write(write);
+  model.write_beat(plain, kAllStrobes, true, false);
+  expect(model.check_b(1, Resp::Okay).empty() && model.gcm().counter(line).minor == 2, "full write takes minor 2");
+
+  // clearing ENABLE clears BUILT once no key ID is in GCM mode
+  model.key_command(KeyCmd::Zeroize, 3, Mode::Off, Key{});
+  model.key_command(KeyCmd::Zeroize, 4, Mode::Off, Key{});
+  expect(!model.apb_write(reg::kRegionCtrl, 0, 0xF).slverr, "ENABLE cleared");
+  expect(model.apb_read(reg::kStatus).rdata == run, "BUILT cleared with ENABLE");
+}
+
 }  // namespace
 
 int main() {
@@ -738,6 +886,7 @@ int main() {
   test_registers();
   test_model(rng);
   test_model_gcm(rng);
+  test_model_build(rng);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }

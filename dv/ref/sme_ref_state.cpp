@@ -23,7 +23,8 @@ const KeyEntry& KeyTable::entry(unsigned keyid) const {
   return keyid < num_keys_ ? entries_[keyid] : off;
 }
 
-KeyStatus KeyTable::command(KeyCmd cmd, unsigned keyid, Mode mode, const Key& key, bool region_built) {
+KeyStatus KeyTable::command(KeyCmd cmd, unsigned keyid, Mode mode, const Key& key, bool region_built,
+                            bool building) {
   KeyStatus status = KeyStatus::Ok;
   switch (cmd) {
     case KeyCmd::LoadData:
@@ -50,6 +51,7 @@ KeyStatus KeyTable::command(KeyCmd cmd, unsigned keyid, Mode mode, const Key& ke
 
     case KeyCmd::CommitInternal:
       status = data_loaded_ ? KeyStatus::Ok : KeyStatus::NotStaged;
+      if (status == KeyStatus::Ok && building) status = KeyStatus::InUse;
       if (status == KeyStatus::Ok)
         for (const KeyEntry& entry : entries_)
           if (entry.mode == Mode::Gcm) status = KeyStatus::InUse;
@@ -159,6 +161,7 @@ Registers::Access Registers::write(uint32_t addr, uint32_t data, uint8_t strb) {
           enable_ = true;
       } else {
         enable_ = false;
+        built_ = false;
       }
       break;
 
@@ -192,7 +195,7 @@ Registers::Access Registers::read(uint32_t addr) const {
       break;
     case reg::kStatus:
       access.rdata = reg::kStatusRun | (enable_ ? reg::kStatusRegionValid : 0) | (built_ ? reg::kStatusBuilt : 0) |
-                     (lockdown_ ? reg::kStatusLockdown : 0);
+                     (lockdown_ ? reg::kStatusLockdown : 0) | (building_ ? reg::kStatusBuilding : 0);
       break;
     case reg::kProtBaseLo:
       access.rdata = prot_base_lo_;
@@ -263,6 +266,7 @@ void GcmState::reset(const RegionMap& region) {
   major_.clear();
   minor_.clear();
   slots_.clear();
+  slot_history_.clear();
   overflows_ = 0;
 }
 
@@ -309,6 +313,7 @@ Line GcmState::seal(uint64_t addr, unsigned keyid, const Key& key, const Counter
   minor_[line_addr] = static_cast<uint8_t>(counter.minor);
   major_[region_.line_index(line_addr) / kPageLines] = counter.major;
   slots_[line_addr] = slot;
+  slot_history_[line_addr].push_back(slot);
   return cipher;
 }
 
@@ -325,6 +330,13 @@ void GcmState::poison_slot(uint64_t addr, const Counter& counter) {
   uint64_t line_addr = addr & ~uint64_t{63};
   minor_[line_addr] = static_cast<uint8_t>(counter.minor);
   slots_[line_addr].tag = 0;
+  slot_history_[line_addr].push_back(slots_[line_addr]);
+}
+
+const std::vector<MacSlot>& GcmState::slot_history(uint64_t addr) const {
+  static const std::vector<MacSlot> none;
+  auto found = slot_history_.find(addr & ~uint64_t{63});
+  return found == slot_history_.end() ? none : found->second;
 }
 
 // IV monitor
