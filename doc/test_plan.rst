@@ -45,36 +45,82 @@ The 16-key and 32-entry builds run a subset of these. ``sme_aes`` and
 ``sme_ghash`` have unit testbenches against OpenSSL (``make unit``), and the
 reference model has a self-test against OpenSSL known answers.
 
+Integrity-mode tests
+--------------------
+
+Each of these tests runs one region build of 1 GiB (about 300,000 line
+writes), because a build per phase would take most of the run. Beside the
+scoreboard, a monitor on the master port (``dv/tb/sme_tb_gcm.cpp``) checks
+every DRAM write as it happens:
+
+* During a build, every write must be a counter line or node with zero
+  content and a valid tag under version 0, each line exactly once. BUILT may
+  only show once every one of them has its B, and then the whole image is
+  compared.
+* A GCM data line must carry exactly the ciphertext that the model computes
+  with OpenSSL under the key ID and IV the model assigns, and no (key, IV)
+  pair may appear twice.
+* A counter line or node must carry a valid tag under a version above every
+  version that line has used before, so no metadata IV repeats. Counters and
+  node versions only move forward, and no counter is ahead of the model.
+* Each MAC slot written must hold the tag and key ID of a write its data line
+  has had, never an older one than DRAM already holds.
+
+=========================  ==================================================================
+Test                       What it checks
+=========================  ==================================================================
+``d_gcm_build``            BUILD refused with ENABLE 0, without a fresh internal key, during a
+                           build and with a GCM key ID; COMMIT_INTERNAL answering IN_USE during
+                           the build; BUILDING and BUILT; bypass traffic beside the build;
+                           the built image; clearing ENABLE clears BUILT
+``d_gcm_traffic``          INCR and WRAP bursts, unaligned starts and partial strobes on three
+                           key IDs; lines never written read as zeros; two key IDs on one
+                           line; a sweep of 2,048 pages that pushes metadata out, then a
+                           read-back of every line
+``d_gcm_poison``           DATA_POISON and DRAM_RDERR on a data line; META_POISON on a
+                           counter line and on a level-1 node fails the waiting read or
+                           write, and a retry succeeds
+``d_gcm_rmw_fail``         Partial writes whose read fails its tag, returns poison or an
+                           error response: write dropped, SLVERR on B, counter unchanged
+``d_gcm_key_update``       COMMIT and ZEROIZE of a GCM key ID with its reads pending
+``d_gcm_hammer``           130 writes to one line: two re-encryptions of its page, neighbours
+                           of another key ID keep their data
+``d_gcm_perf``             Sequential 4 KiB reads, writes and a 2:1 mix at 100 cycles of
+                           latency, cold and warm, against 75 % of bypass; read latency with
+                           a metadata hit against 8 cycles over bypass
+=========================  ==================================================================
+
+A metadata failure in a directed test is predicted by the test, not the
+model, because only the test knows that the line cannot be cached yet (the
+page or subtree was not touched since the build). The error log entry of a
+metadata failure names the metadata line, with the key ID of the request
+that waited on it.
+
 Tests still to write
 --------------------
 
 These cover parts that are not built yet. Each comes from a requirement, a
 review finding (``design_review.rst``) or the metadata protocol model.
 
-* Integrity streams: sequential 4 KiB reads, writes and a 2:1 mix at 100
-  cycles of latency, cold and warm metadata, against 75 % of bypass. Read
-  latency with a metadata hit against 8 cycles over bypass.
-* DRAM contents against OpenSSL AES-256-GCM, data lines and metadata tags.
 * The fault campaign: 20,000 injected faults in six classes (flips in data,
   MAC, counter and tree lines, splices, replays of a line with its MAC and
   counter line), with evictions forced so that metadata faults are read back,
   every miss printed with its seed, at least 99.99 % detected.
-* Invariant monitors in every integrity test: no (key, IV) pair used twice,
-  every cached metadata line with a verified ancestor chain.
-* A dirty node evicted while a walk beneath it is pending. A partial write
-  whose read-modify-write read fails its tag. Poison on a tree node. A key
-  update with integrity reads pending.
+* A monitor of the third invariant (every cached metadata line with a
+  verified ancestor chain). It is not visible at the ports, so it needs a
+  bound checker inside the design.
+* A dirty node evicted while a walk beneath it is pending.
 * Eviction deadlock: 16 GiB region, smallest cache, random integrity writes
   forcing dirty evictions with uncached parents, to the cycle watchdog.
 * A partly valid MAC line in the write-back buffer read for another slot.
 * A dirty line whose parent walk fails: never dropped, retried once, then
   lockdown, with the replay check and the IV monitor holding.
-* Re-encryption: exactly one overflow per 64 writes of one line; an overflow
-  with other reads and writes of the page in flight; a same-ID read burst
-  across the page while another write overflows; a counter-line miss
-  overlapped with an overflow of its page; two key IDs sharing a page; a
-  partial write during an overflow; a write that took its minor one clock
-  before another line of its page overflows (it must finish first).
+* Re-encryption: an overflow with other reads and writes of the page in
+  flight; a same-ID read burst across the page while another write
+  overflows; a counter-line miss overlapped with an overflow of its page;
+  two key IDs sharing a page; a partial write during an overflow; a write
+  that took its minor one clock before another line of its page overflows
+  (it must finish first).
 * A line that failed its check during re-encryption, then a bus write of the
   complement of every stored tag bit: the line must keep failing.
 * An overflowing full-line write by a key ID other than the line's last

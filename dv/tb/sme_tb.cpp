@@ -244,6 +244,7 @@ void Tb::tick(int cycles) {
       apb.edge(snap);
       keys.edge(snap);
       dram.edge(snap);
+      for (auto& hook : on_cycle) hook(snap);
     }
 
     // Next cycle's inputs

@@ -455,6 +455,8 @@ class Tb {
   uint64_t run_cycle() const { return run_cycle_; }
   uint64_t release_cycle() const { return reset_release_cycle_; }
   std::vector<std::function<void()>> on_reset;
+  // Called every clock the engine is out of reset, after the models have seen the handshakes
+  std::vector<std::function<void(const Snapshot&)>> on_cycle;
 
   // Registers, blocking
   ApbResult apb_read(uint16_t addr);
