@@ -96,6 +96,11 @@ page or subtree was not touched since the build). The error log entry of a
 metadata failure names the metadata line, with the key ID of the request
 that waited on it.
 
+Until integrity mode lands, every one of these tests stops at its region
+build, which the engine accepts but never starts (``SME_STATUS`` never shows
+BUILDING), and they stand in ``dv/known_issues.txt``. They have not yet run
+past that point, and neither have their monitor checks.
+
 Tests still to write
 --------------------
 

@@ -188,6 +188,7 @@ void GcmMonitor::check_data_write(uint64_t addr, const Line& data, uint64_t strb
   tb_.check(model_.take_data_write(addr, owed), "DRAM write of GCM data line 0x%010llx that no request owes",
             (unsigned long long)addr);
   ++data_writes_;
+  data_lines_.insert(addr);
   tb_.check(strb == kAllStrobes, "GCM data line 0x%010llx written with strobes 0x%016llx",
             (unsigned long long)addr, (unsigned long long)strb);
   tb_.check(data == owed.cipher && poison == owed.poison,
@@ -291,6 +292,11 @@ void GcmMonitor::finish() {
 }
 
 void GcmMonitor::print_counts() {
+  uint64_t final_slots = 0;
+  for (auto& [line, reached] : slots_seen_)
+    if (reached && reached == model_.gcm().slot_history(line).size()) ++final_slots;
+  tb_.note("MAC slots at their final value in DRAM: %llu of %llu data lines written since the build",
+           (unsigned long long)final_slots, (unsigned long long)data_lines_.size());
   tb_.note("GCM data writes %llu, (key, IV) pairs %llu, MAC slots %llu, counter lines %llu, nodes %llu",
            (unsigned long long)data_writes_, (unsigned long long)ivs_.size(), (unsigned long long)mac_slots_,
            (unsigned long long)counter_writes_, (unsigned long long)node_writes_);

@@ -2,6 +2,7 @@
 #pragma once
 
 #include <unordered_map>
+#include <unordered_set>
 
 #include "sme_ref.h"
 #include "sme_tb.h"
@@ -69,6 +70,7 @@ class GcmMonitor {
   std::unordered_map<uint64_t, Line> images_;        // last image written of a metadata line
   std::unordered_map<uint64_t, size_t> slots_seen_;  // data line: slot history entries reached
   sme_ref::IvMonitor ivs_;
+  std::unordered_set<uint64_t> data_lines_;
   uint64_t data_writes_ = 0;
   uint64_t mac_slots_ = 0;
   uint64_t counter_writes_ = 0;
