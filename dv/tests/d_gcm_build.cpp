@@ -41,7 +41,6 @@ SME_TEST(d_gcm_build, 1) {
   }
 
   // refusals while it runs
-  tb.check(bench.monitor.build_running(), "build already over");
   expect_pslverr(bench, REG_REGION_CTRL, 3, true, "BUILD during a build");
   expect_pslverr(bench, REG_REGION_CTRL, 1, true, "ENABLE during a build");
   expect_pslverr(bench, REG_REGION_CTRL, 0, true, "ENABLE cleared during a build");
@@ -51,8 +50,10 @@ SME_TEST(d_gcm_build, 1) {
   expect_key_status(bench, KCMD_LOAD_DATA, 0, 0, make_key(5), KSTAT_OK, "LOAD_DATA");
   expect_key_status(bench, KCMD_COMMIT, 5, MODE_GCM, {}, KSTAT_NOT_BUILT, "GCM during the build");
   bench.score.read_reg(REG_REGION_CTRL);
-  bench.score.read_reg(REG_STATUS, false);
-  tb.check(bench.monitor.build_running(), "build over before its refusals were checked");
+  uint32_t status = bench.score.read_reg(REG_STATUS, false).data;
+  tb.check((status & 0x10) && bench.monitor.build_bs() < bench.monitor.build_lines(),
+           "build over before its refusals were checked (STATUS 0x%08x, %llu of %llu lines acknowledged)", status,
+           (unsigned long long)bench.monitor.build_bs(), (unsigned long long)bench.monitor.build_lines());
 
   // every counter line and node written once with its B, then the image
   bench.monitor.wait_built();
