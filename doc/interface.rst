@@ -96,7 +96,7 @@ Signal               Dir   Width  Use
 ``m_axi_awvalid``    out   1
 ``m_axi_awready``    in    1
 ``m_axi_wdata``      out   512
-``m_axi_wstrb``      out   64     all ones except for bypass partial writes
+``m_axi_wstrb``      out   64     all ones, except bypass partial writes and MAC lines
 ``m_axi_wlast``      out   1      always 1
 ``m_axi_wuser``      out   1      poison, passed from ``s_axi_wuser``
 ``m_axi_wvalid``     out   1
@@ -489,6 +489,7 @@ Data tag mismatch (GCM)                                SLVERR, poison 1, data ze
 Counter or tree tag mismatch                           SLVERR, poison 1 on every waiting line, log
                                                        CTR_TAG or NODE_TAG
 Controller poison on a metadata line                   same, log META_POISON
+Write whose counter line or MAC line fails as above    write dropped, counter unchanged, SLVERR on B
 Line failing its check during re-encryption, or whose  rewritten as 64 zero ciphertext bytes with an
 recorded key ID is no longer in GCM mode               all-zero tag, so it keeps failing until it is
                                                        written again; log REKEY_TAG or REKEY_KEY, no
@@ -498,6 +499,10 @@ NODE_TAG) with lockdown enabled, or EVICT_FAIL          Poison and DRAM errors n
 =====================================================  ==================================================
 
 A burst with failed lines still returns every beat, each with its own response.
+A failed counter line, node or MAC line is logged once, with the metadata
+line's address and the key ID of the request that found the failure, however
+many requests were waiting on it. A MAC line that holds only some valid slots
+is written to DRAM with strobes on those slots' bytes only.
 A data line's read that returns both controller poison and an error response
 is logged once, as DATA_POISON. A line rewritten after a failed re-encryption keeps the key ID recorded in its
 MAC slot. A DRAM write error may come back after the burst's B, which is then
