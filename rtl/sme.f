@@ -22,7 +22,7 @@ rtl/common/sme_ram_1r1w.sv
 rtl/common/sme_fifo.sv
 rtl/common/sme_dram_idle.sv
 rtl/common/sme_aes_idle.sv
-rtl/common/sme_hpow_idle.sv
+rtl/common/sme_ghash_idle.sv
 rtl/axi_in/sme_axi_in_skid.sv
 rtl/axi_in/sme_axi_in_decode.sv
 rtl/axi_in/sme_axi_in_check.sv
@@ -50,6 +50,7 @@ rtl/aes/sme_aes_sched.sv
 rtl/aes/sme_aes.sv
 rtl/xts/sme_xts.sv
 rtl/ghash/sme_ghash_mul.sv
+rtl/ghash/sme_ghash_grant.sv
 rtl/ghash/sme_ghash.sv
 rtl/axi_out/sme_axi_out_arb.sv
 rtl/axi_out/sme_axi_out.sv

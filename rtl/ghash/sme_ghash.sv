@@ -2,18 +2,25 @@
 // is six blocks (AAD, four ciphertext blocks, length), and block i is multiplied by
 // H^(7-i), so the six products add up to the whole GHASH. A metadata line leads with a
 // zero block and puts its four AAD blocks where the ciphertext goes. The sum is reduced
-// once, masked with E(K, J0) and compared on its first 56 bits.
+// once, masked with E(K, J0) and compared on its first 56 bits. Four clients share the
+// datapath through a fixed-priority grant with an age bound, and each result goes back to
+// the client that was granted, LATENCY cycles after the grant.
 module sme_ghash
   import sme_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    sme_ghash_if.unit  ghash,
+    sme_ghash_if.unit  trk_rd,
+    sme_ghash_if.unit  trk_wr,
+    sme_ghash_if.unit  meta,
+    sme_ghash_if.unit  rekey,
     sme_hpow_if.reader hpow
 );
 
-  localparam int unsigned ENTRY_W = ghash.ENTRY_W;
+  localparam int unsigned CLIENTS = 4;
+  localparam int unsigned AGE_LIMIT = 32;
+  localparam int unsigned ENTRY_W = trk_rd.ENTRY_W;
   localparam int unsigned SLOTS = SME_HPOW_N;
   localparam int unsigned PRODUCT_W = 2 * SME_BLOCK_W - 1;
   localparam int unsigned HIGH_W = PRODUCT_W - SME_BLOCK_W;
@@ -27,6 +34,12 @@ module sme_ghash
   localparam logic [63:0] DATA_TEXT_BITS = 64'(SME_DATA_W);
   localparam logic [63:0] META_AAD_BITS = 64'(SME_DATA_W);
   localparam logic [63:0] META_TEXT_BITS = 64'd0;
+
+  // Every client must match the unit's widths
+  if (trk_wr.ENTRY_W != ENTRY_W || meta.ENTRY_W != ENTRY_W || rekey.ENTRY_W != ENTRY_W)
+  begin : g_bad_entry
+    $error("sme_ghash clients must share one entry width");
+  end
 
   // Big-endian 64-bit field in bus byte order
   function automatic logic [63:0] bus_be64(logic [63:0] value);
@@ -76,60 +89,134 @@ module sme_ghash
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  sme_block_t                 aad_block;
-  sme_data_t                  line_blocks;
-  sme_block_t                 slot_block  [SLOTS];
+  // Clients, highest priority first
+  logic       [  CLIENTS-1:0]                client_valid;
+  logic       [  CLIENTS-1:0]                client_meta;
+  sme_keyid_t [  CLIENTS-1:0]                client_keyid;
+  logic       [  CLIENTS-1:0]                client_internal;
+  sme_line_t  [  CLIENTS-1:0]                client_line;
+  sme_data_t  [  CLIENTS-1:0]                client_data;
+  logic       [  CLIENTS-1:0][SME_TAG_W-1:0] client_mask;
+  logic       [  CLIENTS-1:0][SME_TAG_W-1:0] client_expect;
+  logic       [  CLIENTS-1:0][  ENTRY_W-1:0] client_entry;
+  logic       [  CLIENTS-1:0]                grant;
 
-  logic                       s1_valid;
-  sme_block_t                 s1_block    [SLOTS];
-  logic       [SME_TAG_W-1:0] s1_mask;
-  logic       [SME_TAG_W-1:0] s1_expect;
-  logic       [  ENTRY_W-1:0] s1_entry;
-  sme_block_t                 s1_power    [SLOTS];
+  // Granted request
+  logic                                      req_valid;
+  logic                                      req_meta;
+  sme_keyid_t                                req_keyid;
+  logic                                      req_internal;
+  sme_line_t                                 req_line;
+  sme_data_t                                 req_data;
+  logic       [SME_TAG_W-1:0]                req_mask;
+  logic       [SME_TAG_W-1:0]                req_expect;
+  logic       [  ENTRY_W-1:0]                req_entry;
 
-  logic                       s2_valid;
-  logic       [SME_TAG_W-1:0] s2_mask;
-  logic       [SME_TAG_W-1:0] s2_expect;
-  logic       [  ENTRY_W-1:0] s2_entry;
-  logic       [PRODUCT_W-1:0] s2_product  [SLOTS];
-  logic       [PRODUCT_W-1:0] s2_sum;
+  sme_block_t                                aad_block;
+  sme_data_t                                 line_blocks;
+  sme_block_t                                slot_block      [SLOTS];
 
-  logic                       s3_valid;
-  logic       [SME_TAG_W-1:0] s3_mask;
-  logic       [SME_TAG_W-1:0] s3_expect;
-  logic       [  ENTRY_W-1:0] s3_entry;
-  logic       [PRODUCT_W-1:0] s3_sum;
-  logic       [SME_TAG_W-1:0] s3_tag;
+  logic                                      s1_valid;
+  sme_block_t                                s1_block        [SLOTS];
+  logic       [SME_TAG_W-1:0]                s1_mask;
+  logic       [SME_TAG_W-1:0]                s1_expect;
+  logic       [  ENTRY_W-1:0]                s1_entry;
+  logic       [  CLIENTS-1:0]                s1_route;
+  sme_block_t                                s1_power        [SLOTS];
 
-  logic                       s4_valid;
-  logic       [  ENTRY_W-1:0] s4_entry;
-  logic       [SME_TAG_W-1:0] s4_tag;
-  logic                       s4_match;
+  logic                                      s2_valid;
+  logic       [SME_TAG_W-1:0]                s2_mask;
+  logic       [SME_TAG_W-1:0]                s2_expect;
+  logic       [  ENTRY_W-1:0]                s2_entry;
+  logic       [  CLIENTS-1:0]                s2_route;
+  logic       [PRODUCT_W-1:0]                s2_product      [SLOTS];
+  logic       [PRODUCT_W-1:0]                s2_sum;
 
-  // Powers of H, read one cycle ahead
-  // One client, so every request is taken
-  assign ghash.req_ready = 1'b1;
+  logic                                      s3_valid;
+  logic       [SME_TAG_W-1:0]                s3_mask;
+  logic       [SME_TAG_W-1:0]                s3_expect;
+  logic       [  ENTRY_W-1:0]                s3_entry;
+  logic       [  CLIENTS-1:0]                s3_route;
+  logic       [PRODUCT_W-1:0]                s3_sum;
+  logic       [SME_TAG_W-1:0]                s3_tag;
 
-  assign hpow.valid = ghash.req_valid;
-  assign hpow.keyid = ghash.req_keyid;
-  assign hpow.internal = ghash.req_internal;
+  logic                                      s4_valid;
+  logic       [  ENTRY_W-1:0]                s4_entry;
+  logic       [  CLIENTS-1:0]                s4_route;
+  logic                                      rsp_valid;
+  logic       [SME_TAG_W-1:0]                s4_tag;
+  logic                                      s4_match;
 
-  // Block layout
-  assign aad_block = SME_BLOCK_W'({
-    8'(ghash.req_keyid), bus_be64(64'({ghash.req_line, SME_LINE_OFS_W'(0)}))
-  });
+  // Client unpacking
+  assign client_valid = {rekey.req_valid, meta.req_valid, trk_wr.req_valid, trk_rd.req_valid};
+  assign client_meta = {rekey.req_meta, meta.req_meta, trk_wr.req_meta, trk_rd.req_meta};
+  assign client_keyid = {rekey.req_keyid, meta.req_keyid, trk_wr.req_keyid, trk_rd.req_keyid};
+  assign client_internal = {
+    rekey.req_internal, meta.req_internal, trk_wr.req_internal, trk_rd.req_internal
+  };
+  assign client_line = {rekey.req_line, meta.req_line, trk_wr.req_line, trk_rd.req_line};
+  assign client_data = {rekey.req_data, meta.req_data, trk_wr.req_data, trk_rd.req_data};
+  assign client_mask = {rekey.req_mask, meta.req_mask, trk_wr.req_mask, trk_rd.req_mask};
+  assign client_expect = {rekey.req_expect, meta.req_expect, trk_wr.req_expect, trk_rd.req_expect};
+  assign client_entry = {rekey.req_entry, meta.req_entry, trk_wr.req_entry, trk_rd.req_entry};
+
+  // Grant
+  sme_ghash_grant #(
+      .CLIENTS  (CLIENTS),
+      .AGE_LIMIT(AGE_LIMIT)
+  ) u_grant (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(client_valid),
+      .grant    (grant)
+  );
+
+  assign {rekey.req_ready, meta.req_ready, trk_wr.req_ready, trk_rd.req_ready} = grant;
 
   always_comb begin
-    line_blocks = ghash.req_data;
-    if (ghash.req_meta) begin
+    req_meta     = 1'b0;
+    req_keyid    = '0;
+    req_internal = 1'b0;
+    req_line     = '0;
+    req_data     = '0;
+    req_mask     = '0;
+    req_expect   = '0;
+    req_entry    = '0;
+    for (int unsigned c = 0; c < CLIENTS; c++) begin
+      if (grant[c]) begin
+        req_meta     = req_meta | client_meta[c];
+        req_keyid    = req_keyid | client_keyid[c];
+        req_internal = req_internal | client_internal[c];
+        req_line     = req_line | client_line[c];
+        req_data     = req_data | client_data[c];
+        req_mask     = req_mask | client_mask[c];
+        req_expect   = req_expect | client_expect[c];
+        req_entry    = req_entry | client_entry[c];
+      end
+    end
+  end
+
+  assign req_valid = (grant != '0);
+
+  // Powers of H, read one cycle ahead
+  assign hpow.valid = req_valid;
+  assign hpow.keyid = req_keyid;
+  assign hpow.internal = req_internal;
+
+  // Block layout
+  assign aad_block = SME_BLOCK_W'({8'(req_keyid), bus_be64(64'({req_line, SME_LINE_OFS_W'(0)}))});
+
+  always_comb begin
+    line_blocks = req_data;
+    if (req_meta) begin
       line_blocks[SME_DATA_W-1:SME_META_TAG_LSB] = '0;
     end
 
-    slot_block[AAD_SLOT] = ghash.req_meta ? '0 : aad_block;
+    slot_block[AAD_SLOT] = req_meta ? '0 : aad_block;
     for (int unsigned j = 0; j < SME_LINE_BLOCKS; j++) begin
       slot_block[LINE_SLOT+j] = line_blocks[j*SME_BLOCK_W+:SME_BLOCK_W];
     end
-    slot_block[LENGTH_SLOT] = ghash.req_meta ? {bus_be64(META_TEXT_BITS), bus_be64(META_AAD_BITS)} :
+    slot_block[LENGTH_SLOT] = req_meta ? {bus_be64(META_TEXT_BITS), bus_be64(META_AAD_BITS)} :
         {bus_be64(DATA_TEXT_BITS), bus_be64(DATA_AAD_BITS)};
   end
 
@@ -141,7 +228,7 @@ module sme_ghash
       s3_valid <= 1'b0;
       s4_valid <= 1'b0;
     end else begin
-      s1_valid <= ghash.req_valid;
+      s1_valid <= req_valid;
       s2_valid <= s1_valid;
       s3_valid <= s2_valid;
       s4_valid <= s3_valid;
@@ -150,13 +237,14 @@ module sme_ghash
 
   // Stage 1, request and powers
   always_ff @(posedge clk) begin
-    if (ghash.req_valid) begin
+    if (req_valid) begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
         s1_block[s] <= poly_order(slot_block[s]);
       end
-      s1_mask   <= ghash.req_mask;
-      s1_expect <= ghash.req_expect;
-      s1_entry  <= ghash.req_entry;
+      s1_mask   <= req_mask;
+      s1_expect <= req_expect;
+      s1_entry  <= req_entry;
+      s1_route  <= grant;
     end
   end
 
@@ -182,6 +270,7 @@ module sme_ghash
       s2_mask   <= s1_mask;
       s2_expect <= s1_expect;
       s2_entry  <= s1_entry;
+      s2_route  <= s1_route;
     end
   end
 
@@ -200,6 +289,7 @@ module sme_ghash
       s3_mask   <= s2_mask;
       s3_expect <= s2_expect;
       s3_entry  <= s2_entry;
+      s3_route  <= s2_route;
     end
   end
 
@@ -209,14 +299,31 @@ module sme_ghash
   always_ff @(posedge clk) begin
     if (s3_valid) begin
       s4_entry <= s3_entry;
+      s4_route <= s3_route;
       s4_tag   <= s3_tag;
       s4_match <= (s3_tag == s3_expect);
     end
   end
 
-  assign ghash.rsp_valid = s4_valid;
-  assign ghash.rsp_entry = s4_entry;
-  assign ghash.rsp_tag   = s4_tag;
-  assign ghash.rsp_match = s4_match;
+  // Results go to every client, rsp_valid picks the owner. The last stage clears only at
+  // the end of the first reset cycle, so rst_n masks it.
+  assign rsp_valid        = s4_valid && rst_n;
+  assign trk_rd.rsp_valid = rsp_valid && s4_route[0];
+  assign trk_wr.rsp_valid = rsp_valid && s4_route[1];
+  assign meta.rsp_valid   = rsp_valid && s4_route[2];
+  assign rekey.rsp_valid  = rsp_valid && s4_route[3];
+
+  assign trk_rd.rsp_entry = s4_entry;
+  assign trk_wr.rsp_entry = s4_entry;
+  assign meta.rsp_entry   = s4_entry;
+  assign rekey.rsp_entry  = s4_entry;
+  assign trk_rd.rsp_tag   = s4_tag;
+  assign trk_wr.rsp_tag   = s4_tag;
+  assign meta.rsp_tag     = s4_tag;
+  assign rekey.rsp_tag    = s4_tag;
+  assign trk_rd.rsp_match = s4_match;
+  assign trk_wr.rsp_match = s4_match;
+  assign meta.rsp_match   = s4_match;
+  assign rekey.rsp_match  = s4_match;
 
 endmodule

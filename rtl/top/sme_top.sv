@@ -118,6 +118,10 @@ module sme_top
   sme_keyrd_if keyrd_data_bus ();
   sme_keyrd_if keyrd_mask_bus ();
   sme_hpow_if hpow_bus ();
+  sme_ghash_if ghash_trk_rd_bus ();
+  sme_ghash_if ghash_trk_wr_bus ();
+  sme_ghash_if ghash_meta_bus ();
+  sme_ghash_if ghash_rekey_bus ();
   sme_aes_if #(.BLOCKS(SME_LINE_BLOCKS)) aes_xts_rd_bus ();
   sme_aes_if #(.BLOCKS(SME_LINE_BLOCKS)) aes_gcm_rd_bus ();
   sme_aes_if #(.BLOCKS(SME_LINE_BLOCKS)) aes_rekey_bus ();
@@ -248,6 +252,17 @@ module sme_top
       .aes_tw(aes_tweak_bus)
   );
 
+  // GHASH and tag compare
+  sme_ghash u_ghash (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .trk_rd(ghash_trk_rd_bus),
+      .trk_wr(ghash_trk_wr_bus),
+      .meta  (ghash_meta_bus),
+      .rekey (ghash_rekey_bus),
+      .hpow  (hpow_bus)
+  );
+
   // Master port
   sme_axi_out u_axi_out (
       .clk          (clk),
@@ -320,6 +335,9 @@ module sme_top
   sme_aes_idle u_gcm_wr_idle (.aes(aes_gcm_wr_bus));
   sme_aes_idle u_meta_idle (.aes(aes_meta_bus));
   sme_aes_idle u_mask_idle (.aes(aes_mask_bus));
-  sme_hpow_idle u_hpow_idle (.hpow(hpow_bus));
+  sme_ghash_idle u_ghash_trk_rd_idle (.ghash(ghash_trk_rd_bus));
+  sme_ghash_idle u_ghash_trk_wr_idle (.ghash(ghash_trk_wr_bus));
+  sme_ghash_idle u_ghash_meta_idle (.ghash(ghash_meta_bus));
+  sme_ghash_idle u_ghash_rekey_idle (.ghash(ghash_rekey_bus));
 
 endmodule

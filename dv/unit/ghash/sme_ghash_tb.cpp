@@ -4,6 +4,7 @@
 
 #include <openssl/evp.h>
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdio>
@@ -21,6 +22,10 @@ using Line = std::array<uint8_t, 64>;
 using Key = std::array<uint8_t, 32>;
 
 constexpr int kLatency = 4;
+constexpr int kClients = 4;
+// Age limit of the grant plus the clients that can go ahead of an urgent one
+constexpr int kWaitMax = 32 + kClients - 1;
+const char* const kClientName[kClients] = {"trk_rd", "trk_wr", "meta", "rekey"};
 constexpr int kPowers = 6;
 constexpr int kTagBytes = 7;
 constexpr int kKeyIds = 128;
@@ -181,6 +186,39 @@ void put_bytes(uint32_t* words, const uint8_t* bytes, int count) {
   }
 }
 
+// Fields of the packed client arrays
+void put_field(uint32_t* words, unsigned lsb, unsigned width, uint64_t value) {
+  for (unsigned i = 0; i < width; i++) {
+    unsigned bit = lsb + i;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1) {
+      words[bit / 32] |= mask;
+    } else {
+      words[bit / 32] &= ~mask;
+    }
+  }
+}
+
+uint64_t get_field(const uint32_t* words, unsigned lsb, unsigned width) {
+  uint64_t value = 0;
+  for (unsigned i = 0; i < width; i++) {
+    unsigned bit = lsb + i;
+    value |= uint64_t((words[bit / 32] >> (bit % 32)) & 1) << i;
+  }
+  return value;
+}
+
+template <typename T>
+void put_scalar(T& word, unsigned lsb, unsigned width, uint64_t value) {
+  T mask = T(((uint64_t{1} << width) - 1) << lsb);
+  word = T((word & ~mask) | (T(value << lsb) & mask));
+}
+
+template <typename T>
+uint64_t get_scalar(T word, unsigned lsb, unsigned width) {
+  return (uint64_t(word) >> lsb) & ((uint64_t{1} << width) - 1);
+}
+
 enum class Fault { kNone, kText, kAad, kKeyId, kTag, kMetaTagField };
 
 class Bench {
@@ -196,31 +234,75 @@ class Bench {
   }
 
   void run() {
-    idle_inputs();
+    for (int c = 0; c < kClients; c++) idle_client(c);
     dut_->rst_n = 0;
-    for (int i = 0; i < 4; i++) tick(false);
+    for (int i = 0; i < 4; i++) tick();
     dut_->rst_n = 1;
 
-    // First cycle after reset, then random traffic with a reset in the middle
+    // First cycle after reset, light and heavy random traffic on all four clients, every
+    // client requesting every clock, and a reset in the middle
     directed();
-    traffic(lines_ / 2, 8);
+    traffic(lines_ / 4, {30, 30, 30, 30});
+    traffic(lines_ / 4, {90, 70, 60, 80});
+    saturate(2000);
     reset_in_flight();
-    traffic(lines_ / 2, 2);
+    traffic(lines_ / 2, {60, 60, 60, 60});
     drain();
+
+    for (int c = 0; c < kClients; c++) {
+      std::printf("%s: %llu results, longest wait %d cycles\n", kClientName[c],
+                  (unsigned long long)results_[c], longest_wait_[c]);
+      check(results_[c] > 0, "every client got results", seed_, cycle_);
+      check(longest_wait_[c] <= kWaitMax, "wait within the age bound", seed_, cycle_);
+    }
   }
 
  private:
-  void idle_inputs() {
-    dut_->req_valid = 0;
-    dut_->req_meta = 0;
-    dut_->req_keyid = 0;
-    dut_->req_internal = 0;
-    dut_->req_line = 0;
-    dut_->req_mask = 0;
-    dut_->req_expect = 0;
-    dut_->req_entry = 0;
-    for (int i = 0; i < 16; i++) dut_->req_data[i] = 0;
-    for (int i = 0; i < 24; i++) dut_->hpow_data[i] = rng_();
+  struct Client {
+    bool active = false;
+    Request request;
+    Expected expected{};
+    int wait = 0;
+  };
+
+  void idle_client(int c) {
+    clients_[c].active = false;
+    put_scalar(dut_->req_valid, c, 1, 0);
+    randomize_fields(c);
+  }
+
+  // Fields other than valid carry noise while idle
+  void randomize_fields(int c) {
+    Request noise;
+    noise.meta = rng_() & 1;
+    noise.keyid = rng_() % kKeyIds;
+    noise.internal = rng_() & 1;
+    noise.line = rng_() & kLineMask;
+    for (auto& b : noise.data) b = rng_();
+    noise.mask = rng_() & ((1ull << 56) - 1);
+    noise.expect = rng_() & ((1ull << 56) - 1);
+    noise.entry = rng_();
+    put_request(c, noise);
+  }
+
+  void put_request(int c, const Request& r) {
+    put_scalar(dut_->req_meta, c, 1, r.meta);
+    put_scalar(dut_->req_keyid, 7 * c, 7, r.keyid);
+    put_scalar(dut_->req_internal, c, 1, r.internal);
+    put_field(dut_->req_line.data(), 34 * c, 34, r.line);
+    put_bytes(dut_->req_data.data() + 16 * c, r.data.data(), 64);
+    put_field(dut_->req_mask.data(), 56 * c, 56, r.mask);
+    put_field(dut_->req_expect.data(), 56 * c, 56, r.expect);
+    put_scalar(dut_->req_entry, 8 * c, 8, r.entry);
+  }
+
+  void start(int c) {
+    Client& client = clients_[c];
+    client.request = random_line(client.expected);
+    client.active = true;
+    client.wait = 0;
+    put_request(c, client.request);
+    put_scalar(dut_->req_valid, c, 1, 1);
   }
 
   // Key table model: the powers read at the address appear one cycle later, noise
@@ -235,12 +317,13 @@ class Bench {
     }
   }
 
-  // One clock. Outputs are checked and the power read is sampled before the edge.
-  void tick(bool checking = true) {
+  // One clock. Outputs and grants are checked and the power read is sampled before the edge.
+  void tick() {
     drive_hpow();
     dut_->clk = 0;
     dut_->eval();
-    if (checking) check_outputs();
+    check_outputs();
+    take_grants();
     hpow_read_valid_ = dut_->hpow_valid;
     if (hpow_read_valid_) {
       hpow_read_ = dut_->hpow_internal ? internal_.power : table_[dut_->hpow_keyid].power;
@@ -249,48 +332,78 @@ class Bench {
     dut_->clk = 1;
     dut_->eval();
     cycle_++;
+
+    // A granted request leaves after the edge that took it
+    for (int c = 0; c < kClients; c++) {
+      if (granted_[c]) idle_client(c);
+    }
+  }
+
+  void take_grants() {
+    unsigned grants = 0;
+    granted_.fill(false);
+    for (int c = 0; c < kClients; c++) {
+      bool ready = get_scalar(dut_->req_ready, c, 1);
+      Client& client = clients_[c];
+      if (!dut_->rst_n) {
+        check(!ready, "no grant in reset", seed_, cycle_);
+        continue;
+      }
+      if (ready && !client.active) check(false, "grant without a request", seed_, cycle_);
+      if (!client.active) continue;
+      if (!ready) {
+        client.wait++;
+        continue;
+      }
+      grants++;
+      longest_wait_[c] = std::max(longest_wait_[c], client.wait);
+      Expected e = client.expected;
+      e.cycle = cycle_ + kLatency;
+      e.entry = client.request.entry;
+      pending_[c].push_back(e);
+      granted_[c] = true;
+    }
+    check(grants <= 1, "one grant per clock", seed_, cycle_);
+    // With any request waiting, some request is granted
+    bool waiting = false;
+    for (int c = 0; c < kClients; c++) waiting |= clients_[c].active;
+    if (dut_->rst_n && waiting) check(grants == 1, "a waiting request is granted", seed_, cycle_);
   }
 
   void check_outputs() {
-    bool due = !pending_.empty() && pending_.front().cycle == cycle_;
-    // The first edge in reset clears the pipeline, so a result may still show in the
-    // first cycle of reset, never later
-    if (!dut_->rst_n) {
-      if (reset_cycles_ > 0) check(!dut_->rsp_valid, "no result in reset", seed_, cycle_);
-      return;
-    }
-    if (!dut_->rsp_valid) {
-      if (due) {
-        check(false, "missing result", seed_, cycle_);
-        pending_.pop_front();
+    for (int c = 0; c < kClients; c++) {
+      std::deque<Expected>& pending = pending_[c];
+      bool valid = get_scalar(dut_->rsp_valid, c, 1);
+      bool due = !pending.empty() && pending.front().cycle == cycle_;
+      if (!dut_->rst_n) {
+        check(!valid, "no result in reset", seed_, cycle_);
+        continue;
       }
-      return;
+      if (!valid) {
+        if (due) {
+          check(false, "missing result", seed_, cycle_);
+          pending.pop_front();
+        }
+        continue;
+      }
+      if (!due) {
+        check(false, "unexpected result", seed_, cycle_);
+        continue;
+      }
+      Expected e = pending.front();
+      pending.pop_front();
+      uint64_t entry = get_scalar(dut_->rsp_entry, 8 * c, 8);
+      uint64_t tag = get_field(dut_->rsp_tag.data(), 56 * c, 56);
+      bool match = get_scalar(dut_->rsp_match, c, 1);
+      bool ok = entry == e.entry && tag == e.tag && match == e.match;
+      if (!ok && failed < 20) {
+        std::printf("  %s %s entry %u/%u tag %014llx/%014llx match %u/%u\n", kClientName[c],
+                    e.kind, (unsigned)entry, e.entry, (unsigned long long)tag,
+                    (unsigned long long)e.tag, (unsigned)match, e.match);
+      }
+      check(ok, e.kind, seed_, cycle_);
+      results_[c]++;
     }
-    if (!due) {
-      check(false, "unexpected result", seed_, cycle_);
-      return;
-    }
-    Expected e = pending_.front();
-    pending_.pop_front();
-    bool ok = dut_->rsp_entry == e.entry && dut_->rsp_tag == e.tag && dut_->rsp_match == e.match;
-    if (!ok && failed < 20) {
-      std::printf("  %s entry %u/%u tag %014llx/%014llx match %u/%u\n", e.kind,
-                  (unsigned)dut_->rsp_entry, e.entry, (unsigned long long)dut_->rsp_tag,
-                  (unsigned long long)e.tag, (unsigned)dut_->rsp_match, e.match);
-    }
-    check(ok, e.kind, seed_, cycle_);
-  }
-
-  void drive(const Request& r) {
-    dut_->req_valid = 1;
-    dut_->req_meta = r.meta;
-    dut_->req_keyid = r.keyid;
-    dut_->req_internal = r.internal;
-    dut_->req_line = r.line;
-    put_bytes(dut_->req_data.data(), r.data.data(), 64);
-    dut_->req_mask = r.mask;
-    dut_->req_expect = r.expect;
-    dut_->req_entry = r.entry;
   }
 
   // Builds a data line the way the tracker would see it, then applies one fault
@@ -457,76 +570,99 @@ class Bench {
     return meta_line(fault, out);
   }
 
-  void issue(const Request& r, Expected e) {
-    drive(r);
-    e.cycle = cycle_ + kLatency;
-    e.entry = r.entry;
-    pending_.push_back(e);
-    tick();
-    dut_->req_valid = 0;
-  }
-
-  void traffic(int count, int gap_one_in) {
-    for (int n = 0; n < count; n++) {
-      // Key updates between lines, which the next reads must see
-      if (rng_() % 64 == 0) table_[rng_() % kKeyIds] = make_key(rng_, seed_);
-      Expected e{};
-      Request r = random_line(e);
-      issue(r, e);
-      while (rng_() % gap_one_in == 0) {
-        if (rng_() % 2) randomize_idle_request();
-        tick();
+  // Random traffic, each idle client starting a request with its own percentage per
+  // clock. Now and then every client is let idle and a key changes, which later reads
+  // must see.
+  void traffic(int count, std::array<unsigned, kClients> load) {
+    int started = 0;
+    bool quiesce = false;
+    while (started < count) {
+      if (!quiesce && rng_() % 128 == 0) quiesce = true;
+      bool any_active = false;
+      for (int c = 0; c < kClients; c++) any_active |= clients_[c].active;
+      if (quiesce && !any_active) {
+        table_[rng_() % kKeyIds] = make_key(rng_, seed_);
+        quiesce = false;
       }
+      for (int c = 0; c < kClients; c++) {
+        if (!quiesce && !clients_[c].active && rng_() % 100 < load[c]) {
+          start(c);
+          started++;
+        }
+      }
+      tick();
     }
   }
 
-  // Fields other than valid carry noise while idle
-  void randomize_idle_request() {
-    dut_->req_meta = rng_();
-    dut_->req_keyid = rng_();
-    dut_->req_internal = rng_();
-    dut_->req_line = rng_() & kLineMask;
-    for (int i = 0; i < 16; i++) dut_->req_data[i] = rng_();
+  // Every client asks again in the clock after its grant, so the lower ones only get
+  // through on age
+  void saturate(int cycles) {
+    for (int n = 0; n < cycles; n++) {
+      for (int c = 0; c < kClients; c++) {
+        if (!clients_[c].active) start(c);
+      }
+      tick();
+    }
   }
 
+  // Corner key IDs and addresses on each client, all asking in one clock
   void directed() {
-    Expected e{};
-
-    // Corner key IDs and addresses, the all-zero line, back to back
-    Request r = data_line(Fault::kNone, 0, 0, e);
-    issue(r, e);
-    r = data_line(Fault::kNone, kKeyIds - 1, kLineMask, e);
-    issue(r, e);
-    r = meta_line(Fault::kNone, e);
-    issue(r, e);
-    r = data_line(Fault::kNone, kKeyIds - 1, 0, e);
-    issue(r, e);
+    for (int c = 0; c < kClients; c++) {
+      Client& client = clients_[c];
+      switch (c) {
+        case 0:
+          client.request = data_line(Fault::kNone, 0, 0, client.expected);
+          break;
+        case 1:
+          client.request = data_line(Fault::kNone, kKeyIds - 1, kLineMask, client.expected);
+          break;
+        case 2:
+          client.request = meta_line(Fault::kNone, client.expected);
+          break;
+        default:
+          client.request = data_line(Fault::kNone, kKeyIds - 1, 0, client.expected);
+          break;
+      }
+      client.active = true;
+      client.wait = 0;
+      put_request(c, client.request);
+      put_scalar(dut_->req_valid, c, 1, 1);
+    }
+    for (int i = 0; i < 8; i++) tick();
   }
 
-  // Lines in flight when reset is asserted are dropped; a line in the first cycle
-  // after reset goes through normally.
+  // Lines in flight when reset is asserted are dropped; requests in the first cycle
+  // after reset go through normally.
   void reset_in_flight() {
     for (int n = 0; n < 3; n++) {
-      Expected e{};
-      Request r = random_line(e);
-      issue(r, e);
+      for (int c = 0; c < kClients; c++) {
+        if (!clients_[c].active) start(c);
+      }
+      tick();
     }
-    pending_.clear();
+    for (int c = 0; c < kClients; c++) pending_[c].clear();
     dut_->rst_n = 0;
-    Expected e{};
-    Request r = random_line(e);
-    drive(r);
     for (int i = 0; i < 3; i++) tick();
-    dut_->req_valid = 0;
+    for (int c = 0; c < kClients; c++) idle_client(c);
     for (int i = 0; i < 2; i++) tick();
     dut_->rst_n = 1;
-    r = random_line(e);
-    issue(r, e);
+    for (int c = 0; c < kClients; c++) start(c);
+    tick();
   }
 
   void drain() {
+    for (int i = 0; i < 4 * kWaitMax && !all_idle(); i++) tick();
     for (int i = 0; i < kLatency + 4; i++) tick();
-    check(pending_.empty(), "all results returned", seed_, cycle_);
+    bool empty = true;
+    for (int c = 0; c < kClients; c++) empty &= pending_[c].empty() && !clients_[c].active;
+    check(empty, "all results returned", seed_, cycle_);
+  }
+
+  bool all_idle() const {
+    for (int c = 0; c < kClients; c++) {
+      if (clients_[c].active) return false;
+    }
+    return true;
   }
 
   unsigned seed_;
@@ -535,7 +671,11 @@ class Bench {
   Vsme_ghash_tb* dut_;
   std::array<KeyEntry, kKeyIds> table_;
   KeyEntry internal_;
-  std::deque<Expected> pending_;
+  std::array<Client, kClients> clients_;
+  std::array<bool, kClients> granted_{};
+  std::array<std::deque<Expected>, kClients> pending_;
+  std::array<uint64_t, kClients> results_{};
+  std::array<int, kClients> longest_wait_{};
   uint64_t cycle_ = 0;
   int reset_cycles_ = 0;
   bool hpow_read_valid_ = false;

@@ -1,25 +1,28 @@
-// Flat-port harness around sme_ghash for the C++ testbench
+// Flat-port harness around sme_ghash for the C++ testbench, clients 0 to 3 are trk_rd,
+// trk_wr, meta and rekey
 module sme_ghash_tb
   import sme_pkg::*;
 #(
-    parameter int unsigned ENTRY_W = 8
+    parameter int unsigned ENTRY_W = 8,
+    parameter int unsigned CLIENTS = 4
 ) (
     input logic clk,
     input logic rst_n,
 
-    input  logic                       req_valid,
-    input  logic                       req_meta,
-    input  sme_keyid_t                 req_keyid,
-    input  logic                       req_internal,
-    input  sme_line_t                  req_line,
-    input  sme_data_t                  req_data,
-    input  logic       [SME_TAG_W-1:0] req_mask,
-    input  logic       [SME_TAG_W-1:0] req_expect,
-    input  logic       [  ENTRY_W-1:0] req_entry,
-    output logic                       rsp_valid,
-    output logic       [  ENTRY_W-1:0] rsp_entry,
-    output logic       [SME_TAG_W-1:0] rsp_tag,
-    output logic                       rsp_match,
+    input  logic       [CLIENTS-1:0]                req_valid,
+    output logic       [CLIENTS-1:0]                req_ready,
+    input  logic       [CLIENTS-1:0]                req_meta,
+    input  sme_keyid_t [CLIENTS-1:0]                req_keyid,
+    input  logic       [CLIENTS-1:0]                req_internal,
+    input  sme_line_t  [CLIENTS-1:0]                req_line,
+    input  sme_data_t  [CLIENTS-1:0]                req_data,
+    input  logic       [CLIENTS-1:0][SME_TAG_W-1:0] req_mask,
+    input  logic       [CLIENTS-1:0][SME_TAG_W-1:0] req_expect,
+    input  logic       [CLIENTS-1:0][  ENTRY_W-1:0] req_entry,
+    output logic       [CLIENTS-1:0]                rsp_valid,
+    output logic       [CLIENTS-1:0][  ENTRY_W-1:0] rsp_entry,
+    output logic       [CLIENTS-1:0][SME_TAG_W-1:0] rsp_tag,
+    output logic       [CLIENTS-1:0]                rsp_match,
 
     output logic                                    hpow_valid,
     output sme_keyid_t                              hpow_keyid,
@@ -27,34 +30,40 @@ module sme_ghash_tb
     input  logic       [SME_HPOW_N*SME_BLOCK_W-1:0] hpow_data
 );
 
-  sme_ghash_if #(.ENTRY_W(ENTRY_W)) ghash_bus ();
+  sme_ghash_if #(.ENTRY_W(ENTRY_W)) ghash_bus[CLIENTS] ();
   sme_hpow_if hpow_bus ();
 
-  assign ghash_bus.req_valid    = req_valid;
-  assign ghash_bus.req_meta     = req_meta;
-  assign ghash_bus.req_keyid    = req_keyid;
-  assign ghash_bus.req_internal = req_internal;
-  assign ghash_bus.req_line     = req_line;
-  assign ghash_bus.req_data     = req_data;
-  assign ghash_bus.req_mask     = req_mask;
-  assign ghash_bus.req_expect   = req_expect;
-  assign ghash_bus.req_entry    = req_entry;
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_client
+    assign ghash_bus[c].req_valid    = req_valid[c];
+    assign ghash_bus[c].req_meta     = req_meta[c];
+    assign ghash_bus[c].req_keyid    = req_keyid[c];
+    assign ghash_bus[c].req_internal = req_internal[c];
+    assign ghash_bus[c].req_line     = req_line[c];
+    assign ghash_bus[c].req_data     = req_data[c];
+    assign ghash_bus[c].req_mask     = req_mask[c];
+    assign ghash_bus[c].req_expect   = req_expect[c];
+    assign ghash_bus[c].req_entry    = req_entry[c];
 
-  assign rsp_valid              = ghash_bus.rsp_valid;
-  assign rsp_entry              = ghash_bus.rsp_entry;
-  assign rsp_tag                = ghash_bus.rsp_tag;
-  assign rsp_match              = ghash_bus.rsp_match;
+    assign req_ready[c]              = ghash_bus[c].req_ready;
+    assign rsp_valid[c]              = ghash_bus[c].rsp_valid;
+    assign rsp_entry[c]              = ghash_bus[c].rsp_entry;
+    assign rsp_tag[c]                = ghash_bus[c].rsp_tag;
+    assign rsp_match[c]              = ghash_bus[c].rsp_match;
+  end
 
-  assign hpow_valid             = hpow_bus.valid;
-  assign hpow_keyid             = hpow_bus.keyid;
-  assign hpow_internal          = hpow_bus.internal;
-  assign hpow_bus.hpow          = hpow_data;
+  assign hpow_valid    = hpow_bus.valid;
+  assign hpow_keyid    = hpow_bus.keyid;
+  assign hpow_internal = hpow_bus.internal;
+  assign hpow_bus.hpow = hpow_data;
 
   sme_ghash u_ghash (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .ghash(ghash_bus),
-      .hpow (hpow_bus)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .trk_rd(ghash_bus[0]),
+      .trk_wr(ghash_bus[1]),
+      .meta  (ghash_bus[2]),
+      .rekey (ghash_bus[3]),
+      .hpow  (hpow_bus)
   );
 
 endmodule
