@@ -361,14 +361,28 @@ build has finished.
 Software starts a build by writing 1 to ``SME_REGION_CTRL.BUILD``. The write
 is refused with PSLVERR, and nothing starts, unless ``ENABLE`` is 1 (already,
 or set by the same write), the internal key has been committed since the
-last build started, no key ID is in GCM mode and no build is running. An
-accepted build clears ``SME_STATUS.BUILT`` and sets ``BUILDING``. When the
-last counter line and node have their DRAM B, ``BUILDING`` clears and
-``BUILT`` sets. A 1 GiB build takes about 300,000 cycles. While a build runs
+last build started, no key ID is in GCM mode and no build is running. The
+write also writes ``ENABLE``, so it must carry ``ENABLE`` = 1 (the value 3).
+An accepted build clears ``SME_STATUS.BUILT`` and sets ``BUILDING`` from the
+next cycle. When the last counter line and node have their DRAM B,
+``BUILDING`` clears and ``BUILT`` sets, unless a build write failed (see
+"Errors"). While a build runs
 or any key ID is in GCM mode, every write to ``SME_REGION_CTRL`` is refused
 with PSLVERR, so the region cannot move under protected data. Clearing
 ``ENABLE`` clears ``BUILT``. A COMMIT_INTERNAL during a build answers
-IN_USE.
+IN_USE. A key command accepted in the clock of an accepted BUILD write counts
+as during the build: COMMIT_INTERNAL answers IN_USE and a COMMIT to GCM
+answers NOT_BUILT. A GCM commit that is still draining counts as a key ID in
+GCM mode, and an internal key whose COMMIT_INTERNAL has not yet responded is
+not yet committed.
+
+The counter lines and the tree levels form one contiguous range of the
+carve-out, and the build writes it from its first line up, at most one line
+per clock. That is 299,584 lines for 1 GiB, 599,184 for 2 GiB and 4,793,488
+for 16 GiB. With a controller that accepts a write every clock and no other
+traffic, a 1 GiB build ends about 299,700 cycles after the BUILD write. Other
+key IDs' traffic shares the master port and the AES data group with the build
+and makes it longer.
 
 Key port
 --------
@@ -485,6 +499,10 @@ Controller error response on a data line's read        SLVERR, poison 1, data ze
 Read-modify-write read fails                           write dropped, SLVERR on B, logged with the
                                                        read's class
 Controller error response on a write                   log DRAM_WRERR
+Controller error response on a region build write      the build still writes every line, then
+                                                       ``BUILDING`` clears and ``BUILT`` stays 0 with
+                                                       no log entry. A new internal key and a new
+                                                       build are needed.
 Data tag mismatch (GCM)                                SLVERR, poison 1, data zero, log DATA_TAG
 Counter or tree tag mismatch                           SLVERR, poison 1 on every waiting line, log
                                                        CTR_TAG or NODE_TAG
@@ -567,10 +585,13 @@ aligned to a quarter of it, and the carve-out does not overlap the region.
 
 The error log is a 16-entry queue of line-aligned addresses. An entry is in
 the queue at most 16 cycles after the response that reports its failure, or
-after the DRAM B for a write error. When two units log in one cycle, the
-slave port's entry goes first. An entry that finds the queue full is lost,
-counted in SME_LOG_STATUS and flagged by LOG_OVERFLOW, without setting LOG. A
-pop in the same cycle does not make room for it. While the queue is empty
+after the DRAM B for a write error. Three units log, each at most one entry per
+cycle: the slave port, the tracker and the metadata cache with its walks.
+Entries of one cycle go into the queue in that order. An entry that finds the
+queue full is lost, counted in SME_LOG_STATUS and flagged by LOG_OVERFLOW,
+without setting LOG. A pop in the same cycle does not make room for it. A lost
+entry still locks integrity mode down if its class does (see "Errors"), and
+``SME_STATUS.LOCKDOWN`` reads 1 from the cycle after the entry. While the queue is empty
 the head registers read 0, and a pop is ignored. ``irq`` is the OR over the
 bits of SME_IRQ_STATUS AND SME_IRQ_ENABLE, one cycle later. A new event wins
 over a write-1-to-clear of its bit in the same cycle.

@@ -23,6 +23,7 @@ rtl/common/sme_fifo.sv
 rtl/common/sme_dram_idle.sv
 rtl/common/sme_aes_idle.sv
 rtl/common/sme_ghash_idle.sv
+rtl/common/sme_log_idle.sv
 rtl/axi_in/sme_axi_in_skid.sv
 rtl/axi_in/sme_axi_in_decode.sv
 rtl/axi_in/sme_axi_in_check.sv

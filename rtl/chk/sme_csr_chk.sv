@@ -10,6 +10,8 @@ module sme_csr_chk
     input logic        psel,
     input logic        penable,
     input logic        pwrite,
+    input logic [ 1:0] pwdata,
+    input logic        pstrb,
     input logic        pready,
     input logic [31:0] prdata,
     input logic        pslverr,
@@ -25,6 +27,18 @@ module sme_csr_chk
     input sme_log_class_e log_trk_class,
     input sme_line_t      log_trk_line,
     input sme_keyid_t     log_trk_keyid,
+    input logic           log_meta_valid,
+    input sme_log_class_e log_meta_class,
+    input sme_line_t      log_meta_line,
+    input sme_keyid_t     log_meta_keyid,
+
+    input logic build_start,
+    input logic build_done,
+    input logic build_failed,
+    input logic internal_fresh,
+    input logic gcm_any,
+    input logic internal_commit,
+    input logic lockdown_en,
 
     input logic                  cfg_lock,
     input logic           [ 1:0] irq_status,
@@ -53,11 +67,22 @@ module sme_csr_chk
   longint unsigned               prot_start;
   longint unsigned               meta_start;
   longint unsigned               prot_size;
+  // Only the region fields and the build and lockdown flags are compared
+  /* verilator lint_off UNUSEDSIGNAL */
   sme_cfg_t                      cfg_before;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                          lock_before;
   logic                          irq_expected;
+  logic                          build_allowed;
+  logic                          lock_event;
 
   assign access = psel && penable && pready;
+
+  // Classes that lock integrity mode down
+  function automatic logic locks(sme_log_class_e log_class);
+    return (log_class == SME_LOG_EVICT_FAIL) || (lockdown_en && (log_class inside {
+        SME_LOG_DATA_TAG, SME_LOG_CTR_TAG, SME_LOG_NODE_TAG}));
+  endfunction
 
   assign mapped = paddr inside {12'h000, 12'h004, 12'h008, 12'h010, 12'h014, 12'h018, 12'h01C,
                                 12'h020, 12'h024, 12'h040, 12'h044, 12'h048, 12'h04C, 12'h050,
@@ -115,6 +140,14 @@ module sme_csr_chk
       if (log_trk_valid) begin
         if (room != 0) begin
           log_model.push_back({log_trk_class, log_trk_line, log_trk_keyid});
+          room = room - 1;
+        end else begin
+          lost_now = lost_now + 1;
+        end
+      end
+      if (log_meta_valid) begin
+        if (room != 0) begin
+          log_model.push_back({log_meta_class, log_meta_line, log_meta_keyid});
         end else begin
           lost_now = lost_now + 1;
         end
@@ -135,7 +168,8 @@ module sme_csr_chk
   // Region configuration
   assert property (@(posedge clk) disable iff (!rst_n) cfg.valid |-> region_legal);
   assert property (@(posedge clk) disable iff (!rst_n)
-      cfg.valid && cfg_before.valid |-> cfg == cfg_before);
+      cfg.valid && cfg_before.valid |-> {cfg.prot_base, cfg.prot_size_sel, cfg.meta_base}
+      == {cfg_before.prot_base, cfg_before.prot_size_sel, cfg_before.meta_base});
   assert property (@(posedge clk) disable iff (!rst_n) lock_before |-> cfg_lock);
 
   // Error log
@@ -145,40 +179,92 @@ module sme_csr_chk
       log_head_valid |-> {log_head_class, log_head_line, log_head_keyid} == head_expected);
   assert property (@(posedge clk) disable iff (!rst_n) int'(log_lost_count) == lost_model);
 
+  // Region build: a start only from an accepted BUILD write with every condition met
+  assign build_allowed = access && pwrite && (paddr == 12'h024) && pstrb && pwdata[1]
+      && pwdata[0] && !cfg_lock && region_legal && internal_fresh && !gcm_any
+      && !cfg.building;
+
+  assert property (@(posedge clk) disable iff (!rst_n) build_start |-> build_allowed && !pslverr);
+  assert property (@(posedge clk) disable iff (!rst_n) build_allowed |-> build_start);
+  assert property (@(posedge clk) disable iff (!rst_n) build_start |=> cfg.building && !cfg.built);
+  assert property (@(posedge clk) disable iff (!rst_n) !(cfg.building && cfg.built));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg.building && !cfg_before.building |-> $past(
+      build_start
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) cfg.built && !cfg_before.built |-> $past(
+      build_done && !build_failed
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg.building && build_done |=> !cfg.building && (cfg.built == !$past(
+      build_failed
+  )));
+  assert property (@(posedge clk) disable iff (!rst_n) internal_commit |=> !cfg.built);
+  assert property (@(posedge clk) disable iff (!rst_n) cfg.built |-> cfg.valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && pwrite && (paddr == 12'h024) && (cfg.building || gcm_any) |-> pslverr);
+  assert property (@(posedge clk) disable iff (!rst_n) cfg.meta_reads == (gcm_any || cfg.building));
+
+  // Lockdown: sticky, set by every entry that must lock down, full log or not
+  assign lock_event = (log_in_valid && locks(
+      log_in_class
+  )) || (log_trk_valid && locks(
+      log_trk_class
+  )) || (log_meta_valid && locks(
+      log_meta_class
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_before.lockdown |-> cfg.lockdown);
+  assert property (@(posedge clk) disable iff (!rst_n) lock_event |=> cfg.lockdown);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(cfg.lockdown) |-> $past(lock_event));
+
   // Interrupt
   assert property (@(posedge clk) disable iff (!rst_n) irq == irq_expected);
 
 endmodule
 
 bind sme_csr sme_csr_chk u_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .run           (run.run),
-    .paddr         (apb_paddr),
-    .psel          (apb_psel),
-    .penable       (apb_penable),
-    .pwrite        (apb_pwrite),
-    .pready        (apb_pready),
-    .prdata        (apb_prdata),
-    .pslverr       (apb_pslverr),
-    .irq           (irq),
-    .cfg           (cfg.cfg),
-    .log_in_valid  (log_in.valid),
-    .log_in_class  (log_in.log_class),
-    .log_in_line   (log_in.line),
-    .log_in_keyid  (log_in.keyid),
-    .log_trk_valid (log_trk.valid),
-    .log_trk_class (log_trk.log_class),
-    .log_trk_line  (log_trk.line),
-    .log_trk_keyid (log_trk.keyid),
-    .cfg_lock      (cfg_lock),
-    .irq_status    (irq_status),
-    .irq_enable    (irq_enable),
-    .log_pop       (log_pop),
-    .log_count     (log_count),
-    .log_lost_count(log_lost_count),
-    .log_head_valid(log_head_valid),
-    .log_head_class(log_head_class),
-    .log_head_line (log_head_line),
-    .log_head_keyid(log_head_keyid)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .run            (run.run),
+    .paddr          (apb_paddr),
+    .psel           (apb_psel),
+    .penable        (apb_penable),
+    .pwrite         (apb_pwrite),
+    .pwdata         (apb_pwdata[1:0]),
+    .pstrb          (apb_pstrb[0]),
+    .pready         (apb_pready),
+    .prdata         (apb_prdata),
+    .pslverr        (apb_pslverr),
+    .irq            (irq),
+    .cfg            (cfg.cfg),
+    .log_in_valid   (log_in.valid),
+    .log_in_class   (log_in.log_class),
+    .log_in_line    (log_in.line),
+    .log_in_keyid   (log_in.keyid),
+    .log_trk_valid  (log_trk.valid),
+    .log_trk_class  (log_trk.log_class),
+    .log_trk_line   (log_trk.line),
+    .log_trk_keyid  (log_trk.keyid),
+    .log_meta_valid (log_meta.valid),
+    .log_meta_class (log_meta.log_class),
+    .log_meta_line  (log_meta.line),
+    .log_meta_keyid (log_meta.keyid),
+    .build_start    (build.start),
+    .build_done     (build.done),
+    .build_failed   (build.failed),
+    .internal_fresh (keyst.internal_fresh),
+    .gcm_any        (keyst.gcm_any),
+    .internal_commit(keyst.internal_commit),
+    .lockdown_en    (lockdown_en),
+    .cfg_lock       (cfg_lock),
+    .irq_status     (irq_status),
+    .irq_enable     (irq_enable),
+    .log_pop        (log_pop),
+    .log_count      (log_count),
+    .log_lost_count (log_lost_count),
+    .log_head_valid (log_head_valid),
+    .log_head_class (log_head_class),
+    .log_head_line  (log_head_line),
+    .log_head_keyid (log_head_keyid)
 );

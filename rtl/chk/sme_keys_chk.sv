@@ -15,6 +15,7 @@ module sme_keys_chk
 
     sme_run_if.src     run,
     sme_keyctl_if.keys keyctl,
+    sme_keyst_if.keys  keyst,
     sme_aes_if.client  aes
 );
 
@@ -98,7 +99,7 @@ module sme_keys_chk
   a_rsp_known :
   assert property (kp_rsp_valid |-> !$isunknown(
       kp_rsp_status
-  ) && (kp_rsp_status <= 3'(SME_KSTAT_NOT_BUILT)));
+  ) && (kp_rsp_status <= 3'(SME_KSTAT_IN_USE)));
   a_idle_when_ready :
   assert property (kp_ready |-> !keyctl.hold_valid && !aes_open && !aes.req_valid);
 
@@ -133,6 +134,29 @@ module sme_keys_chk
     assert property ($past(rst_n) && (mode != mode_before) |-> held_before);
   end
 
+  // Key state for region builds
+  logic gcm_mode_any;
+
+  always_comb begin
+    gcm_mode_any = 1'b0;
+    for (int key = 0; key < NUM_KEYS; key++) begin
+      gcm_mode_any |= (keyctl.mode[key] == SME_MODE_GCM);
+    end
+  end
+
+  a_gcm_any :
+  assert property (gcm_mode_any |-> keyst.gcm_any);
+  a_gcm_any_busy :
+  assert property (keyst.gcm_any && !gcm_mode_any |-> command_open);
+  a_internal_commit_rsp :
+  assert property (keyst.internal_commit |=> kp_rsp_valid && kp_rsp_status == 3'(SME_KSTAT_OK));
+  a_internal_commit_fresh :
+  assert property (keyst.internal_commit |=> keyst.internal_fresh);
+  a_build_uses_key :
+  assert property (keyst.build_start |=> !keyst.internal_fresh);
+  a_fresh_idle :
+  assert property (keyst.internal_fresh |-> !keyst.internal_commit);
+
   // Mask lane request
   a_aes_hold :
   assert property (aes.req_valid && !aes.req_ready |=> aes.req_valid && $stable(
@@ -162,5 +186,6 @@ bind sme_keys sme_keys_chk #(
     .clearing     (state == KEYS_CLEAR),
     .run          (run),
     .keyctl       (keyctl),
+    .keyst        (keyst),
     .aes          (aes)
 );

@@ -1,6 +1,8 @@
-// APB4 registers: region bounds, error log and interrupt. Once the engine runs, an access
-// completes in its first access cycle. Read data and PSLVERR are decoded from PADDR in that
-// cycle, and a write that is not refused takes effect at its end.
+// APB4 registers: region bounds and build, error log, lockdown and interrupt. Once the engine
+// runs, an access completes in its first access cycle. Read data and PSLVERR are decoded from
+// PADDR in that cycle, and a write that is not refused takes effect at its end. An accepted
+// BUILD write pulses the build start in its own access cycle, so that the key table sees the
+// build in the same clock as the registers do.
 module sme_csr
   import sme_pkg::*;
 (
@@ -24,10 +26,13 @@ module sme_csr
 
     output logic irq,
 
-    sme_run_if.dst run,
-    sme_cfg_if.src cfg,
-    sme_log_if.dst log_in,
-    sme_log_if.dst log_trk
+    sme_run_if.dst   run,
+    sme_cfg_if.src   cfg,
+    sme_build_if.csr build,
+    sme_keyst_if.csr keyst,
+    sme_log_if.dst   log_in,
+    sme_log_if.dst   log_trk,
+    sme_log_if.dst   log_meta
 );
 
   localparam int unsigned ADDR_W = 12;
@@ -62,6 +67,11 @@ module sme_csr
 
   localparam logic [DATA_W-1:0] SME_ID_VALUE = 32'h534D_4501;
 
+  // Field positions
+  localparam int unsigned REGION_ENABLE_BIT = 0;
+  localparam int unsigned REGION_BUILD_BIT = 1;
+  localparam int unsigned LOG_SOURCES = 3;
+
   // Register state
   logic                                   cfg_lock;
   logic                                   lockdown_en;
@@ -69,6 +79,9 @@ module sme_csr
   logic           [       SIZE_SEL_W-1:0] size_sel;
   logic           [SME_ADDR_W-1:META_LSB] meta_base;
   logic                                   region_enable;
+  logic                                   built;
+  logic                                   building;
+  logic                                   lockdown;
   logic           [            IRQ_W-1:0] irq_status;
   logic           [            IRQ_W-1:0] irq_enable;
 
@@ -79,6 +92,11 @@ module sme_csr
   logic                                   region_reg;
   logic                                   base_reg;
   logic                                   write_refused;
+  logic                                   region_ctrl_write;
+  logic                                   enable_write;
+  logic                                   build_write;
+  logic                                   build_accept;
+  logic                                   enable_clear;
   logic                                   access_error;
   logic           [           DATA_W-1:0] read_value;
 
@@ -102,6 +120,9 @@ module sme_csr
   sme_keyid_t                             log_info_keyid;
   logic           [                  3:0] log_info_class;
   logic           [            IRQ_W-1:0] irq_set;
+  logic           [      LOG_SOURCES-1:0] log_valid;
+  sme_log_class_e                         log_class         [LOG_SOURCES];
+  logic           [      LOG_SOURCES-1:0] log_locks;
   logic           [            IRQ_W-1:0] irq_clear;
 
   assign apb_pready = run.run;
@@ -129,7 +150,7 @@ module sme_csr
     case (apb_paddr)
       REG_ID: read_value = SME_ID_VALUE;
       REG_CTRL: read_value = {30'd0, lockdown_en, cfg_lock};
-      REG_STATUS: read_value = {28'd0, cfg.cfg.lockdown, cfg.cfg.built, region_enable, run.run};
+      REG_STATUS: read_value = {27'd0, building, lockdown, built, region_enable, run.run};
       REG_PROT_BASE_LO: read_value = {prot_base[LOW_HALF_MSB:PROT_LSB], 30'd0};
       REG_PROT_BASE_HI: read_value = {24'd0, prot_base[SME_ADDR_W-1:HIGH_HALF_LSB]};
       REG_PROT_SIZE: read_value = {29'd0, size_sel};
@@ -148,9 +169,17 @@ module sme_csr
   end
 
   assign region_reg = (apb_paddr >= REG_PROT_BASE_LO) && (apb_paddr <= REG_REGION_CTRL);
-  assign base_reg   = (apb_paddr >= REG_PROT_BASE_LO) && (apb_paddr <= REG_META_BASE_HI);
+  assign base_reg = (apb_paddr >= REG_PROT_BASE_LO) && (apb_paddr <= REG_META_BASE_HI);
 
-  // Refused writes. A size above 4 is stored and only refused when ENABLE is set.
+  // Region control write, with byte 0 enabled
+  assign region_ctrl_write = (apb_paddr == REG_REGION_CTRL);
+  assign enable_write = region_ctrl_write && apb_pstrb[0] && apb_pwdata[REGION_ENABLE_BIT];
+  assign build_write = region_ctrl_write && apb_pstrb[0] && apb_pwdata[REGION_BUILD_BIT];
+
+  // Refused writes. A size above 4 is stored and only refused when ENABLE is set. While a
+  // build runs or a key ID is in GCM mode, the region must not move, so every write to
+  // SME_REGION_CTRL is refused. A build also needs ENABLE after the write and a fresh
+  // internal key.
   always_comb begin
     write_refused = 1'b0;
     if (region_reg && cfg_lock) begin
@@ -159,16 +188,26 @@ module sme_csr
     if (base_reg && region_enable) begin
       write_refused = 1'b1;
     end
-    if ((apb_paddr == REG_REGION_CTRL) && apb_pstrb[0] && apb_pwdata[0] && !region_ok) begin
+    if (region_ctrl_write && (building || keyst.gcm_any)) begin
+      write_refused = 1'b1;
+    end
+    if (enable_write && !region_ok) begin
+      write_refused = 1'b1;
+    end
+    if (build_write && !(apb_pwdata[REGION_ENABLE_BIT] && keyst.internal_fresh)) begin
       write_refused = 1'b1;
     end
   end
 
   assign access_error = !mapped || (apb_pwrite && write_refused);
-  assign write_done   = access && run.run && apb_pwrite && !access_error;
+  assign write_done = access && run.run && apb_pwrite && !access_error;
 
-  assign apb_prdata   = (access && !apb_pwrite) ? read_value : '0;
-  assign apb_pslverr  = access && access_error;
+  assign apb_prdata = (access && !apb_pwrite) ? read_value : '0;
+  assign apb_pslverr = access && access_error;
+
+  assign build_accept = write_done && build_write;
+  assign enable_clear = write_done && region_ctrl_write && apb_pstrb[0]
+      && !apb_pwdata[REGION_ENABLE_BIT];
 
   // Control and region registers
   always_ff @(posedge clk) begin
@@ -217,7 +256,7 @@ module sme_csr
         end
         REG_REGION_CTRL: begin
           if (apb_pstrb[0]) begin
-            region_enable <= apb_pwdata[0];
+            region_enable <= apb_pwdata[REGION_ENABLE_BIT];
           end
         end
         REG_IRQ_ENABLE: begin
@@ -238,6 +277,7 @@ module sme_csr
       .rst_n     (rst_n),
       .log_in    (log_in),
       .log_trk   (log_trk),
+      .log_meta  (log_meta),
       .pop       (log_pop),
       .head_valid(log_head_valid),
       .head_class(log_head_class),
@@ -269,14 +309,60 @@ module sme_csr
     end
   end
 
+  // Region build. BUILT falls when a build starts, when ENABLE is cleared and when a new
+  // internal key takes effect, and rises with the build's done pulse unless a line write of
+  // the build failed.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      built    <= 1'b0;
+      building <= 1'b0;
+    end else begin
+      if (build_accept) begin
+        building <= 1'b1;
+      end else if (build.done) begin
+        building <= 1'b0;
+      end
+
+      if (build_accept || enable_clear || keyst.internal_commit) begin
+        built <= 1'b0;
+      end else if (build.done && !build.failed) begin
+        built <= 1'b1;
+      end
+    end
+  end
+
+  assign build.start       = build_accept;
+  assign keyst.build_start = build_accept;
+
+  // Lockdown. An entry that finds the log full still locks down, so the sources are
+  // watched here and not at the queue.
+  assign log_valid         = {log_meta.valid, log_trk.valid, log_in.valid};
+  assign log_class         = '{log_in.log_class, log_trk.log_class, log_meta.log_class};
+
+  always_comb begin
+    for (int unsigned source = 0; source < LOG_SOURCES; source++) begin
+      log_locks[source] = log_valid[source] && ((log_class[source] == SME_LOG_EVICT_FAIL)
+          || (lockdown_en && (log_class[source] inside {SME_LOG_DATA_TAG, SME_LOG_CTR_TAG,
+          SME_LOG_NODE_TAG})));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lockdown <= 1'b0;
+    end else if (log_locks != '0) begin
+      lockdown <= 1'b1;
+    end
+  end
+
   // Region configuration
   assign cfg.cfg.valid         = region_enable;
   assign cfg.cfg.prot_base     = prot_base;
   assign cfg.cfg.prot_size_sel = size_sel;
   assign cfg.cfg.meta_base     = meta_base;
-  assign cfg.cfg.built         = 1'b0;
-  assign cfg.cfg.building      = 1'b0;
-  assign cfg.cfg.lockdown      = 1'b0;
-  assign cfg.cfg.meta_reads    = 1'b0;
+  assign cfg.cfg.built         = built;
+  assign cfg.cfg.building      = building;
+  assign cfg.cfg.lockdown      = lockdown;
+  assign cfg.cfg.meta_reads    = keyst.gcm_any || building;
 
 endmodule

@@ -1,4 +1,5 @@
-// Error log queue. Both sources may add an entry in the same cycle, the slave port's first.
+// Error log queue. Every source may add one entry per cycle, and entries of one cycle go in
+// source order: slave port, tracker, metadata.
 module sme_csr_log
   import sme_pkg::*;
 #(
@@ -11,6 +12,7 @@ module sme_csr_log
     input  logic                         rst_n,
            sme_log_if.dst                log_in,
            sme_log_if.dst                log_trk,
+           sme_log_if.dst                log_meta,
     input  logic                         pop,
     output logic                         head_valid,
     output sme_log_class_e               head_class,
@@ -22,50 +24,54 @@ module sme_csr_log
     output logic                         lost
 );
 
+  localparam int unsigned SOURCES = 3;
+  localparam int unsigned SLOT_W = $clog2(SOURCES + 1);
+
   typedef struct packed {
     sme_log_class_e log_class;
     sme_line_t      line;
     sme_keyid_t     keyid;
   } sme_log_entry_t;
 
-  sme_log_entry_t               mem          [DEPTH];
+  sme_log_entry_t               mem      [  DEPTH];
   logic           [  PTR_W-1:0] wr_ptr;
   logic           [  PTR_W-1:0] rd_ptr;
-  logic           [  PTR_W-1:0] second_ptr;
-  sme_log_entry_t               in_entry;
-  sme_log_entry_t               trk_entry;
-  sme_log_entry_t               first_entry;
-  logic                         first_valid;
-  logic                         second_valid;
+  sme_log_entry_t               entry    [SOURCES];
+  logic           [SOURCES-1:0] valid;
+  logic           [ SLOT_W-1:0] position [SOURCES];
+  logic           [SOURCES-1:0] write;
+  logic           [ SLOT_W-1:0] written;
+  logic           [ SLOT_W-1:0] lost_now;
   logic           [COUNT_W-1:0] space;
-  logic                         write_first;
-  logic                         write_second;
-  logic           [        1:0] lost_now;
   logic                         do_pop;
   logic           [   LOST_W:0] lost_sum;
 
-  assign in_entry     = '{log_class: log_in.log_class, line: log_in.line, keyid: log_in.keyid};
-  assign trk_entry    = '{log_class: log_trk.log_class, line: log_trk.line, keyid: log_trk.keyid};
-
-  // Arrival order
-  assign first_valid  = log_in.valid || log_trk.valid;
-  assign first_entry  = log_in.valid ? in_entry : trk_entry;
-  assign second_valid = log_in.valid && log_trk.valid;
+  assign valid = {log_meta.valid, log_trk.valid, log_in.valid};
+  assign entry[0] = '{log_class: log_in.log_class, line: log_in.line, keyid: log_in.keyid};
+  assign entry[1] = '{log_class: log_trk.log_class, line: log_trk.line, keyid: log_trk.keyid};
+  assign entry[2] = '{log_class: log_meta.log_class, line: log_meta.line, keyid: log_meta.keyid};
 
   // A pop in the same cycle does not make room, to keep the full test off the APB path
-  assign space        = COUNT_W'(DEPTH) - count;
-  assign write_first  = first_valid && (space != '0);
-  assign write_second = second_valid && (space[COUNT_W-1:1] != '0);
-  assign lost_now     = 2'(first_valid && !write_first) + 2'(second_valid && !write_second);
-  assign do_pop       = pop && head_valid;
-  assign second_ptr   = wr_ptr + 1'b1;
+  assign space = COUNT_W'(DEPTH) - count;
+  assign do_pop = pop && head_valid;
+
+  // Arrival order: each entry goes behind the valid entries of earlier sources
+  always_comb begin
+    written  = '0;
+    lost_now = '0;
+    for (int unsigned source = 0; source < SOURCES; source++) begin
+      position[source] = written;
+      write[source] = valid[source] && (COUNT_W'(written) < space);
+      written = written + SLOT_W'(write[source]);
+      lost_now = lost_now + SLOT_W'(valid[source] && !write[source]);
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (write_first) begin
-      mem[wr_ptr] <= first_entry;
-    end
-    if (write_second) begin
-      mem[second_ptr] <= trk_entry;
+    for (int unsigned source = 0; source < SOURCES; source++) begin
+      if (write[source]) begin
+        mem[wr_ptr+PTR_W'(position[source])] <= entry[source];
+      end
     end
   end
 
@@ -76,16 +82,16 @@ module sme_csr_log
       count      <= '0;
       lost_count <= '0;
     end else begin
-      wr_ptr     <= wr_ptr + PTR_W'(write_first) + PTR_W'(write_second);
+      wr_ptr     <= wr_ptr + PTR_W'(written);
       rd_ptr     <= rd_ptr + PTR_W'(do_pop);
-      count      <= count + COUNT_W'(write_first) + COUNT_W'(write_second) - COUNT_W'(do_pop);
+      count      <= count + COUNT_W'(written) - COUNT_W'(do_pop);
       lost_count <= lost_sum[LOST_W] ? '1 : lost_sum[LOST_W-1:0];
     end
   end
 
   assign lost_sum   = (LOST_W + 1)'(lost_count) + (LOST_W + 1)'(lost_now);
 
-  assign added      = write_first;
+  assign added      = (written != '0);
   assign lost       = (lost_now != '0);
 
   assign head_valid = (count != '0);

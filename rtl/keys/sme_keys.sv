@@ -23,6 +23,7 @@ module sme_keys
     sme_run_if.src     run,
     sme_cfg_if.dst     cfg,
     sme_keyctl_if.keys keyctl,
+    sme_keyst_if.keys  keyst,
     sme_keyrd_if.owner keyrd_data,
     sme_keyrd_if.owner keyrd_mask,
     sme_hpow_if.owner  hpow,
@@ -50,7 +51,7 @@ module sme_keys
   sme_keys_state_e                   state;
   logic                              run_q;
   logic            [     KIDX_W-1:0] clear_idx;
-  sme_mode_e                         mode_q          [  NUM_KEYS];
+  sme_mode_e                         mode_q           [  NUM_KEYS];
 
   // Staging and internal key
   sme_key_t                          staged_data;
@@ -67,7 +68,7 @@ module sme_keys
   logic                              cmd_commit;
   logic                              hold_q;
   logic            [   SETTLE_W-1:0] settle_count;
-  sme_block_t                        powers          [SME_HPOW_N];
+  sme_block_t                        powers           [SME_HPOW_N];
   logic            [POWER_IDX_W-1:0] power_idx;
 
   // Command decode
@@ -76,6 +77,11 @@ module sme_keys
   logic                              accept;
   logic                              keyid_ok;
   logic                              gcm_in_use;
+  logic                              gcm_pending;
+  logic                              internal_busy;
+  logic                              internal_fresh_q;
+  logic                              internal_refused;
+  logic                              gcm_unbuilt;
   logic                              staged_ok;
   sme_key_status_e                   commit_status;
   logic                              rsp_valid_q;
@@ -126,6 +132,11 @@ module sme_keys
     endcase
   end
 
+  // A build that starts in this clock counts as running, so neither a new internal key
+  // nor a GCM key can slip in under it
+  assign gcm_unbuilt = !cfg.cfg.built || cfg.cfg.building || keyst.build_start;
+  assign internal_refused = gcm_in_use || cfg.cfg.building || keyst.build_start;
+
   // Internal key swap under a live tree
   always_comb begin
     gcm_in_use = 1'b0;
@@ -141,7 +152,7 @@ module sme_keys
       commit_status = SME_KSTAT_BAD_CMD;
     end else if (!staged_ok) begin
       commit_status = SME_KSTAT_NOT_STAGED;
-    end else if ((req_mode == SME_MODE_GCM) && !cfg.cfg.built) begin
+    end else if ((req_mode == SME_MODE_GCM) && gcm_unbuilt) begin
       commit_status = SME_KSTAT_NOT_BUILT;
     end else begin
       commit_status = SME_KSTAT_OK;
@@ -238,7 +249,7 @@ module sme_keys
                 cmd_mode     <= SME_MODE_GCM;
                 cmd_commit   <= 1'b1;
                 cmd_internal <= 1'b1;
-                if (data_staged && !gcm_in_use) begin
+                if (data_staged && !internal_refused) begin
                   rsp_valid_q  <= 1'b0;
                   internal_key <= staged_data;
                   state        <= KEYS_H_REQ;
@@ -445,10 +456,30 @@ module sme_keys
     end
   end
 
+  // Key state for region builds. A GCM commit in progress already counts as a GCM key ID,
+  // and the internal key is not fresh while its own commit is still expanding.
+  assign gcm_pending = cmd_commit && !cmd_internal && (cmd_mode == SME_MODE_GCM)
+      && !(state inside {KEYS_CLEAR, KEYS_IDLE});
+  assign internal_busy = cmd_internal && !(state inside {KEYS_CLEAR, KEYS_IDLE});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      internal_fresh_q <= 1'b0;
+    end else if ((state == KEYS_DONE) && cmd_internal) begin
+      internal_fresh_q <= 1'b1;
+    end else if (keyst.build_start) begin
+      internal_fresh_q <= 1'b0;
+    end
+  end
+
+  assign keyst.internal_fresh  = internal_fresh_q && !internal_busy;
+  assign keyst.gcm_any         = gcm_in_use || gcm_pending;
+  assign keyst.internal_commit = (state == KEYS_DONE) && cmd_internal;
+
   // Control outputs
-  assign run.run           = run_q;
-  assign keyctl.hold_valid = hold_q;
-  assign keyctl.hold_keyid = cmd_keyid;
+  assign run.run               = run_q;
+  assign keyctl.hold_valid     = hold_q;
+  assign keyctl.hold_keyid     = cmd_keyid;
   for (genvar key = 0; key < NUM_KEYS; key++) begin : g_mode
     assign keyctl.mode[key] = mode_q[key];
   end

@@ -133,6 +133,9 @@ module sme_top
   sme_aes_if #(.BLOCKS(1)) aes_keys_bus ();
   sme_log_if log_in_bus ();
   sme_log_if log_trk_bus ();
+  sme_log_if log_meta_bus ();
+  sme_build_if build_bus ();
+  sme_keyst_if keyst_bus ();
 
   // Slave port
   sme_axi_in #(
@@ -219,6 +222,7 @@ module sme_top
       .run          (run_bus),
       .cfg          (cfg_bus),
       .keyctl       (keyctl_bus),
+      .keyst        (keyst_bus),
       .keyrd_data   (keyrd_data_bus),
       .keyrd_mask   (keyrd_mask_bus),
       .hpow         (hpow_bus),
@@ -322,22 +326,30 @@ module sme_top
       .irq        (irq),
       .run        (run_bus),
       .cfg        (cfg_bus),
+      .build      (build_bus),
+      .keyst      (keyst_bus),
       .log_in     (log_in_bus),
-      .log_trk    (log_trk_bus)
+      .log_trk    (log_trk_bus),
+      .log_meta   (log_meta_bus)
   );
 
   // Shares not yet in use
+  sme_dram_idle u_rekey_idle (.dram(dram_rekey_bus));
+  sme_aes_idle u_rekey_aes_idle (.aes(aes_rekey_bus));
+  sme_ghash_idle u_ghash_rekey_idle (.ghash(ghash_rekey_bus));
+
+  // No build engine yet, so a started build stays running
+  assign build_bus.done   = 1'b0;
+  assign build_bus.failed = 1'b0;
+  sme_log_idle u_log_meta_idle (.log(log_meta_bus));
   sme_dram_idle u_mshr_idle (.dram(dram_mshr_bus));
   sme_dram_idle u_evict_idle (.dram(dram_evict_bus));
-  sme_dram_idle u_rekey_idle (.dram(dram_rekey_bus));
   sme_aes_idle u_gcm_rd_idle (.aes(aes_gcm_rd_bus));
-  sme_aes_idle u_rekey_aes_idle (.aes(aes_rekey_bus));
   sme_aes_idle u_gcm_wr_idle (.aes(aes_gcm_wr_bus));
   sme_aes_idle u_meta_idle (.aes(aes_meta_bus));
   sme_aes_idle u_mask_idle (.aes(aes_mask_bus));
   sme_ghash_idle u_ghash_trk_rd_idle (.ghash(ghash_trk_rd_bus));
   sme_ghash_idle u_ghash_trk_wr_idle (.ghash(ghash_trk_wr_bus));
   sme_ghash_idle u_ghash_meta_idle (.ghash(ghash_meta_bus));
-  sme_ghash_idle u_ghash_rekey_idle (.ghash(ghash_rekey_bus));
 
 endmodule
