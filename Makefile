@@ -43,6 +43,7 @@ test:
 unit:
 	dv/unit/aes/run.sh $(BUILD)/unit_aes
 	dv/unit/ghash/run.sh $(BUILD)/unit_ghash
+	dv/unit/rekey/run.sh $(BUILD)/unit_rekey
 
 round:
 	syn/round/run.sh $(BUILD)/round 1 4

@@ -36,9 +36,11 @@ Units
 
 All units meet through SystemVerilog interfaces (``rtl/if``) and share the
 package ``sme_pkg``. ``sme_top`` only wires them together and has flat ports.
-The GHASH unit (``sme_ghash``) is built and has its own testbench, but it is
-not wired into the top level yet, and neither are the metadata cache, the tree
-walker and the re-encryption unit.
+The GHASH unit (``sme_ghash``) and the region build of ``sme_rekey`` are
+wired in. The metadata cache, the tree walker and page re-encryption are not
+built yet, so their shares of the master port, the AES lanes and the GHASH
+unit are held idle, and the build's cache invalidation is answered by a stub
+one clock after it is asked.
 
 Slave port (``sme_axi_in``)
 ---------------------------
@@ -109,6 +111,17 @@ XORs on both sides of the data group are combinational, with the output
 tweaks carried in a 16-deep delay line, so XTS adds nothing to the lane's 16
 cycles.
 
+GHASH (``sme_ghash``)
+---------------------
+
+The GHASH unit hashes one line per clock in four stages and has four clients,
+highest priority first: tracker read checks, tracker write tags, metadata
+walks and the rekey unit. The grant is the same as the AES schedulers' with an
+age bound of 32 cycles, so a held request waits at most 35 cycles. The grant
+is combinational on ``req_valid``, the powers of H are read in the grant
+cycle, and the result comes back exactly 4 cycles after the grant on the
+client's own port, with the client's ``req_entry``.
+
 Keys (``sme_keys``)
 -------------------
 
@@ -120,6 +133,36 @@ multiplier (GCM only), updates the mode flops and responds. The decryption
 start key is expanded while the drain runs. Each consumer has its own copy of
 the key RAMs, written together. After reset every key RAM entry is cleared,
 one per clock, before the engine starts to run (128 cycles at 128 key IDs).
+
+For region builds the key table tells the registers whether the internal key
+is fresh (committed and expanded since the last build started) and whether any
+key ID is in GCM mode, counting a GCM commit that is still draining. It also
+pulses when a COMMIT_INTERNAL takes effect, which clears ``BUILT``.
+
+Region build (``sme_rekey``)
+----------------------------
+
+The rekey unit has a small command front end and a line writer, so that page
+re-encryption can later feed the same writer. A build runs in four steps:
+
+#. It holds the invalidation request to the metadata cache until the cache has
+   drained its eviction walks and sent write-backs and dropped everything.
+#. Every counter line and node of a fresh tree is zero with version 0, so the
+   AAD of every line is the same 64 zero bytes. We hash it once per build on
+   the GHASH unit (rekey client) and keep the 56-bit result.
+#. The tree is one contiguous range after the MAC lines, with the size of each
+   level a shift of the size field. The front end walks it four lines at a
+   time and asks the AES data group (rekey requester, internal key) for the
+   four tag masks E(K, J0). It asks only when the writer has a free slot for
+   the results, because the lanes never stall. Eight slots cover the 16-cycle
+   latency at one grant every four clocks.
+#. The writer XORs each mask with the hash, writes the lines to DRAM one per
+   clock through its own master-port client and counts the B responses. Once
+   the last line has its B, the front end pulses done to the registers, with
+   a failed flag if any B was an error.
+
+Reset drops the build at any point, and the registers come out of reset with
+the region not built.
 
 Master port (``sme_axi_out``)
 -----------------------------
@@ -134,8 +177,14 @@ Registers (``sme_csr``)
 -----------------------
 
 An APB access completes in its first access cycle. The error log is a
-16-entry queue that takes one entry per source per cycle (the slave port's
-first), counts what it loses, and raises the interrupt.
+16-entry queue that takes one entry per source per cycle from three sources
+(slave port, tracker, metadata, in that order), counts what it loses, and
+raises the interrupt. Lockdown watches the three sources ahead of the queue,
+so an entry lost to a full log still locks integrity mode down.
+
+An accepted BUILD write pulses the build start in its own access cycle. The
+key table sees that pulse in the same clock and refuses a COMMIT_INTERNAL or
+a GCM commit that arrives with it.
 
 Testbench
 ---------
@@ -149,4 +198,5 @@ written from ``interface.rst`` alone and predicts every response, the error
 log and the DRAM image, using OpenSSL for AES-256-XTS and AES-256-GCM. The
 bound checkers in ``rtl/chk`` carry the handshake, FIFO and invariant
 assertions of every unit. ``sme_aes`` and ``sme_ghash`` also have unit
-testbenches against OpenSSL.
+testbenches against OpenSSL, and ``sme_rekey`` has one that checks every line
+of a 1 GiB build against the reference model.

@@ -48,6 +48,8 @@ dv/unit/aes/run.sh "$build/unit_aes" >"$build/unit_aes.log" 2>&1
 tally "sme_aes unit" "$build/unit_aes.log" $?
 dv/unit/ghash/run.sh "$build/unit_ghash" >"$build/unit_ghash.log" 2>&1
 tally "sme_ghash unit" "$build/unit_ghash.log" $?
+dv/unit/rekey/run.sh "$build/unit_rekey" >"$build/unit_rekey.log" 2>&1
+tally "sme_rekey unit" "$build/unit_rekey.log" $?
 
 # Top level, default build and the range corners
 run_top() {

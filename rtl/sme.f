@@ -24,6 +24,7 @@ rtl/common/sme_dram_idle.sv
 rtl/common/sme_aes_idle.sv
 rtl/common/sme_ghash_idle.sv
 rtl/common/sme_log_idle.sv
+rtl/common/sme_inval_idle.sv
 rtl/axi_in/sme_axi_in_skid.sv
 rtl/axi_in/sme_axi_in_decode.sv
 rtl/axi_in/sme_axi_in_check.sv
@@ -55,6 +56,8 @@ rtl/ghash/sme_ghash_grant.sv
 rtl/ghash/sme_ghash.sv
 rtl/axi_out/sme_axi_out_arb.sv
 rtl/axi_out/sme_axi_out.sv
+rtl/rekey/sme_rekey_wr.sv
+rtl/rekey/sme_rekey.sv
 rtl/csr/sme_csr_log.sv
 rtl/csr/sme_csr.sv
 rtl/top/sme_top.sv

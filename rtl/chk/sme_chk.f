@@ -6,3 +6,4 @@ rtl/chk/sme_ghash_chk.sv
 rtl/chk/sme_keys_chk.sv
 rtl/chk/sme_trk_chk.sv
 rtl/chk/sme_xts_chk.sv
+rtl/chk/sme_rekey_chk.sv

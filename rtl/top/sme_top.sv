@@ -136,6 +136,7 @@ module sme_top
   sme_log_if log_meta_bus ();
   sme_build_if build_bus ();
   sme_keyst_if keyst_bus ();
+  sme_inval_if inval_bus ();
 
   // Slave port
   sme_axi_in #(
@@ -333,14 +334,24 @@ module sme_top
       .log_meta   (log_meta_bus)
   );
 
-  // Shares not yet in use
-  sme_dram_idle u_rekey_idle (.dram(dram_rekey_bus));
-  sme_aes_idle u_rekey_aes_idle (.aes(aes_rekey_bus));
-  sme_ghash_idle u_ghash_rekey_idle (.ghash(ghash_rekey_bus));
+  // Region build
+  sme_rekey u_rekey (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg_bus),
+      .build(build_bus),
+      .inval(inval_bus),
+      .aes  (aes_rekey_bus),
+      .ghash(ghash_rekey_bus),
+      .dram (dram_rekey_bus)
+  );
 
-  // No build engine yet, so a started build stays running
-  assign build_bus.done   = 1'b0;
-  assign build_bus.failed = 1'b0;
+  // Shares not yet in use
+  sme_inval_idle u_inval_idle (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .inval(inval_bus)
+  );
   sme_log_idle u_log_meta_idle (.log(log_meta_bus));
   sme_dram_idle u_mshr_idle (.dram(dram_mshr_bus));
   sme_dram_idle u_evict_idle (.dram(dram_evict_bus));

@@ -1,0 +1,40 @@
+#!/usr/bin/env bash
+# Build and run the sme_rekey unit testbench. Usage: run.sh <build folder>
+set -euo pipefail
+
+if [ $# -ne 1 ]; then
+  echo "usage: $0 <build folder>" >&2
+  exit 2
+fi
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+mkdir -p "$1"
+build=$(cd "$1" && pwd)
+
+# Reference model library
+make -s -C "$root" -f dv/ref/ref.mk BUILD="$build" "$build/ref/libsme_ref.a"
+
+verilator --cc --exe --build -j 2 --assert \
+  --x-assign unique --x-initial unique \
+  -O3 -CFLAGS "-O2 -std=c++17 -I$root/dv/ref" -LDFLAGS "$build/ref/libsme_ref.a -lcrypto" \
+  -Mdir "$build/obj" --top-module sme_rekey_tb \
+  "$root/rtl/pkg/sme_pkg.sv" \
+  "$root/rtl/if/sme_cfg_if.sv" \
+  "$root/rtl/if/sme_build_if.sv" \
+  "$root/rtl/if/sme_inval_if.sv" \
+  "$root/rtl/if/sme_aes_if.sv" \
+  "$root/rtl/if/sme_ghash_if.sv" \
+  "$root/rtl/if/sme_dram_if.sv" \
+  "$root/rtl/rekey/sme_rekey_wr.sv" \
+  "$root/rtl/rekey/sme_rekey.sv" \
+  "$root/rtl/chk/sme_rekey_chk.sv" \
+  "$here/sme_rekey_tb.sv" \
+  "$here/sme_rekey_tb.cpp"
+
+status=0
+for seed in 1 2; do
+  echo "seed $seed"
+  "$build/obj/Vsme_rekey_tb" +seed="$seed" +verilator+rand+reset+2 || status=1
+done
+exit $status

@@ -45,15 +45,18 @@ Working and tested at the top level:
 - Key table with 128 key IDs behind a write-only key port, drain-gated
   commits and zeroize under traffic, key expansion and GHASH powers.
 - Five AES-256 pipelines, one round per stage, each stage encrypt or decrypt.
-- APB4 registers: region bounds with their checks and lock, a 16-entry error
-  log and the interrupt. The C header is `include/sme_regs.h`.
+- APB4 registers: region bounds with their checks and lock, region build,
+  lockdown, a 16-entry error log and the interrupt. The C header is
+  `include/sme_regs.h`.
+- GHASH of a line per clock with the 56-bit tag compare, shared by four
+  clients.
+- Region build: every counter line and tree node written with its tag under
+  the internal key, one line per clock (a 1 GiB build takes about 299,700
+  cycles in the unit testbench).
 
-Built with its own testbench, not yet in the top level: `sme_ghash` (GHASH of
-a line per clock with the 56-bit tag compare).
-
-Not built yet: integrity mode (AES-256-GCM with the metadata cache, tree walks
-and region build), page re-encryption, lockdown, statistics. The
-specification (`doc/interface.rst`) already defines them.
+Not built yet: the integrity data path (AES-256-GCM lines with the metadata
+cache and tree walks), page re-encryption, statistics. The specification
+(`doc/interface.rst`) already defines them.
 
 ## Measured results
 
@@ -82,9 +85,9 @@ The full design has not been synthesized or laid out yet (`make synth` and
   the 96 DRAM reads, and the round trip is about 103 cycles, so 96 read slots
   cannot cover one line per clock at that latency. It is listed in
   `dv/known_issues.txt`, so it does not fail CI.
-- Integrity mode, re-encryption, region build, lockdown and statistics are not
-  built. No register starts a region build yet, so GCM key IDs cannot be
-  committed.
+- The integrity data path, re-encryption and statistics are not built. A
+  region can be built and GCM key IDs committed, but GCM lines are not yet
+  carried.
 - `make model` (the Murphi models of the metadata protocol, rules in
   `doc/metadata_protocol.rst`) is not part of CI.
 - `make synth`, `make pnr`, `make coverage` and `make formal` do not exist yet.
