@@ -22,7 +22,9 @@ rtl/common/sme_ram_1r1w.sv
 rtl/common/sme_fifo.sv
 rtl/common/sme_dram_idle.sv
 rtl/common/sme_aes_idle.sv
-rtl/common/sme_hpow_idle.sv
+rtl/common/sme_ghash_idle.sv
+rtl/common/sme_log_idle.sv
+rtl/common/sme_inval_idle.sv
 rtl/axi_in/sme_axi_in_skid.sv
 rtl/axi_in/sme_axi_in_decode.sv
 rtl/axi_in/sme_axi_in_check.sv
@@ -50,9 +52,12 @@ rtl/aes/sme_aes_sched.sv
 rtl/aes/sme_aes.sv
 rtl/xts/sme_xts.sv
 rtl/ghash/sme_ghash_mul.sv
+rtl/ghash/sme_ghash_grant.sv
 rtl/ghash/sme_ghash.sv
 rtl/axi_out/sme_axi_out_arb.sv
 rtl/axi_out/sme_axi_out.sv
+rtl/rekey/sme_rekey_wr.sv
+rtl/rekey/sme_rekey.sv
 rtl/csr/sme_csr_log.sv
 rtl/csr/sme_csr.sv
 rtl/top/sme_top.sv

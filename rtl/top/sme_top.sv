@@ -118,6 +118,10 @@ module sme_top
   sme_keyrd_if keyrd_data_bus ();
   sme_keyrd_if keyrd_mask_bus ();
   sme_hpow_if hpow_bus ();
+  sme_ghash_if ghash_trk_rd_bus ();
+  sme_ghash_if ghash_trk_wr_bus ();
+  sme_ghash_if ghash_meta_bus ();
+  sme_ghash_if ghash_rekey_bus ();
   sme_aes_if #(.BLOCKS(SME_LINE_BLOCKS)) aes_xts_rd_bus ();
   sme_aes_if #(.BLOCKS(SME_LINE_BLOCKS)) aes_gcm_rd_bus ();
   sme_aes_if #(.BLOCKS(SME_LINE_BLOCKS)) aes_rekey_bus ();
@@ -129,6 +133,10 @@ module sme_top
   sme_aes_if #(.BLOCKS(1)) aes_keys_bus ();
   sme_log_if log_in_bus ();
   sme_log_if log_trk_bus ();
+  sme_log_if log_meta_bus ();
+  sme_build_if build_bus ();
+  sme_keyst_if keyst_bus ();
+  sme_inval_if inval_bus ();
 
   // Slave port
   sme_axi_in #(
@@ -215,6 +223,7 @@ module sme_top
       .run          (run_bus),
       .cfg          (cfg_bus),
       .keyctl       (keyctl_bus),
+      .keyst        (keyst_bus),
       .keyrd_data   (keyrd_data_bus),
       .keyrd_mask   (keyrd_mask_bus),
       .hpow         (hpow_bus),
@@ -246,6 +255,17 @@ module sme_top
       .aes_rd(aes_xts_rd_bus),
       .aes_wr(aes_xts_wr_bus),
       .aes_tw(aes_tweak_bus)
+  );
+
+  // GHASH and tag compare
+  sme_ghash u_ghash (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .trk_rd(ghash_trk_rd_bus),
+      .trk_wr(ghash_trk_wr_bus),
+      .meta  (ghash_meta_bus),
+      .rekey (ghash_rekey_bus),
+      .hpow  (hpow_bus)
   );
 
   // Master port
@@ -307,19 +327,40 @@ module sme_top
       .irq        (irq),
       .run        (run_bus),
       .cfg        (cfg_bus),
+      .build      (build_bus),
+      .keyst      (keyst_bus),
       .log_in     (log_in_bus),
-      .log_trk    (log_trk_bus)
+      .log_trk    (log_trk_bus),
+      .log_meta   (log_meta_bus)
+  );
+
+  // Region build
+  sme_rekey u_rekey (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg_bus),
+      .build(build_bus),
+      .inval(inval_bus),
+      .aes  (aes_rekey_bus),
+      .ghash(ghash_rekey_bus),
+      .dram (dram_rekey_bus)
   );
 
   // Shares not yet in use
+  sme_inval_idle u_inval_idle (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .inval(inval_bus)
+  );
+  sme_log_idle u_log_meta_idle (.log(log_meta_bus));
   sme_dram_idle u_mshr_idle (.dram(dram_mshr_bus));
   sme_dram_idle u_evict_idle (.dram(dram_evict_bus));
-  sme_dram_idle u_rekey_idle (.dram(dram_rekey_bus));
   sme_aes_idle u_gcm_rd_idle (.aes(aes_gcm_rd_bus));
-  sme_aes_idle u_rekey_aes_idle (.aes(aes_rekey_bus));
   sme_aes_idle u_gcm_wr_idle (.aes(aes_gcm_wr_bus));
   sme_aes_idle u_meta_idle (.aes(aes_meta_bus));
   sme_aes_idle u_mask_idle (.aes(aes_mask_bus));
-  sme_hpow_idle u_hpow_idle (.hpow(hpow_bus));
+  sme_ghash_idle u_ghash_trk_rd_idle (.ghash(ghash_trk_rd_bus));
+  sme_ghash_idle u_ghash_trk_wr_idle (.ghash(ghash_trk_wr_bus));
+  sme_ghash_idle u_ghash_meta_idle (.ghash(ghash_meta_bus));
 
 endmodule
