@@ -1,0 +1,64 @@
+#!/usr/bin/env bash
+# Build and run the metadata cache and walker unit testbench. Usage: run.sh <build folder>
+set -euo pipefail
+
+if [ $# -ne 1 ]; then
+  echo "usage: $0 <build folder>" >&2
+  exit 2
+fi
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+mkdir -p "$1"
+build=$(cd "$1" && pwd)
+requests=${META_REQUESTS:-200000}
+
+build_one() {
+  local name=$1 kb=$2
+  verilator --cc --exe --build -j 2 --assert \
+    --x-assign unique --x-initial unique \
+    -O3 -CFLAGS "-O2 -I$root/dv/ref" -LDFLAGS -lcrypto \
+    -GMETA_KB="$kb" \
+    -Mdir "$build/$name" --top-module sme_meta_tb \
+    "$root/rtl/pkg/sme_pkg.sv" \
+    "$root/rtl/mcache/sme_meta_pkg.sv" \
+    "$root/rtl/if/sme_cfg_if.sv" \
+    "$root/rtl/if/sme_run_if.sv" \
+    "$root/rtl/if/sme_meta_if.sv" \
+    "$root/rtl/if/sme_inval_if.sv" \
+    "$root/rtl/if/sme_dram_if.sv" \
+    "$root/rtl/if/sme_walk_if.sv" \
+    "$root/rtl/if/sme_aes_if.sv" \
+    "$root/rtl/if/sme_ghash_if.sv" \
+    "$root/rtl/if/sme_hpow_if.sv" \
+    "$root/rtl/if/sme_log_if.sv" \
+    "$root/rtl/common/sme_ram_1r1w.sv" \
+    "$root/rtl/common/sme_fifo.sv" \
+    "$root/rtl/mcache/sme_mcache_lines.sv" \
+    "$root/rtl/mcache/sme_mcache.sv" \
+    "$root/rtl/walk/sme_walk.sv" \
+    "$root/rtl/ghash/sme_ghash_mul.sv" \
+    "$root/rtl/ghash/sme_ghash.sv" \
+    "$root/rtl/chk/sme_mcache_chk.sv" \
+    "$root/rtl/chk/sme_walk_chk.sv" \
+    "$here/sme_meta_tb.sv" \
+    "$here/sme_meta_tb.cpp" \
+    "$root/dv/ref/sme_ref_crypto.cpp" \
+    "$root/dv/ref/sme_ref_layout.cpp" \
+    "$root/dv/ref/sme_ref_state.cpp" \
+    "$root/dv/ref/sme_ref_model.cpp" >"$build/$name.build.log" 2>&1 ||
+    { tail -30 "$build/$name.build.log"; echo "0 passed, 1 failed"; exit 1; }
+}
+
+# 16 GiB region with the smallest cache, then 1 GiB with the default cache
+build_one kb16 16
+build_one kb64 64
+
+status=0
+for seed in 1 2; do
+  echo "16 GiB, 16 KiB cache, seed $seed"
+  "$build/kb16/Vsme_meta_tb" +seed="$seed" +size=4 +requests="$requests" +verilator+rand+reset+2 || status=1
+done
+echo "1 GiB, 64 KiB cache, seed 3"
+"$build/kb64/Vsme_meta_tb" +seed=3 +size=0 +requests="$((requests / 4))" +verilator+rand+reset+2 || status=1
+exit $status

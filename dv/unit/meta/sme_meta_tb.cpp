@@ -1,0 +1,746 @@
+// Unit testbench of sme_mcache and sme_walk together, against the reference model's
+// layout and metadata tags
+#include "Vsme_meta_tb.h"
+#include "verilated.h"
+
+#include "sme_ref.h"
+
+#include <openssl/evp.h>
+
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+using namespace sme_ref;
+
+namespace {
+
+using Block = std::array<uint8_t, 16>;
+
+constexpr int kAesLatency = 16;
+constexpr int kEntries = 128;
+constexpr uint64_t kWatchdog = 20000;
+
+int passed = 0;
+int failed = 0;
+
+void check(bool ok, const std::string& what, uint64_t cycle) {
+  if (ok) {
+    passed++;
+    return;
+  }
+  failed++;
+  if (failed <= 30) std::printf("FAIL %s (cycle %llu)\n", what.c_str(), (unsigned long long)cycle);
+}
+
+// Bit fields of Verilator signals
+uint64_t get_field(const uint32_t* words, unsigned lsb, unsigned width) {
+  uint64_t value = 0;
+  for (unsigned i = 0; i < width; i++) {
+    unsigned bit = lsb + i;
+    if ((words[bit / 32] >> (bit % 32)) & 1) value |= uint64_t{1} << i;
+  }
+  return value;
+}
+
+void set_field(uint32_t* words, unsigned lsb, unsigned width, uint64_t value) {
+  for (unsigned i = 0; i < width; i++) {
+    unsigned bit = lsb + i;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1) words[bit / 32] |= mask;
+    else words[bit / 32] &= ~mask;
+  }
+}
+
+Line get_line(const uint32_t* words, unsigned lsb) {
+  Line line{};
+  for (unsigned b = 0; b < 64; b++) line[b] = static_cast<uint8_t>(get_field(words, lsb + 8 * b, 8));
+  return line;
+}
+
+void set_line(uint32_t* words, unsigned lsb, const Line& line) {
+  for (unsigned b = 0; b < 64; b++) set_field(words, lsb + 8 * b, 8, line[b]);
+}
+
+Block aes_ecb(const Key& key, const Block& in) {
+  Block out{};
+  int len = 0;
+  EVP_CIPHER_CTX* ctx = EVP_CIPHER_CTX_new();
+  if (!ctx || EVP_EncryptInit_ex(ctx, EVP_aes_256_ecb(), nullptr, key.data(), nullptr) != 1 ||
+      EVP_CIPHER_CTX_set_padding(ctx, 0) != 1 || EVP_EncryptUpdate(ctx, out.data(), &len, in.data(), 16) != 1) {
+    std::printf("OpenSSL ECB failed\n");
+    std::exit(2);
+  }
+  EVP_CIPHER_CTX_free(ctx);
+  return out;
+}
+
+// GF(2^128) multiply in GCM bit order, for the powers of H
+Block gf_mul(const Block& x, const Block& y) {
+  Block z{}, v = y;
+  for (int i = 0; i < 128; i++) {
+    if ((x[i / 8] >> (7 - i % 8)) & 1) {
+      for (int k = 0; k < 16; k++) z[k] ^= v[k];
+    }
+    bool carry = v[15] & 1;
+    for (int k = 15; k > 0; k--) v[k] = static_cast<uint8_t>((v[k] >> 1) | (v[k - 1] << 7));
+    v[0] >>= 1;
+    if (carry) v[0] ^= 0xe1;
+  }
+  return z;
+}
+
+enum class Op { CtrRead, CtrInc, MacRead, MacWrite };
+
+struct Entry {
+  bool busy = false;
+  Op op = Op::CtrRead;
+  uint64_t addr = 0;  // data line byte address
+  bool expect_fail = false;
+  uint64_t issued = 0;
+};
+
+struct Event {
+  uint64_t due;
+  unsigned idx;
+  uint64_t addr;
+};
+
+class Bench {
+ public:
+  Bench(unsigned seed, unsigned size_sel, uint64_t requests)
+      : seed_(seed), size_sel_(size_sel), requests_(requests), rng_(seed) {
+    top_ = new Vsme_meta_tb;
+    for (auto& b : key_) b = static_cast<uint8_t>(rng_());
+    Block h = aes_ecb(key_, Block{});
+    power_[0] = h;
+    for (int i = 1; i < 6; i++) power_[i] = gf_mul(power_[i - 1], h);
+    region_.prot_size = kGiB << size_sel;
+    region_.prot_base = uint64_t{1} << 35;
+    region_.meta_base = (uint64_t{3} << 35);
+  }
+  ~Bench() {
+    top_->final();
+    delete top_;
+  }
+
+  void run() {
+    reset();
+    directed_faults();
+    traffic(requests_, true);
+    drain("after traffic");
+    invalidate();
+    rebuild();
+    traffic(4000, false);
+    drain("after rebuild");
+    check_logs();
+  }
+
+ private:
+  // ---------------------------------------------------------------------------------
+  // Clock and DUT ports
+
+  void reset() {
+    top_->rst_n = 0;
+    top_->run = 0;
+    top_->cfg_valid = 1;
+    top_->cfg_prot_base = static_cast<uint32_t>(region_.prot_base >> 30);
+    top_->cfg_size_sel = size_sel_;
+    top_->cfg_meta_base = static_cast<uint32_t>(region_.meta_base >> 28);
+    for (int i = 0; i < 6; i++) set_line_block(i);
+    for (int i = 0; i < 4; i++) tick();
+    top_->rst_n = 1;
+    top_->run = 1;
+    tick();
+  }
+
+  void set_line_block(int power) {
+    for (int b = 0; b < 16; b++) set_field(&top_->hpow_data[0], 128 * power + 8 * b, 8, power_[power][b]);
+  }
+
+  void tick() {
+    drive();
+    top_->clk = 0;
+    top_->eval();
+    sample();
+    top_->clk = 1;
+    top_->eval();
+    cycle_++;
+    if (outstanding() > 0 && cycle_ - progress_ > kWatchdog) {
+      check(false, "watchdog: no response for " + std::to_string(kWatchdog) + " cycles", cycle_);
+      std::printf("%d passed, %d failed\n", passed, failed);
+      std::exit(1);
+    }
+  }
+
+  unsigned outstanding() const {
+    unsigned count = 0;
+    for (const auto& e : entries_) count += e.busy;
+    return count;
+  }
+
+  // ---------------------------------------------------------------------------------
+  // Layout helpers
+
+  uint64_t level_base(unsigned level) const { return region_.level_base(level); }
+  bool is_tree_line(uint64_t addr) const {
+    return addr >= level_base(0) && addr < region_.meta_end();
+  }
+  uint64_t ctr_addr(uint64_t page) const { return level_base(0) + page * 64; }
+  uint64_t node_addr(unsigned level, uint64_t page) const {
+    return region_.node_addr(level, page >> (3 * level));
+  }
+
+  Line& dram(uint64_t addr) {
+    auto it = mem_.find(addr);
+    if (it != mem_.end()) return it->second;
+    Line line{};
+    if (is_tree_line(addr)) set_bits(line, 456, 56, meta_tag(key_, addr, 0, line));
+    return mem_[addr] = line;
+  }
+
+  // ---------------------------------------------------------------------------------
+  // Inputs of one clock
+
+  void drive() {
+    // Tracker requests, held until taken
+    top_->ctr_req_valid = ctr_hold_;
+    top_->ctr_req_inc = ctr_req_.op == Op::CtrInc;
+    top_->ctr_req_line = ctr_req_.addr >> 6;
+    top_->ctr_req_entry = ctr_entry_;
+    top_->mac_req_valid = mac_hold_;
+    top_->mac_req_write = mac_req_.op == Op::MacWrite;
+    top_->mac_req_line = mac_req_.addr >> 6;
+    top_->mac_req_tag = mac_value_ & ((uint64_t{1} << 56) - 1);
+    top_->mac_req_keyid = static_cast<uint8_t>((mac_value_ >> 56) & 0x7f);
+    top_->mac_req_entry = mac_entry_;
+    top_->inval_req = inval_req_;
+
+    // DRAM: one read and one B per port per clock, in any order among those due
+    top_->ar_ready = static_cast<uint8_t>(rng_() % 8 ? 3 : 1);
+    top_->w_ready = static_cast<uint8_t>(rng_() % 8 ? 3 : 2);
+    top_->r_valid = 0;
+    top_->b_valid = 0;
+    top_->r_poison = 0;
+    for (int port = 0; port < 2; port++) {
+      int pick = due_index(reads_[port]);
+      if (pick >= 0) {
+        Event ev = reads_[port][pick];
+        reads_[port].erase(reads_[port].begin() + pick);
+        top_->r_valid |= 1u << port;
+        set_field(reinterpret_cast<uint32_t*>(&top_->r_idx), 7 * port, 7, ev.idx);
+        bool poison = poison_.count(ev.addr) != 0;
+        if (poison) top_->r_poison |= 1u << port;
+        Line data = dram(ev.addr);
+        if (poison) {
+          for (auto& b : data) b = static_cast<uint8_t>(rng_());
+        }
+        set_line(&top_->r_data[0], 512 * port, data);
+      }
+      pick = due_index(bresp_[port]);
+      if (pick >= 0) {
+        Event ev = bresp_[port][pick];
+        bresp_[port].erase(bresp_[port].begin() + pick);
+        top_->b_valid |= 1u << port;
+        set_field(reinterpret_cast<uint32_t*>(&top_->b_idx), 7 * port, 7, ev.idx);
+      }
+    }
+
+    // AES mask lane, exactly 16 cycles after the grant
+    top_->aes_req_ready = rng_() % 10 != 0;
+    top_->aes_rsp_valid = 0;
+    if (!aes_.empty() && aes_.front().first == cycle_) {
+      top_->aes_rsp_valid = 1;
+      const auto& block = aes_.front().second;
+      for (int b = 0; b < 16; b++) set_field(&top_->aes_rsp_data[0], 8 * b, 8, block.first[b]);
+      top_->aes_rsp_tag = block.second;
+      aes_.pop_front();
+    }
+  }
+
+  int due_index(const std::vector<Event>& events) {
+    std::vector<int> due;
+    for (size_t i = 0; i < events.size(); i++) {
+      if (events[i].due <= cycle_) due.push_back(static_cast<int>(i));
+    }
+    if (due.empty()) return -1;
+    return due[rng_() % due.size()];
+  }
+
+  // ---------------------------------------------------------------------------------
+  // Outputs of one clock
+
+  void sample() {
+    // AES grant
+    if (top_->aes_req_valid && top_->aes_req_ready) {
+      check(top_->aes_req_internal, "AES request under the internal key", cycle_);
+      Block in{};
+      for (int b = 0; b < 16; b++) in[b] = static_cast<uint8_t>(get_field(&top_->aes_req_data[0], 8 * b, 8));
+      aes_.push_back({cycle_ + kAesLatency, {aes_ecb(key_, in), top_->aes_req_tag}});
+    }
+
+    // DRAM requests
+    for (int port = 0; port < 2; port++) {
+      if (((top_->ar_valid >> port) & 1) && ((top_->ar_ready >> port) & 1)) {
+        uint64_t line = get_field(&top_->ar_line[0], 34 * port, 34);
+        unsigned idx = static_cast<unsigned>(get_field(reinterpret_cast<uint32_t*>(&top_->ar_idx), 7 * port, 7));
+        uint64_t addr = line << 6;
+        check(region_.in_meta(addr), "metadata read inside the carve-out", cycle_);
+        check(read_idx_[port].insert(idx).second, "read index reused while outstanding", cycle_);
+        reads_[port].push_back({cycle_ + 60 + rng_() % 41, idx, addr});
+        dram_reads_++;
+      }
+      if (((top_->w_valid >> port) & 1) && ((top_->w_ready >> port) & 1)) {
+        uint64_t line = get_field(&top_->w_line[0], 34 * port, 34);
+        unsigned idx = static_cast<unsigned>(get_field(reinterpret_cast<uint32_t*>(&top_->w_idx), 7 * port, 7));
+        Line data = get_line(&top_->w_data[0], 512 * port);
+        uint64_t strb = get_field(&top_->w_strb[0], 64 * port, 64);
+        dram_write(port, line << 6, data, strb);
+        bresp_[port].push_back({cycle_ + 60 + rng_() % 41, idx, line << 6});
+      }
+      if ((top_->r_valid >> port) & 1) {
+        read_idx_[port].erase(static_cast<unsigned>(get_field(reinterpret_cast<uint32_t*>(&top_->r_idx), 7 * port, 7)));
+      }
+    }
+
+    // Tracker handshakes
+    if (ctr_hold_ && top_->ctr_req_ready) ctr_hold_ = false;
+    if (mac_hold_ && top_->mac_req_ready) {
+      mac_hold_ = false;
+      if (mac_req_.op == Op::MacWrite) {
+        entries_[mac_entry_].busy = false;
+        busy_until_[mac_req_.addr] = cycle_ + 600;
+        progress_ = cycle_;
+      }
+    }
+
+    // Responses
+    if (top_->ctr_rsp_valid) counter_response();
+    if (top_->mac_rsp_valid) mac_response();
+
+    if (top_->log_valid) {
+      logs_.push_back({top_->log_class, uint64_t(top_->log_line) << 6});
+    }
+    if (top_->inval_done) inval_done_ = true;
+  }
+
+  void counter_response() {
+    unsigned e = top_->ctr_rsp_entry;
+    Entry& entry = entries_[e];
+    progress_ = cycle_;
+    check(entry.busy && (entry.op == Op::CtrRead || entry.op == Op::CtrInc), "counter response to a waiting entry",
+          cycle_);
+    if (!entry.busy) return;
+    uint64_t page = (entry.addr - region_.prot_base) / 4096;
+    unsigned index = static_cast<unsigned>((entry.addr >> 6) & 63);
+    bool fail_expected = failed_pages_.count(page) != 0;
+    if (fail_expected) {
+      check(top_->ctr_rsp_fail, "fail response on a tampered chain", cycle_);
+      entry.busy = false;
+      return;
+    }
+    check(!top_->ctr_rsp_fail, "no fail response on an intact chain", cycle_);
+    check(top_->ctr_rsp_major == 0, "major counter is zero", cycle_);
+    auto& minors = minors_[page];
+    unsigned expect = minors[index];
+    if (entry.op == Op::CtrInc) {
+      if (expect == 63) {
+        check(top_->ctr_rsp_overflow, "overflow at minor 63", cycle_);
+        check(top_->ctr_rsp_minor == 63, "overflow leaves the minor", cycle_);
+      } else {
+        check(!top_->ctr_rsp_overflow && top_->ctr_rsp_minor == expect + 1, "incremented minor", cycle_);
+        if (top_->ctr_rsp_minor != expect + 1 && failed < 30) {
+          std::printf("  page %llu line %u minor %u expected %u\n", (unsigned long long)page, index,
+                      (unsigned)top_->ctr_rsp_minor, expect + 1);
+        }
+        minors[index] = static_cast<uint8_t>(expect + 1);
+      }
+      counted_incs_++;
+      // The tag and key ID of the write go to the MAC slot next
+      entry.op = Op::MacWrite;
+      mac_queue_.push_back(e);
+    } else {
+      check(top_->ctr_rsp_minor == expect && !top_->ctr_rsp_overflow, "counter read", cycle_);
+      if (top_->ctr_rsp_minor != expect && failed < 30) {
+        std::printf("  page %llu line %u minor %u expected %u\n", (unsigned long long)page, index,
+                    (unsigned)top_->ctr_rsp_minor, expect);
+      }
+      if (expect != 0) {
+        entry.op = Op::MacRead;
+        mac_queue_.push_back(e);
+      } else {
+        entry.busy = false;
+      }
+    }
+  }
+
+  void mac_response() {
+    unsigned e = top_->mac_rsp_entry;
+    Entry& entry = entries_[e];
+    progress_ = cycle_;
+    check(entry.busy && entry.op == Op::MacRead, "MAC response to a waiting read", cycle_);
+    if (!entry.busy) return;
+    entry.busy = false;
+    if (entry.expect_fail) {
+      check(top_->mac_rsp_fail, "MAC read fails on a poisoned fill", cycle_);
+      return;
+    }
+    check(!top_->mac_rsp_fail, "MAC read without poison", cycle_);
+    uint64_t expect = slots_.count(entry.addr) ? slots_[entry.addr] : 0;
+    check(top_->mac_rsp_slot == expect, "MAC slot read back", cycle_);
+    if (top_->mac_rsp_slot != expect && failed < 30) {
+      std::printf("  line %llx slot %016llx expected %016llx\n", (unsigned long long)entry.addr,
+                  (unsigned long long)top_->mac_rsp_slot, (unsigned long long)expect);
+    }
+  }
+
+  // Every metadata write: tag under a version above any before, contents as modelled
+  void dram_write(int port, uint64_t addr, const Line& data, uint64_t strb) {
+    check(!writes_closed_, "no metadata write after invalidation", cycle_);
+    check(region_.in_meta(addr), "metadata write inside the carve-out", cycle_);
+    dram_writes_++;
+    if (is_tree_line(addr)) {
+      check(strb == ~uint64_t{0}, "counter and node lines are written whole", cycle_);
+      uint64_t last = last_version_[addr];
+      bool found = false;
+      for (uint64_t v = last + 1; v <= last + 8 && !found; v++) {
+        if (meta_tag_ok(key_, addr, v, data)) {
+          last_version_[addr] = v;
+          found = true;
+        }
+      }
+      check(found, "written tag verifies under a new version", cycle_);
+      if (!found && failed < 30) std::printf("  line %llx port %d\n", (unsigned long long)addr, port);
+      if (addr < level_base(1)) {
+        uint64_t page = (addr - level_base(0)) / 64;
+        CounterLine counter = unpack_counter(data);
+        if (!failed_pages_.count(page)) {
+          bool same = counter.major == 0 && counter.reserved == 0;
+          const auto& minors = minors_[page];
+          for (unsigned i = 0; i < 64; i++) same = same && counter.minor[i] == minors[i];
+          check(same, "written counter line holds the modelled counters", cycle_);
+        }
+        // Replay the image this write replaces, then read the page once
+        Line older = dram(addr);
+        mem_[addr] = data;
+        if (replay_ && !failed_pages_.count(page) && replays_ < 20 && rng_() % 40 == 0) {
+          mem_[addr] = older;
+          replays_++;
+          fail_page(page, {3, addr});
+        }
+        return;
+      }
+      mem_[addr] = data;
+      return;
+    }
+    // MAC line: strobes cover written slots only
+    Line& line = dram(addr);
+    for (unsigned s = 0; s < 8; s++) {
+      uint64_t slot_strb = (strb >> (8 * s)) & 0xff;
+      check(slot_strb == 0 || slot_strb == 0xff, "MAC strobes cover whole slots", cycle_);
+      if (!slot_strb) continue;
+      uint64_t data_line = region_.prot_base + ((addr - region_.meta_base) / 64 * 8 + s) * 64;
+      uint64_t value = get_bits(data, 64 * s, 64);
+      uint64_t expect = slots_.count(data_line) ? slots_[data_line] : get_bits(line, 64 * s, 64);
+      check(value == expect, "written MAC slot holds the last write", cycle_);
+      set_bits(line, 64 * s, 64, value);
+    }
+  }
+
+
+  void fail_page(uint64_t page, std::pair<unsigned, uint64_t> log) {
+    failed_pages_.insert(page);
+    expected_logs_.insert(log);
+    probe_pages_.push_back(page);
+  }
+
+  // ---------------------------------------------------------------------------------
+  // Tracker
+
+  bool line_free(uint64_t addr) {
+    for (const auto& e : entries_) {
+      if (e.busy && e.addr == addr) return false;
+    }
+    auto it = busy_until_.find(addr);
+    return it == busy_until_.end() || it->second <= cycle_;
+  }
+
+  int free_entry() {
+    for (int i = 0; i < kEntries; i++) {
+      if (!entries_[i].busy) return i;
+    }
+    return -1;
+  }
+
+  uint64_t pick_page() {
+    if (rng_() % 4 == 0) return hot_page_ + rng_() % 16;
+    return working_[rng_() % working_.size()];
+  }
+
+  // Issues at most one counter request and one MAC request per clock
+  void issue(bool more) {
+    if (!mac_hold_ && !mac_queue_.empty()) {
+      mac_entry_ = mac_queue_.front();
+      mac_queue_.pop_front();
+      mac_req_ = entries_[mac_entry_];
+      mac_hold_ = true;
+      if (mac_req_.op == Op::MacWrite) {
+        mac_value_ = (rng_() & ((uint64_t{1} << 56) - 1)) | (uint64_t(rng_() % 128) << 56);
+        slots_[mac_req_.addr] = mac_value_;
+      }
+    }
+    if (!ctr_hold_ && more) {
+      int e = free_entry();
+      if (e < 0) return;
+      uint64_t page;
+      bool forced = false;
+      if (!probe_pages_.empty()) {
+        page = probe_pages_.front();
+        forced = true;
+      } else {
+        page = pick_page();
+        if (failed_pages_.count(page)) return;
+      }
+      uint64_t addr = region_.prot_base + page * 4096 + (rng_() % 64) * 64;
+      if (!line_free(addr)) return;
+      if (forced) probe_pages_.pop_front();
+      Entry& entry = entries_[e];
+      entry.busy = true;
+      entry.op = (!forced && rng_() % 3 != 0) ? Op::CtrInc : Op::CtrRead;
+      entry.addr = addr;
+      entry.expect_fail = false;
+      entry.issued = cycle_;
+      ctr_req_ = entry;
+      ctr_entry_ = static_cast<unsigned>(e);
+      ctr_hold_ = true;
+      issued_++;
+    }
+  }
+
+  void traffic(uint64_t count, bool replay) {
+    replay_ = replay;
+    uint64_t pages = region_.pages();
+    working_.clear();
+    for (int i = 0; i < 600; i++) working_.push_back(rng_() % pages);
+    hot_page_ = rng_() % (pages - 16);
+    uint64_t target = issued_ + count;
+    progress_ = cycle_;
+    while (issued_ < target) {
+      issue(true);
+      tick();
+    }
+    replay_ = false;
+  }
+
+  void drain(const char* what) {
+    uint64_t start = cycle_;
+    progress_ = cycle_;
+    while ((outstanding() > 0 || ctr_hold_ || mac_hold_ || !mac_queue_.empty() || !probe_pages_.empty()) &&
+           cycle_ - start < 200000) {
+      issue(!probe_pages_.empty());
+      tick();
+    }
+    check(outstanding() == 0, std::string("every request answered ") + what, cycle_);
+    if (verbose_) std::printf("drained %s at cycle %llu after %llu\n", what, (unsigned long long)cycle_, (unsigned long long)(cycle_ - start));
+    for (int i = 0; i < 2000; i++) tick();
+  }
+
+  // ---------------------------------------------------------------------------------
+  // Scenarios
+
+  void one_request(uint64_t page, Op op, bool fail, uint64_t addr_override = 0) {
+    int e = free_entry();
+    Entry& entry = entries_[e];
+    entry.busy = true;
+    entry.op = op;
+    entry.addr = addr_override ? addr_override : region_.prot_base + page * 4096 + 64 * (rng_() % 64);
+    entry.expect_fail = fail;
+    if (op == Op::MacRead) {
+      mac_queue_.push_back(static_cast<unsigned>(e));
+    } else {
+      ctr_req_ = entry;
+      ctr_entry_ = static_cast<unsigned>(e);
+      ctr_hold_ = true;
+    }
+    drain("in a directed fault case");
+  }
+
+  // Cold tampered, poisoned and replayed lines, one at a time
+  void directed_faults() {
+    uint64_t pages = region_.pages();
+    uint64_t base = pages / 2;
+
+    // Bit flip in a counter line
+    uint64_t page_a = base + 1000;
+    dram(ctr_addr(page_a))[5] ^= 0x10;
+    fail_page(page_a, {3, ctr_addr(page_a)});
+    probe_pages_.clear();
+    one_request(page_a, Op::CtrRead, true);
+
+    // Bit flip in a level-1 node, every page below it fails
+    uint64_t page_b = base + 3000;
+    uint64_t node = node_addr(1, page_b);
+    dram(node)[20] ^= 0x01;
+    for (uint64_t p = page_b & ~uint64_t{7}; p < (page_b & ~uint64_t{7}) + 8; p++) failed_pages_.insert(p);
+    expected_logs_.insert({4, node});
+    one_request(page_b, Op::CtrInc, true);
+
+    // Nonzero reserved bit with a valid tag in a level-2 node
+    uint64_t page_c = base + 9000;
+    uint64_t node2 = node_addr(2, page_c);
+    Line bad{};
+    set_bits(bad, 450, 1, 1);
+    set_bits(bad, 456, 56, meta_tag(key_, node2, 0, bad));
+    mem_[node2] = bad;
+    for (uint64_t p = page_c & ~uint64_t{63}; p < (page_c & ~uint64_t{63}) + 64; p++) failed_pages_.insert(p);
+    expected_logs_.insert({4, node2});
+    one_request(page_c, Op::CtrRead, true);
+
+    // Controller poison on a counter line
+    uint64_t page_d = base + 20000;
+    poison_.insert(ctr_addr(page_d));
+    failed_pages_.insert(page_d);
+    expected_logs_.insert({6, ctr_addr(page_d)});
+    one_request(page_d, Op::CtrRead, true);
+
+    // Controller poison on a MAC line: the read fails, a written slot survives
+    uint64_t page_e = base + 30000;
+    uint64_t line_e = region_.prot_base + page_e * 4096;
+    uint64_t mac_e = region_.mac_line_addr(line_e);
+    poison_.insert(mac_e);
+    expected_logs_.insert({6, mac_e});
+    {
+      int e = free_entry();
+      entries_[e] = Entry{true, Op::MacWrite, line_e + 64, false, cycle_};
+      mac_queue_.push_back(static_cast<unsigned>(e));
+      drain("after a MAC write");
+    }
+    one_request(page_e, Op::MacRead, true, line_e);
+    poison_.erase(mac_e);
+    one_request(page_e, Op::MacRead, false, line_e + 64);
+  }
+
+  void invalidate() {
+    inval_req_ = true;
+    inval_done_ = false;
+    uint64_t start = cycle_;
+    while (!inval_done_ && cycle_ - start < 100000) tick();
+    check(inval_done_, "invalidation done", cycle_);
+    inval_req_ = false;
+    writes_closed_ = true;
+    for (int i = 0; i < 500; i++) tick();
+    writes_closed_ = false;
+  }
+
+  // A new build: every counter line and node back to zero under version 0
+  void rebuild() {
+    for (auto it = mem_.begin(); it != mem_.end();) {
+      if (is_tree_line(it->first)) it = mem_.erase(it);
+      else ++it;
+    }
+    last_version_.clear();
+    minors_.clear();
+    failed_pages_.clear();
+    poison_.clear();
+  }
+
+  void check_logs() {
+    std::set<std::pair<unsigned, uint64_t>> seen;
+    for (const auto& entry : logs_) {
+      bool allowed = expected_logs_.count(entry) != 0;
+      check(allowed, "log entry names a faulty line", cycle_);
+      if (!allowed && failed < 30) {
+        std::printf("  log class %u line %llx\n", entry.first, (unsigned long long)entry.second);
+      }
+      seen.insert(entry);
+    }
+    for (const auto& entry : expected_logs_) {
+      check(seen.count(entry) != 0, "faulty line logged", cycle_);
+      if (!seen.count(entry) && failed < 30) {
+        std::printf("  missing log class %u line %llx\n", entry.first, (unsigned long long)entry.second);
+      }
+    }
+    std::printf("seed %u: %llu requests, %llu increments, %llu metadata reads, %llu metadata writes, %u replays, "
+                "%zu log entries, %llu cycles\n",
+                seed_, (unsigned long long)issued_, (unsigned long long)counted_incs_,
+                (unsigned long long)dram_reads_, (unsigned long long)dram_writes_, replays_, logs_.size(),
+                (unsigned long long)cycle_);
+  }
+
+  unsigned seed_;
+  unsigned size_sel_;
+  uint64_t requests_;
+  std::mt19937_64 rng_;
+  Vsme_meta_tb* top_ = nullptr;
+  uint64_t cycle_ = 0;
+  uint64_t progress_ = 0;
+  Key key_{};
+  std::array<Block, 6> power_{};
+  RegionMap region_;
+
+  std::map<uint64_t, Line> mem_;
+  std::map<uint64_t, uint64_t> last_version_;
+  std::set<uint64_t> poison_;
+  std::vector<Event> reads_[2];
+  std::vector<Event> bresp_[2];
+  std::set<unsigned> read_idx_[2];
+  std::deque<std::pair<uint64_t, std::pair<Block, uint8_t>>> aes_;
+
+  std::array<Entry, kEntries> entries_{};
+  std::map<uint64_t, std::array<uint8_t, 64>> minors_;
+  std::map<uint64_t, uint64_t> slots_;
+  std::map<uint64_t, uint64_t> busy_until_;
+  std::set<uint64_t> failed_pages_;
+  std::deque<uint64_t> probe_pages_;
+  std::deque<unsigned> mac_queue_;
+  std::vector<uint64_t> working_;
+  uint64_t hot_page_ = 0;
+
+  bool ctr_hold_ = false;
+  Entry ctr_req_;
+  unsigned ctr_entry_ = 0;
+  bool mac_hold_ = false;
+  Entry mac_req_;
+  unsigned mac_entry_ = 0;
+  uint64_t mac_value_ = 0;
+  bool inval_req_ = false;
+  bool inval_done_ = false;
+  bool writes_closed_ = false;
+  bool replay_ = false;
+  bool verbose_ = std::getenv("META_VERBOSE") != nullptr;
+  unsigned replays_ = 0;
+
+  uint64_t issued_ = 0;
+  uint64_t counted_incs_ = 0;
+  uint64_t dram_reads_ = 0;
+  uint64_t dram_writes_ = 0;
+  std::vector<std::pair<unsigned, uint64_t>> logs_;
+  std::set<std::pair<unsigned, uint64_t>> expected_logs_;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  unsigned seed = 1;
+  unsigned size_sel = 0;
+  uint64_t requests = 20000;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg.rfind("+seed=", 0) == 0) seed = static_cast<unsigned>(std::stoul(arg.substr(6)));
+    if (arg.rfind("+size=", 0) == 0) size_sel = static_cast<unsigned>(std::stoul(arg.substr(6)));
+    if (arg.rfind("+requests=", 0) == 0) requests = std::stoull(arg.substr(10));
+  }
+  Bench bench(seed, size_sel, requests);
+  bench.run();
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

@@ -1,0 +1,205 @@
+// Flat-port harness around sme_mcache, sme_walk and sme_ghash for the C++ testbench
+module sme_meta_tb
+  import sme_pkg::*;
+#(
+    parameter int unsigned META_KB = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                            cfg_valid,
+    input logic [SME_ADDR_W-1:SME_REGION_LOG2_MIN] cfg_prot_base,
+    input logic [2:0]                      cfg_size_sel,
+    input logic [SME_ADDR_W-1:SME_REGION_LOG2_MIN-2] cfg_meta_base,
+    input logic                            run,
+
+    // Tracker
+    input  logic                      ctr_req_valid,
+    output logic                      ctr_req_ready,
+    input  logic                      ctr_req_inc,
+    input  sme_line_t                 ctr_req_line,
+    input  logic [6:0]                ctr_req_entry,
+    output logic                      ctr_rsp_valid,
+    output logic [6:0]                ctr_rsp_entry,
+    output logic [SME_MAJOR_W-1:0]    ctr_rsp_major,
+    output logic [SME_MINOR_W-1:0]    ctr_rsp_minor,
+    output logic                      ctr_rsp_overflow,
+    output logic                      ctr_rsp_fail,
+    input  logic                      mac_req_valid,
+    output logic                      mac_req_ready,
+    input  logic                      mac_req_write,
+    input  sme_line_t                 mac_req_line,
+    input  logic [SME_TAG_W-1:0]      mac_req_tag,
+    input  sme_keyid_t                mac_req_keyid,
+    input  logic [6:0]                mac_req_entry,
+    output logic                      mac_rsp_valid,
+    output logic [6:0]                mac_rsp_entry,
+    output logic [SME_MAC_SLOT_W-1:0] mac_rsp_slot,
+    output logic                      mac_rsp_fail,
+
+    // Invalidation
+    input  logic inval_req,
+    output logic inval_done,
+
+    // DRAM, port 0 for MSHRs and port 1 for eviction walks
+    output logic [1:0]                     ar_valid,
+    input  logic [1:0]                     ar_ready,
+    output logic [1:0][SME_DRAM_IDX_W-1:0] ar_idx,
+    output logic [1:0][SME_LINE_W-1:0]     ar_line,
+    output logic [1:0]                     w_valid,
+    input  logic [1:0]                     w_ready,
+    output logic [1:0][SME_DRAM_IDX_W-1:0] w_idx,
+    output logic [1:0][SME_LINE_W-1:0]     w_line,
+    output logic [1:0][SME_DATA_W-1:0]     w_data,
+    output logic [1:0][SME_STRB_W-1:0]     w_strb,
+    input  logic [1:0]                     r_valid,
+    input  logic [1:0][SME_DRAM_IDX_W-1:0] r_idx,
+    input  logic [1:0][SME_DATA_W-1:0]     r_data,
+    input  logic [1:0]                     r_poison,
+    input  logic [1:0]                     b_valid,
+    input  logic [1:0][SME_DRAM_IDX_W-1:0] b_idx,
+
+    // AES mask lane
+    output logic                   aes_req_valid,
+    input  logic                   aes_req_ready,
+    output logic [SME_BLOCK_W-1:0] aes_req_data,
+    output logic [7:0]             aes_req_tag,
+    output logic                   aes_req_internal,
+    input  logic                   aes_rsp_valid,
+    input  logic [SME_BLOCK_W-1:0] aes_rsp_data,
+    input  logic [7:0]             aes_rsp_tag,
+
+    // GHASH powers of the internal key
+    output logic                                    hpow_valid,
+    output logic                                    hpow_internal,
+    input  logic [SME_HPOW_N*SME_BLOCK_W-1:0]       hpow_data,
+
+    // Log
+    output logic       log_valid,
+    output logic [3:0] log_class,
+    output sme_line_t  log_line
+);
+
+  sme_cfg_if cfg_bus ();
+  sme_run_if run_bus ();
+  sme_meta_if meta_bus ();
+  sme_inval_if inval_bus ();
+  sme_dram_if dram_bus[2] ();
+  sme_walk_if walk_bus ();
+  sme_aes_if #(.BLOCKS(1)) aes_bus ();
+  sme_ghash_if ghash_bus ();
+  sme_hpow_if hpow_bus ();
+  sme_log_if log_bus ();
+
+  always_comb begin
+    cfg_bus.cfg = '0;
+    cfg_bus.cfg.valid = cfg_valid;
+    cfg_bus.cfg.prot_base = cfg_prot_base;
+    cfg_bus.cfg.prot_size_sel = cfg_size_sel;
+    cfg_bus.cfg.meta_base = cfg_meta_base;
+    cfg_bus.cfg.built = 1'b1;
+    cfg_bus.cfg.meta_reads = 1'b1;
+  end
+  assign run_bus.run = run;
+
+  assign meta_bus.ctr_req_valid = ctr_req_valid;
+  assign meta_bus.ctr_req_inc = ctr_req_inc;
+  assign meta_bus.ctr_req_line = ctr_req_line;
+  assign meta_bus.ctr_req_keyid = '0;
+  assign meta_bus.ctr_req_entry = ctr_req_entry;
+  assign ctr_req_ready = meta_bus.ctr_req_ready;
+  assign ctr_rsp_valid = meta_bus.ctr_rsp_valid;
+  assign ctr_rsp_entry = meta_bus.ctr_rsp_entry;
+  assign ctr_rsp_major = meta_bus.ctr_rsp_major;
+  assign ctr_rsp_minor = meta_bus.ctr_rsp_minor;
+  assign ctr_rsp_overflow = meta_bus.ctr_rsp_overflow;
+  assign ctr_rsp_fail = meta_bus.ctr_rsp_fail;
+  assign meta_bus.mac_req_valid = mac_req_valid;
+  assign meta_bus.mac_req_write = mac_req_write;
+  assign meta_bus.mac_req_line = mac_req_line;
+  assign meta_bus.mac_req_tag = mac_req_tag;
+  assign meta_bus.mac_req_keyid = mac_req_keyid;
+  assign meta_bus.mac_req_entry = mac_req_entry;
+  assign mac_req_ready = meta_bus.mac_req_ready;
+  assign mac_rsp_valid = meta_bus.mac_rsp_valid;
+  assign mac_rsp_entry = meta_bus.mac_rsp_entry;
+  assign mac_rsp_slot = meta_bus.mac_rsp_slot;
+  assign mac_rsp_fail = meta_bus.mac_rsp_fail;
+
+  assign inval_bus.req = inval_req;
+  assign inval_done = inval_bus.done;
+
+  for (genvar p = 0; p < 2; p++) begin : g_dram
+    assign ar_valid[p] = dram_bus[p].ar_valid;
+    assign ar_idx[p] = dram_bus[p].ar_idx;
+    assign ar_line[p] = dram_bus[p].ar_line;
+    assign dram_bus[p].ar_ready = ar_ready[p];
+    assign w_valid[p] = dram_bus[p].w_valid;
+    assign w_idx[p] = dram_bus[p].w_idx;
+    assign w_line[p] = dram_bus[p].w_line;
+    assign w_data[p] = dram_bus[p].w_data;
+    assign w_strb[p] = dram_bus[p].w_strb;
+    assign dram_bus[p].w_ready = w_ready[p];
+    assign dram_bus[p].r_valid = r_valid[p];
+    assign dram_bus[p].r_idx = r_idx[p];
+    assign dram_bus[p].r_data = r_data[p];
+    assign dram_bus[p].r_resp = SME_RESP_OKAY;
+    assign dram_bus[p].r_poison = r_poison[p];
+    assign dram_bus[p].b_valid = b_valid[p];
+    assign dram_bus[p].b_idx = b_idx[p];
+    assign dram_bus[p].b_resp = SME_RESP_OKAY;
+  end
+
+  assign aes_req_valid = aes_bus.req_valid;
+  assign aes_req_data = aes_bus.req_data;
+  assign aes_req_tag = aes_bus.req_tag;
+  assign aes_req_internal = aes_bus.req_internal;
+  assign aes_bus.req_ready = aes_req_ready;
+  assign aes_bus.rsp_valid = aes_rsp_valid;
+  assign aes_bus.rsp_data = aes_rsp_data;
+  assign aes_bus.rsp_tag = aes_rsp_tag;
+
+  assign hpow_valid = hpow_bus.valid;
+  assign hpow_internal = hpow_bus.internal;
+  assign hpow_bus.hpow = hpow_data;
+
+  assign log_valid = log_bus.valid;
+  assign log_class = log_bus.log_class;
+  assign log_line = log_bus.line;
+
+  sme_mcache #(
+      .META_KB(META_KB)
+  ) u_mcache (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg_bus),
+      .run        (run_bus),
+      .meta       (meta_bus),
+      .inval      (inval_bus),
+      .dram       (dram_bus[0]),
+      .walk       (walk_bus),
+      .pin_enable (1'b0),
+      .unpin_valid(1'b0),
+      .unpin_line ('0)
+  );
+
+  sme_walk u_walk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg_bus),
+      .run  (run_bus),
+      .walk (walk_bus),
+      .dram (dram_bus[1]),
+      .aes  (aes_bus),
+      .ghash(ghash_bus),
+      .log  (log_bus)
+  );
+
+  sme_ghash u_ghash (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ghash(ghash_bus),
+      .hpow (hpow_bus)
+  );
+
+endmodule

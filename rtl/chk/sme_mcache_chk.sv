@@ -1,0 +1,3 @@
+// Checks of sme_mcache
+module sme_mcache_chk;
+endmodule

@@ -1,0 +1,3 @@
+// Checks of sme_walk
+module sme_walk_chk;
+endmodule
