@@ -48,6 +48,8 @@ dv/unit/aes/run.sh "$build/unit_aes" >"$build/unit_aes.log" 2>&1
 tally "sme_aes unit" "$build/unit_aes.log" $?
 dv/unit/ghash/run.sh "$build/unit_ghash" >"$build/unit_ghash.log" 2>&1
 tally "sme_ghash unit" "$build/unit_ghash.log" $?
+dv/unit/meta/run.sh "$build/unit_meta" >"$build/unit_meta.log" 2>&1
+tally "sme_mcache and sme_walk unit" "$build/unit_meta.log" $?
 
 # Top level, default build and the range corners
 run_top() {

@@ -1,4 +1,5 @@
 rtl/pkg/sme_pkg.sv
+rtl/mcache/sme_meta_pkg.sv
 rtl/axi_in/sme_axi_in_pkg.sv
 rtl/trk/sme_trk_pkg.sv
 rtl/if/sme_run_if.sv
@@ -18,6 +19,7 @@ rtl/if/sme_meta_if.sv
 rtl/if/sme_keyst_if.sv
 rtl/if/sme_build_if.sv
 rtl/if/sme_inval_if.sv
+rtl/if/sme_walk_if.sv
 rtl/common/sme_ram_1r1w.sv
 rtl/common/sme_fifo.sv
 rtl/common/sme_dram_idle.sv
@@ -51,6 +53,9 @@ rtl/aes/sme_aes.sv
 rtl/xts/sme_xts.sv
 rtl/ghash/sme_ghash_mul.sv
 rtl/ghash/sme_ghash.sv
+rtl/mcache/sme_mcache_lines.sv
+rtl/mcache/sme_mcache.sv
+rtl/walk/sme_walk.sv
 rtl/axi_out/sme_axi_out_arb.sv
 rtl/axi_out/sme_axi_out.sv
 rtl/csr/sme_csr_log.sv

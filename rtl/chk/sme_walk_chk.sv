@@ -1,3 +1,75 @@
-// Checks of sme_walk
-module sme_walk_chk;
+// Assertions bound into sme_walk
+module sme_walk_chk
+  import sme_pkg::*;
+  import sme_meta_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    sme_walk_if.walk   walk,
+    sme_dram_if.client dram,
+    sme_log_if.src     log,
+
+    input logic [5:0] aes_inflight,
+    input logic [5:0] mq_count,
+    input logic       aes_rsp_valid,
+    input logic       ev_busy
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Mask queue: every lane result has a place
+  a_mask_room :
+  assert property (aes_inflight + mq_count <= 6'd32);
+  a_mask_rsp_owed :
+  assert property (aes_rsp_valid |-> aes_inflight != '0);
+
+  // A chain is verified only once fetched, and installed only once verified
+  a_verify_fetched :
+  assert property ((walk.mshr_verify & ~walk.mshr_arrived) == '0);
+  a_verify_or_fail :
+  assert property ((walk.mshr_verify & walk.mshr_fail) == '0);
+  a_install_verified :
+  assert property (walk.install_valid |-> walk.mshr_verified[walk.install_mshr]);
+
+  // Eviction walk: requests only while it runs, DRAM requests stable until taken
+  a_bump_busy :
+  assert property (walk.bump_valid |-> ev_busy);
+  a_tag_busy :
+  assert property (walk.wb_tag_valid |-> ev_busy);
+  a_ar_stable :
+  assert property (dram.ar_valid && !dram.ar_ready |=> dram.ar_valid && $stable(
+      dram.ar_idx
+  ) && $stable(
+      dram.ar_line
+  ));
+  a_w_stable :
+  assert property (dram.w_valid && !dram.w_ready |=> dram.w_valid && $stable(
+      dram.w_idx
+  ) && $stable(
+      dram.w_data
+  ));
+
+  // Log entries name a metadata class
+  a_log_class :
+  assert property (log.valid |-> log.log_class inside {SME_LOG_CTR_TAG, SME_LOG_NODE_TAG,
+      SME_LOG_META_POISON, SME_LOG_EVICT_FAIL});
+  a_log_known :
+  assert property (!$isunknown(log.valid));
+
 endmodule
+
+bind sme_walk sme_walk_chk u_walk_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .walk         (walk),
+    .dram         (dram),
+    .log          (log),
+    .aes_inflight (aes_inflight),
+    .mq_count     (mq_count),
+    .aes_rsp_valid(aes.rsp_valid),
+    .ev_busy      (walk.busy)
+);

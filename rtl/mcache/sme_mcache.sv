@@ -49,11 +49,11 @@ module sme_mcache
   } wait_e;
 
   typedef struct packed {
-    logic                write;
-    sme_line_t           line;
-    sme_keyid_t          keyid;
-    logic [ENTRY_W-1:0]  entry;
-    sme_tag_t            tag;
+    logic               write;
+    sme_line_t          line;
+    sme_keyid_t         keyid;
+    logic [ENTRY_W-1:0] entry;
+    sme_tag_t           tag;
   } req_t;
 
   // Bank C operations
@@ -99,6 +99,8 @@ module sme_mcache
     sme_version_t                         version;
   } cstage_t;
 
+  // Each helper takes the whole line and keeps its own field
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic set_t set_of(sme_line_t line);
     return line[SET_W-1:0];
   endfunction
@@ -106,14 +108,15 @@ module sme_mcache
   function automatic tagf_t tag_of(sme_line_t line);
     return line[SME_LINE_W-1:SET_W];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic addr_t addr_of(set_t set, way_t way);
     return {way, set};
   endfunction
 
-  function automatic sme_page_t page_of(sme_geom_t geom_in, sme_line_t line);
+  function automatic sme_page_t page_of(sme_line_t index_mask, sme_line_t line);
     sme_line_t index;
-    index = line & geom_in.index_mask;
+    index = line & index_mask;
     return SME_PAGE_W'(index >> SME_PAGE_LINES_LOG2);
   endfunction
 
@@ -133,73 +136,73 @@ module sme_mcache
   // State
 
   // Bank C tags
-  logic          [  WAYS-1:0] c_valid [SETS];
-  logic          [  WAYS-1:0] c_dirty [SETS];
-  logic          [  WAYS-1:0] c_pin   [SETS];
-  tagf_t                      c_tag   [SETS] [WAYS];
-  sme_level_t                 c_level [SETS] [WAYS];
-  way_t                       c_rr    [SETS];
+  logic            [     WAYS-1:0] c_valid       [     SETS];
+  logic            [     WAYS-1:0] c_dirty       [     SETS];
+  logic            [     WAYS-1:0] c_pin         [     SETS];
+  tagf_t                           c_tag         [     SETS] [WAYS];
+  sme_level_t                      c_level       [     SETS] [WAYS];
+  way_t                            c_rr          [     SETS];
 
   // Bank M tags, a way is valid while any slot is
-  logic          [       7:0] b_mask  [SETS] [WAYS];
-  logic          [  WAYS-1:0] b_dirty [SETS];
-  tagf_t                      b_tag   [SETS] [WAYS];
-  way_t                       b_rr    [SETS];
+  logic            [          7:0] b_mask        [     SETS] [WAYS];
+  logic            [     WAYS-1:0] b_dirty       [     SETS];
+  tagf_t                           b_tag         [     SETS] [WAYS];
+  way_t                            b_rr          [     SETS];
 
   // MSHRs
-  sme_mshr_state_e            m_state [SME_MSHRS];
-  sme_line_t                  m_line  [SME_MSHRS];
-  logic          [ SME_MSHRS-1:0] m_mac;
-  sme_level_t                 m_level [SME_MSHRS];
-  sme_data_t                  m_data  [SME_MSHRS];
-  logic          [       7:0] m_mask  [SME_MSHRS];
-  logic          [ SME_MSHRS-1:0] m_dirty;
-  logic          [ SME_MSHRS-1:0] m_poison;
-  logic          [  DEPS_W-1:0] m_deps  [SME_MSHRS];
+  sme_mshr_state_e                 m_state       [SME_MSHRS];
+  sme_line_t                       m_line        [SME_MSHRS];
+  logic            [SME_MSHRS-1:0] m_mac;
+  sme_level_t                      m_level       [SME_MSHRS];
+  sme_data_t                       m_data        [SME_MSHRS];
+  logic            [          7:0] m_mask        [SME_MSHRS];
+  logic            [SME_MSHRS-1:0] m_dirty;
+  logic            [SME_MSHRS-1:0] m_poison;
+  logic            [   DEPS_W-1:0] m_deps        [SME_MSHRS];
 
   // Write-back buffer, entries 0 to 3 for bank C and 4 to 7 for bank M
-  sme_wb_state_e              w_state [SME_WB];
-  sme_line_t                  w_line  [SME_WB];
-  sme_level_t                 w_level [SME_WB];
-  sme_page_t                  w_page  [SME_WB];
-  sme_data_t                  w_data  [SME_WB];
-  logic          [       7:0] w_mask  [SME_WB];
-  logic          [    SME_WB-1:0] w_ok;
+  sme_wb_state_e                   w_state       [   SME_WB];
+  sme_line_t                       w_line        [   SME_WB];
+  sme_level_t                      w_level       [   SME_WB];
+  sme_page_t                       w_page        [   SME_WB];
+  sme_data_t                       w_data        [   SME_WB];
+  logic            [          7:0] w_mask        [   SME_WB];
+  logic            [   SME_WB-1:0] w_ok;
 
   // Eviction buffers, one per level
-  logic          [ SME_CHAIN-1:0] e_valid;
-  sme_line_t                  e_line  [SME_CHAIN];
+  logic            [SME_CHAIN-1:0] e_valid;
+  sme_line_t                       e_line        [SME_CHAIN];
 
   // Pending requests of each bank
-  logic          [  SME_PEND-1:0] pc_valid;
-  logic          [  SME_PEND-1:0] pc_busy;
-  logic          [  SME_PEND-1:0] pc_go;
-  logic          [  SME_PEND-1:0] pc_fail;
-  req_t                       pc_req  [SME_PEND];
-  wait_e                      pc_wait [SME_PEND];
-  sme_mshr_idx_t              pc_idx  [SME_PEND];
+  logic            [ SME_PEND-1:0] pc_valid;
+  logic            [ SME_PEND-1:0] pc_busy;
+  logic            [ SME_PEND-1:0] pc_go;
+  logic            [ SME_PEND-1:0] pc_fail;
+  req_t                            pc_req        [ SME_PEND];
+  wait_e                           pc_wait       [ SME_PEND];
+  sme_mshr_idx_t                   pc_idx        [ SME_PEND];
 
-  logic          [  SME_PEND-1:0] pm_valid;
-  logic          [  SME_PEND-1:0] pm_busy;
-  logic          [  SME_PEND-1:0] pm_go;
-  logic          [  SME_PEND-1:0] pm_fail;
-  req_t                       pm_req  [SME_PEND];
-  wait_e                      pm_wait [SME_PEND];
-  sme_mshr_idx_t              pm_idx  [SME_PEND];
+  logic            [ SME_PEND-1:0] pm_valid;
+  logic            [ SME_PEND-1:0] pm_busy;
+  logic            [ SME_PEND-1:0] pm_go;
+  logic            [ SME_PEND-1:0] pm_fail;
+  req_t                            pm_req        [ SME_PEND];
+  wait_e                           pm_wait       [ SME_PEND];
+  sme_mshr_idx_t                   pm_idx        [ SME_PEND];
 
-  logic          [ SME_WALKS-1:0] walk_busy;
-  logic                       progress;
-  logic                       c_turn;
+  logic            [SME_WALKS-1:0] walk_busy;
+  logic                            progress;
+  logic                            c_turn;
 
   // ---------------------------------------------------------------------------------
   // Status vectors
 
-  logic          [ SME_MSHRS-1:0] m_free;
-  logic          [     CNT_W-1:0] m_free_count;
-  logic          [  SME_PEND-1:0] pc_ready;
-  logic          [  SME_PEND-1:0] pm_ready;
-  logic          [SME_PEND_W:0] pc_free_count;
-  logic          [SME_PEND_W:0] pm_free_count;
+  logic            [SME_MSHRS-1:0] m_free;
+  logic            [    CNT_W-1:0] m_free_count;
+  logic            [ SME_PEND-1:0] pc_ready;
+  logic            [ SME_PEND-1:0] pm_ready;
+  logic            [ SME_PEND_W:0] pc_free_count;
+  logic            [ SME_PEND_W:0] pm_free_count;
 
   always_comb begin
     m_free_count = '0;
@@ -210,8 +213,8 @@ module sme_mcache
     pc_free_count = '0;
     pm_free_count = '0;
     for (int unsigned p = 0; p < SME_PEND; p++) begin
-      pc_ready[p] = pc_valid[p] && !pc_busy[p] && (pc_go[p] || pc_fail[p]);
-      pm_ready[p] = pm_valid[p] && !pm_busy[p] && (pm_go[p] || pm_fail[p]);
+      pc_ready[p]   = pc_valid[p] && !pc_busy[p] && (pc_go[p] || pc_fail[p]);
+      pm_ready[p]   = pm_valid[p] && !pm_busy[p] && (pm_go[p] || pm_fail[p]);
       pc_free_count = pc_free_count + (SME_PEND_W + 1)'(!pc_valid[p]);
       pm_free_count = pm_free_count + (SME_PEND_W + 1)'(!pm_valid[p]);
     end
@@ -220,13 +223,13 @@ module sme_mcache
   for (genvar x = 0; x < SME_MSHRS; x++) begin : g_status
     assign walk.mshr_arrived[x]  = (m_state[x] == SME_MSHR_ARRIVED) ||
         (m_state[x] == SME_MSHR_VERIFIED) || (m_state[x] == SME_MSHR_FAILED);
-    assign walk.mshr_poison[x]   = m_poison[x];
+    assign walk.mshr_poison[x] = m_poison[x];
     assign walk.mshr_verified[x] = (m_state[x] == SME_MSHR_VERIFIED);
-    assign walk.mshr_failed[x]   = (m_state[x] == SME_MSHR_FAILED);
+    assign walk.mshr_failed[x] = (m_state[x] == SME_MSHR_FAILED);
   end
 
-  assign walk.rd0_data = m_data[walk.rd0_idx];
-  assign walk.rd1_data = m_data[walk.rd1_idx];
+  assign walk.rd0_data   = m_data[walk.rd0_idx];
+  assign walk.rd1_data   = m_data[walk.rd1_idx];
   assign walk.wb_rd_data = w_data[walk.wb_rd_idx];
 
   // ---------------------------------------------------------------------------------
@@ -285,7 +288,7 @@ module sme_mcache
       c_p_req.keyid = meta.ctr_req_keyid;
       c_p_req.entry = meta.ctr_req_entry;
     end
-    c_p_page = sel_c_bump ? walk.bump_page : page_of(geom, c_p_req.line);
+    c_p_page = sel_c_bump ? walk.bump_page : page_of(geom.index_mask, c_p_req.line);
   end
 
   // L stage registers
@@ -297,7 +300,7 @@ module sme_mcache
   sme_page_t                      c_l_page;
   sme_level_t                     c_l_level;
   sme_mshr_idx_t                  c_l_mshr;
-  sme_line_t                      c_l_chain [SME_CHAIN];
+  sme_line_t                      c_l_chain    [SME_CHAIN];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -328,11 +331,11 @@ module sme_mcache
 
   logic          [SME_CHAIN-1:0] lk_on;
   logic          [SME_CHAIN-1:0] lk_way_hit;
-  way_t                          lk_way     [SME_CHAIN];
+  way_t                          lk_way      [SME_CHAIN];
   logic          [SME_CHAIN-1:0] lk_mshr_hit;
-  sme_mshr_idx_t                 lk_mshr    [SME_CHAIN];
+  sme_mshr_idx_t                 lk_mshr     [SME_CHAIN];
   logic          [SME_CHAIN-1:0] lk_wb_hit;
-  sme_wb_idx_t                   lk_wb      [SME_CHAIN];
+  sme_wb_idx_t                   lk_wb       [SME_CHAIN];
   logic          [SME_CHAIN-1:0] lk_evb_hit;
 
   always_comb begin
@@ -386,10 +389,9 @@ module sme_mcache
 
   // Free MSHRs for a chain, lowest first
   logic [SME_CHAIN-1:0][SME_MSHR_W-1:0] lk_pick;
-  logic [SME_MSHRS-1:0] lk_pick_vec;
   always_comb begin
     int unsigned taken;
-    taken = 0;
+    taken   = 0;
     lk_pick = '0;
     for (int unsigned x = 0; x < SME_MSHRS; x++) begin
       if (m_free[x] && taken < SME_CHAIN) begin
@@ -400,12 +402,11 @@ module sme_mcache
   end
 
   // Free walk slot, free pending entry, free bank C write-back entry
-  logic                  lk_walk_free;
-  logic [SME_WALK_W-1:0] lk_walk;
-  logic                  lk_pc_free;
-  logic [SME_PEND_W-1:0] lk_pc_new;
-  logic                  lk_wb_free;
-  sme_wb_idx_t           lk_wb_new;
+  logic                         lk_walk_free;
+  logic        [SME_WALK_W-1:0] lk_walk;
+  logic        [SME_PEND_W-1:0] lk_pc_new;
+  logic                         lk_wb_free;
+  sme_wb_idx_t                  lk_wb_new;
   always_comb begin
     lk_walk_free = 1'b0;
     lk_walk = '0;
@@ -415,20 +416,16 @@ module sme_mcache
         lk_walk = SME_WALK_W'(w);
       end
     end
-    lk_pc_free = 1'b0;
     lk_pc_new = '0;
     for (int p = SME_PEND - 1; p >= 0; p--) begin
-      if (!pc_valid[p]) begin
-        lk_pc_free = 1'b1;
-        lk_pc_new = SME_PEND_W'(p);
-      end
+      if (!pc_valid[p]) lk_pc_new = SME_PEND_W'(p);
     end
     lk_wb_free = 1'b0;
-    lk_wb_new = '0;
+    lk_wb_new  = '0;
     for (int e = SME_WB_BANK - 1; e >= 0; e--) begin
       if (w_state[e] == SME_WB_FREE) begin
         lk_wb_free = 1'b1;
-        lk_wb_new = sme_wb_idx_t'(e);
+        lk_wb_new  = sme_wb_idx_t'(e);
       end
     end
   end
@@ -440,52 +437,52 @@ module sme_mcache
   way_t      ins_way;
   logic      ins_dirty;
   always_comb begin
-    ins_line = m_line[c_l_mshr];
-    ins_set = set_of(ins_line);
+    ins_line  = m_line[c_l_mshr];
+    ins_set   = set_of(ins_line);
     ins_found = 1'b0;
-    ins_way = '0;
+    ins_way   = '0;
     for (int unsigned k = 0; k < WAYS; k++) begin
       way_t w;
       w = c_rr[ins_set] + way_t'(k);
       if (!ins_found && !c_pin[ins_set][w]) begin
         ins_found = 1'b1;
-        ins_way = w;
+        ins_way   = w;
       end
     end
     for (int w = WAYS - 1; w >= 0; w--) begin
       if (!c_valid[ins_set][w]) begin
         ins_found = 1'b1;
-        ins_way = way_t'(w);
+        ins_way   = way_t'(w);
       end
     end
     ins_dirty = c_valid[ins_set][ins_way] && c_dirty[ins_set][ins_way];
   end
 
   // Decisions
-  cstage_t       c_l_out;
-  logic          c_rd_en;
-  addr_t         c_rd_addr;
-  logic          c_set_dirty;
-  set_t          c_dirty_set;
-  way_t          c_dirty_way;
-  logic          c_pend_write;
+  cstage_t                        c_l_out;
+  logic                           c_rd_en;
+  addr_t                          c_rd_addr;
+  logic                           c_set_dirty;
+  set_t                           c_dirty_set;
+  way_t                           c_dirty_way;
+  logic                           c_pend_write;
   logic          [SME_PEND_W-1:0] c_pend_slot;
-  wait_e         c_pend_kind;
-  sme_mshr_idx_t c_pend_idx;
-  logic          c_pend_free;
-  logic          c_alloc;
-  logic          c_dep;
-  sme_mshr_idx_t c_dep_idx;
-  logic          c_install;
-  logic          c_wb_alloc;
-  logic          c_mshr_bump;
-  sme_mshr_idx_t c_mshr_bump_idx;
-  logic          c_wb_bump;
-  sme_wb_idx_t   c_wb_bump_idx;
-  logic [2:0]    c_bump_slot;
-  logic          c_evb_alloc;
-  logic          c_ack;
-  logic          c_nack;
+  wait_e                          c_pend_kind;
+  sme_mshr_idx_t                  c_pend_idx;
+  logic                           c_pend_free;
+  logic                           c_alloc;
+  logic                           c_dep;
+  sme_mshr_idx_t                  c_dep_idx;
+  logic                           c_install;
+  logic                           c_wb_alloc;
+  logic                           c_mshr_bump;
+  sme_mshr_idx_t                  c_mshr_bump_idx;
+  logic                           c_wb_bump;
+  sme_wb_idx_t                    c_wb_bump_idx;
+  logic          [           2:0] c_bump_slot;
+  logic                           c_evb_alloc;
+  logic                           c_ack;
+  logic                           c_nack;
 
   always_comb begin
     sme_level_t a;
@@ -543,33 +540,33 @@ module sme_mcache
             c_dirty_way = lk_way[0];
             c_pend_free = c_l_pend;
           end else if (leaf_mshr && m_state[lk_mshr[0]] == SME_MSHR_FAILED) begin
-            c_l_out.op = COP_FAIL;
+            c_l_out.op  = COP_FAIL;
             c_pend_free = c_l_pend;
           end else if (leaf_mshr) begin
             c_pend_write = 1'b1;
-            c_pend_kind = WAIT_MSHR;
-            c_pend_idx = lk_mshr[0];
+            c_pend_kind  = WAIT_MSHR;
+            c_pend_idx   = lk_mshr[0];
           end else if (leaf_wb) begin
             c_pend_write = 1'b1;
-            c_pend_kind = WAIT_WB;
-            c_pend_idx = sme_mshr_idx_t'(lk_wb[0]);
+            c_pend_kind  = WAIT_WB;
+            c_pend_idx   = sme_mshr_idx_t'(lk_wb[0]);
           end else if (!lk_top && lk_wb_hit[a]) begin
             c_pend_write = 1'b1;
-            c_pend_kind = WAIT_WB;
-            c_pend_idx = sme_mshr_idx_t'(lk_wb[a]);
+            c_pend_kind  = WAIT_WB;
+            c_pend_idx   = sme_mshr_idx_t'(lk_wb[a]);
           end else if (!lk_top && !lk_way_hit[a] && lk_mshr_hit[a] &&
                        m_state[lk_mshr[a]] == SME_MSHR_FAILED) begin
             c_pend_write = 1'b1;
-            c_pend_kind = WAIT_MSHR;
-            c_pend_idx = lk_mshr[a];
+            c_pend_kind  = WAIT_MSHR;
+            c_pend_idx   = lk_mshr[a];
           end else if (!lk_top && !lk_way_hit[a] && !lk_mshr_hit[a]) begin
             // Held by the eviction walk
             c_pend_write = 1'b1;
-            c_pend_kind = WAIT_RETRY;
+            c_pend_kind  = WAIT_RETRY;
           end else if (!lk_walk_free || m_free_count < CNT_W'(a) ||
                        (lk_mshr_hit[a] && !lk_way_hit[a] && m_deps[lk_mshr[a]] == '1)) begin
             c_pend_write = 1'b1;
-            c_pend_kind = WAIT_RETRY;
+            c_pend_kind  = WAIT_RETRY;
           end else begin
             // Walk granted: MSHRs for levels 0 to a-1
             c_alloc = 1'b1;
@@ -623,7 +620,7 @@ module sme_mcache
           c_l_out.slot = c_bump_slot;
           if (lk_top) begin
             c_l_out.bump = SME_BUMP_TOP;
-            c_evb_alloc = 1'b1;
+            c_evb_alloc  = 1'b1;
           end else if (lk_way_hit[a]) begin
             c_l_out.op = COP_BUMP;
             c_l_out.bump = SME_BUMP_OK;
@@ -681,6 +678,9 @@ module sme_mcache
   // ---------------------------------------------------------------------------------
   // Bank C, R, M and W stages
 
+  logic      c_m_write;
+  sme_data_t c_m_new;
+
   cstage_t   c_r;
   cstage_t   c_m;
   sme_data_t c_r_install;
@@ -702,15 +702,11 @@ module sme_mcache
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      c_r.op <= COP_NONE;
-      c_m.op <= COP_NONE;
-      c_w_valid <= 1'b0;
+      c_w_valid  <= 1'b0;
       c_h1_valid <= 1'b0;
       c_h2_valid <= 1'b0;
     end else begin
-      c_r.op <= c_l_out.op;
-      c_m.op <= c_r.op;
-      c_w_valid <= c_m_write;
+      c_w_valid  <= c_m_write;
       c_h1_valid <= c_w_valid;
       c_h2_valid <= c_h1_valid;
     end
@@ -731,9 +727,13 @@ module sme_mcache
     c_h2_set <= c_h1_set;
     c_h2_way <= c_h1_way;
     c_h2_data <= c_h1_data;
+    if (!rst_n) begin
+      c_r.op <= COP_NONE;
+      c_m.op <= COP_NONE;
+    end
   end
 
-  assign c_wr_en = c_w_valid;
+  assign c_wr_en   = c_w_valid;
   assign c_wr_addr = addr_of(c_w_set, c_w_way);
   assign c_wr_data = c_w_data;
 
@@ -748,11 +748,9 @@ module sme_mcache
   end
 
   // Modify
-  logic                   c_m_write;
-  sme_data_t              c_m_new;
-  logic [SME_MINOR_W-1:0] c_m_minor;
-  logic [SME_MAJOR_W-1:0] c_m_major;
-  logic                   c_m_overflow;
+  logic [        SME_MINOR_W-1:0] c_m_minor;
+  logic [        SME_MAJOR_W-1:0] c_m_major;
+  logic                           c_m_overflow;
   logic [SME_PAGE_LINES_LOG2-1:0] c_m_line_idx;
 
   always_comb begin
@@ -771,11 +769,11 @@ module sme_mcache
       end
       COP_INSTALL: begin
         c_m_write = 1'b1;
-        c_m_new = c_m_install;
+        c_m_new   = c_m_install;
       end
       COP_BUMP: begin
         c_m_write = 1'b1;
-        c_m_new = sme_node_bump(c_m_line, c_m.slot);
+        c_m_new   = sme_node_bump(c_m_line, c_m.slot);
       end
       default: ;
     endcase
@@ -803,8 +801,9 @@ module sme_mcache
   assign walk.bump_rsp_valid = (c_m.op == COP_BUMP) || (c_m.op == COP_BUMPRSP);
   assign walk.bump_rsp_status = c_m.bump;
   assign walk.bump_rsp_anchor = c_m.levels;
-  assign walk.bump_rsp_version = (c_m.op == COP_BUMP) ?
-      sme_node_version(c_m_line, c_m.slot) + 1'b1 : c_m.version;
+  assign walk.bump_rsp_version = (c_m.op == COP_BUMP) ? sme_node_version(
+      c_m_line, c_m.slot
+  ) + 1'b1 : c_m.version;
 
   // ---------------------------------------------------------------------------------
   // Bank M, P stage
@@ -857,13 +856,13 @@ module sme_mcache
     end
   end
 
-  logic                  m_l_valid;
-  min_e                  m_l_in;
-  req_t                  m_l_req;
-  logic                  m_l_pend;
-  logic [SME_PEND_W-1:0] m_l_pend_idx;
-  sme_mshr_idx_t         m_l_mshr;
-  sme_line_t             m_l_line;
+  logic                           m_l_valid;
+  min_e                           m_l_in;
+  req_t                           m_l_req;
+  logic                           m_l_pend;
+  logic          [SME_PEND_W-1:0] m_l_pend_idx;
+  sme_mshr_idx_t                  m_l_mshr;
+  sme_line_t                      m_l_line;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -889,23 +888,21 @@ module sme_mcache
   // ---------------------------------------------------------------------------------
   // Bank M, L stage
 
-  set_t          ml_set;
-  logic          ml_way_hit;
-  way_t          ml_way;
-  logic          ml_mshr_hit;
-  sme_mshr_idx_t ml_mshr;
-  logic          ml_wb_hit;
-  sme_wb_idx_t   ml_wb;
-  logic [2:0]    ml_slot;
-  logic          ml_vic_found;
-  way_t          ml_vic;
-  logic          ml_vic_dirty;
-  logic          ml_wb_free;
-  sme_wb_idx_t   ml_wb_new;
-  logic          ml_mshr_ok;
-  sme_mshr_idx_t ml_mshr_new;
-  logic          ml_pm_free;
-  logic [SME_PEND_W-1:0] ml_pm_new;
+  set_t                           ml_set;
+  logic                           ml_way_hit;
+  way_t                           ml_way;
+  logic                           ml_mshr_hit;
+  sme_mshr_idx_t                  ml_mshr;
+  logic                           ml_wb_hit;
+  sme_wb_idx_t                    ml_wb;
+  logic          [           2:0] ml_slot;
+  way_t                           ml_vic;
+  logic                           ml_vic_dirty;
+  logic                           ml_wb_free;
+  sme_wb_idx_t                    ml_wb_new;
+  logic                           ml_mshr_ok;
+  sme_mshr_idx_t                  ml_mshr_new;
+  logic          [SME_PEND_W-1:0] ml_pm_new;
 
   always_comb begin
     logic [SME_MSHRS-1:0] avail;
@@ -937,7 +934,6 @@ module sme_mcache
     end
 
     // Victim: a free way first, then round robin
-    ml_vic_found = 1'b1;
     ml_vic = b_rr[ml_set];
     for (int w = WAYS - 1; w >= 0; w--) begin
       if (b_mask[ml_set][w] == '0) ml_vic = way_t'(w);
@@ -949,7 +945,7 @@ module sme_mcache
     for (int e = SME_WB - 1; e >= int'(SME_WB_BANK); e--) begin
       if (w_state[e] == SME_WB_FREE) begin
         ml_wb_free = 1'b1;
-        ml_wb_new = sme_wb_idx_t'(e);
+        ml_wb_new  = sme_wb_idx_t'(e);
       end
     end
 
@@ -962,19 +958,15 @@ module sme_mcache
         end
       end
     end
-    ml_mshr_ok = (m_free_count > CNT_W'(SME_MSHRS_WALK + SME_CHAIN));
+    ml_mshr_ok  = (m_free_count > CNT_W'(SME_MSHRS_WALK + SME_CHAIN));
     ml_mshr_new = '0;
     for (int x = 0; x < int'(SME_MSHRS); x++) begin
       if (avail[x]) ml_mshr_new = sme_mshr_idx_t'(x);
     end
 
-    ml_pm_free = 1'b0;
     ml_pm_new = '0;
     for (int p = SME_PEND - 1; p >= 0; p--) begin
-      if (!pm_valid[p]) begin
-        ml_pm_free = 1'b1;
-        ml_pm_new = SME_PEND_W'(p);
-      end
+      if (!pm_valid[p]) ml_pm_new = SME_PEND_W'(p);
     end
   end
 
@@ -988,26 +980,26 @@ module sme_mcache
     MOP_MOVE   = 3'd5
   } mop_e;
 
-  logic [SME_MAC_SLOT_W-1:0] ml_value;
-  mop_e                      mo_op;
-  logic                      mo_rd;
-  logic [SME_COLS-1:0]       mo_wr;
-  sme_data_t                 mo_wr_data;
-  logic                      mo_pend_write;
-  logic [SME_PEND_W-1:0]     mo_pend_slot;
-  wait_e                     mo_pend_kind;
-  sme_mshr_idx_t             mo_pend_idx;
-  logic                      mo_pend_free;
-  logic                      mo_way_write;
-  logic                      mo_way_new;
-  logic [7:0]                mo_way_mask;
-  logic                      mo_way_dirty;
-  way_t                      mo_way;
-  logic                      mo_wb_alloc;
-  logic                      mo_mshr_alloc;
-  logic                      mo_mshr_move;
-  logic                      mo_mshr_write;
-  logic                      mo_mshr_free;
+  logic          [SME_MAC_SLOT_W-1:0] ml_value;
+  mop_e                               mo_op;
+  logic                               mo_rd;
+  logic          [      SME_COLS-1:0] mo_wr;
+  sme_data_t                          mo_wr_data;
+  logic                               mo_pend_write;
+  logic          [    SME_PEND_W-1:0] mo_pend_slot;
+  wait_e                              mo_pend_kind;
+  sme_mshr_idx_t                      mo_pend_idx;
+  logic                               mo_pend_free;
+  logic                               mo_way_write;
+  logic                               mo_way_new;
+  logic          [               7:0] mo_way_mask;
+  logic                               mo_way_dirty;
+  way_t                               mo_way;
+  logic                               mo_wb_alloc;
+  logic                               mo_mshr_alloc;
+  logic                               mo_mshr_move;
+  logic                               mo_mshr_write;
+  logic                               mo_mshr_free;
 
   assign ml_value = {1'b0, m_l_req.keyid, m_l_req.tag};
 
@@ -1066,17 +1058,17 @@ module sme_mcache
               mo_pend_free = m_l_pend;
             end else if (ml_mshr_hit) begin
               mo_pend_write = 1'b1;
-              mo_pend_kind = WAIT_MSHR;
-              mo_pend_idx = ml_mshr;
+              mo_pend_kind  = WAIT_MSHR;
+              mo_pend_idx   = ml_mshr;
             end else if (ml_wb_hit) begin
               mo_pend_write = 1'b1;
-              mo_pend_kind = WAIT_WB;
-              mo_pend_idx = sme_mshr_idx_t'(ml_wb);
+              mo_pend_kind  = WAIT_WB;
+              mo_pend_idx   = sme_mshr_idx_t'(ml_wb);
             end else if (ml_mshr_ok) begin
               mo_mshr_alloc = 1'b1;
               mo_pend_write = 1'b1;
-              mo_pend_kind = WAIT_MSHR;
-              mo_pend_idx = ml_mshr_new;
+              mo_pend_kind  = WAIT_MSHR;
+              mo_pend_idx   = ml_mshr_new;
             end else begin
               mo_pend_write = 1'b1;
             end
@@ -1089,11 +1081,11 @@ module sme_mcache
               mo_pend_free = m_l_pend;
             end else if (ml_mshr_hit) begin
               mo_mshr_write = 1'b1;
-              mo_pend_free = m_l_pend;
+              mo_pend_free  = m_l_pend;
             end else if (ml_wb_hit) begin
               mo_pend_write = 1'b1;
-              mo_pend_kind = WAIT_WB;
-              mo_pend_idx = sme_mshr_idx_t'(ml_wb);
+              mo_pend_kind  = WAIT_WB;
+              mo_pend_idx   = sme_mshr_idx_t'(ml_wb);
             end else if (!ml_vic_dirty || ml_wb_free) begin
               // Write-validate: the line starts with this slot alone
               mo_way = ml_vic;
@@ -1150,12 +1142,12 @@ module sme_mcache
   );
 
   // S1 stage
-  mop_e                      ms_op;
-  logic [ENTRY_W-1:0]        ms_entry;
-  logic [2:0]                ms_slot;
-  logic [SME_MAC_SLOT_W-1:0] ms_mshr_slot;
-  sme_wb_idx_t               ms_wb;
-  sme_mshr_idx_t             ms_mshr;
+  mop_e                               ms_op;
+  logic          [       ENTRY_W-1:0] ms_entry;
+  logic          [               2:0] ms_slot;
+  logic          [SME_MAC_SLOT_W-1:0] ms_mshr_slot;
+  sme_wb_idx_t                        ms_wb;
+  sme_mshr_idx_t                      ms_mshr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -1288,11 +1280,11 @@ module sme_mcache
     end
   end
 
-  sme_line_t vic_line;
+  sme_line_t  vic_line;
   sme_level_t vic_level;
-  sme_line_t vic_index;
-  sme_line_t mvic_line;
-  assign vic_line = {c_tag[ins_set][ins_way], ins_set};
+  sme_line_t  vic_index;
+  sme_line_t  mvic_line;
+  assign vic_line  = {c_tag[ins_set][ins_way], ins_set};
   assign vic_level = c_level[ins_set][ins_way];
   assign vic_index = vic_line - geom.level_base[vic_level];
   assign mvic_line = {b_tag[ml_set][ml_vic], ml_set};
@@ -1312,7 +1304,7 @@ module sme_mcache
       end
       for (int unsigned x = 0; x < SME_MSHRS; x++) begin
         m_state[x] <= SME_MSHR_FREE;
-        m_deps[x] <= '0;
+        m_deps[x]  <= '0;
       end
       m_mac <= '0;
       m_dirty <= '0;
@@ -1352,13 +1344,14 @@ module sme_mcache
       if (pin_enable && c_m.op == COP_RSP && c_m_overflow) c_pin[c_m.set][c_m.way] <= 1'b1;
       if (unpin_valid) begin
         for (int unsigned w = 0; w < WAYS; w++) begin
-          if (c_tag[set_of(unpin_line)][w] == tag_of(unpin_line)) c_pin[set_of(unpin_line)][w] <= 1'b0;
+          if (c_tag[set_of(unpin_line)][w] == tag_of(unpin_line))
+            c_pin[set_of(unpin_line)][w] <= 1'b0;
         end
       end
 
       // Bank M tags
       if (mo_way_write) begin
-        b_mask[ml_set][mo_way] <= mo_way_mask;
+        b_mask[ml_set][mo_way]  <= mo_way_mask;
         b_dirty[ml_set][mo_way] <= mo_way_dirty;
         if (mo_way_new) begin
           b_tag[ml_set][mo_way] <= tag_of(m_l_line);
@@ -1375,7 +1368,7 @@ module sme_mcache
         if (walk.mshr_fail[x]) m_state[x] <= SME_MSHR_FAILED;
         if (dram.r_valid && r_mshr == SME_MSHR_W'(x)) begin
           m_poison[x] <= r_bad;
-          m_state[x] <= (m_mac[x] && r_bad) ? SME_MSHR_FAILED : SME_MSHR_ARRIVED;
+          m_state[x]  <= (m_mac[x] && r_bad) ? SME_MSHR_FAILED : SME_MSHR_ARRIVED;
           if (m_mac[x] && !r_bad) m_mask[x] <= '1;
         end
         if (ar_busy && dram.ar_ready && ar_cur == SME_MSHR_W'(x)) m_state[x] <= SME_MSHR_FETCH;
@@ -1421,7 +1414,7 @@ module sme_mcache
       // Read address, held until taken
       if (!ar_busy) begin
         ar_busy <= ar_pick_valid;
-        ar_cur <= ar_pick;
+        ar_cur  <= ar_pick;
       end else if (dram.ar_ready) begin
         ar_busy <= 1'b0;
       end
@@ -1456,7 +1449,7 @@ module sme_mcache
       if (walk.wb_stuck_valid) w_state[walk.wb_stuck_idx] <= SME_WB_STUCK;
       if (!wr_busy) begin
         wr_busy <= wr_pick_valid;
-        wr_cur <= wr_pick;
+        wr_cur  <= wr_pick;
         if (wr_pick_valid) w_state[wr_pick] <= SME_WB_SENT;
       end else if (dram.w_ready) begin
         wr_busy <= 1'b0;
@@ -1469,7 +1462,7 @@ module sme_mcache
         for (int unsigned j = 1; j < SME_CHAIN; j++) begin
           if (sme_level_t'(j) > c_l_level && sme_level_t'(j) < lk_anchor) begin
             e_valid[j] <= 1'b1;
-            e_line[j] <= c_l_chain[j];
+            e_line[j]  <= c_l_chain[j];
           end
         end
       end

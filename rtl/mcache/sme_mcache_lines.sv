@@ -6,13 +6,13 @@ module sme_mcache_lines
     parameter  int unsigned DEPTH  = 128,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-    input  logic                    clk,
-    input  logic                    rd_en,
-    input  logic [      ADDR_W-1:0] rd_addr,
-    output sme_data_t               rd_data,
-    input  logic [    SME_COLS-1:0] wr_en,
-    input  logic [      ADDR_W-1:0] wr_addr,
-    input  sme_data_t               wr_data
+    input  logic                     clk,
+    input  logic                     rd_en,
+    input  logic      [  ADDR_W-1:0] rd_addr,
+    output sme_data_t                rd_data,
+    input  logic      [SME_COLS-1:0] wr_en,
+    input  logic      [  ADDR_W-1:0] wr_addr,
+    input  sme_data_t                wr_data
 );
 
   for (genvar col = 0; col < SME_COLS; col++) begin : g_col

@@ -62,11 +62,14 @@ package sme_meta_pkg;
 
   // Region geometry, registered from the configuration
   typedef struct packed {
-    sme_line_t                                       mac_base;
-    logic [SME_CHAIN-1:0][SME_LINE_W-1:0]            level_base;
-    sme_level_t                                      levels;
-    logic [SME_LINE_W-1:0]                           index_mask;
+    sme_line_t                            mac_base;
+    logic [SME_CHAIN-1:0][SME_LINE_W-1:0] level_base;
+    sme_level_t                           levels;
+    logic [SME_LINE_W-1:0]                index_mask;
   } sme_geom_t;
+
+  // Geometry helpers read only the fields they need
+  /* verilator lint_off UNUSEDSIGNAL */
 
   // Node levels: smallest n with pages / 8^n <= 64
   function automatic sme_level_t sme_levels_of(logic [2:0] size_sel);
@@ -78,10 +81,10 @@ package sme_meta_pkg;
   endfunction
 
   function automatic sme_geom_t sme_geom_of(sme_cfg_t cfg);
-    sme_geom_t geom;
+    sme_geom_t   geom;
     int unsigned region_log2;
-    sme_line_t meta_line;
-    sme_line_t base;
+    sme_line_t   meta_line;
+    sme_line_t   base;
 
     region_log2 = sme_region_log2(cfg.prot_size_sel);
     meta_line = SME_LINE_W'({cfg.meta_base, {(SME_REGION_LOG2_MIN - 2 - SME_LINE_OFS_W) {1'b0}}});
@@ -97,7 +100,8 @@ package sme_meta_pkg;
   endfunction
 
   // Line of the chain at one level for a page (or a pseudo page of a node)
-  function automatic sme_line_t sme_chain_line(sme_geom_t geom, sme_page_t page, int unsigned level);
+  function automatic sme_line_t sme_chain_line(sme_geom_t geom, sme_page_t page,
+                                               int unsigned level);
     return geom.level_base[level] + SME_LINE_W'(page >> (3 * level));
   endfunction
 
@@ -117,6 +121,7 @@ package sme_meta_pkg;
     return bumped;
   endfunction
 
+  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -3,8 +3,8 @@
 // GHASH and compare), and installs the chain top down once it has passed. The
 // eviction walk bumps the victim's version at its first on-chip ancestor, fetches and
 // checks the levels in between, writes them back under bumped versions and gives the
-// victim its new tag. It finishes on the last B, and a second failure is logged as
-// EVICT_FAIL.
+// victim its new tag. With ancestor buffers it finishes on the last B, and a second
+// failure is logged as EVICT_FAIL.
 module sme_walk
   import sme_pkg::*;
   import sme_meta_pkg::*;
@@ -68,43 +68,43 @@ module sme_walk
     return block;
   endfunction
 
-  function automatic logic reserved_bad(sme_data_t data, sme_level_t level);
-    if (level == '0) begin
-      return data[SME_META_TAG_LSB-1:SME_CTR_RSVD_LSB] != '0;
-    end
-    return data[SME_META_TAG_LSB-1:SME_NODE_RSVD_LSB] != '0;
+  // Reserved bits of a counter line (455 to 442) or a node (455 to 448)
+  function automatic logic reserved_bad(logic [SME_META_TAG_LSB-1:SME_CTR_RSVD_LSB] reserved,
+                                        sme_level_t level);
+    if (level == '0) return reserved != '0;
+    return reserved[SME_META_TAG_LSB-1:SME_NODE_RSVD_LSB] != '0;
   endfunction
 
   // ---------------------------------------------------------------------------------
   // On-chip top
 
-  sme_version_t top[SME_TOP_VERSIONS];
+  sme_version_t                                  top         [SME_TOP_VERSIONS];
 
   // ---------------------------------------------------------------------------------
   // Demand walk state
 
-  dw_state_e                           dw_state   [SME_WALKS];
-  sme_page_t                           dw_page    [SME_WALKS];
-  sme_level_t                          dw_levels  [SME_WALKS];
-  logic      [SME_CHAIN-1:0][SME_MSHR_W-1:0] dw_mshr [SME_WALKS];
-  sme_anchor_e                         dw_anchor  [SME_WALKS];
-  sme_mshr_idx_t                       dw_amshr   [SME_WALKS];
-  sme_version_t                        dw_version [SME_WALKS];
-  sme_level_t                          dw_ptr     [SME_WALKS];
-  sme_level_t                          dw_done    [SME_WALKS];
-  logic      [SME_CHAIN-1:0]           dw_pass    [SME_WALKS];
-  logic      [SME_CHAIN-1:0]           dw_resbad  [SME_WALKS];
-  logic      [SME_CHAIN-1:0]           dw_poison  [SME_WALKS];
+  dw_state_e                                     dw_state    [       SME_WALKS];
+  sme_page_t                                     dw_page     [       SME_WALKS];
+  sme_level_t                                    dw_levels   [       SME_WALKS];
+  logic          [SME_CHAIN-1:0][SME_MSHR_W-1:0] dw_mshr     [       SME_WALKS];
+  sme_anchor_e                                   dw_anchor   [       SME_WALKS];
+  sme_mshr_idx_t                                 dw_amshr    [       SME_WALKS];
+  sme_version_t                                  dw_version  [       SME_WALKS];
+  sme_level_t                                    dw_ptr      [       SME_WALKS];
+  sme_level_t                                    dw_done     [       SME_WALKS];
+  logic          [SME_CHAIN-1:0]                 dw_pass     [       SME_WALKS];
+  logic          [SME_CHAIN-1:0]                 dw_resbad   [       SME_WALKS];
+  logic          [SME_CHAIN-1:0]                 dw_poison   [       SME_WALKS];
 
-  logic [SME_MSHRS-1:0] dw_mshr_vec[SME_WALKS];
-  logic [SME_WALKS-1:0] dw_fetched;
-  logic [SME_WALKS-1:0] dw_resolved;
+  logic          [SME_MSHRS-1:0]                 dw_mshr_vec [       SME_WALKS];
+  logic          [SME_WALKS-1:0]                 dw_fetched;
+  logic          [SME_WALKS-1:0]                 dw_resolved;
 
   always_comb begin
     for (int unsigned w = 0; w < SME_WALKS; w++) begin
       dw_mshr_vec[w] = '0;
-      dw_fetched[w] = 1'b1;
-      dw_poison[w] = '0;
+      dw_fetched[w]  = 1'b1;
+      dw_poison[w]   = '0;
       for (int unsigned k = 0; k < SME_CHAIN; k++) begin
         if (sme_level_t'(k) < dw_levels[w]) begin
           dw_mshr_vec[w][dw_mshr[w][k]] = 1'b1;
@@ -125,11 +125,11 @@ module sme_walk
   logic [SME_WALK_W-1:0] is_walk;
   always_comb begin
     is_valid = 1'b0;
-    is_walk = '0;
+    is_walk  = '0;
     for (int w = SME_WALKS - 1; w >= 0; w--) begin
       if (dw_state[w] == DW_ISSUE) begin
         is_valid = 1'b1;
-        is_walk = SME_WALK_W'(w);
+        is_walk  = SME_WALK_W'(w);
       end
     end
   end
@@ -146,34 +146,35 @@ module sme_walk
     if (is_from_anchor && dw_anchor[is_walk] != SME_ANCHOR_MSHR) begin
       is_version = dw_version[is_walk];
     end else begin
-      is_version = sme_node_version(walk.rd1_data, sme_child_slot(dw_page[is_walk], int'(is_level)));
+      is_version =
+          sme_node_version(walk.rd1_data, sme_child_slot(dw_page[is_walk], int'(is_level)));
     end
   end
 
   // ---------------------------------------------------------------------------------
   // Eviction walk state
 
-  ev_state_e                 ev_state;
-  sme_wb_idx_t               ev_wb;
-  sme_level_t                ev_level;
-  sme_page_t                 ev_page;
-  sme_level_t                ev_anchor;
-  sme_version_t              ev_av;
-  logic                      ev_attempt;
-  sme_data_t                 ev_orig     [SME_CHAIN];
-  sme_tag_t                  ev_tag      [SME_CHAIN];
-  logic      [SME_CHAIN-1:0] ev_arrived;
-  logic      [SME_CHAIN-1:0] ev_poison;
-  logic      [SME_CHAIN-1:0] ev_pass;
-  logic      [SME_CHAIN-1:0] ev_resbad;
-  logic      [SME_CHAIN-1:0] ev_need;
-  logic      [SME_CHAIN-1:0] ev_sent;
-  logic      [SME_CHAIN-1:0] ev_done;
-  logic      [SME_CHAIN-1:0] ev_written;
-  logic      [SME_CHAIN-1:0] ev_bdone;
-  logic                      ev_victim_b;
-  sme_level_t                ev_ptr;
-  logic      [4:0]           ev_delay;
+  ev_state_e                    ev_state;
+  sme_wb_idx_t                  ev_wb;
+  sme_level_t                   ev_level;
+  sme_page_t                    ev_page;
+  sme_level_t                   ev_anchor;
+  sme_version_t                 ev_av;
+  logic                         ev_attempt;
+  sme_data_t                    ev_orig     [SME_CHAIN];
+  sme_tag_t                     ev_tag      [SME_CHAIN];
+  logic         [SME_CHAIN-1:0] ev_arrived;
+  logic         [SME_CHAIN-1:0] ev_poison;
+  logic         [SME_CHAIN-1:0] ev_pass;
+  logic         [SME_CHAIN-1:0] ev_resbad;
+  logic         [SME_CHAIN-1:0] ev_need;
+  logic         [SME_CHAIN-1:0] ev_sent;
+  logic         [SME_CHAIN-1:0] ev_done;
+  logic         [SME_CHAIN-1:0] ev_written;
+  logic         [SME_CHAIN-1:0] ev_bdone;
+  logic                         ev_victim_b;
+  sme_level_t                   ev_ptr;
+  logic         [          4:0] ev_delay;
 
   // Buffers between the victim and its anchor
   always_comb begin
@@ -194,7 +195,8 @@ module sme_walk
   always_comb begin
     for (int unsigned j = 0; j < SME_CHAIN; j++) begin
       ev_old_v[j] = ev_old(j, ev_anchor, ev_av, ev_orig[(j+1)%SME_CHAIN], ev_page);
-      ev_bumped[j] = (j == 0) ? ev_orig[j] : sme_node_bump(ev_orig[j], sme_child_slot(ev_page, j - 1));
+      ev_bumped[j] = (j == 0) ? ev_orig[j] :
+          sme_node_bump(ev_orig[j], sme_child_slot(ev_page, j - 1));
     end
     ev_victim_v = (ev_anchor == ev_level + 1'b1) ? ev_av :
         sme_node_version(ev_orig[ev_level+1'b1], sme_child_slot(ev_page, int'(ev_level))) + 1'b1;
@@ -203,17 +205,17 @@ module sme_walk
   // ---------------------------------------------------------------------------------
   // AES mask lane and the queue in front of GHASH
 
-  logic                  ev_aes_valid;
-  sme_line_t             ev_aes_line;
-  sme_version_t          ev_aes_version;
-  logic     [ID_W-1:0]   ev_aes_id;
-  logic                  dw_aes_valid;
-  logic                  aes_room;
-  logic [FIFO_CNT_W-1:0] aes_inflight;
-  logic [FIFO_CNT_W-1:0] mq_count;
-  logic                  mq_out_valid;
-  logic [ID_W+SME_TAG_W-1:0] mq_out;
-  logic                  mq_pop;
+  logic                              ev_aes_valid;
+  sme_line_t                         ev_aes_line;
+  sme_version_t                      ev_aes_version;
+  logic         [          ID_W-1:0] ev_aes_id;
+  logic                              dw_aes_valid;
+  logic                              aes_room;
+  logic         [    FIFO_CNT_W-1:0] aes_inflight;
+  logic         [    FIFO_CNT_W-1:0] mq_count;
+  logic                              mq_out_valid;
+  logic         [ID_W+SME_TAG_W-1:0] mq_out;
+  logic                              mq_pop;
 
   assign aes_room = (aes_inflight + mq_count) < FIFO_CNT_W'(FIFO_DEPTH);
   assign dw_aes_valid = is_valid && !ev_aes_valid;
@@ -222,16 +224,19 @@ module sme_walk
   assign aes.req_keyid = '0;
   assign aes.req_internal = 1'b1;
   assign aes.req_key_sel = SME_KSEL_ENC;
-  assign aes.req_data = ev_aes_valid ? meta_j0(ev_aes_line, ev_aes_version) :
-      meta_j0(is_line, is_version);
+  assign aes.req_data = ev_aes_valid ? meta_j0(
+      ev_aes_line, ev_aes_version
+  ) : meta_j0(
+      is_line, is_version
+  );
   assign aes.req_tag = ev_aes_valid ? ev_aes_id : {2'b00, is_walk, is_level};
 
   logic aes_grant;
   logic dw_grant;
   logic ev_grant;
   assign aes_grant = aes.req_valid && aes.req_ready;
-  assign dw_grant = aes_grant && !ev_aes_valid;
-  assign ev_grant = aes_grant && ev_aes_valid;
+  assign dw_grant  = aes_grant && !ev_aes_valid;
+  assign ev_grant  = aes_grant && ev_aes_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -241,6 +246,7 @@ module sme_walk
     end
   end
 
+  /* verilator lint_off PINCONNECTEMPTY */
   sme_fifo #(
       .WIDTH(ID_W + SME_TAG_W),
       .DEPTH(FIFO_DEPTH)
@@ -255,16 +261,17 @@ module sme_walk
       .out_data (mq_out),
       .count    (mq_count)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // GHASH issue
-  logic [ID_W-1:0]       gq_id;
-  logic                  gq_evict;
-  logic                  gq_newtag;
-  logic [SME_WALK_W-1:0] gq_walk;
-  sme_level_t            gq_level;
-  sme_data_t             gq_data;
-  sme_line_t             gq_line;
-  sme_level_t            gq_data_level;
+  logic       [      ID_W-1:0] gq_id;
+  logic                        gq_evict;
+  logic                        gq_newtag;
+  logic       [SME_WALK_W-1:0] gq_walk;
+  sme_level_t                  gq_level;
+  sme_data_t                   gq_data;
+  sme_line_t                   gq_line;
+  sme_level_t                  gq_data_level;
 
   assign gq_id = mq_out[SME_TAG_W+:ID_W];
   assign gq_evict = gq_id[7];
@@ -302,12 +309,12 @@ module sme_walk
   assign ghash.req_entry = (ghash.ENTRY_W)'(gq_id);
   assign mq_pop = mq_out_valid && ghash.req_ready;
 
-  logic                  gr_valid;
-  logic [ID_W-1:0]       gr_id;
-  logic                  gr_evict;
-  logic                  gr_newtag;
-  logic [SME_WALK_W-1:0] gr_walk;
-  sme_level_t            gr_level;
+  logic                        gr_valid;
+  logic       [      ID_W-1:0] gr_id;
+  logic                        gr_evict;
+  logic                        gr_newtag;
+  logic       [SME_WALK_W-1:0] gr_walk;
+  sme_level_t                  gr_level;
   assign gr_valid = ghash.rsp_valid;
   assign gr_id = ID_W'(ghash.rsp_entry);
   assign gr_evict = gr_id[7];
@@ -325,31 +332,31 @@ module sme_walk
   logic                  in_busy;
   logic                  in_wait;
   logic [SME_WALK_W-1:0] in_cur;
-  logic [3:0]            in_delay;
+  logic [           3:0] in_delay;
 
   always_comb begin
     dc_valid = 1'b0;
-    dc_walk = '0;
+    dc_walk  = '0;
     in_valid = 1'b0;
-    in_walk = '0;
+    in_walk  = '0;
     for (int w = SME_WALKS - 1; w >= 0; w--) begin
       if (dw_state[w] == DW_DECIDE) begin
         dc_valid = 1'b1;
-        dc_walk = SME_WALK_W'(w);
+        dc_walk  = SME_WALK_W'(w);
       end
       if (dw_state[w] == DW_INSTALL) begin
         in_valid = 1'b1;
-        in_walk = SME_WALK_W'(w);
+        in_walk  = SME_WALK_W'(w);
       end
     end
   end
 
-  logic                          dc_anchor_failed;
-  logic                          dc_poisoned;
-  logic                          dc_ok;
-  logic [SME_CHAIN-1:0]          dc_bad;
-  sme_level_t                    dc_log_level;
-  sme_log_class_e                dc_log_class;
+  logic                           dc_anchor_failed;
+  logic                           dc_poisoned;
+  logic                           dc_ok;
+  logic           [SME_CHAIN-1:0] dc_bad;
+  sme_level_t                     dc_log_level;
+  sme_log_class_e                 dc_log_class;
   always_comb begin
     logic [SME_CHAIN-1:0] in_chain;
     for (int unsigned k = 0; k < SME_CHAIN; k++) begin
@@ -370,14 +377,14 @@ module sme_walk
 
   always_comb begin
     walk.mshr_verify = '0;
-    walk.mshr_fail = '0;
+    walk.mshr_fail   = '0;
     if (dc_valid) begin
       if (dc_ok) walk.mshr_verify = dw_mshr_vec[dc_walk];
       else walk.mshr_fail = dw_mshr_vec[dc_walk];
     end
   end
   assign walk.release_valid = dc_valid && dw_anchor[dc_walk] == SME_ANCHOR_MSHR;
-  assign walk.release_mshr = dw_amshr[dc_walk];
+  assign walk.release_mshr  = dw_amshr[dc_walk];
 
   logic dc_log;
   assign dc_log = dc_valid && !dc_ok && !dc_anchor_failed;
@@ -425,7 +432,7 @@ module sme_walk
     dram.w_data = ev_bumped[ev_next_write];
     dram.w_data[SME_META_TAG_LSB+:SME_TAG_W] = ev_tag[ev_next_write];
   end
-  assign dram.w_strb = '1;
+  assign dram.w_strb   = '1;
   assign dram.w_poison = 1'b0;
 
   // Check and tag issue of the eviction walk, top down
@@ -475,6 +482,7 @@ module sme_walk
   logic             lq_mac_pop;
   logic             lq_ev_pop;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   sme_fifo #(
       .WIDTH(LOG_W),
       .DEPTH(4)
@@ -520,9 +528,11 @@ module sme_walk
       .count    ()
   );
 
-  assign lq_ev_pop = lq_ev_valid;
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign lq_ev_pop   = lq_ev_valid;
   assign lq_walk_pop = lq_walk_valid && !lq_ev_valid;
-  assign lq_mac_pop = lq_mac_valid && !lq_ev_valid && !lq_walk_valid;
+  assign lq_mac_pop  = lq_mac_valid && !lq_ev_valid && !lq_walk_valid;
 
   logic [LOG_W-1:0] log_data;
   assign log_data = lq_ev_valid ? lq_ev_data : lq_walk_valid ? lq_walk_data : lq_mac_data;
@@ -545,7 +555,7 @@ module sme_walk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned w = 0; w < SME_WALKS; w++) begin
-        dw_state[w] <= DW_IDLE;
+        dw_state[w]  <= DW_IDLE;
         dw_levels[w] <= '0;
         dw_anchor[w] <= SME_ANCHOR_TOP;
       end
@@ -618,7 +628,8 @@ module sme_walk
       end
 
       if (mq_pop && !gq_evict) begin
-        dw_resbad[gq_walk][gq_level] <= reserved_bad(gq_data, gq_data_level);
+        dw_resbad[gq_walk][gq_level] <=
+            reserved_bad(gq_data[SME_META_TAG_LSB-1:SME_CTR_RSVD_LSB], gq_data_level);
       end
       if (gr_valid && !gr_evict) begin
         dw_pass[gr_walk][gr_level] <= ghash.rsp_match;
@@ -628,9 +639,9 @@ module sme_walk
       if (dc_valid) begin
         if (dc_ok) begin
           dw_state[dc_walk] <= DW_INSTALL;
-          dw_ptr[dc_walk] <= dw_levels[dc_walk] - 1'b1;
+          dw_ptr[dc_walk]   <= dw_levels[dc_walk] - 1'b1;
         end else begin
-          dw_state[dc_walk] <= DW_IDLE;
+          dw_state[dc_walk]   <= DW_IDLE;
           done_pulse[dc_walk] <= 1'b1;
         end
       end
@@ -640,7 +651,7 @@ module sme_walk
       if (!in_busy) begin
         if (in_valid) begin
           in_busy <= 1'b1;
-          in_cur <= in_walk;
+          in_cur  <= in_walk;
         end
       end else if (walk.install_valid && walk.install_ready) begin
         in_wait <= 1'b1;
@@ -654,7 +665,7 @@ module sme_walk
           dw_ptr[in_cur] <= dw_ptr[in_cur] - 1'b1;
         end
       end else if (in_wait && walk.install_nack) begin
-        in_wait <= 1'b0;
+        in_wait  <= 1'b0;
         in_delay <= 4'd4;
       end
 
@@ -712,8 +723,8 @@ module sme_walk
         end
         EV_FETCHW: begin
           if ((ev_arrived & ev_need) == ev_need) begin
-            ev_done <= '0;
-            ev_ptr <= ev_anchor - 1'b1;
+            ev_done  <= '0;
+            ev_ptr   <= ev_anchor - 1'b1;
             ev_state <= (ev_need == '0) ? EV_TAG : EV_CHECK;
             if (ev_need == '0) ev_ptr <= ev_level;
           end
@@ -740,7 +751,7 @@ module sme_walk
                 ev_state <= EV_IDLE;
               end
             end else begin
-              ev_ptr <= ev_anchor - 1'b1;
+              ev_ptr   <= ev_anchor - 1'b1;
               ev_state <= EV_TAG;
             end
           end
@@ -752,7 +763,8 @@ module sme_walk
           end
         end
         EV_TAGW: begin
-          if (ev_tags_done) ev_state <= EV_WRITE;
+          // Without ancestor buffers the write-back entry holds the victim until its B
+          if (ev_tags_done) ev_state <= (ev_need == '0) ? EV_IDLE : EV_WRITE;
         end
         EV_WRITE: begin
           if (!ev_write_left) begin
@@ -769,11 +781,14 @@ module sme_walk
 
       if (dram.r_valid) begin
         ev_arrived[dram.r_idx[SME_LEVEL_W-1:0]] <= 1'b1;
-        ev_poison[dram.r_idx[SME_LEVEL_W-1:0]] <= dram.r_poison || (dram.r_resp != SME_RESP_OKAY);
+        ev_poison[dram.r_idx[SME_LEVEL_W-1:0]]  <= dram.r_poison || (dram.r_resp != SME_RESP_OKAY);
       end
       if (dram.b_valid) ev_bdone[dram.b_idx[SME_LEVEL_W-1:0]] <= 1'b1;
       if (walk.wb_b_valid && walk.wb_b_idx == ev_wb && ev_state != EV_IDLE) ev_victim_b <= 1'b1;
-      if (mq_pop && gq_evict && !gq_newtag) ev_resbad[gq_level] <= reserved_bad(gq_data, gq_data_level);
+      if (mq_pop && gq_evict && !gq_newtag)
+        ev_resbad[gq_level] <= reserved_bad(
+            gq_data[SME_META_TAG_LSB-1:SME_CTR_RSVD_LSB], gq_data_level
+        );
       if (gr_valid && gr_evict) begin
         ev_done[gr_level] <= 1'b1;
         if (!gr_newtag) ev_pass[gr_level] <= ghash.rsp_match;

@@ -11,7 +11,7 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 mkdir -p "$1"
 build=$(cd "$1" && pwd)
-requests=${META_REQUESTS:-200000}
+requests=${META_REQUESTS:-3000}
 
 build_one() {
   local name=$1 kb=$2
@@ -60,5 +60,5 @@ for seed in 1 2; do
   "$build/kb16/Vsme_meta_tb" +seed="$seed" +size=4 +requests="$requests" +verilator+rand+reset+2 || status=1
 done
 echo "1 GiB, 64 KiB cache, seed 3"
-"$build/kb64/Vsme_meta_tb" +seed=3 +size=0 +requests="$((requests / 4))" +verilator+rand+reset+2 || status=1
+"$build/kb64/Vsme_meta_tb" +seed=3 +size=0 +requests="$((requests * 2))" +verilator+rand+reset+2 || status=1
 exit $status

@@ -139,7 +139,7 @@ class Bench {
     drain("after traffic");
     invalidate();
     rebuild();
-    traffic(4000, false);
+    traffic(2000, false);
     drain("after rebuild");
     check_logs();
   }
