@@ -279,6 +279,9 @@ class Bench {
   // Outputs of one clock
 
   void sample() {
+    // Outputs are unknown until the first clock edge in reset
+    if (!top_->rst_n) return;
+
     // AES grant
     if (top_->aes_req_valid && top_->aes_req_ready) {
       check(top_->aes_req_internal, "AES request under the internal key", cycle_);
