@@ -50,6 +50,8 @@ dv/unit/ghash/run.sh "$build/unit_ghash" >"$build/unit_ghash.log" 2>&1
 tally "sme_ghash unit" "$build/unit_ghash.log" $?
 dv/unit/rekey/run.sh "$build/unit_rekey" >"$build/unit_rekey.log" 2>&1
 tally "sme_rekey unit" "$build/unit_rekey.log" $?
+dv/unit/meta/run.sh "$build/unit_meta" >"$build/unit_meta.log" 2>&1
+tally "sme_mcache and sme_walk unit" "$build/unit_meta.log" $?
 
 # Top level, default build and the range corners
 run_top() {
