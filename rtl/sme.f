@@ -22,11 +22,9 @@ rtl/if/sme_inval_if.sv
 rtl/if/sme_walk_if.sv
 rtl/common/sme_ram_1r1w.sv
 rtl/common/sme_fifo.sv
-rtl/common/sme_dram_idle.sv
 rtl/common/sme_aes_idle.sv
 rtl/common/sme_ghash_idle.sv
-rtl/common/sme_log_idle.sv
-rtl/common/sme_inval_idle.sv
+rtl/common/sme_meta_idle.sv
 rtl/axi_in/sme_axi_in_skid.sv
 rtl/axi_in/sme_axi_in_decode.sv
 rtl/axi_in/sme_axi_in_check.sv

@@ -3,7 +3,8 @@ module sme_top
   import sme_pkg::*;
 #(
     parameter int unsigned NUM_KEYS = 128,
-    parameter int unsigned NUM_TRK  = 128
+    parameter int unsigned NUM_TRK  = 128,
+    parameter int unsigned META_KB  = SME_META_KB_MAX
 ) (
     input logic clk,
     input logic rst_n,
@@ -137,6 +138,8 @@ module sme_top
   sme_build_if build_bus ();
   sme_keyst_if keyst_bus ();
   sme_inval_if inval_bus ();
+  sme_meta_if meta_bus ();
+  sme_walk_if walk_bus ();
 
   // Slave port
   sme_axi_in #(
@@ -346,21 +349,42 @@ module sme_top
       .dram (dram_rekey_bus)
   );
 
-  // Shares not yet in use
-  sme_inval_idle u_inval_idle (
+  // Metadata cache
+  sme_mcache #(
+      .META_KB(META_KB)
+  ) u_mcache (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg_bus),
+      .run        (run_bus),
+      .meta       (meta_bus),
+      .inval      (inval_bus),
+      .dram       (dram_mshr_bus),
+      .walk       (walk_bus),
+      .pin_enable (1'b0),
+      .unpin_valid(1'b0),
+      .unpin_line ('0)
+  );
+
+  // Tree walks
+  sme_walk u_walk (
       .clk  (clk),
       .rst_n(rst_n),
-      .inval(inval_bus)
+      .cfg  (cfg_bus),
+      .run  (run_bus),
+      .walk (walk_bus),
+      .dram (dram_evict_bus),
+      .aes  (aes_meta_bus),
+      .ghash(ghash_meta_bus),
+      .log  (log_meta_bus)
   );
-  sme_log_idle u_log_meta_idle (.log(log_meta_bus));
-  sme_dram_idle u_mshr_idle (.dram(dram_mshr_bus));
-  sme_dram_idle u_evict_idle (.dram(dram_evict_bus));
+
+  // Shares not yet in use
+  sme_meta_idle u_meta_trk_idle (.meta(meta_bus));
   sme_aes_idle u_gcm_rd_idle (.aes(aes_gcm_rd_bus));
   sme_aes_idle u_gcm_wr_idle (.aes(aes_gcm_wr_bus));
-  sme_aes_idle u_meta_idle (.aes(aes_meta_bus));
   sme_aes_idle u_mask_idle (.aes(aes_mask_bus));
   sme_ghash_idle u_ghash_trk_rd_idle (.ghash(ghash_trk_rd_bus));
   sme_ghash_idle u_ghash_trk_wr_idle (.ghash(ghash_trk_wr_bus));
-  sme_ghash_idle u_ghash_meta_idle (.ghash(ghash_meta_bus));
 
 endmodule
