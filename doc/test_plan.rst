@@ -31,7 +31,9 @@ Keys under traffic             ``a_key_update_traffic``, ``b_key_commit_traffic`
                                ``b_key_update_reads_pending``
 Registers, log and interrupt   ``b_reg_access``, ``b_reg_region``, ``b_reg_enable_traffic``,
                                ``b_reg_size_values``, ``b_reg_log_irq``,
-                               ``b_reg_log_collision``, ``b_reg_log_collision_protocol``
+                               ``b_reg_log_collision``, ``b_reg_log_collision_protocol``,
+                               ``e_log_flood``, ``e_log_flood_pops`` and the
+                               single-source and two-source floods
 Reset                          ``a_reset_traffic`` (reset in mid-traffic, DRAM and cache
                                models discard their outstanding transfers),
                                ``a_reset_first_cycle`` (an access in the first cycle the
@@ -40,6 +42,23 @@ Performance                    ``a_perf_bypass_lat60``, ``a_perf_bypass_lat100``
                                ``a_perf_xts_mix_lat60``, ``a_perf_xts_mix_lat60_100``,
                                ``a_perf_xts_latency``
 =============================  ==============================================================
+
+``e_key_hold`` holds one key ID with a COMMIT or ZEROIZE while 64 of its
+reads and two 16-line writes wait on DRAM, and queues bursts of two other key
+IDs on the same AR and AW channels before and after one more burst of the held
+key ID. Besides the model's checks, it checks that no burst of the held key ID
+is accepted between the command and its response, that the bursts queued
+behind it wait for it, and that other key IDs are accepted during the hold.
+``e_log_flood`` leaves the error log unread while about 2,700 lines fail
+(controller poison, error responses, failed read-modify-write reads, DRAM
+write errors and WLAST errors, all at once) and requires the entries waiting
+plus the lost count to equal the model's failures, with LOG_OVERFLOW set.
+``e_log_flood_pops`` does the same while software pops a few entries every few
+hundred cycles, and counts the popped entries in the sum. ``e_log_flood_reads``,
+``e_log_flood_write_errors``, ``e_log_flood_rmw`` and ``e_log_flood_wlast``
+run one source alone, and ``e_log_flood_reads_write_errors``,
+``e_log_flood_reads_wlast`` and ``e_log_flood_write_errors_wlast`` two at a
+time, so a loss points at the units that logged together.
 
 The 16-key and 32-entry builds run a subset of these. ``sme_aes`` and
 ``sme_ghash`` have unit testbenches against OpenSSL (``make unit``), and the
