@@ -64,6 +64,76 @@ The 16-key and 32-entry builds run a subset of these. ``sme_aes`` and
 ``sme_ghash`` have unit testbenches against OpenSSL (``make unit``), and the
 reference model has a self-test against OpenSSL known answers.
 
+Integrity tests with the bus attacker
+-------------------------------------
+
+These tests run a 1 GiB region at ``0x40000000`` with its carve-out at
+``0x80000000``. Each builds the region and commits one GCM key ID first, so
+until the region build and GCM mode are in the RTL they stop there and are
+listed in ``dv/known_issues.txt``. Reads are checked against the last
+plaintext the test wrote to each line. A failed read must carry SLVERR,
+poison and zero data, and a read with OKAY and any other data is a leak. The
+attacker (``dv/tb/README.rst``) changes the DRAM image directly and records
+every injection with its seed, class, address and cycle.
+
+The specification leaves some outcomes open, and the tests accept each of
+these readings:
+
+* a counter, node or metadata-poison failure may be logged with the data
+  line's address or with the address of the metadata line on its path, and a
+  walk that fails several waiting lines may log one entry or more;
+* a flipped node may be reported as NODE_TAG or, when the bit sits in the
+  version of the counter line below, as CTR_TAG;
+* a replay is CTR_TAG when the old counter line is read back, or DATA_TAG
+  when the current one is still cached;
+* the first failed parent fetch of an eviction walk may log one entry of its
+  class or none, and only the second failure logs EVICT_FAIL;
+* the nodes of the top level are stored in the carve-out like the others, with
+  their versions on chip, so they can be attacked too.
+
+To make the engine read a metadata line back from DRAM, a test reads written
+lines in 2,048 pages of the upper half of the region, which is four times
+bank M and far more than bank C holds. A fault counts as read back only when
+the DRAM model saw a read of the faulted line after the injection.
+
+====================================  ==============================================================
+Test                                  Checks
+====================================  ==============================================================
+``e_attack_campaign``                 2,000 faults on each of ten seeds, the six classes in turn:
+                                      flips in data, MAC, counter and tree lines (levels 1 to 4),
+                                      splices of a data line and its MAC slot, and replays of a
+                                      data line with its MAC and counter lines. Each victim is
+                                      written, metadata is flushed out, the fault injected, the cache
+                                      flushed again and the victim read (up to two more flushes if the
+                                      faulted line was not read back). A fault is detected when the
+                                      read fails with poison and the log holds a matching entry. Every
+                                      miss is printed with its seed, and the ``MEASURE`` lines give
+                                      faults, detected, missed and the percentage per seed. Target
+                                      at least 99.99 %, so no miss on a seed.
+``e_node_poison``                     Controller poison on a node of each level: every read waiting
+                                      on the walk fails, META_POISON is logged, no lockdown with
+                                      LOCKDOWN_EN set, and the lines read back once the poison is gone.
+``e_mac_partial_writeback``           A MAC line made partly valid by one write is pushed out while a
+                                      sibling's read needs another slot; the sibling reads its data.
+``e_evict_parent_poison_once``,       A dirty counter line whose eviction walk finds its parent
+``e_evict_parent_tamper_once``        poisoned or flipped once: the walk is retried, nothing locks
+                                      down, and the line reads back (counterexample 5).
+``e_evict_parent_fail_twice``         The same parent failing twice: EVICT_FAIL, lockdown, and GCM
+                                      bursts refused.
+``e_rebuild_write_back_in_flight``    A second build while an eviction write-back is stalled in
+                                      the controller (counterexample 3).
+``e_rebuild_dirty_cache``             A second build over a dirty counter line (counterexample 4).
+                                      After either rebuild the line reads as zeros, and its next
+                                      write is checked in DRAM against OpenSSL GCM under major 0,
+                                      minor 1, with its MAC slot.
+``e_evict_node_behind_b``             Counter lines and their node evicted dirty with the write
+                                      latency swept from 2 to 150 cycles (counterexample 6).
+``e_reset_mid_walk``,                 Reset while walks fetch metadata, or during a build, with a
+``e_reset_mid_build``                 read and a write of the former GCM key ID in the first cycle
+                                      (both refused), then plain traffic, and after the build case a
+                                      new build that finishes.
+====================================  ==============================================================
+
 Tests still to write
 --------------------
 
@@ -74,20 +144,14 @@ review finding (``design_review.rst``) or the metadata protocol model.
   cycles of latency, cold and warm metadata, against 75 % of bypass. Read
   latency with a metadata hit against 8 cycles over bypass.
 * DRAM contents against OpenSSL AES-256-GCM, data lines and metadata tags.
-* The fault campaign: 20,000 injected faults in six classes (flips in data,
-  MAC, counter and tree lines, splices, replays of a line with its MAC and
-  counter line), with evictions forced so that metadata faults are read back,
-  every miss printed with its seed, at least 99.99 % detected.
 * Invariant monitors in every integrity test: no (key, IV) pair used twice,
   every cached metadata line with a verified ancestor chain.
 * A dirty node evicted while a walk beneath it is pending. A partial write
-  whose read-modify-write read fails its tag. Poison on a tree node. A key
-  update with integrity reads pending.
+  whose read-modify-write read fails its tag. A key update with integrity
+  reads pending.
 * Eviction deadlock: 16 GiB region, smallest cache, random integrity writes
   forcing dirty evictions with uncached parents, to the cycle watchdog.
-* A partly valid MAC line in the write-back buffer read for another slot.
-* A dirty line whose parent walk fails: never dropped, retried once, then
-  lockdown, with the replay check and the IV monitor holding.
+* The IV monitor beside the retried eviction walk of ``e_evict_parent_*``.
 * Re-encryption: exactly one overflow per 64 writes of one line; an overflow
   with other reads and writes of the page in flight; a same-ID read burst
   across the page while another write overflows; a counter-line miss
@@ -98,8 +162,6 @@ review finding (``design_review.rst``) or the metadata protocol model.
   complement of every stored tag bit: the line must keep failing.
 * An overflowing full-line write by a key ID other than the line's last
   writer: the line holds the new data under the new key ID.
-* A second region build with a warm, dirty metadata cache: the first read
-  returns zeros and nothing old is written back.
-* Reset in the middle of a walk, of a re-encryption and of a build, each with
-  an access in the first cycle after.
-* Every counterexample of the metadata protocol model.
+* Reset in the middle of a re-encryption, with an access in the first cycle
+  after.
+* Counterexamples 1, 2 and 7 to 9 of the metadata protocol model.

@@ -200,6 +200,55 @@ class CacheDriver {
   bool b_ready_ = true;
 };
 
+
+// Metadata layout of the protected region, as the engine keeps it in the carve-out
+struct MetaLayout {
+  uint64_t prot_base = 0;
+  uint64_t prot_size = 0;  // bytes, 1 to 16 GiB
+  uint64_t meta_base = 0;
+
+  uint64_t pages() const { return prot_size >> 12; }
+  int node_levels() const;
+  uint64_t level_nodes(int level) const;  // level 0 is the counter lines
+  uint64_t level_base(int level) const;
+  bool in_region(uint64_t addr) const { return addr >= prot_base && addr - prot_base < prot_size; }
+  uint64_t line_index(uint64_t addr) const { return (line_of(addr) - prot_base) / kLineBytes; }
+  uint64_t page_of(uint64_t addr) const { return line_index(addr) / 64; }
+  uint64_t mac_line(uint64_t addr) const;
+  int mac_slot(uint64_t addr) const { return int(line_index(addr) % 8); }
+  uint64_t counter_line(uint64_t addr) const;
+  // Node of the given level (1 and up) on the path of a data line, and the slot that holds
+  // the version of the entry below it
+  uint64_t node_index(uint64_t addr, int level) const;
+  uint64_t node_line(uint64_t addr, int level) const;
+  int node_slot(uint64_t addr, int level) const;
+};
+
+// Faults of the bus attacker, one class per injection
+enum class Attack : uint8_t { DataFlip, MacFlip, CounterFlip, NodeFlip, Splice, Replay };
+const char* attack_name(Attack kind);
+
+// Lines of one data line captured for a later replay
+struct Capture {
+  uint64_t victim = 0;
+  uint64_t cycle = 0;
+  std::vector<std::pair<uint64_t, Line>> lines;  // data line, MAC line, counter line
+};
+
+struct Injection {
+  uint64_t seed = 0;
+  Attack kind = Attack::DataFlip;
+  uint64_t addr = 0;    // stored line that was changed first
+  uint64_t cycle = 0;
+  uint64_t victim = 0;  // data line whose read must see the fault
+  int level = 0;        // tree level of a node fault
+  int bit = -1;         // flipped bit within the line, or -1
+  uint64_t donor = 0;   // source line of a splice
+  uint64_t captured = 0;  // cycle of the replayed copy
+  // Lines as they were before the fault, so the image can be repaired
+  std::vector<std::pair<uint64_t, Line>> before;
+};
+
 // Controller and DRAM on the master port
 
 struct DramConfig {
@@ -265,6 +314,24 @@ class DramModel {
   void poison_next_read(uint64_t addr, int count = 1);
   void error_next_read(uint64_t addr, int count = 1);
   void error_next_write(uint64_t addr, int count = 1);
+
+
+  // Bus attacker on the stored image. Each call records its injection with the seed given.
+  void set_layout(const MetaLayout& layout) { layout_ = layout; }
+  const MetaLayout& layout() const { return layout_; }
+  const Injection& flip_data(uint64_t victim, int bit, uint64_t seed);
+  const Injection& flip_mac(uint64_t victim, int slot_bit, uint64_t seed);
+  const Injection& flip_counter(uint64_t victim, int bit, uint64_t seed);
+  const Injection& flip_node(uint64_t victim, int level, int bit, uint64_t seed);
+  const Injection& splice_line(uint64_t victim, uint64_t donor, uint64_t seed);
+  Capture capture(uint64_t victim) const;
+  const Injection& replay(const Capture& old, uint64_t seed);
+  // Writes back the lines an injection changed
+  void repair(const Injection& injection);
+  const std::vector<Injection>& injections() const { return injections_; }
+  // Cycle of the last read or applied write of a line on the master port, 0 if none
+  uint64_t last_read(uint64_t addr) const;
+  uint64_t last_write(uint64_t addr) const;
 
   // Every write applied to the image and every read answered
   std::function<void(uint64_t addr, uint16_t id, const Line& data, uint64_t strb,
@@ -339,6 +406,12 @@ class DramModel {
   bool aw_ready_ = false;
   bool w_ready_ = false;
   DramStats stats_;
+  Injection& record(Attack kind, uint64_t addr, uint64_t victim, uint64_t seed);
+  void save_before(Injection& injection, uint64_t addr);
+  MetaLayout layout_;
+  std::vector<Injection> injections_;
+  std::map<uint64_t, uint64_t> last_read_;
+  std::map<uint64_t, uint64_t> last_write_;
 };
 
 // APB4 requester for the registers

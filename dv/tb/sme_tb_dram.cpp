@@ -121,6 +121,7 @@ void DramModel::commit_write() {
     ++stats_.write_errors;
   }
   if (resp == RESP_OKAY || !config.error_drops_write) {
+    last_write_[aw.addr] = tb_->cycle();
     poke(aw.addr, beat.data, beat.strb);
     if (config.keep_poison) set_poisoned(aw.addr, beat.poison);
   }
@@ -141,6 +142,7 @@ void DramModel::edge(const Snapshot& snap) {
       tb_->fail_str(strf("DRAM read of line 0x%010llx (ID 0x%03x) while a write to it is "
                      "outstanding",
                      (unsigned long long)addr, m.ar.id));
+    last_read_[addr] = snap.cycle;
     PendingRead read;
     read.seq = ++seq_;
     read.id = m.ar.id;
@@ -275,6 +277,145 @@ void DramModel::drive(Vsme_top& t) {
     t.m_axi_bid = b_cur_.id;
     t.m_axi_bresp = b_cur_.resp;
   }
+}
+
+// Metadata layout
+
+int MetaLayout::node_levels() const {
+  int levels = 0;
+  for (uint64_t nodes = pages(); nodes > 64; nodes >>= 3) ++levels;
+  return levels;
+}
+
+uint64_t MetaLayout::level_nodes(int level) const { return pages() >> (3 * level); }
+
+uint64_t MetaLayout::level_base(int level) const {
+  uint64_t base = meta_base + prot_size / 8;
+  for (int k = 0; k < level; ++k) base += level_nodes(k) * kLineBytes;
+  return base;
+}
+
+uint64_t MetaLayout::mac_line(uint64_t addr) const { return meta_base + line_index(addr) / 8 * kLineBytes; }
+
+uint64_t MetaLayout::counter_line(uint64_t addr) const { return level_base(0) + page_of(addr) * kLineBytes; }
+
+uint64_t MetaLayout::node_index(uint64_t addr, int level) const { return page_of(addr) >> (3 * level); }
+
+uint64_t MetaLayout::node_line(uint64_t addr, int level) const {
+  return level_base(level) + node_index(addr, level) * kLineBytes;
+}
+
+int MetaLayout::node_slot(uint64_t addr, int level) const { return int(node_index(addr, level - 1) % 8); }
+
+// Bus attacker
+
+const char* attack_name(Attack kind) {
+  static const char* names[] = {"data flip", "MAC flip", "counter flip", "node flip", "splice", "replay"};
+  return names[int(kind)];
+}
+
+uint64_t DramModel::last_read(uint64_t addr) const {
+  auto it = last_read_.find(line_of(addr));
+  return it == last_read_.end() ? 0 : it->second;
+}
+
+uint64_t DramModel::last_write(uint64_t addr) const {
+  auto it = last_write_.find(line_of(addr));
+  return it == last_write_.end() ? 0 : it->second;
+}
+
+Injection& DramModel::record(Attack kind, uint64_t addr, uint64_t victim, uint64_t seed) {
+  Injection injection;
+  injection.seed = seed;
+  injection.kind = kind;
+  injection.addr = line_of(addr);
+  injection.victim = line_of(victim);
+  injection.cycle = tb_->cycle();
+  injections_.push_back(injection);
+  return injections_.back();
+}
+
+void DramModel::save_before(Injection& injection, uint64_t addr) {
+  for (auto& saved : injection.before)
+    if (saved.first == line_of(addr)) return;
+  injection.before.push_back({line_of(addr), peek(addr)});
+}
+
+const Injection& DramModel::flip_data(uint64_t victim, int bit, uint64_t seed) {
+  Injection& injection = record(Attack::DataFlip, victim, victim, seed);
+  injection.bit = bit & 511;
+  save_before(injection, victim);
+  flip_bit(victim, injection.bit);
+  return injection;
+}
+
+const Injection& DramModel::flip_mac(uint64_t victim, int slot_bit, uint64_t seed) {
+  uint64_t mac = layout_.mac_line(victim);
+  Injection& injection = record(Attack::MacFlip, mac, victim, seed);
+  injection.bit = layout_.mac_slot(victim) * 64 + (slot_bit & 63);
+  save_before(injection, mac);
+  flip_bit(mac, injection.bit);
+  return injection;
+}
+
+const Injection& DramModel::flip_counter(uint64_t victim, int bit, uint64_t seed) {
+  uint64_t counter = layout_.counter_line(victim);
+  Injection& injection = record(Attack::CounterFlip, counter, victim, seed);
+  injection.bit = bit & 511;
+  save_before(injection, counter);
+  flip_bit(counter, injection.bit);
+  return injection;
+}
+
+const Injection& DramModel::flip_node(uint64_t victim, int level, int bit, uint64_t seed) {
+  uint64_t node = layout_.node_line(victim, level);
+  Injection& injection = record(Attack::NodeFlip, node, victim, seed);
+  injection.level = level;
+  injection.bit = bit & 511;
+  save_before(injection, node);
+  flip_bit(node, injection.bit);
+  return injection;
+}
+
+// The donor's ciphertext over the victim's line and the donor's slot over the victim's slot
+const Injection& DramModel::splice_line(uint64_t victim, uint64_t donor, uint64_t seed) {
+  uint64_t victim_mac = layout_.mac_line(victim);
+  uint64_t donor_mac = layout_.mac_line(donor);
+  Injection& injection = record(Attack::Splice, victim, victim, seed);
+  injection.donor = line_of(donor);
+  save_before(injection, victim);
+  save_before(injection, victim_mac);
+  splice(donor, victim);
+  Line source = peek(donor_mac);
+  Line target = peek(victim_mac);
+  int from = layout_.mac_slot(donor) * 8;
+  int to = layout_.mac_slot(victim) * 8;
+  for (int k = 0; k < 8; ++k) target[to + k] = source[from + k];
+  poke(victim_mac, target);
+  return injection;
+}
+
+Capture DramModel::capture(uint64_t victim) const {
+  Capture old;
+  old.victim = line_of(victim);
+  old.cycle = tb_->cycle();
+  for (uint64_t addr : {line_of(victim), layout_.mac_line(victim), layout_.counter_line(victim)})
+    old.lines.push_back({addr, peek(addr)});
+  return old;
+}
+
+const Injection& DramModel::replay(const Capture& old, uint64_t seed) {
+  Injection& injection = record(Attack::Replay, old.victim, old.victim, seed);
+  injection.captured = old.cycle;
+  for (auto& [addr, line] : old.lines) {
+    save_before(injection, addr);
+    poke(addr, line);
+  }
+  return injection;
+}
+
+void DramModel::repair(const Injection& injection) {
+  for (auto& [addr, line] : injection.before) poke(addr, line);
 }
 
 }  // namespace sme_tb
