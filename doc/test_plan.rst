@@ -99,7 +99,7 @@ the DRAM model saw a read of the faulted line after the injection.
 ====================================  ==============================================================
 Test                                  Checks
 ====================================  ==============================================================
-``e_attack_campaign``                 2,000 faults on each of ten seeds, the six classes in turn:
+``e_attack_campaign``                 1,000 faults on each of twenty seeds, the six classes in turn:
                                       flips in data, MAC, counter and tree lines (levels 1 to 4),
                                       splices of a data line and its MAC slot, and replays of a
                                       data line with its MAC and counter lines. Each victim is
@@ -109,7 +109,9 @@ Test                                  Checks
                                       read fails with poison and the log holds a matching entry. Every
                                       miss is printed with its seed, and the ``MEASURE`` lines give
                                       faults, detected, missed and the percentage per seed. Target
-                                      at least 99.99 %, so no miss on a seed.
+                                      at least 99.99 %, so no miss on a seed. The 1 GiB build
+                                      alone takes 300,000 cycles of each run, which is why the
+                                      faults are spread over twenty runs.
 ``e_node_poison``                     Controller poison on a node of each level: every read waiting
                                       on the walk fails, META_POISON is logged, no lockdown with
                                       LOCKDOWN_EN set, and the lines read back once the poison is gone.

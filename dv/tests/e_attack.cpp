@@ -16,8 +16,8 @@ constexpr uint64_t kVictimPages = 131072;
 constexpr uint64_t kAllPages = 262144;
 constexpr int kFlushLines = 4096;
 constexpr int kFlushReads = 2048;
-constexpr int kBatch = 250;
-constexpr int kFaultsPerSeed = 2000;
+constexpr int kBatch = 500;
+constexpr int kFaultsPerSeed = 1000;
 constexpr int kRetries = 2;
 
 struct Fault {
@@ -188,7 +188,7 @@ class Campaign {
       if (round > 0) flush();
       std::vector<uint64_t> lines;
       for (Fault* fault : pending) lines.push_back(fault->victim);
-      read_lines_paced(lines, 8);
+      read_lines_paced(lines, 16);
       settle(tb_, poller_);
       for (const LogEntry& entry : poller_.take()) entries.push_back(entry);
       std::map<uint64_t, LineResult> results;
@@ -386,8 +386,9 @@ class Campaign {
 
 }  // namespace
 
-// 2,000 faults per seed, 20,000 over the ten seeds
-SME_TEST(e_attack_campaign, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10) {
+// 1,000 faults per seed, 20,000 over the twenty seeds. The 1 GiB build alone takes 300,000 cycles,
+// so fewer, longer runs would pass the few minutes each simulation should take.
+SME_TEST(e_attack_campaign, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20) {
   Bench bench(tb);
   tb.set_watchdog(tb.cycle() + 20000000);
   tb.set_hang_limit(100000);

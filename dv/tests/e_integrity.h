@@ -70,6 +70,28 @@ inline void build_integrity(b_tests::Bench& bench, uint64_t key_seed) {
   tb.dram.set_layout(region_layout());
 }
 
+// Drains and compares the DRAM image with the model outside the carve-out, whose metadata
+// lines the model does not keep
+inline void finish_plain(b_tests::Bench& bench) {
+  Tb& tb = bench.tb;
+  tb.drain();
+  bench.model.dram_quiet();
+  tb.check(bench.model.reads_pending() == 0 && bench.model.writes_pending() == 0,
+           "responses still expected after the drain: %s", bench.model.pending_summary().c_str());
+  std::set<uint64_t> lines;
+  for (auto& kv : bench.model.dram_image()) lines.insert(kv.first);
+  for (auto& kv : tb.dram.image()) lines.insert(kv.first);
+  for (uint64_t line : lines) {
+    if (line >= kMetaBase && line < kMetaBase + kProtSize / 4) continue;
+    if (bench.model.dram_unknown(line)) continue;
+    sme_ref::Model::DramLine expected = bench.model.dram_line(line);
+    tb.check(tb.dram.peek(line) == expected.data && tb.dram.poisoned(line) == expected.poison,
+             "DRAM line 0x%010llx:\n  got      %s\n  expected %s", static_cast<unsigned long long>(line),
+             sme_tb::hex_line(tb.dram.peek(line)).c_str(), sme_tb::hex_line(expected.data).c_str());
+  }
+  b_tests::check_log(bench);
+}
+
 // Pops the error log in the background, one APB access at a time, whenever the test ticks
 class LogPoller {
  public:

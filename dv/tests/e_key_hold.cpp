@@ -61,8 +61,8 @@ void key_hold(Tb& tb) {
   tb.cache.b_stall = 0.1;
   uint64_t seed = tb.seed();
 
-  const unsigned held = 20 + static_cast<unsigned>(seed % 4);
-  const unsigned others[2] = {30, 31};
+  const unsigned held = 4 + static_cast<unsigned>(seed % 4);
+  const unsigned others[2] = {14, 15};
   uint8_t mode = seed % 2 ? MODE_XTS : MODE_BYPASS;
   program(bench, held, mode, 100 * seed);
   program(bench, others[0], MODE_XTS, 100 * seed + 1);

@@ -416,7 +416,7 @@ void after_reset(Tb& tb) {
   write_lines(tb, 1, kProtBase + 0x2000, 8, 1);
   read_lines(tb, 2, kProtBase + 0x2000, 8, 1);
   read_lines(tb, 3, kProtBase, 4, 1);
-  plain.score.finish();
+  finish_plain(plain);
 }
 
 }  // namespace
