@@ -36,9 +36,10 @@ Units
 
 All units meet through SystemVerilog interfaces (``rtl/if``) and share the
 package ``sme_pkg``. ``sme_top`` only wires them together and has flat ports.
-The GHASH unit (``sme_ghash``) is built and has its own testbench, but it is
-not wired into the top level yet, and neither are the metadata cache, the tree
-walker and the re-encryption unit.
+The GHASH unit (``sme_ghash``) checks and tags the tracker's GCM lines, with
+the tracker's reads ahead of its writes. The metadata cache, the tree walker
+and the re-encryption unit are not wired in yet, and an idle stub that takes
+no request stands in for the cache.
 
 Slave port (``sme_axi_in``)
 ---------------------------
@@ -89,6 +90,39 @@ with a very short DRAM latency) lands first and takes a second pass. A write
 is picked for the cipher only when the DRAM write queue has a place reserved
 for its result, because the cipher never stalls. A partial XTS write reads,
 decrypts, merges and re-encrypts inside its entry.
+
+A GCM line asks the metadata cache for its counter in the cycle it may go,
+and a read sends its DRAM fetch in the same cycle. The counter response fixes
+the IV, and from it we ask for the MAC slot (reads only), the four pads
+(E(K, IV || 2) to E(K, IV || 5)) on the data group and the tag mask
+E(K, IV || 1) on the mask lane. Pads are parked in the pad and tweak buffer,
+masks and slots in two small RAMs beside it. Tweaks and pads share the
+buffer's write port, so the tracker never offers both to the lanes in one
+cycle. A line is settled once all of these are back, which normally happens
+long before its data.
+
+A returning GCM line whose entry is settled goes straight to the check: the
+pads, mask and slot are read in its arrival cycle, and in the next cycle the
+ciphertext goes to GHASH while the pad XOR runs beside it. The plaintext waits
+in a delay ring as deep as the hash and is written to the read return buffer
+together with the tag result, zeroed on a failure, so nothing unchecked ever
+sits there. A line that is not settled, or that arrives with a controller
+error, lands as a parked ciphertext and takes the check later from the
+buffer. A hash result must not meet an XTS decryption at the buffer's write
+port, so a hash is not started in the cycle that falls 12 cycles after an XTS
+decryption grant. A counter of zero needs no slot and reads as zeros; its
+DRAM fetch still completes before the entry can be reused.
+
+A full GCM write takes its minor with an incrementing counter request,
+then its pads and mask, and is picked for the XOR only when the DRAM write
+queue has a place for it. The ciphertext enters that queue when its hash is
+granted, and the tag goes to the MAC slot from the hash result. The queue's
+head does not go to DRAM before the cache has taken that MAC write, so a later
+request to the line, which waits for the DRAM B, always finds the new tag. A
+partial GCM write runs the read check first, merges under its strobes and
+then takes its minor as a full write. A write that cannot take a minor
+(counter failure, or overflow until re-encryption is built) fails like a
+failed read-modify-write read: SLVERR on its B and nothing written.
 
 Cipher (``sme_aes``, ``sme_xts``)
 ---------------------------------

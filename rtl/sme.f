@@ -23,6 +23,8 @@ rtl/common/sme_fifo.sv
 rtl/common/sme_dram_idle.sv
 rtl/common/sme_aes_idle.sv
 rtl/common/sme_hpow_idle.sv
+rtl/common/sme_meta_idle.sv
+rtl/common/sme_ghash_share.sv
 rtl/axi_in/sme_axi_in_skid.sv
 rtl/axi_in/sme_axi_in_decode.sv
 rtl/axi_in/sme_axi_in_check.sv
@@ -35,6 +37,7 @@ rtl/trk/sme_trk_link.sv
 rtl/trk/sme_trk_pwt.sv
 rtl/trk/sme_trk_bq.sv
 rtl/trk/sme_trk_ent.sv
+rtl/trk/sme_trk_gcm.sv
 rtl/trk/sme_trk_rdp.sv
 rtl/trk/sme_trk_wrp.sv
 rtl/trk/sme_trk.sv

@@ -13,17 +13,26 @@ module sme_trk_chk
     input logic clk,
     input logic rst_n,
 
-    sme_run_if.dst     run,
-    sme_rd_req_if.dst  rd_req,
-    sme_wr_req_if.dst  wr_req,
-    sme_rsp_if.src     rsp,
-    sme_keyctl_if.trk  keyctl,
-    sme_xts_if.trk     xts,
-    sme_dram_if.client dram,
+    sme_run_if.dst      run,
+    sme_rd_req_if.dst   rd_req,
+    sme_wr_req_if.dst   wr_req,
+    sme_rsp_if.src      rsp,
+    sme_keyctl_if.trk   keyctl,
+    sme_xts_if.trk      xts,
+    sme_meta_if.trk     meta,
+    sme_ghash_if.client ghash_rd,
+    sme_dram_if.client  dram,
 
     input sme_trk_st_e [          NUM_TRK-1:0] e_state,
     input sme_keyid_t  [          NUM_TRK-1:0] e_keyid,
     input logic        [          NUM_TRK-1:0] e_xts,
+    input logic        [          NUM_TRK-1:0] e_gcm,
+    input sme_line_t   [          NUM_TRK-1:0] e_line,
+    input logic        [          NUM_TRK-1:0] g_pend,
+    input logic        [          NUM_TRK-1:0] g_mac_done,
+    input logic                                pad_rsp_valid,
+    input logic        [            IDX_W-1:0] out_idx,
+    input logic        [            IDX_W-1:0] woq_head_idx,
     input logic        [          NUM_TRK-1:0] e_rmw,
     input logic        [          NUM_TRK-1:0] e_tw_pend,
     input logic        [          NUM_TRK-1:0] req_tw,
@@ -71,7 +80,7 @@ module sme_trk_chk
       entry_valid[i] = (e_state[i] != SME_TST_FREE);
       entry_busy[i] = entry_valid[i] && (e_keyid[i] == keyctl.hold_keyid) &&
           (((e_state[i] != SME_TST_DONE) && (e_state[i] != SME_TST_RSP)) || e_tw_pend[i] ||
-           req_tw[i]);
+           req_tw[i] || (e_gcm[i] && g_pend[i]));
     end
   end
 
@@ -81,6 +90,107 @@ module sme_trk_chk
   assign rd_rsp_entry  = IDX_W'(xts.rd_rsp_entry);
   assign wr_rsp_entry  = IDX_W'(xts.wr_rsp_entry);
   assign dram_b_slot   = PWT_W'(dram.b_idx);
+
+  // What the metadata and hash ports said about each GCM entry since its counter request
+  localparam int unsigned IV_WINDOW = 64;
+
+  logic [NUM_TRK-1:0] chk_inc_q;
+  logic [NUM_TRK-1:0] chk_zero_q;
+  logic [NUM_TRK-1:0] chk_tag_q;
+  logic [NUM_TRK-1:0] chk_slot_q;
+  logic [NUM_TRK-1:0] chk_meta_ok_q;
+  logic [NUM_TRK-1:0][SME_MAJOR_W-1:0] chk_major_q;
+  logic [NUM_TRK-1:0][SME_MINOR_W-1:0] chk_minor_q;
+  logic [IDX_W-1:0] ctr_req_entry;
+  logic [IDX_W-1:0] ctr_rsp_entry;
+  logic [IDX_W-1:0] mac_rsp_entry;
+  logic [IDX_W-1:0] gh_rsp_entry;
+
+  typedef struct packed {
+    sme_keyid_t keyid;
+    sme_line_t line;
+    logic [SME_MAJOR_W-1:0] major;
+    logic [SME_MINOR_W-1:0] minor;
+  } iv_use_t;
+
+  iv_use_t iv_window_q[IV_WINDOW];
+  logic [IV_WINDOW-1:0] iv_window_valid_q;
+  iv_use_t iv_new;
+  logic iv_repeat;
+
+  assign ctr_req_entry = IDX_W'(meta.ctr_req_entry);
+  assign ctr_rsp_entry = IDX_W'(meta.ctr_rsp_entry);
+  assign mac_rsp_entry = IDX_W'(meta.mac_rsp_entry);
+  assign gh_rsp_entry  = IDX_W'(ghash_rd.rsp_entry);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chk_inc_q     <= '0;
+      chk_zero_q    <= '0;
+      chk_tag_q     <= '0;
+      chk_slot_q    <= '0;
+      chk_meta_ok_q <= '0;
+    end else begin
+      if (meta.ctr_req_valid && meta.ctr_req_ready) begin
+        chk_inc_q[ctr_req_entry]     <= meta.ctr_req_inc;
+        chk_zero_q[ctr_req_entry]    <= 1'b0;
+        chk_tag_q[ctr_req_entry]     <= 1'b0;
+        chk_slot_q[ctr_req_entry]    <= 1'b0;
+        chk_meta_ok_q[ctr_req_entry] <= 1'b0;
+      end
+      if (meta.ctr_rsp_valid) begin
+        chk_zero_q[ctr_rsp_entry] <= !meta.ctr_rsp_fail && (meta.ctr_rsp_major == '0) &&
+            (meta.ctr_rsp_minor == '0) && !chk_inc_q[ctr_rsp_entry];
+        chk_meta_ok_q[ctr_rsp_entry] <= !meta.ctr_rsp_fail;
+        chk_major_q[ctr_rsp_entry] <= meta.ctr_rsp_major;
+        chk_minor_q[ctr_rsp_entry] <= meta.ctr_rsp_minor;
+      end
+      if (meta.mac_rsp_valid) begin
+        chk_slot_q[mac_rsp_entry] <= !meta.mac_rsp_slot[SME_MAC_RSVD_BIT] &&
+            (meta.mac_rsp_slot[SME_MAC_KEYID_LSB+:SME_KEYID_W] == e_keyid[mac_rsp_entry]);
+        if (meta.mac_rsp_fail) begin
+          chk_meta_ok_q[mac_rsp_entry] <= 1'b0;
+        end
+      end
+      if (ghash_rd.rsp_valid) begin
+        chk_tag_q[gh_rsp_entry] <= ghash_rd.rsp_match;
+      end
+    end
+  end
+
+  // No two DRAM writes of GCM lines in the window use one key ID, line and counter
+  assign iv_new = '{
+          keyid: e_keyid[woq_head_idx],
+          line: e_line[woq_head_idx],
+          major: chk_major_q[woq_head_idx],
+          minor: chk_minor_q[woq_head_idx]
+      };
+
+  always_comb begin
+    iv_repeat = 1'b0;
+    for (int k = 0; k < IV_WINDOW; k++) begin
+      if (iv_window_valid_q[k] && (iv_window_q[k] == iv_new)) begin
+        iv_repeat = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      iv_window_valid_q <= '0;
+    end else if (dram.w_valid && dram.w_ready && e_gcm[woq_head_idx]) begin
+      iv_window_valid_q <= {iv_window_valid_q[IV_WINDOW-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dram.w_valid && dram.w_ready && e_gcm[woq_head_idx]) begin
+      iv_window_q[0] <= iv_new;
+      for (int k = 1; k < IV_WINDOW; k++) begin
+        iv_window_q[k] <= iv_window_q[k-1];
+      end
+    end
+  end
 
   default clocking @(posedge clk);
   endclocking
@@ -203,6 +313,9 @@ module sme_trk_chk
   a_eir_room :
   assert property (eir_push |-> eir_in_ready);
 
+  a_gcm_iv_once :
+  assert property (dram.w_valid && dram.w_ready && e_gcm[woq_head_idx] |-> !iv_repeat);
+
   // Key drain is never late
   a_busy_entries :
   assert property (keyctl.hold_valid && (|entry_busy) |-> keyctl.trk_busy);
@@ -211,9 +324,30 @@ module sme_trk_chk
       (rd_req.req.keyid == keyctl.hold_keyid)) || (wr_req.valid && wr_req.ready &&
       (wr_req.req.keyid == keyctl.hold_keyid))) |-> keyctl.trk_busy);
 
-  // Partial XTS writes only when the mode says so
+  // Partial writes read first only in XTS and GCM mode
   a_rmw_xts :
-  assert property ((e_rmw & ~e_xts & entry_valid) == '0);
+  assert property ((e_rmw & ~(e_xts | e_gcm) & entry_valid) == '0);
+
+  // GCM lines go to DRAM whole, and only once their tag is in the MAC slot
+  a_gcm_full_strobes :
+  assert property (dram.w_valid && e_gcm[woq_head_idx] |-> dram.w_strb == '1);
+  a_gcm_mac_first :
+  assert property (dram.w_valid && e_gcm[woq_head_idx] |-> g_mac_done[woq_head_idx]);
+
+  // Pads and tweaks never meet at the pad buffer, nor tag and decryption results at the
+  // read return buffer
+  a_pad_tweak_apart :
+  assert property (!(pad_rsp_valid && xts.tw_rsp_valid));
+  a_gcm_xts_results_apart :
+  assert property (!(ghash_rd.rsp_valid && xts.rd_rsp_valid));
+
+  // No GCM read leaves with OKAY unless its counter was zero or its counter, slot and
+  // tag have all passed, as seen here on the metadata and hash ports
+  a_gcm_rd_checked :
+  assert property (rsp.r_valid && rsp.r_ready && (rsp.r_resp == SME_RESP_OKAY) && e_gcm[out_idx] |->
+                   (chk_zero_q[out_idx] && (rsp.r_data == '0)) ||
+                   (chk_tag_q[out_idx] && chk_slot_q[out_idx] && chk_meta_ok_q[out_idx]));
+
 
   // Log entries lost inside the tracker
   c_log_drop :
@@ -235,10 +369,19 @@ bind sme_trk sme_trk_chk #(
     .rsp           (rsp),
     .keyctl        (keyctl),
     .xts           (xts),
+    .meta          (meta),
+    .ghash_rd      (ghash_rd),
     .dram          (dram),
     .e_state       (e_state),
     .e_keyid       (e_keyid),
     .e_xts         (e_xts),
+    .e_gcm         (e_gcm),
+    .e_line        (e_line),
+    .g_pend        (g_pend),
+    .g_mac_done    (g_mac_done),
+    .pad_rsp_valid (pad_rsp_valid),
+    .out_idx       (u_rdp.out_idx),
+    .woq_head_idx  (u_wrp.woq_head_idx),
     .e_rmw         (e_rmw),
     .e_tw_pend     (e_tw_pend),
     .req_tw        (req_tw),

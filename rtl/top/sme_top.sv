@@ -127,6 +127,10 @@ module sme_top
   sme_aes_if #(.BLOCKS(1)) aes_tweak_bus ();
   sme_aes_if #(.BLOCKS(1)) aes_mask_bus ();
   sme_aes_if #(.BLOCKS(1)) aes_keys_bus ();
+  sme_meta_if #(.ENTRY_W($clog2(NUM_TRK))) meta_trk_bus ();
+  sme_ghash_if #(.ENTRY_W(SME_TRK_IDX_W)) ghash_trk_rd_bus ();
+  sme_ghash_if #(.ENTRY_W(SME_TRK_IDX_W)) ghash_trk_wr_bus ();
+  sme_ghash_if #(.ENTRY_W(SME_TRK_IDX_W)) ghash_unit_bus ();
   sme_log_if log_in_bus ();
   sme_log_if log_trk_bus ();
 
@@ -185,17 +189,23 @@ module sme_top
       .NUM_KEYS(NUM_KEYS),
       .NUM_TRK (NUM_TRK)
   ) u_trk (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .run   (run_bus),
-      .cfg   (cfg_bus),
-      .rd_req(rd_req_bus),
-      .wr_req(wr_req_bus),
-      .rsp   (rsp_bus),
-      .keyctl(keyctl_bus),
-      .xts   (xts_bus),
-      .dram  (dram_data_bus),
-      .log   (log_trk_bus)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .run     (run_bus),
+      .cfg     (cfg_bus),
+      .rd_req  (rd_req_bus),
+      .wr_req  (wr_req_bus),
+      .rsp     (rsp_bus),
+      .keyctl  (keyctl_bus),
+      .xts     (xts_bus),
+      .meta    (meta_trk_bus),
+      .gcm_rd  (aes_gcm_rd_bus),
+      .gcm_wr  (aes_gcm_wr_bus),
+      .mask    (aes_mask_bus),
+      .ghash_rd(ghash_trk_rd_bus),
+      .ghash_wr(ghash_trk_wr_bus),
+      .dram    (dram_data_bus),
+      .log     (log_trk_bus)
   );
 
   // Key table
@@ -246,6 +256,22 @@ module sme_top
       .aes_rd(aes_xts_rd_bus),
       .aes_wr(aes_xts_wr_bus),
       .aes_tw(aes_tweak_bus)
+  );
+
+  // GHASH, the tracker's read checks ahead of its writes
+  sme_ghash_share u_ghash_share (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .first (ghash_trk_rd_bus),
+      .second(ghash_trk_wr_bus),
+      .unit  (ghash_unit_bus)
+  );
+
+  sme_ghash u_ghash (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ghash(ghash_unit_bus),
+      .hpow (hpow_bus)
   );
 
   // Master port
@@ -315,11 +341,8 @@ module sme_top
   sme_dram_idle u_mshr_idle (.dram(dram_mshr_bus));
   sme_dram_idle u_evict_idle (.dram(dram_evict_bus));
   sme_dram_idle u_rekey_idle (.dram(dram_rekey_bus));
-  sme_aes_idle u_gcm_rd_idle (.aes(aes_gcm_rd_bus));
   sme_aes_idle u_rekey_aes_idle (.aes(aes_rekey_bus));
-  sme_aes_idle u_gcm_wr_idle (.aes(aes_gcm_wr_bus));
   sme_aes_idle u_meta_idle (.aes(aes_meta_bus));
-  sme_aes_idle u_mask_idle (.aes(aes_mask_bus));
-  sme_hpow_idle u_hpow_idle (.hpow(hpow_bus));
+  sme_meta_idle u_mcache_idle (.meta(meta_trk_bus));
 
 endmodule

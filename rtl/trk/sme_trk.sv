@@ -1,6 +1,6 @@
 // Line tracker. Every line request from the slave port takes an entry, waits behind
-// older requests to its 64-byte line, goes to DRAM and, in XTS mode, through the
-// cipher, and answers in per-ID order. Writes leave their entry once DRAM has their
+// older requests to its 64-byte line, goes to DRAM and, in XTS or GCM mode, through the
+// cipher and the tag check, and answers in per-ID order. Writes leave their entry once DRAM has their
 // data and stay in the posted-write table until the DRAM B. Each entry keeps the key
 // ID and mode it was accepted with, and everything after acceptance uses those.
 module sme_trk
@@ -27,6 +27,12 @@ module sme_trk
     sme_rsp_if.src    rsp,
     sme_keyctl_if.trk keyctl,
     sme_xts_if.trk    xts,
+    sme_meta_if.trk   meta,
+    sme_aes_if.client gcm_rd,
+    sme_aes_if.client gcm_wr,
+    sme_aes_if.client mask,
+    sme_ghash_if.client ghash_rd,
+    sme_ghash_if.client ghash_wr,
     sme_dram_if.client dram,
     sme_log_if.src    log
 );
@@ -47,6 +53,7 @@ module sme_trk
   logic [NUM_TRK-1:0] e_valid;
   logic [NUM_TRK-1:0] e_wr;
   logic [NUM_TRK-1:0] e_xts;
+  logic [NUM_TRK-1:0] e_gcm;
   logic [NUM_TRK-1:0] e_rmw;
   logic [NUM_TRK-1:0] e_last;
   logic [NUM_TRK-1:0] e_poison;
@@ -73,6 +80,7 @@ module sme_trk
   logic [NUM_TRK-1:0] req_wsel_xts;
   logic [NUM_TRK-1:0] req_wsel_rmw;
   logic [NUM_TRK-1:0] req_wsel_fwd;
+  logic [NUM_TRK-1:0] req_wsel_gcm;
   logic [NUM_TRK-1:0] req_redo;
   logic [NUM_TRK-1:0] req_rsp;
   logic [NUM_TRK-1:0] pick_ar;
@@ -132,6 +140,7 @@ module sme_trk
 
   // Datapath events
   logic direct_valid;
+  logic gdirect_valid;
   logic [IDX_W-1:0] direct_idx;
   logic rrb_valid;
   logic [IDX_W-1:0] rrb_idx;
@@ -178,6 +187,34 @@ module sme_trk
   logic tw_pick_valid;
   logic [IDX_W-1:0] tw_pick_idx;
 
+  // Integrity
+  logic [NUM_TRK-1:0] g_start;
+  logic [NUM_TRK-1:0] g_start_inc;
+  logic [NUM_TRK-1:0] g_ready;
+  logic [NUM_TRK-1:0] g_pend;
+  logic [NUM_TRK-1:0] g_zero;
+  logic [NUM_TRK-1:0] g_mfail;
+  logic [NUM_TRK-1:0] g_derr;
+  logic [NUM_TRK-1:0] g_mac_done;
+  logic derr_valid;
+  logic [IDX_W-1:0] derr_idx;
+  logic drop_valid;
+  logic [IDX_W-1:0] drop_idx;
+  logic drop_take;
+  logic pad_want;
+  logic pad_allow;
+  logic pad_turn_q;
+  logic pad_rsp_valid;
+  logic [IDX_W-1:0] pad_rsp_idx;
+  sme_data_t pad_rsp_data;
+  logic wtag_valid;
+  logic [IDX_W-1:0] wtag_idx;
+  logic [SME_TAG_W-1:0] wtag;
+  logic buf_rd_en;
+  logic [IDX_W-1:0] buf_rd_addr;
+  logic [SME_TAG_W-1:0] mask_rd_data;
+  logic [SME_MAC_SLOT_W-1:0] slot_rd_data;
+
   // Log
   logic log_rd_valid;
   sme_trk_log_t log_rd;
@@ -203,11 +240,10 @@ module sme_trk
   logic hold_new_q;
 
   // Acceptance
-  assign rd_reject = rd_req.req.reject ||
-      !((rd_req.req.mode == SME_MODE_BYPASS) || (rd_req.req.mode == SME_MODE_XTS));
-  assign wr_skip = wr_req.req.reject || wr_req.req.drop ||
-      !((wr_req.req.mode == SME_MODE_BYPASS) || (wr_req.req.mode == SME_MODE_XTS));
-  assign wr_rmw = (wr_req.req.mode == SME_MODE_XTS) && (wr_req.req.strb != '1);
+  assign rd_reject = rd_req.req.reject || (rd_req.req.mode == SME_MODE_OFF);
+  assign wr_skip = wr_req.req.reject || wr_req.req.drop || (wr_req.req.mode == SME_MODE_OFF);
+  assign wr_rmw = ((wr_req.req.mode == SME_MODE_XTS) || (wr_req.req.mode == SME_MODE_GCM)) &&
+      (wr_req.req.strb != '1);
 
   // Two free entries are kept back so that both ports can allocate without a priority
   assign rd_req.ready = run.run && (free_count >= FREE_CNT_W'(2));
@@ -294,7 +330,7 @@ module sme_trk
       .pick_wsel     (pick_wsel),
       .pick_redo     (pick_redo),
       .pick_rsp      (pick_rsp),
-      .direct_valid  (direct_valid),
+      .direct_valid  (direct_valid || gdirect_valid),
       .direct_idx    (direct_idx),
       .rrb_valid     (rrb_valid),
       .rrb_idx       (rrb_idx),
@@ -310,6 +346,10 @@ module sme_trk
       .rsp_done_idx  (rsp_done_idx),
       .id_wake_valid (id_wake_valid),
       .id_wake_idx   (id_wake_idx),
+      .g_ready       (g_ready),
+      .g_pend        (g_pend),
+      .g_start       (g_start),
+      .g_start_inc   (g_start_inc),
       .e_state       (e_state),
       .e_line        (e_line),
       .e_keyid       (e_keyid),
@@ -318,6 +358,7 @@ module sme_trk
       .e_valid       (e_valid),
       .e_wr          (e_wr),
       .e_xts         (e_xts),
+      .e_gcm         (e_gcm),
       .e_rmw         (e_rmw),
       .e_last        (e_last),
       .e_poison      (e_poison),
@@ -341,6 +382,7 @@ module sme_trk
       .req_wsel_xts  (req_wsel_xts),
       .req_wsel_rmw  (req_wsel_rmw),
       .req_wsel_fwd  (req_wsel_fwd),
+      .req_wsel_gcm  (req_wsel_gcm),
       .req_redo      (req_redo),
       .req_rsp       (req_rsp),
       .rsp_ready     (rsp_ready),
@@ -577,7 +619,19 @@ module sme_trk
       .count     (tw_count)
   );
 
-  assign tw_take       = !tw_valid || xts.tw_ready;
+  // Tweaks and GCM pads share the pad buffer's write port, so they are never offered to
+  // the lanes in one cycle; when both wait they take turns
+  assign pad_allow = !tw_valid || pad_turn_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pad_turn_q <= 1'b0;
+    end else if (tw_valid && pad_want) begin
+      pad_turn_q <= !pad_turn_q;
+    end
+  end
+
+  assign tw_take       = !tw_valid || (xts.tw_ready && xts.tw_valid);
   assign tw_pick_valid = tw_take && (tw_count != '0);
   assign tw_pick_idx   = tw_head[0];
 
@@ -592,7 +646,7 @@ module sme_trk
     if (!rst_n) begin
       tw_valid <= 1'b0;
     end else begin
-      tw_valid <= tw_pick_valid || (tw_valid && !xts.tw_ready);
+      tw_valid <= tw_pick_valid || (tw_valid && !(xts.tw_valid && xts.tw_ready));
     end
   end
 
@@ -602,23 +656,66 @@ module sme_trk
     end
   end
 
-  assign xts.tw_valid = tw_valid;
+  assign xts.tw_valid = tw_valid && !(pad_want && pad_turn_q);
   assign xts.tw_entry = SME_TRK_IDX_W'(tw_idx);
   assign xts.tw_keyid = e_keyid[tw_idx];
-  assign xts.tw_line  = e_line[tw_idx];
+  assign xts.tw_line = e_line[tw_idx];
 
   // Pad and tweak buffer, read side first on the read port
+  assign buf_rd_en = ptb_rd_en_rd || ptb_rd_en_wr;
+  assign buf_rd_addr = ptb_rd_en_rd ? ptb_rd_addr_rd : ptb_rd_addr_wr;
+
   sme_ram_1r1w #(
       .DEPTH(NUM_TRK),
       .WIDTH(SME_DATA_W)
   ) u_ptb (
       .clk    (clk),
-      .wr_en  (xts.tw_rsp_valid),
-      .wr_addr(IDX_W'(xts.tw_rsp_entry)),
-      .wr_data(xts.tw_rsp_tweaks),
-      .rd_en  (ptb_rd_en_rd || ptb_rd_en_wr),
-      .rd_addr(ptb_rd_en_rd ? ptb_rd_addr_rd : ptb_rd_addr_wr),
+      .wr_en  (xts.tw_rsp_valid || pad_rsp_valid),
+      .wr_addr(pad_rsp_valid ? pad_rsp_idx : IDX_W'(xts.tw_rsp_entry)),
+      .wr_data(pad_rsp_valid ? pad_rsp_data : xts.tw_rsp_tweaks),
+      .rd_en  (buf_rd_en),
+      .rd_addr(buf_rd_addr),
       .rd_data(ptb_rd_data)
+  );
+
+  // Counters, MAC slots, pads and masks of GCM lines
+  sme_trk_gcm #(
+      .NUM_TRK(NUM_TRK)
+  ) u_gcm (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .prot_size_sel(cfg.cfg.prot_size_sel),
+      .e_line       (e_line),
+      .e_keyid      (e_keyid),
+      .start        (g_start),
+      .start_inc    (g_start_inc),
+      .derr_valid   (derr_valid),
+      .derr_idx     (derr_idx),
+      .meta         (meta),
+      .aes_rd       (gcm_rd),
+      .aes_wr       (gcm_wr),
+      .aes_mask     (mask),
+      .pad_allow    (pad_allow),
+      .pad_want     (pad_want),
+      .pad_rsp_valid(pad_rsp_valid),
+      .pad_rsp_idx  (pad_rsp_idx),
+      .pad_rsp_data (pad_rsp_data),
+      .wtag_valid   (wtag_valid),
+      .wtag_idx     (wtag_idx),
+      .wtag         (wtag),
+      .buf_rd_en    (buf_rd_en),
+      .buf_rd_addr  (buf_rd_addr),
+      .mask_rd_data (mask_rd_data),
+      .slot_rd_data (slot_rd_data),
+      .g_ready      (g_ready),
+      .g_pend       (g_pend),
+      .g_zero       (g_zero),
+      .g_mfail      (g_mfail),
+      .g_derr       (g_derr),
+      .g_mac_done   (g_mac_done),
+      .drop_valid   (drop_valid),
+      .drop_idx     (drop_idx),
+      .drop_take    (drop_take)
   );
 
   // Read side
@@ -634,6 +731,11 @@ module sme_trk
       .dram_r_resp     (dram.r_resp),
       .dram_r_poison   (dram.r_poison),
       .e_xts           (e_xts),
+      .e_gcm           (e_gcm),
+      .g_ready         (g_ready),
+      .g_zero          (g_zero),
+      .g_mfail         (g_mfail),
+      .g_derr          (g_derr),
       .e_rmw           (e_rmw),
       .e_has_tw        (e_has_tw),
       .e_last          (e_last),
@@ -650,6 +752,7 @@ module sme_trk
       .pick_redo       (pick_redo),
       .pick_rsp        (pick_rsp),
       .direct_valid    (direct_valid),
+      .gdirect_valid   (gdirect_valid),
       .direct_idx      (direct_idx),
       .rrb_valid       (rrb_valid),
       .rrb_idx         (rrb_idx),
@@ -668,6 +771,14 @@ module sme_trk
       .xts_rd_rsp_valid(xts.rd_rsp_valid),
       .xts_rd_rsp_entry(xts.rd_rsp_entry),
       .xts_rd_rsp_data (xts.rd_rsp_data),
+      .ghash           (ghash_rd),
+      .mask_rd_data    (mask_rd_data),
+      .slot_rd_data    (slot_rd_data),
+      .derr_valid      (derr_valid),
+      .derr_idx        (derr_idx),
+      .drop_valid      (drop_valid),
+      .drop_idx        (drop_idx),
+      .drop_take       (drop_take),
       .ptb_rd_en       (ptb_rd_en_rd),
       .ptb_rd_addr     (ptb_rd_addr_rd),
       .ptb_rd_data     (ptb_rd_data),
@@ -707,6 +818,9 @@ module sme_trk
       .req_wsel_xts    (req_wsel_xts),
       .req_wsel_rmw    (req_wsel_rmw),
       .req_wsel_fwd    (req_wsel_fwd),
+      .req_wsel_gcm    (req_wsel_gcm),
+      .e_gcm           (e_gcm),
+      .g_mac_done      (g_mac_done),
       .tw_rsp_valid    (xts.tw_rsp_valid),
       .tw_rsp_idx      (IDX_W'(xts.tw_rsp_entry)),
       .tw_rsp_tweaks   (xts.tw_rsp_tweaks),
@@ -720,6 +834,11 @@ module sme_trk
       .rrb_rd_addr     (rrb_rd_addr_wr),
       .rrb_rd_data     (rrb_rd_data),
       .rmw_block       (rmw_block),
+      .mask_rd_data    (mask_rd_data),
+      .ghash           (ghash_wr),
+      .wtag_valid      (wtag_valid),
+      .wtag_idx        (wtag_idx),
+      .wtag            (wtag),
       .xts_wr_valid    (xts.wr_valid),
       .xts_wr_ready    (xts.wr_ready),
       .xts_wr_entry    (xts.wr_entry),
@@ -793,7 +912,7 @@ module sme_trk
     for (int i = 0; i < NUM_TRK; i++) begin
       busy_vec[i] = e_valid[i] && (e_keyid[i] == keyctl.hold_keyid) &&
           (((e_state[i] != SME_TST_DONE) && (e_state[i] != SME_TST_RSP)) ||
-           e_tw_pend[i] || req_tw[i]);
+           e_tw_pend[i] || req_tw[i] || (e_gcm[i] && g_pend[i]));
     end
   end
 

@@ -69,6 +69,12 @@ module sme_trk_ent
     input logic                      id_wake_valid,
     input logic          [IDX_W-1:0] id_wake_idx,
 
+    // Integrity state
+    input  logic [NUM_TRK-1:0] g_ready,
+    input  logic [NUM_TRK-1:0] g_pend,
+    output logic [NUM_TRK-1:0] g_start,
+    output logic [NUM_TRK-1:0] g_start_inc,
+
     // Entry state
     output sme_trk_st_e [NUM_TRK-1:0]            e_state,
     output sme_line_t   [NUM_TRK-1:0]            e_line,
@@ -78,6 +84,7 @@ module sme_trk_ent
     output logic        [NUM_TRK-1:0]            e_valid,
     output logic        [NUM_TRK-1:0]            e_wr,
     output logic        [NUM_TRK-1:0]            e_xts,
+    output logic        [NUM_TRK-1:0]            e_gcm,
     output logic        [NUM_TRK-1:0]            e_rmw,
     output logic        [NUM_TRK-1:0]            e_last,
     output logic        [NUM_TRK-1:0]            e_poison,
@@ -103,6 +110,7 @@ module sme_trk_ent
     output logic [NUM_TRK-1:0] req_wsel_xts,
     output logic [NUM_TRK-1:0] req_wsel_rmw,
     output logic [NUM_TRK-1:0] req_wsel_fwd,
+    output logic [NUM_TRK-1:0] req_wsel_gcm,
     output logic [NUM_TRK-1:0] req_redo,
     output logic [NUM_TRK-1:0] req_rsp,
     output logic [NUM_TRK-1:0] rsp_ready,
@@ -122,6 +130,17 @@ module sme_trk_ent
   logic rrb_finish;
   logic line_wake_valid;
   logic [IDX_W-1:0] line_wake_idx;
+
+  // Where a line goes once it may: reads and partial writes to DRAM, full GCM writes to
+  // their counter, other writes to the cipher or the DRAM queue
+  function automatic sme_trk_st_e go_state(logic [IDX_W-1:0] i);
+    if (e_rmw[i] || !e_wr[i]) begin
+      return SME_TST_AR;
+    end else if (e_gcm[i]) begin
+      return SME_TST_META;
+    end
+    return SME_TST_WSEL;
+  endfunction
 
   assign e_state = state_q;
   assign e_lsucc = lsucc_q;
@@ -151,6 +170,25 @@ module sme_trk_ent
   assign rd_issue_push[2] = pwt_wake_valid && !e_wr[pwt_wake_idx];
   assign rd_issue_idx[2] = pwt_wake_idx;
 
+  // Counter requests of GCM lines, in the cycle they may go and when a partial write's
+  // read has passed
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      logic may_go;
+      logic rmw_pass;
+      may_go = ((state_q[i] == SME_TST_LINK) &&
+                ((link_rd_valid && (link_rd_idx == IDX_W'(i)) && !link_rd_wait && !e_reject[i]) ||
+                 (link_wr_valid && (link_wr_idx == IDX_W'(i)) && !link_wr_wait))) ||
+          ((state_q[i] == SME_TST_HAZ) &&
+           ((line_wake_valid && (line_wake_idx == IDX_W'(i))) ||
+            (pwt_wake_valid && (pwt_wake_idx == IDX_W'(i)))));
+      rmw_pass = (state_q[i] == SME_TST_DEC) && e_rmw[i] && rrb_valid &&
+          (rrb_idx == IDX_W'(i)) && (rrb_kind != SME_RRB_ERR);
+      g_start[i] = e_gcm[i] && (may_go || rmw_pass);
+      g_start_inc[i] = e_wr[i] && (rmw_pass || !e_rmw[i]);
+    end
+  end
+
   always_comb begin
     fin_now = '0;
     if (rrb_finish) begin
@@ -162,14 +200,16 @@ module sme_trk_ent
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
       e_valid[i] = (state_q[i] != SME_TST_FREE);
-      req_ar[i] = (state_q[i] == SME_TST_AR) && e_rmw[i] && e_has_tw[i];
+      req_ar[i] = (state_q[i] == SME_TST_AR) && e_rmw[i] && (e_has_tw[i] || e_gcm[i]);
       req_tw[i] = tw_need_q[i];
-      req_wsel_byp[i] = (state_q[i] == SME_TST_WSEL) && !e_xts[i];
+      req_wsel_byp[i] = (state_q[i] == SME_TST_WSEL) && !e_xts[i] && !e_gcm[i];
       req_wsel_xts[i] = (state_q[i] == SME_TST_WSEL) && e_xts[i] && e_has_tw[i] && !e_rmw[i];
-      req_wsel_rmw[i] = (state_q[i] == SME_TST_WSEL) && e_rmw[i] && e_has_tw[i];
+      req_wsel_gcm[i] = (state_q[i] == SME_TST_WSEL) && e_gcm[i] && !e_rmw[i];
+      req_wsel_rmw[i] = (state_q[i] == SME_TST_WSEL) && e_rmw[i] && (e_has_tw[i] || e_gcm[i]);
       req_wsel_fwd[i] = (state_q[i] == SME_TST_WSEL) && e_xts[i] && !e_has_tw[i] && !e_rmw[i];
-      req_redo[i] = (state_q[i] == SME_TST_PARK) && e_has_tw[i];
-      rsp_ready[i] = (state_q[i] == SME_TST_DONE) && !e_tw_pend[i] && !tw_need_q[i];
+      req_redo[i] = (state_q[i] == SME_TST_PARK) && (e_has_tw[i] || (e_gcm[i] && g_ready[i]));
+      rsp_ready[i] = (state_q[i] == SME_TST_DONE) && !e_tw_pend[i] && !tw_need_q[i] &&
+          !(e_gcm[i] && g_pend[i]);
       req_rsp[i] = rsp_ready[i] && ihead_q[i];
       // A read leaves its ID chain once its beat is picked and its successor woken
       e_id_live[i] = e_valid[i] && !e_wr[i] && (state_q[i] != SME_TST_RSP);
@@ -184,6 +224,7 @@ module sme_trk_ent
         e_keyid[i]  <= acc_rd_req.keyid;
         e_axi_id[i] <= acc_rd_req.axi_id;
         e_xts[i]    <= (acc_rd_req.mode == SME_MODE_XTS);
+        e_gcm[i]    <= (acc_rd_req.mode == SME_MODE_GCM);
         e_last[i]   <= acc_rd_req.last;
         e_wr[i]     <= 1'b0;
         e_rmw[i]    <= 1'b0;
@@ -195,6 +236,7 @@ module sme_trk_ent
         e_keyid[i]  <= acc_wr_req.keyid;
         e_axi_id[i] <= acc_wr_req.axi_id;
         e_xts[i]    <= (acc_wr_req.mode == SME_MODE_XTS);
+        e_gcm[i]    <= (acc_wr_req.mode == SME_MODE_GCM);
         e_last[i]   <= acc_wr_req.last;
         e_wr[i]     <= 1'b1;
         e_rmw[i]    <= acc_wr_rmw;
@@ -280,13 +322,13 @@ module sme_trk_ent
                 if (link_wr_wait) begin
                   state_q[i] <= SME_TST_HAZ;
                 end else begin
-                  state_q[i] <= (e_rmw[i] || !e_wr[i]) ? SME_TST_AR : SME_TST_WSEL;
+                  state_q[i] <= go_state(IDX_W'(i));
                 end
               end
             end
             SME_TST_HAZ: begin
               if (woken) begin
-                state_q[i] <= (e_rmw[i] || !e_wr[i]) ? SME_TST_AR : SME_TST_WSEL;
+                state_q[i] <= go_state(IDX_W'(i));
               end
             end
             SME_TST_AR: begin
@@ -319,12 +361,25 @@ module sme_trk_ent
             end
             SME_TST_DEC: begin
               if (rrb_valid && (rrb_idx == IDX_W'(i))) begin
-                if (e_rmw[i]) begin
-                  state_q[i] <= SME_TST_WSEL;
+                if (rrb_kind == SME_RRB_ERR) begin
+                  e_llive[i] <= 1'b0;
+                  e_err[i]   <= 1'b1;
+                  state_q[i] <= e_rmw[i] ? SME_TST_FREE : SME_TST_DONE;
+                end else if (e_rmw[i]) begin
+                  state_q[i] <= e_gcm[i] ? SME_TST_META : SME_TST_WSEL;
                 end else begin
                   e_llive[i] <= 1'b0;
                   state_q[i] <= SME_TST_DONE;
                 end
+              end
+            end
+            SME_TST_META: begin
+              if (rrb_valid && (rrb_idx == IDX_W'(i))) begin
+                e_llive[i] <= 1'b0;
+                e_err[i]   <= 1'b1;
+                state_q[i] <= SME_TST_FREE;
+              end else if (g_ready[i]) begin
+                state_q[i] <= SME_TST_WSEL;
               end
             end
             SME_TST_DONE: begin

@@ -13,7 +13,8 @@ package sme_trk_pkg;
     SME_TST_RSP  = 4'd8,
     SME_TST_WSEL = 4'd9,
     SME_TST_ENC  = 4'd10,
-    SME_TST_OUTQ = 4'd11
+    SME_TST_OUTQ = 4'd11,
+    SME_TST_META = 4'd12
   } sme_trk_st_e;
 
   typedef enum logic [1:0] {

@@ -1,10 +1,11 @@
-// Read side of the tracker, with DRAM read data, XTS decryption, the read return
-// buffer and the R beats. An XTS line whose tweaks are already parked goes from the
-// DRAM straight into the cipher, and any other line lands in the read return buffer,
-// where a parked ciphertext waits for its tweaks and takes a second pass. Decrypted
-// data has the buffer's write port first, so landing lines that lose the port queue
-// in a small RAM, and decryption starts only while that queue has room for every
-// result still in flight.
+// Read side of the tracker, with DRAM read data, XTS decryption, the GCM check, the
+// read return buffer and the R beats. An XTS line whose tweaks are already parked, or a
+// GCM line whose counter, slot, pads and mask are all in, goes from the DRAM straight
+// into the cipher or the hash, and any other line lands in the read return buffer,
+// where a parked ciphertext waits and takes a second pass. Decrypted and checked data
+// have the buffer's write port first, so landing lines that lose the port queue in a
+// small RAM, and a pass starts only while that queue has room for every result still
+// in flight. A GCM line reaches the buffer only with its tag result.
 module sme_trk_rdp
   import sme_pkg::*;
   import sme_trk_pkg::*;
@@ -28,6 +29,11 @@ module sme_trk_rdp
 
     // Entry state
     input logic        [NUM_TRK-1:0]            e_xts,
+    input logic        [NUM_TRK-1:0]            e_gcm,
+    input logic        [NUM_TRK-1:0]            g_ready,
+    input logic        [NUM_TRK-1:0]            g_zero,
+    input logic        [NUM_TRK-1:0]            g_mfail,
+    input logic        [NUM_TRK-1:0]            g_derr,
     input logic        [NUM_TRK-1:0]            e_rmw,
     input logic        [NUM_TRK-1:0]            e_has_tw,
     input logic        [NUM_TRK-1:0]            e_last,
@@ -46,6 +52,7 @@ module sme_trk_rdp
     output logic          [NUM_TRK-1:0] pick_redo,
     output logic          [NUM_TRK-1:0] pick_rsp,
     output logic                        direct_valid,
+    output logic                        gdirect_valid,
     output logic          [  IDX_W-1:0] direct_idx,
     output logic                        rrb_valid,
     output logic          [  IDX_W-1:0] rrb_idx,
@@ -69,6 +76,18 @@ module sme_trk_rdp
     input  sme_trk_idx_t xts_rd_rsp_entry,
     // verilator lint_on UNUSEDSIGNAL
     input  sme_data_t    xts_rd_rsp_data,
+
+    // GCM check
+           sme_ghash_if.client                      ghash,
+    input  logic               [     SME_TAG_W-1:0] mask_rd_data,
+    input  logic               [SME_MAC_SLOT_W-1:0] slot_rd_data,
+    output logic                                    derr_valid,
+    output logic               [         IDX_W-1:0] derr_idx,
+
+    // Dropped GCM writes
+    input  logic             drop_valid,
+    input  logic [IDX_W-1:0] drop_idx,
+    output logic             drop_take,
 
     // Pad and tweak buffer read port, shared with the write side
     output logic                  ptb_rd_en,
@@ -99,70 +118,112 @@ module sme_trk_rdp
 
   localparam int unsigned LQ_W = SME_DATA_W + IDX_W + 2;
   localparam int unsigned LQ_CNT_W = $clog2(LQ_DEPTH + 1);
+  localparam int unsigned GH_LAT = ghash.LATENCY;
+  localparam int unsigned GH_ENTRY_W = ghash.ENTRY_W;
+  localparam int unsigned GH_DELAY_W = $clog2(GH_LAT);
+  // A hash granted this many cycles after a decryption returns in the same cycle
+  localparam int unsigned XTS_AHEAD = SME_AES_LAT - GH_LAT;
+  localparam int unsigned GRES_W = SME_DATA_W + 4;
+  localparam int unsigned LOG_W = $bits(sme_trk_log_t);
 
   // DRAM return, one cycle after arrival
-  logic                         r0_valid;
-  logic          [   IDX_W-1:0] r0_idx;
-  sme_data_t                    r0_data;
-  logic                         r0_err;
-  logic                         r0_poison;
-  logic                         r0_xts;
-  logic                         r0_has_tw;
-  sme_keyid_t                   r0_keyid;
-  sme_line_t                    r0_line;
+  logic                           r0_valid;
+  logic          [     IDX_W-1:0] r0_idx;
+  sme_data_t                      r0_data;
+  logic                           r0_err;
+  logic                           r0_poison;
+  logic                           r0_xts;
+  logic                           r0_has_tw;
+  logic                           r0_gcm;
+  logic                           r0_gready;
+  sme_keyid_t                     r0_keyid;
+  sme_line_t                      r0_line;
 
   // Landing stage
-  logic                         r1_valid;
-  logic          [   IDX_W-1:0] r1_idx;
-  sme_rrb_kind_e                r1_kind;
-  sme_data_t                    r1_data;
+  logic                           r1_valid;
+  logic          [     IDX_W-1:0] r1_idx;
+  sme_rrb_kind_e                  r1_kind;
+  sme_data_t                      r1_data;
 
   // Cipher input
-  logic                         cir_valid;
-  logic                         cir_from_rrb;
-  logic          [   IDX_W-1:0] cir_idx;
-  sme_data_t                    cir_data;
-  logic                         cir_can_load;
-  logic                         cir_load;
-  logic          [LQ_CNT_W-1:0] room_q;
-  logic                         credit_ok;
+  logic                           cir_valid;
+  logic                           cir_from_rrb;
+  logic          [     IDX_W-1:0] cir_idx;
+  sme_data_t                      cir_data;
+  logic                           cir_can_load;
+  logic                           cir_load;
+  logic          [  LQ_CNT_W-1:0] room_q;
+  logic                           credit_ok;
+
+  // GCM check input
+  logic                           gir_valid;
+  logic                           gir_from_rrb;
+  logic          [     IDX_W-1:0] gir_idx;
+  sme_data_t                      gir_data;
+  logic                           gir_zero;
+  logic                           gir_mfail;
+  logic                           gir_derr;
+  logic                           gir_can_load;
+  logic                           gir_load;
+  logic                           gir_go;
+  logic                           load_ok;
+  sme_data_t                      gir_cipher;
+  logic                           gir_slot_bad;
+  logic          [ XTS_AHEAD-1:0] xts_grants_q;
+
+  // GCM results, delayed to meet their tags
+  logic          [GH_DELAY_W-1:0] gd_wr_ptr;
+  logic          [GH_DELAY_W-1:0] gd_rd_ptr;
+  logic          [    GRES_W-1:0] gd_out;
+  logic                           gres_valid;
+  logic          [     IDX_W-1:0] gres_idx;
+  logic                           gres_fail;
+  logic                           gres_log;
+  logic                           gres_zero;
+  sme_data_t                      gres_data;
+  logic                           tlog_out_valid;
+  logic                           tlog_out_ready;
+  logic          [     LOG_W-1:0] tlog_out;
+  sme_trk_log_t                   tlog_in;
+  logic                           r0_log;
 
   // Second pass of parked lines
-  logic                         redo_take;
-  logic                         redo_valid;
-  logic          [   IDX_W-1:0] redo_idx;
-  logic                         redo_any;
-  logic                         redo_block;
+  logic                           redo_take;
+  logic                           redo_valid;
+  logic          [     IDX_W-1:0] redo_idx;
+  logic                           redo_any;
+  logic                           redo_block;
+  logic                           redo_gcm;
 
   // Landing queue
-  logic                         lq_push;
-  logic                         lq_pop;
-  logic                         lq_head_valid;
-  logic          [    LQ_W-1:0] lq_head;
-  logic          [LQ_CNT_W-1:0] lq_count;
+  logic                           lq_push;
+  logic                           lq_pop;
+  logic                           lq_head_valid;
+  logic          [      LQ_W-1:0] lq_head;
+  logic          [  LQ_CNT_W-1:0] lq_count;
 
   // Read return buffer
-  logic                         rrb_wr_en;
-  logic          [   IDX_W-1:0] rrb_wr_addr;
-  sme_data_t                    rrb_wr_data;
-  sme_rrb_kind_e                rrb_wr_kind;
-  logic                         rrb_hold;
-  logic                         rrb_rd_en;
-  logic          [   IDX_W-1:0] rrb_rd_addr;
+  logic                           rrb_wr_en;
+  logic          [     IDX_W-1:0] rrb_wr_addr;
+  sme_data_t                      rrb_wr_data;
+  sme_rrb_kind_e                  rrb_wr_kind;
+  logic                           rrb_hold;
+  logic                           rrb_rd_en;
+  logic          [     IDX_W-1:0] rrb_rd_addr;
 
   // R output
-  logic                         rsp_take;
-  logic                         rsp_valid;
-  logic          [   IDX_W-1:0] rsp_idx;
-  logic                         pick_valid;
-  logic          [ NUM_TRK-1:0] pick_onehot;
-  logic          [   IDX_W-1:0] pick_idx_rsp;
-  logic                         out_valid;
-  logic                         out_new;
-  logic          [   IDX_W-1:0] out_idx;
-  logic                         follow_ok;
-  logic                         follow_valid;
-  logic          [   IDX_W-1:0] follow_idx;
+  logic                           rsp_take;
+  logic                           rsp_valid;
+  logic          [     IDX_W-1:0] rsp_idx;
+  logic                           pick_valid;
+  logic          [   NUM_TRK-1:0] pick_onehot;
+  logic          [     IDX_W-1:0] pick_idx_rsp;
+  logic                           out_valid;
+  logic                           out_new;
+  logic          [     IDX_W-1:0] out_idx;
+  logic                           follow_ok;
+  logic                           follow_valid;
+  logic          [     IDX_W-1:0] follow_idx;
 
   // DRAM return
   always_ff @(posedge clk) begin
@@ -180,14 +241,28 @@ module sme_trk_rdp
     r0_poison <= dram_r_poison;
     r0_xts    <= e_xts[IDX_W'(dram_r_idx)];
     r0_has_tw <= e_has_tw[IDX_W'(dram_r_idx)];
+    r0_gcm    <= e_gcm[IDX_W'(dram_r_idx)];
+    r0_gready <= g_ready[IDX_W'(dram_r_idx)];
     r0_keyid  <= e_keyid[IDX_W'(dram_r_idx)];
     r0_line   <= e_line[IDX_W'(dram_r_idx)];
   end
 
-  assign log_valid           = r0_valid && r0_err;
-  assign log_entry.log_class = r0_poison ? SME_LOG_DATA_POISON : SME_LOG_DRAM_RDERR;
-  assign log_entry.line      = r0_line;
-  assign log_entry.keyid     = r0_keyid;
+  // Controller errors log at once, tag failures wait in a small queue when both come
+  assign r0_log = r0_valid && r0_err;
+  assign tlog_out_ready = !r0_log;
+  assign log_valid = r0_log || tlog_out_valid;
+
+  always_comb begin
+    log_entry = tlog_out;
+    if (r0_log) begin
+      log_entry.log_class = r0_poison ? SME_LOG_DATA_POISON : SME_LOG_DRAM_RDERR;
+      log_entry.line      = r0_line;
+      log_entry.keyid     = r0_keyid;
+    end
+  end
+
+  assign derr_valid = r0_valid && r0_gcm && r0_err;
+  assign derr_idx   = r0_idx;
 
   // Decryption credits. The landing queue plus the decryptions in flight never
   // exceed its depth, so a result that takes the buffer port can always push the
@@ -196,20 +271,25 @@ module sme_trk_rdp
     if (!rst_n) begin
       room_q <= LQ_CNT_W'(LQ_DEPTH);
     end else begin
-      room_q <= room_q - LQ_CNT_W'(cir_load) + LQ_CNT_W'(xts_rd_rsp_valid) - LQ_CNT_W'(lq_push) +
-          LQ_CNT_W'(lq_pop);
+      room_q <= room_q - LQ_CNT_W'(cir_load) - LQ_CNT_W'(gir_load) + LQ_CNT_W'(xts_rd_rsp_valid) +
+          LQ_CNT_W'(gres_valid) - LQ_CNT_W'(lq_push) + LQ_CNT_W'(lq_pop);
     end
   end
 
-  assign credit_ok    = (room_q != '0);
+  assign credit_ok = (room_q != '0);
+  // Both passes share the pad buffer's read port, so a pass that waits holds both
   assign cir_can_load = !cir_valid || xts_rd_ready;
-  assign direct_valid = r0_valid && r0_xts && r0_has_tw && !r0_err && cir_can_load && credit_ok;
-  assign direct_idx   = r0_idx;
+  assign gir_can_load = !gir_valid || gir_go;
+  assign load_ok = cir_can_load && gir_can_load;
+  assign direct_valid = r0_valid && r0_xts && r0_has_tw && !r0_err && load_ok && credit_ok;
+  assign gdirect_valid = r0_valid && r0_gcm && r0_gready && !r0_err && load_ok && credit_ok;
+  assign direct_idx = r0_idx;
 
   // Parked lines wait for the direct path and for the buffers
-  assign rrb_hold     = (out_valid && !r_ready) || (cir_valid && cir_from_rrb && !xts_rd_ready);
-  assign redo_take    = cir_can_load && !direct_valid && credit_ok && !rrb_hold;
-  assign redo_block   = redo_any && redo_take;
+  assign rrb_hold = (out_valid && !r_ready) || (cir_valid && cir_from_rrb && !xts_rd_ready) ||
+      (gir_valid && gir_from_rrb && !gir_go);
+  assign redo_take = load_ok && !direct_valid && !gdirect_valid && credit_ok && !rrb_hold;
+  assign redo_block = redo_any && redo_take;
 
   sme_trk_pick #(
       .N(NUM_TRK)
@@ -218,20 +298,18 @@ module sme_trk_rdp
       .rst_n      (rst_n),
       .req        (req_redo),
       .req_now    (req_redo),
-      .attr       ('0),
+      .attr       (e_gcm),
       .take       (redo_take),
       .pick_valid (redo_valid),
       .pick_onehot(pick_redo),
       .pick_idx   (redo_idx),
-      // No attribute needed
-      /* verilator lint_off PINCONNECTEMPTY */
-      .pick_attr  (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .pick_attr  (redo_gcm),
       .any_q      (redo_any)
   );
 
   // Cipher input register
-  assign cir_load = direct_valid || redo_valid;
+  assign cir_load = direct_valid || (redo_valid && !redo_gcm);
+  assign gir_load = gdirect_valid || (redo_valid && redo_gcm);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -246,7 +324,7 @@ module sme_trk_rdp
       cir_from_rrb <= 1'b0;
       cir_idx      <= r0_idx;
       cir_data     <= r0_data;
-    end else if (redo_valid) begin
+    end else if (redo_valid && !redo_gcm) begin
       cir_from_rrb <= 1'b1;
       cir_idx      <= redo_idx;
     end
@@ -258,32 +336,141 @@ module sme_trk_rdp
   assign xts_rd_data   = cir_from_rrb ? rrb_rd_data : cir_data;
   assign xts_rd_tweaks = ptb_rd_data;
 
-  assign ptb_rd_en     = cir_load;
-  assign ptb_rd_addr   = direct_valid ? r0_idx : redo_idx;
-  assign ptb_free_wr   = cir_can_load && !direct_valid && !redo_block;
+  assign ptb_rd_en     = cir_load || gir_load;
+  assign ptb_rd_addr   = (direct_valid || gdirect_valid) ? r0_idx : redo_idx;
+  assign ptb_free_wr   = load_ok && !direct_valid && !gdirect_valid && !redo_block;
+
+  // GCM check input register. The line's flags are taken at load, when the counter and
+  // slot are known to be in.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gir_valid <= 1'b0;
+    end else begin
+      gir_valid <= gir_load || (gir_valid && !gir_go);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gir_load) begin
+      gir_from_rrb <= !gdirect_valid;
+      gir_idx      <= gdirect_valid ? r0_idx : redo_idx;
+      gir_zero     <= g_zero[gdirect_valid?r0_idx : redo_idx];
+      gir_mfail    <= g_mfail[gdirect_valid?r0_idx : redo_idx];
+      gir_derr     <= g_derr[gdirect_valid?r0_idx : redo_idx];
+    end
+    if (gdirect_valid) begin
+      gir_data <= r0_data;
+    end
+  end
+
+  assign gir_cipher = gir_from_rrb ? rrb_rd_data : gir_data;
+  assign gir_slot_bad = slot_rd_data[SME_MAC_RSVD_BIT] ||
+      (slot_rd_data[SME_MAC_KEYID_LSB+:SME_KEYID_W] != e_keyid[gir_idx]);
+
+  // A hash result must not meet a decryption result at the buffer's write port
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      xts_grants_q <= '0;
+    end else begin
+      xts_grants_q <= {xts_grants_q[XTS_AHEAD-2:0], xts_rd_valid && xts_rd_ready};
+    end
+  end
+
+  assign ghash.req_valid = gir_valid && !xts_grants_q[XTS_AHEAD-1];
+  assign ghash.req_meta = 1'b0;
+  assign ghash.req_keyid = e_keyid[gir_idx];
+  assign ghash.req_internal = 1'b0;
+  assign ghash.req_line = e_line[gir_idx];
+  assign ghash.req_data = gir_cipher;
+  assign ghash.req_mask = mask_rd_data;
+  assign ghash.req_expect = slot_rd_data[SME_TAG_W-1:0];
+  assign ghash.req_entry = GH_ENTRY_W'(gir_idx);
+  assign gir_go = ghash.req_valid && ghash.req_ready;
+
+  // Plaintext and flags wait in a delay ring as deep as the hash
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gd_wr_ptr <= '0;
+    end else if (gd_wr_ptr == GH_DELAY_W'(GH_LAT - 1)) begin
+      gd_wr_ptr <= '0;
+    end else begin
+      gd_wr_ptr <= gd_wr_ptr + 1'b1;
+    end
+  end
+
+  assign gd_rd_ptr = (gd_wr_ptr == GH_DELAY_W'(GH_LAT - 1)) ? '0 : gd_wr_ptr + 1'b1;
+
+  sme_ram_1r1w #(
+      .DEPTH(GH_LAT),
+      .WIDTH(GRES_W)
+  ) u_gcm_delay (
+      .clk    (clk),
+      .wr_en  (gir_go),
+      .wr_addr(gd_wr_ptr),
+      .wr_data({gir_zero, gir_mfail, gir_derr, gir_slot_bad, gir_cipher ^ ptb_rd_data}),
+      .rd_en  (1'b1),
+      .rd_addr(gd_rd_ptr),
+      .rd_data(gd_out)
+  );
+
+  // Tag result. Only the tag failure is logged here; the metadata side logs its own
+  // failures and controller errors were logged on arrival.
+  assign gres_valid = ghash.rsp_valid;
+  assign gres_idx = IDX_W'(ghash.rsp_entry);
+  assign gres_zero = gd_out[GRES_W-1];
+  assign gres_log = !gd_out[GRES_W-1] && !gd_out[GRES_W-2] && !gd_out[GRES_W-3] &&
+      (gd_out[GRES_W-4] || !ghash.rsp_match);
+  assign gres_fail = gd_out[GRES_W-2] || gd_out[GRES_W-3] || gres_log;
+  assign gres_data = (gres_fail || gres_zero) ? '0 : gd_out[SME_DATA_W-1:0];
+
+  assign tlog_in.log_class = SME_LOG_DATA_TAG;
+  assign tlog_in.line = e_line[gres_idx];
+  assign tlog_in.keyid = e_keyid[gres_idx];
+
+  // A tag failure that finds this queue full is dropped, as the log queue would drop it
+  sme_fifo #(
+      .WIDTH(LOG_W),
+      .DEPTH(4)
+  ) u_tlog (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (gres_valid && gres_log),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data  (tlog_in),
+      .out_valid(tlog_out_valid),
+      .out_ready(tlog_out_ready),
+      .out_data (tlog_out),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   // Landing stage
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       r1_valid <= 1'b0;
     end else begin
-      r1_valid <= r0_valid && !direct_valid;
+      r1_valid <= r0_valid && !direct_valid && !gdirect_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     r1_idx  <= r0_idx;
     r1_data <= r0_data;
-    if (r0_err) begin
+    // A GCM line parks even after a controller error, because its entry may still
+    // wait for its counter; the check pass then fails it.
+    if (r0_err && !r0_gcm) begin
       r1_kind <= SME_RRB_ERR;
     end else begin
-      r1_kind <= r0_xts ? SME_RRB_PARK : SME_RRB_DATA;
+      r1_kind <= (r0_xts || r0_gcm) ? SME_RRB_PARK : SME_RRB_DATA;
     end
   end
 
   // Buffer write port, decrypted data first
-  assign lq_pop  = !xts_rd_rsp_valid && lq_head_valid;
-  assign lq_push = r1_valid && (xts_rd_rsp_valid || lq_head_valid);
+  assign lq_pop  = !xts_rd_rsp_valid && !gres_valid && lq_head_valid;
+  assign lq_push = r1_valid && (xts_rd_rsp_valid || gres_valid || lq_head_valid);
 
   sme_trk_lineq #(
       .DEPTH(LQ_DEPTH),
@@ -308,6 +495,10 @@ module sme_trk_rdp
       rrb_wr_addr = IDX_W'(xts_rd_rsp_entry);
       rrb_wr_data = xts_rd_rsp_data;
       rrb_wr_kind = SME_RRB_PLAIN;
+    end else if (gres_valid) begin
+      rrb_wr_addr = gres_idx;
+      rrb_wr_data = gres_data;
+      rrb_wr_kind = gres_fail ? SME_RRB_ERR : SME_RRB_PLAIN;
     end else if (lq_head_valid) begin
       rrb_wr_addr = lq_head[SME_DATA_W+:IDX_W];
       rrb_wr_data = lq_head[SME_DATA_W-1:0];
@@ -317,19 +508,29 @@ module sme_trk_rdp
     end
   end
 
+  // A dropped write takes the event of a cycle without a buffer write and fails like the
+  // read of a partial write
+  assign drop_take = drop_valid && !rrb_wr_en;
+
   // Entries see the write one cycle later, which keeps the lookup off their paths
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rrb_valid <= 1'b0;
     end else begin
-      rrb_valid <= rrb_wr_en;
+      rrb_valid <= rrb_wr_en || drop_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    rrb_idx  <= rrb_wr_addr;
-    rrb_kind <= rrb_wr_kind;
-    rrb_rmw  <= e_rmw[rrb_wr_addr];
+    if (drop_take) begin
+      rrb_idx  <= drop_idx;
+      rrb_kind <= SME_RRB_ERR;
+      rrb_rmw  <= 1'b1;
+    end else begin
+      rrb_idx  <= rrb_wr_addr;
+      rrb_kind <= rrb_wr_kind;
+      rrb_rmw  <= e_rmw[rrb_wr_addr];
+    end
   end
 
   // Buffer read port, parked lines first and R last

@@ -1,7 +1,9 @@
-// Write side of the tracker, with the write data buffer, XTS encryption with its
-// merge for partial lines, and the DRAM write queue. A line is picked only when the
-// queue has a place reserved for it, because the cipher result cannot wait. The
-// queue hands each line to DRAM together with a posted-write slot.
+// Write side of the tracker, with the write data buffer, XTS encryption and GCM pad
+// XOR with their merge for partial lines, and the DRAM write queue. A line is picked
+// only when the queue has a place reserved for it, because the cipher result cannot
+// wait. A GCM line enters the queue when its hash is granted, and its DRAM write waits
+// until its tag is in the MAC slot. The queue hands each line to DRAM together with a
+// posted-write slot.
 module sme_trk_wrp
   import sme_pkg::*;
 #(
@@ -28,6 +30,9 @@ module sme_trk_wrp
     input  logic       [NUM_TRK-1:0] req_wsel_xts,
     input  logic       [NUM_TRK-1:0] req_wsel_rmw,
     input  logic       [NUM_TRK-1:0] req_wsel_fwd,
+    input  logic       [NUM_TRK-1:0] req_wsel_gcm,
+    input  logic       [NUM_TRK-1:0] e_gcm,
+    input  logic       [NUM_TRK-1:0] g_mac_done,
     output logic       [NUM_TRK-1:0] pick_wsel,
 
     // Tweaks as they arrive
@@ -36,15 +41,22 @@ module sme_trk_wrp
     input sme_data_t             tw_rsp_tweaks,
 
     // Buffers shared with the read side
-    input  logic                  ptb_free_wr,
-    output logic                  ptb_rd_en,
-    output logic      [IDX_W-1:0] ptb_rd_addr,
-    input  sme_data_t             ptb_rd_data,
-    input  logic                  rrb_free_wr,
-    output logic                  rrb_rd_en,
-    output logic      [IDX_W-1:0] rrb_rd_addr,
-    input  sme_data_t             rrb_rd_data,
-    output logic                  rmw_block,
+    input  logic                      ptb_free_wr,
+    output logic                      ptb_rd_en,
+    output logic      [    IDX_W-1:0] ptb_rd_addr,
+    input  sme_data_t                 ptb_rd_data,
+    input  logic                      rrb_free_wr,
+    output logic                      rrb_rd_en,
+    output logic      [    IDX_W-1:0] rrb_rd_addr,
+    input  sme_data_t                 rrb_rd_data,
+    output logic                      rmw_block,
+    input  logic      [SME_TAG_W-1:0] mask_rd_data,
+
+    // GCM hash of written lines, and their tags for the MAC slot
+           sme_ghash_if.client                 ghash,
+    output logic                               wtag_valid,
+    output logic               [    IDX_W-1:0] wtag_idx,
+    output logic               [SME_TAG_W-1:0] wtag,
 
     // XTS encryption
     output logic         xts_wr_valid,
@@ -81,6 +93,10 @@ module sme_trk_wrp
   localparam int unsigned WOQ_CNT_W = $clog2(WOQ_DEPTH + 1);
   localparam int unsigned EIR_DEPTH = 2;
   localparam int unsigned EIR_CNT_W = $clog2(EIR_DEPTH + 1);
+  localparam int unsigned GQ_W = IDX_W + SME_DATA_W + SME_TAG_W;
+  localparam int unsigned GQ_DEPTH = 2;
+  localparam int unsigned GQ_CNT_W = $clog2(GQ_DEPTH + 1);
+  localparam int unsigned GH_ENTRY_W = ghash.ENTRY_W;
 
   typedef enum logic [1:0] {
     WSEL_BYP = 2'd0,
@@ -114,6 +130,19 @@ module sme_trk_wrp
   logic                                   x1_valid;
   logic       [                IDX_W-1:0] x1_idx;
   wsel_kind_e                             x1_kind;
+  logic                                   x1_gcm;
+  sme_data_t                              x1_plain;
+
+  // GCM hash input queue
+  logic                                   gq_push;
+  logic                                   gq_out_valid;
+  logic                                   gq_pop;
+  logic       [                 GQ_W-1:0] gq_out;
+  logic       [             GQ_CNT_W-1:0] gq_count;
+  logic                                   gq_ok;
+  logic                                   gcm_ok;
+  logic       [                IDX_W-1:0] gq_idx;
+
   logic                                   x1_byp_hold;
   logic       [SME_STRB_W+SME_DATA_W-1:0] wdb_rd_data;
   sme_strb_t                              wdb_strb;
@@ -159,23 +188,27 @@ module sme_trk_wrp
   // needs the read return buffer and its picker must say so before the pick
   assign eir_ok = ({1'b0, eir_count} + (EIR_CNT_W + 1)'(x1_valid && (x1_kind != WSEL_BYP)) -
                    (EIR_CNT_W + 1)'(eir_out_valid && xts_wr_ready)) < (EIR_CNT_W + 1)'(EIR_DEPTH);
+  assign gq_ok = ({1'b0, gq_count} + (GQ_CNT_W + 1)'(x1_valid && (x1_kind != WSEL_BYP) && x1_gcm) -
+                  (GQ_CNT_W + 1)'(gq_pop)) < (GQ_CNT_W + 1)'(GQ_DEPTH);
   assign xts_ok = eir_ok && ptb_free_wr;
-  assign rmw_ok = xts_ok && rrb_free_wr;
+  assign gcm_ok = gq_ok && ptb_free_wr;
+  assign rmw_ok = xts_ok && gcm_ok && rrb_free_wr;
   assign take = (woq_resv != WOQ_CNT_W'(WOQ_DEPTH)) && !x1_byp_hold;
 
   assign rmw_take = take && rmw_ok;
   assign rmw_block = rmw_any && rmw_take;
   assign line_take = take && !rmw_block && !fwd_valid;
-  assign line_now = req_wsel_byp | (req_wsel_xts & {NUM_TRK{xts_ok}});
+  assign line_now = req_wsel_byp | (req_wsel_xts & {NUM_TRK{xts_ok}}) |
+      (req_wsel_gcm & {NUM_TRK{gcm_ok}});
 
   sme_trk_pick #(
       .N(NUM_TRK)
   ) u_line_pick (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (req_wsel_byp | req_wsel_xts),
+      .req        (req_wsel_byp | req_wsel_xts | req_wsel_gcm),
       .req_now    (line_now),
-      .attr       (req_wsel_xts),
+      .attr       (req_wsel_xts | req_wsel_gcm),
       .take       (line_take),
       .pick_valid (line_valid),
       .pick_onehot(line_onehot),
@@ -233,7 +266,7 @@ module sme_trk_wrp
   assign rrb_rd_addr = rmw_idx;
 
   // Read stage
-  assign x1_byp_hold = x1_valid && (x1_kind == WSEL_BYP) && xts_wr_rsp_valid;
+  assign x1_byp_hold = x1_valid && (x1_kind == WSEL_BYP) && (xts_wr_rsp_valid || gq_pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -248,6 +281,7 @@ module sme_trk_wrp
       x1_idx  <= pick_idx;
       x1_kind <= pick_kind;
       x1_fwd  <= fwd_valid;
+      x1_gcm  <= e_gcm[pick_idx];
     end
   end
 
@@ -257,8 +291,10 @@ module sme_trk_wrp
     end
   end
 
+  assign x1_plain = (x1_kind == WSEL_RMW) ? merged : wdb_data;
+
   // Encryption input
-  assign eir_push = x1_valid && (x1_kind != WSEL_BYP);
+  assign eir_push = x1_valid && (x1_kind != WSEL_BYP) && !x1_gcm;
 
   sme_fifo #(
       .WIDTH(EIR_W),
@@ -268,23 +304,56 @@ module sme_trk_wrp
       .rst_n(rst_n),
       .in_valid(eir_push),
       .in_ready(eir_in_ready),
-      .in_data({
-        x1_idx,
-        e_keyid[x1_idx],
-        (x1_kind == WSEL_RMW) ? merged : wdb_data,
-        x1_fwd ? fwd_tweaks : ptb_rd_data
-      }),
+      .in_data({x1_idx, e_keyid[x1_idx], x1_plain, x1_fwd ? fwd_tweaks : ptb_rd_data}),
       .out_valid(eir_out_valid),
       .out_ready(xts_wr_ready),
       .out_data(eir_out),
       .count(eir_count)
   );
 
-  assign xts_wr_valid  = eir_out_valid;
-  assign xts_wr_entry  = SME_TRK_IDX_W'(eir_out[EIR_W-1-:IDX_W]);
-  assign xts_wr_keyid  = eir_out[2*SME_DATA_W+:SME_KEYID_W];
-  assign xts_wr_data   = eir_out[SME_DATA_W+:SME_DATA_W];
+  assign xts_wr_valid = eir_out_valid;
+  assign xts_wr_entry = SME_TRK_IDX_W'(eir_out[EIR_W-1-:IDX_W]);
+  assign xts_wr_keyid = eir_out[2*SME_DATA_W+:SME_KEYID_W];
+  assign xts_wr_data = eir_out[SME_DATA_W+:SME_DATA_W];
   assign xts_wr_tweaks = eir_out[SME_DATA_W-1:0];
+
+  // GCM ciphertext and its hash. The line goes to the DRAM write queue when its hash is
+  // granted, and never in a cycle that an XTS result takes the queue.
+  assign gq_push = x1_valid && (x1_kind != WSEL_BYP) && x1_gcm;
+
+  sme_fifo #(
+      .WIDTH(GQ_W),
+      .DEPTH(GQ_DEPTH)
+  ) u_gq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (gq_push),
+      // Picks are gated by the queue's room
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data  ({x1_idx, x1_plain ^ ptb_rd_data, mask_rd_data}),
+      .out_valid(gq_out_valid),
+      .out_ready(gq_pop),
+      .out_data (gq_out),
+      .count    (gq_count)
+  );
+
+  assign gq_idx = gq_out[GQ_W-1-:IDX_W];
+  assign ghash.req_valid = gq_out_valid && !xts_wr_rsp_valid;
+  assign ghash.req_meta = 1'b0;
+  assign ghash.req_keyid = e_keyid[gq_idx];
+  assign ghash.req_internal = 1'b0;
+  assign ghash.req_line = e_line[gq_idx];
+  assign ghash.req_data = gq_out[SME_TAG_W+:SME_DATA_W];
+  assign ghash.req_mask = gq_out[SME_TAG_W-1:0];
+  assign ghash.req_expect = '0;
+  assign ghash.req_entry = GH_ENTRY_W'(gq_idx);
+  assign gq_pop = ghash.req_valid && ghash.req_ready;
+
+  assign wtag_valid = ghash.rsp_valid;
+  assign wtag_idx = IDX_W'(ghash.rsp_entry);
+  assign wtag = ghash.rsp_tag;
 
   // DRAM write queue, cipher results first because they cannot wait
   always_comb begin
@@ -293,6 +362,9 @@ module sme_trk_wrp
     if (xts_wr_rsp_valid) begin
       woq_push      = 1'b1;
       woq_push_data = {IDX_W'(xts_wr_rsp_entry), {SME_STRB_W{1'b1}}, xts_wr_rsp_data};
+    end else if (gq_pop) begin
+      woq_push      = 1'b1;
+      woq_push_data = {gq_idx, {SME_STRB_W{1'b1}}, gq_out[SME_TAG_W+:SME_DATA_W]};
     end else if (x1_valid && (x1_kind == WSEL_BYP)) begin
       woq_push = 1'b1;
     end
@@ -320,15 +392,16 @@ module sme_trk_wrp
     end
   end
 
-  assign woq_head_idx  = woq_head[WOQ_W-1-:IDX_W];
-  assign dram_w_valid  = woq_head_valid && slot_avail;
-  assign dram_w_idx    = SME_DRAM_IDX_W'(slot_idx);
-  assign dram_w_line   = e_line[woq_head_idx];
-  assign dram_w_data   = woq_head[SME_DATA_W-1:0];
-  assign dram_w_strb   = woq_head[SME_DATA_W+:SME_STRB_W];
+  assign woq_head_idx = woq_head[WOQ_W-1-:IDX_W];
+  assign dram_w_valid  = woq_head_valid && slot_avail &&
+      (!e_gcm[woq_head_idx] || g_mac_done[woq_head_idx]);
+  assign dram_w_idx = SME_DRAM_IDX_W'(slot_idx);
+  assign dram_w_line = e_line[woq_head_idx];
+  assign dram_w_data = woq_head[SME_DATA_W-1:0];
+  assign dram_w_strb = woq_head[SME_DATA_W+:SME_STRB_W];
   assign dram_w_poison = e_poison[woq_head_idx];
-  assign woq_pop       = dram_w_valid && dram_w_ready;
-  assign post_valid    = woq_pop;
-  assign post_idx      = woq_head_idx;
+  assign woq_pop = dram_w_valid && dram_w_ready;
+  assign post_valid = woq_pop;
+  assign post_idx = woq_head_idx;
 
 endmodule
