@@ -22,9 +22,6 @@ rtl/if/sme_inval_if.sv
 rtl/if/sme_walk_if.sv
 rtl/common/sme_ram_1r1w.sv
 rtl/common/sme_fifo.sv
-rtl/common/sme_aes_idle.sv
-rtl/common/sme_ghash_idle.sv
-rtl/common/sme_meta_idle.sv
 rtl/axi_in/sme_axi_in_skid.sv
 rtl/axi_in/sme_axi_in_decode.sv
 rtl/axi_in/sme_axi_in_check.sv
@@ -37,6 +34,7 @@ rtl/trk/sme_trk_link.sv
 rtl/trk/sme_trk_pwt.sv
 rtl/trk/sme_trk_bq.sv
 rtl/trk/sme_trk_ent.sv
+rtl/trk/sme_trk_gcm.sv
 rtl/trk/sme_trk_rdp.sv
 rtl/trk/sme_trk_wrp.sv
 rtl/trk/sme_trk.sv

@@ -196,17 +196,23 @@ module sme_top
       .NUM_KEYS(NUM_KEYS),
       .NUM_TRK (NUM_TRK)
   ) u_trk (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .run   (run_bus),
-      .cfg   (cfg_bus),
-      .rd_req(rd_req_bus),
-      .wr_req(wr_req_bus),
-      .rsp   (rsp_bus),
-      .keyctl(keyctl_bus),
-      .xts   (xts_bus),
-      .dram  (dram_data_bus),
-      .log   (log_trk_bus)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .run     (run_bus),
+      .cfg     (cfg_bus),
+      .rd_req  (rd_req_bus),
+      .wr_req  (wr_req_bus),
+      .rsp     (rsp_bus),
+      .keyctl  (keyctl_bus),
+      .xts     (xts_bus),
+      .meta    (meta_bus),
+      .gcm_rd  (aes_gcm_rd_bus),
+      .gcm_wr  (aes_gcm_wr_bus),
+      .mask    (aes_mask_bus),
+      .ghash_rd(ghash_trk_rd_bus),
+      .ghash_wr(ghash_trk_wr_bus),
+      .dram    (dram_data_bus),
+      .log     (log_trk_bus)
   );
 
   // Key table
@@ -379,12 +385,5 @@ module sme_top
       .log  (log_meta_bus)
   );
 
-  // Shares not yet in use
-  sme_meta_idle u_meta_trk_idle (.meta(meta_bus));
-  sme_aes_idle u_gcm_rd_idle (.aes(aes_gcm_rd_bus));
-  sme_aes_idle u_gcm_wr_idle (.aes(aes_gcm_wr_bus));
-  sme_aes_idle u_mask_idle (.aes(aes_mask_bus));
-  sme_ghash_idle u_ghash_trk_rd_idle (.ghash(ghash_trk_rd_bus));
-  sme_ghash_idle u_ghash_trk_wr_idle (.ghash(ghash_trk_wr_bus));
 
 endmodule
