@@ -567,10 +567,15 @@ aligned to a quarter of it, and the carve-out does not overlap the region.
 
 The error log is a 16-entry queue of line-aligned addresses. An entry is in
 the queue at most 16 cycles after the response that reports its failure, or
-after the DRAM B for a write error. When two units log in one cycle, the
-slave port's entry goes first. An entry that finds the queue full is lost,
-counted in SME_LOG_STATUS and flagged by LOG_OVERFLOW, without setting LOG. A
-pop in the same cycle does not make room for it. While the queue is empty
+after the DRAM B for a write error, while no other failure waits for the log.
+Failures of data lines reach the queue one per clock, and a failed line keeps
+its tracker entry (for a posted write, its write slot) until its entry has
+been passed on. A burst of failures can slow the acceptance of new requests,
+but every failure ends either in the queue or in the lost count. When two
+units log in one cycle, the slave port's entry goes first. An entry that
+finds the queue full is lost, counted in SME_LOG_STATUS and flagged by
+LOG_OVERFLOW, without setting LOG. A pop in the same cycle does not make room
+for it. While the queue is empty
 the head registers read 0, and a pop is ignored. ``irq`` is the OR over the
 bits of SME_IRQ_STATUS AND SME_IRQ_ENABLE, one cycle later. A new event wins
 over a write-1-to-clear of its bit in the same cycle.

@@ -37,6 +37,7 @@ rtl/trk/sme_trk_bq.sv
 rtl/trk/sme_trk_ent.sv
 rtl/trk/sme_trk_rdp.sv
 rtl/trk/sme_trk_wrp.sv
+rtl/trk/sme_trk_log.sv
 rtl/trk/sme_trk.sv
 rtl/keys/sme_keys_sbox.sv
 rtl/keys/sme_keys_expand.sv

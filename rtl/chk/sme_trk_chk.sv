@@ -53,18 +53,25 @@ module sme_trk_chk
     input logic [$clog2(WOQ_DEPTH+1)-1:0] woq_resv,
     input logic                           eir_push,
     input logic                           eir_in_ready,
-    input logic [                    1:0] log_in_ready,
+    input logic [            NUM_TRK-1:0] log_rd_wait,
+    input logic [            NUM_TRK-1:0] log_rd_held,
+    input logic [            NUM_PWT-1:0] log_wr_wait,
+    input logic                           log_rd_fail,
+    input logic [              IDX_W-1:0] log_rd_fail_idx,
+    input logic                           log_wr_fail,
+    input logic [              PWT_W-1:0] log_wr_fail_slot,
     input logic                           bq_open
 );
 
-  logic [NUM_TRK-1:0] entry_valid;
-  logic [NUM_TRK-1:0] entry_busy;
-  logic [  IDX_W-1:0] dram_r_entry;
-  logic [  IDX_W-1:0] dram_ar_entry;
-  logic [  IDX_W-1:0] tw_rsp_entry;
-  logic [  IDX_W-1:0] rd_rsp_entry;
-  logic [  IDX_W-1:0] wr_rsp_entry;
-  logic [  PWT_W-1:0] dram_b_slot;
+  logic        [NUM_TRK-1:0] entry_valid;
+  logic        [NUM_TRK-1:0] entry_busy;
+  logic        [  IDX_W-1:0] dram_r_entry;
+  logic        [  IDX_W-1:0] dram_ar_entry;
+  logic        [  IDX_W-1:0] tw_rsp_entry;
+  logic        [  IDX_W-1:0] rd_rsp_entry;
+  logic        [  IDX_W-1:0] wr_rsp_entry;
+  logic        [  PWT_W-1:0] dram_b_slot;
+  int unsigned               held_count;
 
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
@@ -81,6 +88,7 @@ module sme_trk_chk
   assign rd_rsp_entry  = IDX_W'(xts.rd_rsp_entry);
   assign wr_rsp_entry  = IDX_W'(xts.wr_rsp_entry);
   assign dram_b_slot   = PWT_W'(dram.b_idx);
+  assign held_count    = $countones(log_rd_held);
 
   default clocking @(posedge clk);
   endclocking
@@ -174,9 +182,11 @@ module sme_trk_chk
   a_xts_full_strobes :
   assert property (dram.w_valid && e_xts[post_idx] |-> dram.w_strb == '1);
 
-  // Entries are either free or in use
+  // Entries are free, in use, or held for their log record
   a_entry_count :
-  assert property (32'(free_count) + 32'($countones(entry_valid)) == NUM_TRK);
+  assert property (32'(free_count) + 32'($countones(entry_valid)) + held_count == NUM_TRK);
+  a_log_held_free :
+  assert property ((log_rd_held & entry_valid) == '0);
 
   // A new request has at most one predecessor per chain
   a_link_rd_one :
@@ -215,9 +225,15 @@ module sme_trk_chk
   a_rmw_xts :
   assert property ((e_rmw & ~e_xts & entry_valid) == '0);
 
-  // Log entries lost inside the tracker
-  c_log_drop :
-  cover property ((log_in_ready != 2'b11));
+  // A failed line has at most one record waiting
+  a_log_rd_once :
+  assert property (log_rd_fail |-> !log_rd_wait[log_rd_fail_idx] && !log_rd_held[log_rd_fail_idx]);
+  a_log_wr_once :
+  assert property (log_wr_fail |-> !log_wr_wait[log_wr_fail_slot]);
+
+  // Lines held back for the log
+  c_log_held :
+  cover property (log_rd_held != '0);
 
 endmodule
 
@@ -227,45 +243,51 @@ bind sme_trk sme_trk_chk #(
     .LQ_DEPTH (LQ_DEPTH),
     .WOQ_DEPTH(WOQ_DEPTH)
 ) u_trk_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .run           (run),
-    .rd_req        (rd_req),
-    .wr_req        (wr_req),
-    .rsp           (rsp),
-    .keyctl        (keyctl),
-    .xts           (xts),
-    .dram          (dram),
-    .e_state       (e_state),
-    .e_keyid       (e_keyid),
-    .e_xts         (e_xts),
-    .e_rmw         (e_rmw),
-    .e_tw_pend     (e_tw_pend),
-    .req_tw        (req_tw),
-    .p_valid       (p_valid),
-    .free_count    (free_count),
-    .link_rd_valid (link_rd_valid),
-    .link_rd_lpred (link_rd_lpred),
-    .link_rd_ppred (link_rd_ppred),
-    .link_rd_ipred (link_rd_ipred),
-    .link_wr_valid (link_wr_valid),
-    .link_wr_head  (link_wr_head),
-    .link_wr_lpred (link_wr_lpred),
-    .link_wr_ppred (link_wr_ppred),
-    .link_wr_ipred (link_wr_ipred),
-    .post_valid    (post_valid),
-    .post_idx      (post_idx),
-    .lq_push       (u_rdp.lq_push),
-    .lq_pop        (u_rdp.lq_pop),
-    .lq_head_valid (u_rdp.lq_head_valid),
-    .lq_count      (u_rdp.lq_count),
-    .woq_push      (u_wrp.woq_push),
-    .woq_pop       (u_wrp.woq_pop),
-    .woq_head_valid(u_wrp.woq_head_valid),
-    .woq_count     (u_wrp.woq_count),
-    .woq_resv      (u_wrp.woq_resv),
-    .eir_push      (u_wrp.eir_push),
-    .eir_in_ready  (u_wrp.eir_in_ready),
-    .log_in_ready  (log_in_ready),
-    .bq_open       (u_bq.open_q)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .run             (run),
+    .rd_req          (rd_req),
+    .wr_req          (wr_req),
+    .rsp             (rsp),
+    .keyctl          (keyctl),
+    .xts             (xts),
+    .dram            (dram),
+    .e_state         (e_state),
+    .e_keyid         (e_keyid),
+    .e_xts           (e_xts),
+    .e_rmw           (e_rmw),
+    .e_tw_pend       (e_tw_pend),
+    .req_tw          (req_tw),
+    .p_valid         (p_valid),
+    .free_count      (free_count),
+    .link_rd_valid   (link_rd_valid),
+    .link_rd_lpred   (link_rd_lpred),
+    .link_rd_ppred   (link_rd_ppred),
+    .link_rd_ipred   (link_rd_ipred),
+    .link_wr_valid   (link_wr_valid),
+    .link_wr_head    (link_wr_head),
+    .link_wr_lpred   (link_wr_lpred),
+    .link_wr_ppred   (link_wr_ppred),
+    .link_wr_ipred   (link_wr_ipred),
+    .post_valid      (post_valid),
+    .post_idx        (post_idx),
+    .lq_push         (u_rdp.lq_push),
+    .lq_pop          (u_rdp.lq_pop),
+    .lq_head_valid   (u_rdp.lq_head_valid),
+    .lq_count        (u_rdp.lq_count),
+    .woq_push        (u_wrp.woq_push),
+    .woq_pop         (u_wrp.woq_pop),
+    .woq_head_valid  (u_wrp.woq_head_valid),
+    .woq_count       (u_wrp.woq_count),
+    .woq_resv        (u_wrp.woq_resv),
+    .eir_push        (u_wrp.eir_push),
+    .eir_in_ready    (u_wrp.eir_in_ready),
+    .log_rd_wait     (u_log.rd_wait_q),
+    .log_rd_held     (u_log.rd_held_q),
+    .log_wr_wait     (u_log.wr_wait_q),
+    .log_rd_fail     (log_rd_valid),
+    .log_rd_fail_idx (log_rd_idx),
+    .log_wr_fail     (log_wr_valid),
+    .log_wr_fail_slot(log_wr_slot),
+    .bq_open         (u_bq.open_q)
 );

@@ -35,7 +35,6 @@ module sme_trk
   localparam int unsigned PWT_W = $clog2(NUM_PWT);
   localparam int unsigned BQ_W = $clog2(NUM_BQ);
   localparam int unsigned FREE_CNT_W = $clog2(NUM_TRK + 1);
-  localparam int unsigned LOG_W = $bits(sme_trk_log_t);
 
   // Entry state
   sme_trk_st_e [NUM_TRK-1:0] e_state;
@@ -84,8 +83,8 @@ module sme_trk
   // Acceptance
   logic [FREE_CNT_W-1:0] free_count;
   logic [1:0][IDX_W-1:0] free_head;
-  logic [2:0] free_push;
-  logic [2:0][IDX_W-1:0] free_push_idx;
+  logic [3:0] free_push;
+  logic [3:0][IDX_W-1:0] free_push_idx;
   logic rd_acc;
   logic wr_acc;
   logic wr_alloc;
@@ -180,17 +179,18 @@ module sme_trk
 
   // Log
   logic log_rd_valid;
-  sme_trk_log_t log_rd;
+  logic [IDX_W-1:0] log_rd_idx;
+  logic log_rd_poison;
   logic log_wr_valid;
-  sme_trk_log_t log_wr;
-  logic [1:0] log_in_ready;
-  logic [1:0] log_out_valid;
-  logic [1:0] log_out_ready;
-  logic [1:0][LOG_W-1:0] log_out;
-  logic log_turn_q;
-  logic log_sel;
-  logic log_valid_q;
-  sme_trk_log_t log_q;
+  logic [PWT_W-1:0] log_wr_slot;
+  sme_keyid_t [NUM_PWT-1:0] p_keyid;
+  logic [1:0] finish_free;
+  logic rd_release_valid;
+  logic [IDX_W-1:0] rd_release_idx;
+  logic wr_release_valid;
+  logic [PWT_W-1:0] wr_release_slot;
+  logic log_valid;
+  sme_trk_log_t log_entry;
 
   // Key drain
   logic [NUM_TRK-1:0] busy_vec;
@@ -219,12 +219,13 @@ module sme_trk
   assign rd_idx = free_head[0];
   assign wr_idx = rd_acc ? free_head[1] : free_head[0];
 
-  assign free_push = {fail_valid, post_valid, rsp_done_valid};
-  assign free_push_idx = {fail_idx, post_idx, rsp_done_idx};
+  // Failed lines whose log record waits are released later by the log
+  assign free_push = {rd_release_valid, finish_free[1], post_valid, finish_free[0]};
+  assign free_push_idx = {rd_release_idx, fail_idx, post_idx, rsp_done_idx};
 
   sme_trk_idxq #(
       .DEPTH     (NUM_TRK),
-      .PUSH      (3),
+      .PUSH      (4),
       .POP       (2),
       .RESET_FULL(1'b1)
   ) u_free (
@@ -478,14 +479,17 @@ module sme_trk
       .b_valid        (dram.b_valid),
       .b_idx          (dram.b_idx),
       .b_resp         (dram.b_resp),
+      .release_valid  (wr_release_valid),
+      .release_slot   (wr_release_slot),
       .p_valid        (p_valid),
       .p_line         (p_line),
+      .p_keyid        (p_keyid),
       .p_has_succ     (p_has_succ),
       .fin_now        (fin_p),
       .wake_valid     (pwt_wake_valid),
       .wake_idx       (pwt_wake_idx),
-      .log_valid      (log_wr_valid),
-      .log_entry      (log_wr)
+      .fail_valid     (log_wr_valid),
+      .fail_slot      (log_wr_slot)
   );
 
   // DRAM reads. Plain reads go in the order they became ready and partial writes by
@@ -640,7 +644,6 @@ module sme_trk
       .e_err           (e_err),
       .e_reject        (e_reject),
       .e_keyid         (e_keyid),
-      .e_line          (e_line),
       .e_axi_id        (e_axi_id),
       .req_redo        (req_redo),
       .req_rsp         (req_rsp),
@@ -684,8 +687,9 @@ module sme_trk
       .r_resp          (rsp.r_resp),
       .r_last          (rsp.r_last),
       .r_poison        (rsp.r_poison),
-      .log_valid       (log_rd_valid),
-      .log_entry       (log_rd)
+      .fail_valid      (log_rd_valid),
+      .fail_idx        (log_rd_idx),
+      .fail_poison     (log_rd_poison)
   );
 
   // Write side
@@ -742,50 +746,37 @@ module sme_trk
       .post_idx        (post_idx)
   );
 
-  // Log, one small queue per source taken in turn
-  for (genvar k = 0; k < 2; k++) begin : g_log
-    sme_fifo #(
-        .WIDTH(LOG_W),
-        .DEPTH(4)
-    ) u_log_fifo (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid ((k == 0) ? log_rd_valid : log_wr_valid),
-        .in_ready (log_in_ready[k]),
-        .in_data  ((k == 0) ? log_rd : log_wr),
-        .out_valid(log_out_valid[k]),
-        .out_ready(log_out_ready[k]),
-        .out_data (log_out[k]),
-        // An entry that finds the queue full is dropped, which the checker covers
-        /* verilator lint_off PINCONNECTEMPTY */
-        .count    ()
-        /* verilator lint_on PINCONNECTEMPTY */
-    );
-  end
+  // Log
+  sme_trk_log #(
+      .NUM_TRK(NUM_TRK),
+      .NUM_PWT(NUM_PWT)
+  ) u_log (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_fail_valid   (log_rd_valid),
+      .rd_fail_idx     (log_rd_idx),
+      .rd_fail_poison  (log_rd_poison),
+      .e_line          (e_line),
+      .e_keyid         (e_keyid),
+      .finish_valid    ({fail_valid, rsp_done_valid}),
+      .finish_idx      ({fail_idx, rsp_done_idx}),
+      .free_valid      (finish_free),
+      .rd_release_valid(rd_release_valid),
+      .rd_release_idx  (rd_release_idx),
+      .wr_fail_valid   (log_wr_valid),
+      .wr_fail_slot    (log_wr_slot),
+      .p_line          (p_line),
+      .p_keyid         (p_keyid),
+      .wr_release_valid(wr_release_valid),
+      .wr_release_slot (wr_release_slot),
+      .log_valid       (log_valid),
+      .log_entry       (log_entry)
+  );
 
-  assign log_sel = log_out_valid[1] && (!log_out_valid[0] || log_turn_q);
-  assign log_out_ready = log_sel ? 2'b10 : {1'b0, log_out_valid[0]};
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      log_valid_q <= 1'b0;
-      log_turn_q  <= 1'b0;
-    end else begin
-      log_valid_q <= |log_out_valid;
-      if (|log_out_valid) begin
-        log_turn_q <= !log_sel;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    log_q <= log_out[log_sel];
-  end
-
-  assign log.valid     = log_valid_q;
-  assign log.log_class = log_q.log_class;
-  assign log.line      = log_q.line;
-  assign log.keyid     = log_q.keyid;
+  assign log.valid     = log_valid;
+  assign log.log_class = log_entry.log_class;
+  assign log.line      = log_entry.line;
+  assign log.keyid     = log_entry.keyid;
 
   // Key drain. The entry scan is a cycle old, so lines accepted in the last two
   // cycles and a key ID that has just changed count as busy on their own.

@@ -1,9 +1,9 @@
 // Posted-write table. A write line takes a slot when its data is handed to DRAM and
 // keeps its line until the DRAM B, so later requests to that line still wait on it.
 // The slot is the write's DRAM index, and its forward link wakes the next request.
+// A slot whose B failed goes back to the free list only once its log record is out.
 module sme_trk_pwt
   import sme_pkg::*;
-  import sme_trk_pkg::*;
 #(
     parameter  int unsigned NUM_TRK = 128,
     parameter  int unsigned NUM_PWT = 128,
@@ -35,38 +35,42 @@ module sme_trk_pwt
     input sme_dram_idx_t b_idx,
     input sme_resp_e     b_resp,
 
-    output logic         [NUM_PWT-1:0] p_valid,
-    output sme_line_t    [NUM_PWT-1:0] p_line,
-    output logic         [NUM_PWT-1:0] p_has_succ,
-    output logic         [NUM_PWT-1:0] fin_now,
-    output logic                       wake_valid,
-    output logic         [  IDX_W-1:0] wake_idx,
-    output logic                       log_valid,
-    output sme_trk_log_t               log_entry
+    // Slot held for its log record until released
+    input logic             release_valid,
+    input logic [PWT_W-1:0] release_slot,
+
+    output logic       [NUM_PWT-1:0] p_valid,
+    output sme_line_t  [NUM_PWT-1:0] p_line,
+    output sme_keyid_t [NUM_PWT-1:0] p_keyid,
+    output logic       [NUM_PWT-1:0] p_has_succ,
+    output logic       [NUM_PWT-1:0] fin_now,
+    output logic                     wake_valid,
+    output logic       [  IDX_W-1:0] wake_idx,
+    output logic                     fail_valid,
+    output logic       [  PWT_W-1:0] fail_slot
 );
 
   localparam int unsigned CNT_W = $clog2(NUM_PWT + 1);
 
-  sme_keyid_t [NUM_PWT-1:0]            keyid_q;
-  logic       [NUM_PWT-1:0][IDX_W-1:0] succ_q;
-  logic       [  CNT_W-1:0]            free_count;
-  logic       [        0:0][PWT_W-1:0] free_head;
+  logic [NUM_PWT-1:0][IDX_W-1:0] succ_q;
+  logic [  CNT_W-1:0]            free_count;
+  logic [        0:0][PWT_W-1:0] free_head;
 
-  logic                                b1_valid;
-  logic       [  PWT_W-1:0]            b1_slot;
-  logic                                b1_err;
+  logic                          b1_valid;
+  logic [  PWT_W-1:0]            b1_slot;
+  logic                          b1_err;
 
   // Free slots
   sme_trk_idxq #(
       .DEPTH     (NUM_PWT),
-      .PUSH      (1),
+      .PUSH      (2),
       .POP       (1),
       .RESET_FULL(1'b1)
   ) u_free (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(b1_valid),
-      .push_idx  (b1_slot),
+      .push_valid({release_valid, b1_valid && !b1_err}),
+      .push_idx  ({release_slot, b1_slot}),
       .pop_count (post_valid),
       .head      (free_head),
       .count     (free_count)
@@ -96,12 +100,10 @@ module sme_trk_pwt
     end
   end
 
-  assign wake_valid          = b1_valid && p_has_succ[b1_slot];
-  assign wake_idx            = succ_q[b1_slot];
-  assign log_valid           = b1_valid && b1_err;
-  assign log_entry.log_class = SME_LOG_DRAM_WRERR;
-  assign log_entry.line      = p_line[b1_slot];
-  assign log_entry.keyid     = keyid_q[b1_slot];
+  assign wake_valid = b1_valid && p_has_succ[b1_slot];
+  assign wake_idx   = succ_q[b1_slot];
+  assign fail_valid = b1_valid && b1_err;
+  assign fail_slot  = b1_slot;
 
   // Slots
   always_ff @(posedge clk) begin
@@ -127,7 +129,7 @@ module sme_trk_pwt
     for (int s = 0; s < NUM_PWT; s++) begin
       if (post_valid && (slot_idx == PWT_W'(s))) begin
         p_line[s]  <= post_line;
-        keyid_q[s] <= post_keyid;
+        p_keyid[s] <= post_keyid;
         succ_q[s]  <= post_succ;
       end else if (lpred_rd[s]) begin
         succ_q[s] <= rd_idx;

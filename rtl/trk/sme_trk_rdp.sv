@@ -34,7 +34,6 @@ module sme_trk_rdp
     input logic        [NUM_TRK-1:0]            e_err,
     input logic        [NUM_TRK-1:0]            e_reject,
     input sme_keyid_t  [NUM_TRK-1:0]            e_keyid,
-    input sme_line_t   [NUM_TRK-1:0]            e_line,
     input sme_axi_id_t [NUM_TRK-1:0]            e_axi_id,
     input logic        [NUM_TRK-1:0]            req_redo,
     input logic        [NUM_TRK-1:0]            req_rsp,
@@ -92,9 +91,10 @@ module sme_trk_rdp
     output logic        r_last,
     output logic        r_poison,
 
-    // Read errors for the log
-    output logic         log_valid,
-    output sme_trk_log_t log_entry
+    // Failed reads for the log
+    output logic             fail_valid,
+    output logic [IDX_W-1:0] fail_idx,
+    output logic             fail_poison
 );
 
   localparam int unsigned LQ_W = SME_DATA_W + IDX_W + 2;
@@ -108,8 +108,6 @@ module sme_trk_rdp
   logic                         r0_poison;
   logic                         r0_xts;
   logic                         r0_has_tw;
-  sme_keyid_t                   r0_keyid;
-  sme_line_t                    r0_line;
 
   // Landing stage
   logic                         r1_valid;
@@ -180,14 +178,11 @@ module sme_trk_rdp
     r0_poison <= dram_r_poison;
     r0_xts    <= e_xts[IDX_W'(dram_r_idx)];
     r0_has_tw <= e_has_tw[IDX_W'(dram_r_idx)];
-    r0_keyid  <= e_keyid[IDX_W'(dram_r_idx)];
-    r0_line   <= e_line[IDX_W'(dram_r_idx)];
   end
 
-  assign log_valid           = r0_valid && r0_err;
-  assign log_entry.log_class = r0_poison ? SME_LOG_DATA_POISON : SME_LOG_DRAM_RDERR;
-  assign log_entry.line      = r0_line;
-  assign log_entry.keyid     = r0_keyid;
+  assign fail_valid  = r0_valid && r0_err;
+  assign fail_idx    = r0_idx;
+  assign fail_poison = r0_poison;
 
   // Decryption credits. The landing queue plus the decryptions in flight never
   // exceed its depth, so a result that takes the buffer port can always push the
