@@ -44,8 +44,13 @@ Slave port (``sme_axi_in``)
 ---------------------------
 
 An AR or AW is checked for shape, area and lockdown in its handshake cycle,
-waits in a two-entry slice, takes its key ID's mode from the key table's mode
-flops, and is cut into one line request per clock. A refused burst still
+waits in a two-entry input register, takes its key ID's mode from the key
+table's mode flops, and is cut into one line request per clock. The register
+takes a burst whenever it has room, so AxREADY depends only on its own state
+and on run, never on an input. A burst taken while its key ID is being
+updated is marked and stays at the head without counting towards the drain.
+The mark clears in the first clock the update no longer holds that key ID,
+and the burst then goes on under the new state. A refused burst still
 becomes its full number of lines, marked refused, so the tracker can answer
 every beat in the right place of its ID's order without a side path.
 

@@ -421,17 +421,19 @@ Keys under traffic
 
 A COMMIT or ZEROIZE of key ID K takes effect as follows:
 
-#. The slave port finishes splitting any burst of K it has already accepted,
-   and accepts no new AR or AW of K. An AR or AW of K that is waiting blocks
-   its channel, so requests behind it wait as well.
+#. The slave port finishes splitting any burst of K it has already accepted.
+   It still takes an AR or AW of K into the two-entry input register of its
+   channel, but such a burst is not accepted yet and waits there, so requests
+   behind it wait as well.
 #. Every line of K in the engine finishes, including any re-encryption.
 #. The new key material and mode are written and expanded.
 #. The waiting bursts are accepted and checked against the new state, and the
    command responds.
 
 So every burst runs entirely under the state of its acceptance, and no line
-ever uses two keys. A burst of K accepted in the same clock as the command
-runs under the old state. The new state is in place from the clock of the
+ever uses two keys. A burst of K whose AR or AW handshake is in the same
+clock as the command runs under the old state. One whose handshake comes
+later waits as in step 1. The new state is in place from the clock of the
 response, so a burst accepted in that clock or later runs under it.
 ``kp_mode`` is ignored by every command but COMMIT. A burst accepted before the command completes under the
 old key. A burst accepted after the response uses the new one.

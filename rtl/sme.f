@@ -24,6 +24,7 @@ rtl/common/sme_dram_idle.sv
 rtl/common/sme_aes_idle.sv
 rtl/common/sme_hpow_idle.sv
 rtl/axi_in/sme_axi_in_skid.sv
+rtl/axi_in/sme_axi_in_areg.sv
 rtl/axi_in/sme_axi_in_decode.sv
 rtl/axi_in/sme_axi_in_check.sv
 rtl/axi_in/sme_axi_in_split.sv

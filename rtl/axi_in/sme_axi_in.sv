@@ -1,6 +1,6 @@
 // Cache-side AXI4 slave. Each AR or AW is classified for shape and area in its handshake
-// cycle, waits in a two-entry slice, takes its key ID's mode and is cut into one line request
-// per clock. W beats are taken only for the write burst at the head of the AW queue, so every
+// cycle, waits in a two-entry input register (longer while its key ID is being updated),
+// takes its key ID's mode and is cut into one line request per clock. W beats are taken only for the write burst at the head of the AW queue, so every
 // beat becomes one write line. Responses come back through register slices.
 module sme_axi_in
   import sme_pkg::*;
@@ -59,14 +59,17 @@ module sme_axi_in
   localparam int unsigned KEY_IDX_W = (NUM_KEYS > 1) ? $clog2(NUM_KEYS) : 1;
 
   // Read address
-  logic              ar_hold;
+  logic              ar_in_held;
   logic              ar_in_valid;
   logic              ar_in_ready;
   sme_axi_in_addr_t  ar_decoded;
   logic              ar_head_valid;
+  logic              ar_head_held;
   logic              ar_head_ready;
   sme_axi_in_addr_t  ar_head;
   logic              ar_spare_valid;
+  logic              ar_spare_held;
+  logic              ar_burst_valid;
   logic              ar_key_exists;
   sme_mode_e         ar_mode;
   sme_axi_in_burst_t ar_burst;
@@ -88,14 +91,17 @@ module sme_axi_in
   logic              wr_spare_older;
 
   // Write address
-  logic              aw_hold;
+  logic              aw_in_held;
   logic              aw_in_valid;
   logic              aw_in_ready;
   sme_axi_in_addr_t  aw_decoded;
   logic              aw_head_valid;
+  logic              aw_head_held;
   logic              aw_head_ready;
   sme_axi_in_addr_t  aw_head;
   logic              aw_spare_valid;
+  logic              aw_spare_held;
+  logic              aw_burst_valid;
   logic              aw_key_exists;
   sme_mode_e         aw_mode;
   sme_axi_in_burst_t aw_burst;
@@ -142,9 +148,9 @@ module sme_axi_in
   // verilator lint_on UNUSEDSIGNAL
 
   // Read address acceptance
-  assign ar_hold       = keyctl.hold_valid && (s_axi_aruser == keyctl.hold_keyid);
-  assign ar_in_valid   = s_axi_arvalid && run.run && !ar_hold;
-  assign s_axi_arready = ar_in_ready && run.run && !ar_hold;
+  assign ar_in_held    = keyctl.hold_valid && (s_axi_aruser == keyctl.hold_keyid);
+  assign ar_in_valid   = s_axi_arvalid && run.run;
+  assign s_axi_arready = ar_in_ready && run.run;
 
   sme_axi_in_decode u_ar_decode (
       .id     (s_axi_arid),
@@ -158,25 +164,29 @@ module sme_axi_in
       .decoded(ar_decoded)
   );
 
-  sme_axi_in_skid #(
-      .ENTRY_T(sme_axi_in_addr_t)
-  ) u_ar_slice (
+  sme_axi_in_areg u_ar_slice (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (ar_in_valid),
       .in_ready   (ar_in_ready),
       .in_data    (ar_decoded),
-      .out_valid  (ar_head_valid),
+      .in_held    (ar_in_held),
+      .hold_valid (keyctl.hold_valid),
+      .hold_keyid (keyctl.hold_keyid),
+      .out_valid  (ar_burst_valid),
       .out_ready  (ar_head_ready),
       .out_data   (ar_head),
+      .head_valid (ar_head_valid),
+      .head_held  (ar_head_held),
       .spare_valid(ar_spare_valid),
-      .spare_data (ar_spare)
+      .spare_data (ar_spare),
+      .spare_held (ar_spare_held)
   );
 
   // Write address acceptance
-  assign aw_hold       = keyctl.hold_valid && (s_axi_awuser == keyctl.hold_keyid);
-  assign aw_in_valid   = s_axi_awvalid && run.run && !aw_hold;
-  assign s_axi_awready = aw_in_ready && run.run && !aw_hold;
+  assign aw_in_held    = keyctl.hold_valid && (s_axi_awuser == keyctl.hold_keyid);
+  assign aw_in_valid   = s_axi_awvalid && run.run;
+  assign s_axi_awready = aw_in_ready && run.run;
 
   sme_axi_in_decode u_aw_decode (
       .id     (s_axi_awid),
@@ -190,22 +200,26 @@ module sme_axi_in
       .decoded(aw_decoded)
   );
 
-  sme_axi_in_skid #(
-      .ENTRY_T(sme_axi_in_addr_t)
-  ) u_aw_slice (
+  sme_axi_in_areg u_aw_slice (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (aw_in_valid),
       .in_ready   (aw_in_ready),
       .in_data    (aw_decoded),
-      .out_valid  (aw_head_valid),
+      .in_held    (aw_in_held),
+      .hold_valid (keyctl.hold_valid),
+      .hold_keyid (keyctl.hold_keyid),
+      .out_valid  (aw_burst_valid),
       .out_ready  (aw_head_ready),
       .out_data   (aw_head),
+      .head_valid (aw_head_valid),
+      .head_held  (aw_head_held),
       .spare_valid(aw_spare_valid),
-      .spare_data (aw_spare)
+      .spare_data (aw_spare),
+      .spare_held (aw_spare_held)
   );
 
-  // Mode lookup. The mode cannot change while a burst of that key ID is held here,
+  // Mode lookup. The mode cannot change while an accepted burst of that key ID is here,
   // because in_busy covers every accepted burst.
   if (NUM_KEYS < SME_MAX_KEYS) begin : g_key_range
     assign ar_key_exists = (ar_head.keyid < SME_KEYID_W'(NUM_KEYS));
@@ -241,7 +255,7 @@ module sme_axi_in
       if (s_axi_arvalid && s_axi_arready) begin
         ar_count <= ar_count + 1'b1;
       end
-      if (ar_head_valid && ar_head_ready) begin
+      if (ar_burst_valid && ar_head_ready) begin
         rd_cur_seq <= rd_cur_seq + 1'b1;
       end
     end
@@ -257,7 +271,7 @@ module sme_axi_in
   sme_axi_in_split u_rd_split (
       .clk        (clk),
       .rst_n      (rst_n),
-      .burst_valid(ar_head_valid),
+      .burst_valid(ar_burst_valid),
       .burst_ready(ar_head_ready),
       .burst      (ar_burst),
       .advance    (rd_advance),
@@ -299,7 +313,7 @@ module sme_axi_in
   sme_axi_in_split u_wr_split (
       .clk        (clk),
       .rst_n      (rst_n),
-      .burst_valid(aw_head_valid),
+      .burst_valid(aw_burst_valid),
       .burst_ready(aw_head_ready),
       .burst      (aw_burst),
       .advance    (wr_beat),
@@ -374,7 +388,8 @@ module sme_axi_in
   assign log.log_class = SME_LOG_PROTOCOL;
 
   // Key update drain. Lines handed over in the last cycle still count, so the tracker
-  // may take a cycle before its own busy shows them.
+  // may take a cycle before its own busy shows them. Bursts taken under the hold are
+  // not accepted yet and do not count.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rd_handed <= 1'b0;
@@ -391,14 +406,14 @@ module sme_axi_in
   end
 
   assign keyctl.in_busy =
-      (ar_head_valid && (ar_head.keyid == keyctl.hold_keyid))
-      || (ar_spare_valid && (ar_spare.keyid == keyctl.hold_keyid))
+      (ar_head_valid && !ar_head_held && (ar_head.keyid == keyctl.hold_keyid))
+      || (ar_spare_valid && !ar_spare_held && (ar_spare.keyid == keyctl.hold_keyid))
       || (rd_cur_valid && (rd_cur.keyid == keyctl.hold_keyid))
       || (rd_req.valid && (rd_req.req.keyid == keyctl.hold_keyid))
       || (rd_spare_valid && (rd_spare.keyid == keyctl.hold_keyid))
       || (rd_handed && (rd_handed_keyid == keyctl.hold_keyid))
-      || (aw_head_valid && (aw_head.keyid == keyctl.hold_keyid))
-      || (aw_spare_valid && (aw_spare.keyid == keyctl.hold_keyid))
+      || (aw_head_valid && !aw_head_held && (aw_head.keyid == keyctl.hold_keyid))
+      || (aw_spare_valid && !aw_spare_held && (aw_spare.keyid == keyctl.hold_keyid))
       || (wr_cur_valid && (wr_cur.keyid == keyctl.hold_keyid))
       || (wr_req.valid && (wr_req.req.keyid == keyctl.hold_keyid))
       || (wr_spare_valid && (wr_spare.line.keyid == keyctl.hold_keyid))

@@ -34,6 +34,8 @@ module sme_axi_in_chk
     input logic       hold_valid,
     input sme_keyid_t hold_keyid,
     input logic       in_busy,
+    input logic       ar_room,
+    input logic       aw_room,
 
     input logic        rd_valid,
     input logic        rd_ready,
@@ -91,8 +93,10 @@ module sme_axi_in_chk
   logic        [LOG_ENTRY_W-1:0] logged             [           $];
   logic                          log_allowed;
 
-  // Lines accepted and not yet handed over, per key ID
+  // Lines taken and not yet handed over, per key ID, and those of them taken while their
+  // key ID was held, which wait until the hold ends
   int unsigned                   key_pending        [SME_MAX_KEYS];
+  int unsigned                   key_waiting        [SME_MAX_KEYS];
 
   logic        [   R_BEAT_W-1:0] r_beats            [           $];
   logic        [   B_BEAT_W-1:0] b_beats            [           $];
@@ -143,7 +147,7 @@ module sme_axi_in_chk
     r_expected = r_known ? r_beats[0] : '0;
     b_known = (b_beats.size() != 0);
     b_expected = b_known ? b_beats[0] : '0;
-    hold_pending = (key_pending[hold_keyid] != 0);
+    hold_pending = (key_pending[hold_keyid] != key_waiting[hold_keyid]);
   end
 
   // Outputs waiting for ready, one cycle back
@@ -189,6 +193,7 @@ module sme_axi_in_chk
       log_allowed <= 1'b0;
       for (int key = 0; key < SME_MAX_KEYS; key++) begin
         key_pending[key] <= 0;
+        key_waiting[key] <= 0;
       end
     end else begin
       log_allowed <= w_take && beat_known && beat_bad && !beats_dropping;
@@ -251,6 +256,13 @@ module sme_axi_in_chk
             + ((aw_take && (int'(awuser) == key)) ? int'(awlen) + 1 : 0)
             - ((rd_take && (int'(rd_req.keyid) == key)) ? 1 : 0)
             - ((wr_take && (int'(wr_req.keyid) == key)) ? 1 : 0);
+        if (hold_valid && (int'(hold_keyid) == key)) begin
+          key_waiting[key] <= key_waiting[key]
+              + ((ar_take && (int'(aruser) == key)) ? int'(arlen) + 1 : 0)
+              + ((aw_take && (int'(awuser) == key)) ? int'(awlen) + 1 : 0);
+        end else begin
+          key_waiting[key] <= 0;
+        end
       end
 
       if (rsp_r_valid && rsp_r_ready) begin
@@ -273,15 +285,21 @@ module sme_axi_in_chk
   assert property (@(posedge clk) disable iff (!rst_n) !run |-> !arready && !awready && !wready);
   assert property (@(posedge clk) disable iff (!rst_n) !run |-> !rsp_r_ready && !rsp_b_ready);
 
-  // Key update hold and drain
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hold_valid && arvalid && (aruser == hold_keyid) |-> !arready);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hold_valid && awvalid && (awuser == hold_keyid) |-> !awready);
+  // Address ready follows the input register's room and run, never an input
+  assert property (@(posedge clk) disable iff (!rst_n) arready == (run && ar_room));
+  assert property (@(posedge clk) disable iff (!rst_n) awready == (run && aw_room));
+
+  // Key update hold and drain. Lines of bursts taken under the hold are not handed over
+  // while it lasts.
   assert property (@(posedge clk) disable iff (!rst_n) hold_valid && hold_pending |-> in_busy);
   assert property (@(posedge clk) disable iff (!rst_n)
       hold_valid && !in_busy |-> !(rd_valid && (rd_req.keyid == hold_keyid))
       && !(wr_valid && (wr_req.keyid == hold_keyid)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_valid && ((rd_take && (rd_req.keyid == hold_keyid))
+      || (wr_take && (wr_req.keyid == hold_keyid))) |-> hold_pending);
+  cover property (@(posedge clk) disable iff (!rst_n) ar_take && hold_valid && (aruser == hold_keyid));
+  cover property (@(posedge clk) disable iff (!rst_n) aw_take && hold_valid && (awuser == hold_keyid));
 
   // Handshakes hold their payload
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -361,6 +379,8 @@ bind sme_axi_in sme_axi_in_chk #(
     .hold_valid  (keyctl.hold_valid),
     .hold_keyid  (keyctl.hold_keyid),
     .in_busy     (keyctl.in_busy),
+    .ar_room     (u_ar_slice.in_ready),
+    .aw_room     (u_aw_slice.in_ready),
     .rd_valid    (rd_req.valid),
     .rd_ready    (rd_req.ready),
     .rd_req      (rd_req.req),

@@ -92,8 +92,6 @@ The full design has not been synthesized or laid out yet (`make synth` and
 - Mutants: rows 5 and 6 of `dv/mutants.tsv` are waived as equivalent, and
   row 17 survives as a known issue. It is equivalent by reading, but its eqy
   proof did not finish, and the limit of two waivers is already used.
-- AxREADY on the slave port depends combinationally on AxUSER (the key
-  update hold compare), which the port constraints must allow for.
 
 ## Using it
 
