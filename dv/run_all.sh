@@ -10,8 +10,12 @@ jobs=${JOBS:-$(nproc)}
 known=$root/dv/known_issues.txt
 cd "$root" || exit 2
 
+# Tests (each top-level run, unit testbench and self-test is one) and the checks inside
+# the unit testbenches and the self-test
 passed=0
 failed=0
+checks_passed=0
+checks_failed=0
 known_failed=()
 unexpected=()
 
@@ -30,11 +34,13 @@ tally() {
   local suite_pass suite_fail
   suite_pass=$(awk '{print $1}' <<<"$line")
   suite_fail=$(awk '{print $3}' <<<"$line" | tr -d ,)
-  passed=$((passed + suite_pass))
+  checks_passed=$((checks_passed + suite_pass))
+  checks_failed=$((checks_failed + suite_fail))
   if [ "$suite_fail" -ne 0 ] || [ "$status" -ne 0 ]; then
-    [ "$suite_fail" -eq 0 ] && suite_fail=1
-    failed=$((failed + suite_fail))
+    failed=$((failed + 1))
     unexpected+=("$name")
+  else
+    passed=$((passed + 1))
   fi
   echo "$name: $line"
 }
@@ -84,5 +90,6 @@ done
 for entry in "${unexpected[@]}"; do
   echo "FAILED $entry"
 done
+echo "checks in the unit testbenches and the model self-test: $checks_passed passed, $checks_failed failed"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
