@@ -131,9 +131,12 @@ Master port (``sme_axi_out``)
 
 Four clients (the tracker and three metadata classes) share one AR queue and
 one AW+W queue. Every access is one beat whose ID carries the class and the
-client's index. Of the 96 read slots, data may hold 88, so metadata always
-finds 8. Metadata classes go first but data is never starved (it wins after
-three lost grants).
+client's index. A read slot is counted from the read's grant to its R
+handshake, so a slot comes back in the clock after the R. Of the 96 read
+slots, data may hold 88 while metadata reads can happen (``meta_reads`` from
+the registers), so metadata always finds 8. Otherwise data may hold all 96.
+Metadata classes go first but data is never starved (it wins after three lost
+grants).
 
 Registers (``sme_csr``)
 -----------------------

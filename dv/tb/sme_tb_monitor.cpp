@@ -15,9 +15,16 @@ void AxiMonitor::reset() {
   reads_.clear();
   reads_per_class_.clear();
   reads_total_ = 0;
+  meta_reads_ = false;
+  data_grace_ = 0;
   w_order_.clear();
   w_ahead_ = 0;
   writes_.clear();
+}
+
+void AxiMonitor::set_meta_reads(bool on) {
+  if (on && !meta_reads_) data_grace_ = 2;
+  meta_reads_ = on;
 }
 
 void AxiMonitor::check_stable(const AxiPort& p) {
@@ -88,8 +95,15 @@ void AxiMonitor::check(const AxiPort& p, bool in_reset, bool running) {
     ++reads_per_class_[p.ar.id >> 7];
     if (engine_is_master_) {
       if (reads_total_ > 96) error(strf("%d reads outstanding, above 96", reads_total_));
-      if (reads_per_class_[0] > 88)
-        error(strf("%d data reads outstanding, above 88", reads_per_class_[0]));
+      // Up to two data reads granted before metadata reads became possible wait in the
+      // master port's AR queue and may still go out above the data share
+      if (meta_reads_ && (p.ar.id >> 7) == 0 && reads_per_class_[0] > 88) {
+        if (data_grace_ > 0)
+          --data_grace_;
+        else
+          error(strf("%d data reads outstanding while metadata reads can happen, above 88",
+                     reads_per_class_[0]));
+      }
     }
   }
   if (p.aw.fire()) {
@@ -151,6 +165,7 @@ void Tb::Monitors::reset() {
   master.reset();
   have_prev = false;
   key_commands = 0;
+  gcm_keys.clear();
 }
 
 void Tb::Monitors::check(const Snapshot& snap, bool in_reset, bool entering_reset,
@@ -160,6 +175,7 @@ void Tb::Monitors::check(const Snapshot& snap, bool in_reset, bool entering_rese
   if (entering_reset) {
     slave.reset();
     master.reset();
+    gcm_keys.clear();
     have_prev = false;
     return;
   }
@@ -191,10 +207,24 @@ void Tb::Monitors::check(const Snapshot& snap, bool in_reset, bool entering_rese
   if (snap.kp_rsp_valid) {
     if (key_commands == 0) error("kp_rsp_valid without an accepted command");
     --key_commands;
+    if (snap.kp_rsp_status == KSTAT_OK && cmd == KCMD_COMMIT) {
+      if (cmd_mode == MODE_GCM)
+        gcm_keys.insert(cmd_keyid);
+      else
+        gcm_keys.erase(cmd_keyid);
+    } else if (snap.kp_rsp_status == KSTAT_OK && cmd == KCMD_ZEROIZE) {
+      gcm_keys.erase(cmd_keyid);
+    }
+    master.set_meta_reads(!gcm_keys.empty());
   } else if (key_commands > 0 && snap.kp_ready) {
     error("kp_ready high while a command executes");
   }
-  if (snap.kp_fire()) ++key_commands;
+  if (snap.kp_fire()) {
+    ++key_commands;
+    cmd = snap.kp_cmd;
+    cmd_keyid = snap.kp_keyid;
+    cmd_mode = snap.kp_mode;
+  }
   if (key_commands > 1) error("second key command accepted before the first responded");
 
   prev = snap;

@@ -1,6 +1,8 @@
 // Protocol checkers on the engine's ports
 #pragma once
 
+#include <set>
+
 #include "sme_tb.h"
 #include "sme_tb_port.h"
 
@@ -13,6 +15,9 @@ class AxiMonitor {
   void check(const AxiPort& port, bool in_reset, bool running);
   void reset();
   int reads_outstanding() const { return reads_total_; }
+
+  // Metadata reads can happen, so data keeps out of the metadata share of the read slots
+  void set_meta_reads(bool on);
 
  private:
   struct WriteTrack {
@@ -32,6 +37,8 @@ class AxiMonitor {
   std::map<uint16_t, std::deque<int>> reads_;  // beats left per burst, by ID
   std::map<uint16_t, int> reads_per_class_;
   int reads_total_ = 0;
+  bool meta_reads_ = false;
+  int data_grace_ = 0;
   std::deque<std::shared_ptr<WriteTrack>> w_order_;
   int w_ahead_ = 0;
   std::map<uint16_t, std::deque<std::shared_ptr<WriteTrack>>> writes_;
@@ -48,6 +55,12 @@ struct Tb::Monitors {
   Snapshot prev;
   bool have_prev = false;
   int key_commands = 0;
+
+  // Key IDs in GCM mode, from the commands that completed
+  std::set<uint8_t> gcm_keys;
+  uint8_t cmd = 0;
+  uint8_t cmd_keyid = 0;
+  uint8_t cmd_mode = 0;
 };
 
 }  // namespace sme_tb

@@ -1,7 +1,8 @@
 // AXI4 master towards the memory controller. Four clients (the tracker and the metadata
 // classes) share one AR queue and one AW+W queue through arbiters, and every access is a
 // single 64-byte beat whose ID names the class and the client's own index. Read slots are
-// counted so that metadata always finds some, and R and B are registered and routed by class.
+// counted so that metadata always finds some while metadata reads can happen, and R and B
+// are registered and routed by class.
 module sme_axi_out
   import sme_pkg::*;
 (
@@ -45,6 +46,7 @@ module sme_axi_out
     output logic                     m_axi_rready,
 
     sme_run_if.dst   run,
+    sme_cfg_if.dst   cfg,
     sme_dram_if.port data,
     sme_dram_if.port mshr,
     sme_dram_if.port evict,
@@ -79,6 +81,9 @@ module sme_axi_out
   logic          [     READS_W-1:0] reads_data;
   logic                             total_free;
   logic                             data_free;
+  logic          [     READS_W-1:0] data_share;
+  logic                             r_take;
+  logic                             r_take_data;
 
   // Queues
   logic                             ar_push;
@@ -115,27 +120,34 @@ module sme_axi_out
 
   // Client unpacking
   assign ar_valid = {rekey.ar_valid, evict.ar_valid, mshr.ar_valid, data.ar_valid};
-  assign ar_idx   = '{data.ar_idx, mshr.ar_idx, evict.ar_idx, rekey.ar_idx};
-  assign ar_line  = '{data.ar_line, mshr.ar_line, evict.ar_line, rekey.ar_line};
-  assign w_valid  = {rekey.w_valid, evict.w_valid, mshr.w_valid, data.w_valid};
-  assign w_idx    = '{data.w_idx, mshr.w_idx, evict.w_idx, rekey.w_idx};
-  assign w_line   = '{data.w_line, mshr.w_line, evict.w_line, rekey.w_line};
-  assign w_data   = '{data.w_data, mshr.w_data, evict.w_data, rekey.w_data};
-  assign w_strb   = '{data.w_strb, mshr.w_strb, evict.w_strb, rekey.w_strb};
+  assign ar_idx = '{data.ar_idx, mshr.ar_idx, evict.ar_idx, rekey.ar_idx};
+  assign ar_line = '{data.ar_line, mshr.ar_line, evict.ar_line, rekey.ar_line};
+  assign w_valid = {rekey.w_valid, evict.w_valid, mshr.w_valid, data.w_valid};
+  assign w_idx = '{data.w_idx, mshr.w_idx, evict.w_idx, rekey.w_idx};
+  assign w_line = '{data.w_line, mshr.w_line, evict.w_line, rekey.w_line};
+  assign w_data = '{data.w_data, mshr.w_data, evict.w_data, rekey.w_data};
+  assign w_strb = '{data.w_strb, mshr.w_strb, evict.w_strb, rekey.w_strb};
   assign w_poison = {rekey.w_poison, evict.w_poison, mshr.w_poison, data.w_poison};
 
-  assign data.ar_ready  = ar_grant[SME_DCLASS_DATA];
-  assign mshr.ar_ready  = ar_grant[SME_DCLASS_MSHR];
+  assign data.ar_ready = ar_grant[SME_DCLASS_DATA];
+  assign mshr.ar_ready = ar_grant[SME_DCLASS_MSHR];
   assign evict.ar_ready = ar_grant[SME_DCLASS_EVICT];
   assign rekey.ar_ready = ar_grant[SME_DCLASS_REKEY];
-  assign data.w_ready   = w_grant[SME_DCLASS_DATA];
-  assign mshr.w_ready   = w_grant[SME_DCLASS_MSHR];
-  assign evict.w_ready  = w_grant[SME_DCLASS_EVICT];
-  assign rekey.w_ready  = w_grant[SME_DCLASS_REKEY];
+  assign data.w_ready = w_grant[SME_DCLASS_DATA];
+  assign mshr.w_ready = w_grant[SME_DCLASS_MSHR];
+  assign evict.w_ready = w_grant[SME_DCLASS_EVICT];
+  assign rekey.w_ready = w_grant[SME_DCLASS_REKEY];
 
-  // Read slots, taken when a read enters the queue and given back when its R arrives
+  // Read slots, taken when a read enters the queue and given back in the clock of its R
+  // handshake. Data keeps out of the metadata share only while metadata reads can happen.
+  // Data reads above the share when meta_reads rises finish normally, and no new one
+  // goes out until data is below the share again.
+  assign data_share = cfg.cfg.meta_reads ? READS_W'(DATA_READS) : READS_W'(SME_DRAM_READS);
   assign total_free = (reads_total < READS_W'(SME_DRAM_READS));
-  assign data_free  = (reads_data < READS_W'(DATA_READS));
+  assign data_free = (reads_data < data_share);
+  assign r_take = m_axi_rvalid && m_axi_rready;
+  assign r_take_data = r_take
+      && (m_axi_rid[SME_DRAM_ID_W-1-:SME_DRAM_CLASS_W] == SME_DRAM_CLASS_W'(SME_DCLASS_DATA));
 
   always_comb begin
     ar_request = ar_valid & {CLIENTS{total_free}};
@@ -150,9 +162,8 @@ module sme_axi_out
       reads_total <= '0;
       reads_data  <= '0;
     end else begin
-      reads_total <= reads_total + READS_W'(ar_push) - READS_W'(r_valid_q);
-      reads_data  <= reads_data + READS_W'(ar_grant[SME_DCLASS_DATA])
-          - READS_W'(r_valid_q && (r_class == SME_DCLASS_DATA));
+      reads_total <= reads_total + READS_W'(ar_push) - READS_W'(r_take);
+      reads_data  <= reads_data + READS_W'(ar_grant[SME_DCLASS_DATA]) - READS_W'(r_take_data);
     end
   end
 
@@ -287,13 +298,13 @@ module sme_axi_out
       r_valid_q <= 1'b0;
       b_valid_q <= 1'b0;
     end else begin
-      r_valid_q <= m_axi_rvalid && m_axi_rready;
+      r_valid_q <= r_take;
       b_valid_q <= m_axi_bvalid && m_axi_bready;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (m_axi_rvalid && m_axi_rready) begin
+    if (r_take) begin
       r_id_q     <= m_axi_rid;
       r_data_q   <= m_axi_rdata;
       r_resp_q   <= sme_resp_e'(m_axi_rresp);

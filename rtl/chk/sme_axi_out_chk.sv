@@ -40,6 +40,7 @@ module sme_axi_out_chk
     input logic                     m_axi_rready,
 
     // Clients by class, bit 0 is data
+    input logic [3:0] ar_valid,
     input logic [3:0] ar_request,
     input logic [3:0] ar_grant,
     input logic [3:0] w_request,
@@ -48,6 +49,7 @@ module sme_axi_out_chk
     input logic [3:0] b_valid,
 
     sme_run_if.dst   run,
+    sme_cfg_if.dst   cfg,
     sme_dram_if.port data
 );
 
@@ -66,6 +68,8 @@ module sme_axi_out_chk
   logic signed [        COUNT_W-1:0] aw_lead;
   logic        [        COUNT_W-1:0] reads_total;
   logic        [        COUNT_W-1:0] reads_data;
+  logic        [        COUNT_W-1:0] slots_total;
+  logic        [        COUNT_W-1:0] slots_data;
   logic        [COUNT_W*CLIENTS-1:0] ar_losses;
   logic        [COUNT_W*CLIENTS-1:0] w_losses;
 
@@ -87,6 +91,17 @@ module sme_axi_out_chk
       aw_lead     <= aw_lead + COUNT_W'(aw_fire) - COUNT_W'(w_fire);
       reads_total <= reads_total + COUNT_W'(ar_fire) - COUNT_W'(r_fire);
       reads_data  <= reads_data + COUNT_W'(ar_fire_data) - COUNT_W'(r_fire_data);
+    end
+  end
+
+  // Read slots from grant to R handshake
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slots_total <= '0;
+      slots_data  <= '0;
+    end else begin
+      slots_total <= slots_total + COUNT_W'(ar_grant != '0) - COUNT_W'(r_fire);
+      slots_data  <= slots_data + COUNT_W'(ar_grant[0]) - COUNT_W'(r_fire_data);
     end
   end
 
@@ -155,11 +170,26 @@ module sme_axi_out_chk
   a_w_after_aw :
   assert property (m_axi_wvalid |-> (aw_lead > 0) || ((aw_lead == 0) && m_axi_awvalid));
 
-  // Read slots
+  // Read slots. A read is refused a slot only when all are taken or, for data while
+  // metadata reads can happen, when data holds its share.
   a_reads_total :
   assert property (reads_total <= COUNT_W'(SME_DRAM_READS));
-  a_reads_data :
-  assert property (reads_data <= COUNT_W'(DATA_READS));
+  a_slots_total :
+  assert property (slots_total <= COUNT_W'(SME_DRAM_READS));
+  a_data_share :
+  assert property (ar_grant[0] && cfg.cfg.meta_reads |-> slots_data < COUNT_W'(DATA_READS));
+  a_data_refused :
+  assert property (ar_valid[0] && !ar_request[0] |-> (slots_total == COUNT_W'(SME_DRAM_READS))
+      || (cfg.cfg.meta_reads && (slots_data >= COUNT_W'(DATA_READS))));
+  for (genvar client = 1; client < CLIENTS; client++) begin : g_meta_refused
+    a_meta_refused :
+    assert property (ar_valid[client] && !ar_request[client] |->
+                     slots_total == COUNT_W'(SME_DRAM_READS));
+  end
+  c_data_above_share :
+  cover property (cfg.cfg.meta_reads && (slots_data > COUNT_W'(DATA_READS)));
+  c_data_full :
+  cover property (!cfg.cfg.meta_reads && (slots_data == COUNT_W'(SME_DRAM_READS)));
 
   // Controller side, single beats and no response without a request
   a_r_single :
@@ -253,6 +283,7 @@ bind sme_axi_out sme_axi_out_chk u_axi_out_chk (
     .m_axi_ruser  (m_axi_ruser),
     .m_axi_rvalid (m_axi_rvalid),
     .m_axi_rready (m_axi_rready),
+    .ar_valid     (ar_valid),
     .ar_request   (ar_request),
     .ar_grant     (ar_grant),
     .w_request    (w_valid),
@@ -260,5 +291,6 @@ bind sme_axi_out sme_axi_out_chk u_axi_out_chk (
     .r_valid      ({rekey.r_valid, evict.r_valid, mshr.r_valid, data.r_valid}),
     .b_valid      ({rekey.b_valid, evict.b_valid, mshr.b_valid, data.b_valid}),
     .run          (run),
+    .cfg          (cfg),
     .data         (data)
 );

@@ -284,6 +284,7 @@ module sme_top
       .m_axi_rvalid (m_axi_rvalid),
       .m_axi_rready (m_axi_rready),
       .run          (run_bus),
+      .cfg          (cfg_bus),
       .data         (dram_data_bus),
       .mshr         (dram_mshr_bus),
       .evict        (dram_evict_bus),

@@ -64,10 +64,10 @@ build (128 key IDs, 128 entries). All figures are printed by `make test` as
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | Bypass read stream, 60 cycles latency | 1 line per clock | 1.00 | `a_perf_bypass_lat60` |
-| Bypass read stream, 100 cycles latency | 1 line per clock | 0.86 (missed) | `a_perf_bypass_lat100` |
+| Bypass read stream, 100 cycles latency | 1 line per clock | 0.94 (missed) | `a_perf_bypass_lat100` |
 | Bypass write stream, 60 and 100 cycles | 1 line per clock | 1.00 | `a_perf_bypass_lat60`, `_lat100` |
 | XTS random 2:1 read:write mix, % of bypass, latency 60 | at least 95 % | 96.8 % | `a_perf_xts_mix_lat60` |
-| Same, random latency 60 to 100 with reordering | at least 95 % | 96.9 % | `a_perf_xts_mix_lat60_100` |
+| Same, random latency 60 to 100 with reordering | at least 95 % | 96.5 % | `a_perf_xts_mix_lat60_100` |
 | XTS read latency over bypass | at most 18 cycles | 16 | `a_perf_xts_latency` |
 | Bypass read latency, slave AR to R, latency 60 | | 76 cycles | `a_perf_xts_latency` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
@@ -78,10 +78,11 @@ The full design has not been synthesized or laid out yet (`make synth` and
 ## Known issues
 
 - `a_perf_bypass_lat100` fails its target: at 100 cycles of DRAM latency a
-  bypass read stream reaches 0.86 lines per clock. Data lines may hold 88 of
-  the 96 DRAM reads, and the round trip is about 103 cycles, so 96 read slots
-  cannot cover one line per clock at that latency. It is listed in
-  `dv/known_issues.txt`, so it does not fail CI.
+  bypass read stream reaches 0.94 lines per clock. Data lines may use all 96
+  DRAM reads while no metadata read can happen, but a read slot's round trip
+  is about 102 cycles, so 96 slots cannot cover one line per clock at that
+  latency (96 / 102 = 0.94). It is listed in `dv/known_issues.txt`, so it
+  does not fail CI.
 - Integrity mode, re-encryption, region build, lockdown and statistics are not
   built. No register starts a region build yet, so GCM key IDs cannot be
   committed.
