@@ -23,6 +23,7 @@ rtl/common/sme_fifo.sv
 rtl/common/sme_dram_idle.sv
 rtl/common/sme_aes_idle.sv
 rtl/common/sme_hpow_idle.sv
+rtl/common/sme_aes_sbox.sv
 rtl/axi_in/sme_axi_in_skid.sv
 rtl/axi_in/sme_axi_in_areg.sv
 rtl/axi_in/sme_axi_in_decode.sv
@@ -40,12 +41,10 @@ rtl/trk/sme_trk_rdp.sv
 rtl/trk/sme_trk_wrp.sv
 rtl/trk/sme_trk_log.sv
 rtl/trk/sme_trk.sv
-rtl/keys/sme_keys_sbox.sv
 rtl/keys/sme_keys_expand.sv
 rtl/keys/sme_keys_gfmul.sv
 rtl/keys/sme_keys_rdport.sv
 rtl/keys/sme_keys.sv
-rtl/aes/sme_aes_sbox.sv
 rtl/aes/sme_aes_round.sv
 rtl/aes/sme_aes_lane.sv
 rtl/aes/sme_aes_sched.sv

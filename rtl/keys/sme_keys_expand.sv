@@ -36,9 +36,10 @@ module sme_keys_expand
   assign rcon       = 8'(1) << step[STEP_CNT_W-1:1];
 
   for (genvar byte_index = 0; byte_index < 4; byte_index++) begin : g_sbox
-    sme_keys_sbox u_sbox (
-        .in (sub_in[8*byte_index+:8]),
-        .out(sub_out[8*byte_index+:8])
+    sme_aes_sbox u_sbox (
+        .decrypt (1'b0),
+        .in_byte (sub_in[8*byte_index+:8]),
+        .out_byte(sub_out[8*byte_index+:8])
     );
   end
 

@@ -8,7 +8,7 @@ set seq_lib [lsearch -inline $libs *SEQ*]
 read_slang -G ROUND=$::env(SME_ROUND) -G BLOCKS=$::env(SME_BLOCKS) -G SIDE_W=8 \
   --top sme_aes_round \
   $root/rtl/pkg/sme_pkg.sv \
-  $root/rtl/aes/sme_aes_sbox.sv \
+  $root/rtl/common/sme_aes_sbox.sv \
   $root/rtl/aes/sme_aes_round.sv
 
 synth -top sme_aes_round -flatten

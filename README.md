@@ -89,7 +89,6 @@ The full design has not been synthesized or laid out yet (`make synth` and
 - `make model` (the Murphi models of the metadata protocol, rules in
   `doc/metadata_protocol.rst`) is not part of CI.
 - `make synth`, `make pnr`, `make coverage` and `make formal` do not exist yet.
-- `sme_keys` and `sme_aes` each have their own S-box module.
 - Mutants: rows 5 and 6 of `dv/mutants.tsv` are waived as equivalent, and
   row 17 survives as a known issue. It is equivalent by reading, but its eqy
   proof did not finish, and the limit of two waivers is already used.
