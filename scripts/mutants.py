@@ -7,10 +7,15 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
 TABLE = "dv/mutants.tsv"
+# A top-level testbench build takes about 1.5 GB; a row gets its build and tests in 30 minutes
+ROW_GIB = 2.0
+ROW_TIMEOUT = 1800
+
 FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "active", "note"]
 
 # Fixed operator list, tried in this order on a drawn line
@@ -143,7 +148,38 @@ def locate(lines, row):
     return min(matches, key=lambda number: abs(number - int(row["line"])))
 
 
-def run_one(row, build):
+def cores():
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 1
+
+
+def free_gib():
+    # MemAvailable, so that a shared machine's other builds are counted
+    try:
+        with open("/proc/meminfo") as handle:
+            for text in handle:
+                if text.startswith("MemAvailable:"):
+                    return int(text.split()[1]) / (1024 * 1024)
+    except OSError:
+        pass
+    return None
+
+
+def plan_jobs():
+    """Rows side by side and threads per row, within the cores and the memory."""
+    total = cores()
+    per_row = int(os.environ.get("MUTANT_ROW_JOBS", "2" if total >= 4 else "1"))
+    rows = max(1, total // per_row)
+    memory = free_gib()
+    if memory is not None:
+        rows = max(1, min(rows, int(memory // ROW_GIB)))
+    rows = int(os.environ.get("MUTANT_JOBS", rows))
+    return rows, per_row
+
+
+def run_one(row, build, per_row):
     work = os.path.abspath(os.path.join(build, f"m{row['id']}"))
     shutil.rmtree(work, ignore_errors=True)
     for folder in ("rtl", "dv", "include"):
@@ -169,16 +205,42 @@ def run_one(row, build):
     )
     if lint.returncode != 0:
         return row, "ERROR does not build"
+
+    # The row's test builds into the copy's own build folder with its share of the cores
+    env = dict(os.environ, BUILD_JOBS=str(per_row), RUN_JOBS=str(per_row))
+    test = subprocess.Popen(
+        ["bash", "-c", row["test"]],
+        cwd=work,
+        env=env,
+        stdout=subprocess.PIPE,
+        stderr=subprocess.STDOUT,
+        text=True,
+        start_new_session=True,
+    )
     try:
-        result = subprocess.run(
-            ["bash", "-c", row["test"]], cwd=work, capture_output=True, text=True, timeout=1800
-        )
+        output, _ = test.communicate(timeout=ROW_TIMEOUT)
     except subprocess.TimeoutExpired:
+        # The row's own process group: its build and testbench runs
+        os.killpg(test.pid, signal.SIGKILL)
+        test.communicate()
         return row, "ERROR wall-clock time-out (no kill)"
-    shutil.rmtree(work, ignore_errors=True)
-    if "FAIL build" in result.stdout:
+    with open(os.path.join(build, f"m{row['id']}.log"), "w") as handle:
+        handle.write(output)
+
+    # Only a test that fails on its own, a check or the cycle watchdog, kills the mutant
+    failures = [text for text in output.splitlines() if text.startswith("FAIL ")]
+    if any(text.startswith("FAIL build") for text in failures):
         return row, "ERROR testbench build failed (no kill)"
-    return row, "killed" if result.returncode != 0 else "survived"
+    caught = [text for text in failures if "killed after" not in text]
+    if caught:
+        shutil.rmtree(work, ignore_errors=True)
+        return row, "killed"
+    if failures:
+        return row, "ERROR wall-clock time-out (no kill)"
+    if test.returncode != 0:
+        return row, f"ERROR exit code {test.returncode} without a failing test"
+    shutil.rmtree(work, ignore_errors=True)
+    return row, "survived"
 
 
 def run(args):
@@ -189,10 +251,13 @@ def run(args):
     if not rows:
         sys.exit("no active mutants")
     os.makedirs(args.build, exist_ok=True)
-    jobs = int(os.environ.get("MUTANT_JOBS", "4"))
+    jobs, per_row = plan_jobs()
+    print(f"{len(rows)} rows, {jobs} side by side, {per_row} threads each", flush=True)
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, state in pool.map(lambda row: run_one(row, args.build), rows):
+        futures = [pool.submit(run_one, row, args.build, per_row) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, state = future.result()
             waived = row["note"].startswith("waived:")
             known = row["note"].startswith("known issue:")
             if state == "survived" and waived:
@@ -201,7 +266,7 @@ def run(args):
                 state = "survived (known issue)"
             elif state != "killed":
                 failed += 1
-            print(f"mutant {row['id']} {row['unit']} {row['kind']} {row['operator']} {row['file']}:{row['line']} {state}")
+            print(f"mutant {row['id']} {row['unit']} {row['kind']} {row['operator']} {row['file']}:{row['line']} {state}", flush=True)
     print(f"{len(rows) - failed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 

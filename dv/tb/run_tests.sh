@@ -4,14 +4,15 @@
 #   dv/tb/run_tests.sh [--config default|keys16|trk32] [--build DIR] [--jobs N]
 #                      [--timeout SECONDS] [--rtl FILELIST] [--no-build] [TEST[:SEED] ...]
 #
-# Without TEST arguments every registered test runs on each of its seeds.
+# Without TEST arguments every registered test runs on each of its seeds. BUILD_JOBS and
+# RUN_JOBS, when set, give the build threads and the default for --jobs.
 
 set -u
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 config=default
 build=""
-jobs=2
+jobs=${RUN_JOBS:-2}
 timeout=900
 rtl_list=""
 rebuild=1

@@ -99,7 +99,7 @@ The full design has not been synthesized or laid out yet (`make synth` and
 make lint      # Verilator -Wall and slang on the default, 16-key and 32-entry builds, Verible format check
 make elab      # Yosys reads the whole design: no latch, loop, undriven or multiply driven net
 make test      # model self-test, unit testbenches, top-level suites (prints their checks, then "N passed, N failed" over tests)
-make mutants   # one-line RTL faults from dv/mutants.tsv, each against its test
+make mutants   # one-line RTL faults from dv/mutants.tsv, each against its test, rows side by side
 make round     # one AES round stage synthesized and timed at the ASAP7 slow corner
 make model     # Murphi model of the metadata protocol (needs the rumur package)
 ```
