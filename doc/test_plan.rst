@@ -22,7 +22,7 @@ XTS read-modify-write          ``b_xts_rmw``, ``b_xts_rmw_fail``
 Refusals and their precedence  ``a_refusals``, ``b_refuse_shapes``, ``b_refuse_precedence``
 WLAST errors                   ``a_wlast``, ``b_wlast``, ``b_wlast_refused``
 Controller faults              ``a_dram_read_faults``, ``a_dram_write_errors``,
-                               ``a_write_poison``, ``a_faults_random``
+                               ``a_write_poison``, ``a_faults_random``, ``a_log_flood``
 Key port                       ``a_key_commands``, ``b_key_status``, ``b_key_precedence``,
                                ``b_key_random``, ``b_key_unprogrammed``, ``b_key_storm``
 Keys under traffic             ``a_key_update_traffic``, ``b_key_commit_traffic``,

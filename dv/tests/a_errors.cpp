@@ -258,3 +258,32 @@ SME_TEST(a_faults_random, 1, 2) {
   }
   score.finish();
 }
+
+// Read and write failures together at full rate with the log left unread: every one is
+// either in the log or counted as lost
+SME_TEST(a_log_flood, 1, 2) {
+  sme_ref::Model model(tb.num_keys());
+  Scoreboard score(tb, model);
+  tb.program_key(1, MODE_BYPASS, random_key(tb));
+  tb.program_key(2, MODE_XTS, random_key(tb), random_key(tb));
+
+  constexpr uint64_t kReads = kPlain + 0x100000;
+  constexpr uint64_t kWrites = kPlain + 0x200000;
+  constexpr int kPages = 4;
+  for (int page = 0; page < kPages; ++page)
+    for (int line = 0; line < 64; ++line) {
+      score.set_read_fault(kReads + page * 4096 + line * 64,
+                           tb.chance(0.5) ? sme_ref::ReadFault::Poison : sme_ref::ReadFault::Error);
+      score.set_write_fault(kWrites + page * 4096 + line * 64, true);
+    }
+
+  for (int page = 0; page < kPages; ++page) {
+    tb.cache.read(uint16_t(page), kReads + page * 4096, 63, uint8_t(1 + page % 2));
+    tb.cache.write(uint16_t(8 + page), kWrites + page * 4096, 63, uint8_t(1 + page % 2),
+                   random_lines(tb, 64));
+  }
+  score.finish();
+  score.check_log();
+  tb.check(model.regs().log_lost() == 2 * kPages * 64 - sme_ref::kLogDepth,
+           "model counts %u lost entries", model.regs().log_lost());
+}
