@@ -111,9 +111,12 @@ module sme_trk_rdp
     output logic        r_last,
     output logic        r_poison,
 
-    // Read errors for the log
-    output logic         log_valid,
-    output sme_trk_log_t log_entry
+    // Failed reads for the log
+    output logic             fail_valid,
+    output logic [IDX_W-1:0] fail_idx,
+    output logic             fail_poison,
+    output logic             tag_fail_valid,
+    output logic [IDX_W-1:0] tag_fail_idx
 );
 
   localparam int unsigned LQ_W = SME_DATA_W + IDX_W + 2;
@@ -124,7 +127,6 @@ module sme_trk_rdp
   // A hash granted this many cycles after a decryption returns in the same cycle
   localparam int unsigned XTS_AHEAD = SME_AES_LAT - GH_LAT;
   localparam int unsigned GRES_W = SME_DATA_W + 4;
-  localparam int unsigned LOG_W = $bits(sme_trk_log_t);
 
   // DRAM return, one cycle after arrival
   logic                           r0_valid;
@@ -136,8 +138,6 @@ module sme_trk_rdp
   logic                           r0_has_tw;
   logic                           r0_gcm;
   logic                           r0_gready;
-  sme_keyid_t                     r0_keyid;
-  sme_line_t                      r0_line;
 
   // Landing stage
   logic                           r1_valid;
@@ -181,11 +181,6 @@ module sme_trk_rdp
   logic                           gres_log;
   logic                           gres_zero;
   sme_data_t                      gres_data;
-  logic                           tlog_out_valid;
-  logic                           tlog_out_ready;
-  logic          [     LOG_W-1:0] tlog_out;
-  sme_trk_log_t                   tlog_in;
-  logic                           r0_log;
 
   // Second pass of parked lines
   logic                           redo_take;
@@ -243,26 +238,14 @@ module sme_trk_rdp
     r0_has_tw <= e_has_tw[IDX_W'(dram_r_idx)];
     r0_gcm    <= e_gcm[IDX_W'(dram_r_idx)];
     r0_gready <= g_ready[IDX_W'(dram_r_idx)];
-    r0_keyid  <= e_keyid[IDX_W'(dram_r_idx)];
-    r0_line   <= e_line[IDX_W'(dram_r_idx)];
   end
 
-  // Controller errors log at once, tag failures wait in a small queue when both come
-  assign r0_log = r0_valid && r0_err;
-  assign tlog_out_ready = !r0_log;
-  assign log_valid = r0_log || tlog_out_valid;
+  assign fail_valid  = r0_valid && r0_err;
+  assign fail_idx    = r0_idx;
+  assign fail_poison = r0_poison;
 
-  always_comb begin
-    log_entry = tlog_out;
-    if (r0_log) begin
-      log_entry.log_class = r0_poison ? SME_LOG_DATA_POISON : SME_LOG_DRAM_RDERR;
-      log_entry.line      = r0_line;
-      log_entry.keyid     = r0_keyid;
-    end
-  end
-
-  assign derr_valid = r0_valid && r0_gcm && r0_err;
-  assign derr_idx   = r0_idx;
+  assign derr_valid  = r0_valid && r0_gcm && r0_err;
+  assign derr_idx    = r0_idx;
 
   // Decryption credits. The landing queue plus the decryptions in flight never
   // exceed its depth, so a result that takes the buffer port can always push the
@@ -413,8 +396,8 @@ module sme_trk_rdp
       .rd_data(gd_out)
   );
 
-  // Tag result. Only the tag failure is logged here; the metadata side logs its own
-  // failures and controller errors were logged on arrival.
+  // Tag result. Only the tag failure is logged here, because the metadata side logs its
+  // own failures and controller errors were reported on arrival.
   assign gres_valid = ghash.rsp_valid;
   assign gres_idx = IDX_W'(ghash.rsp_entry);
   assign gres_zero = gd_out[GRES_W-1];
@@ -423,29 +406,9 @@ module sme_trk_rdp
   assign gres_fail = gd_out[GRES_W-2] || gd_out[GRES_W-3] || gres_log;
   assign gres_data = (gres_fail || gres_zero) ? '0 : gd_out[SME_DATA_W-1:0];
 
-  assign tlog_in.log_class = SME_LOG_DATA_TAG;
-  assign tlog_in.line = e_line[gres_idx];
-  assign tlog_in.keyid = e_keyid[gres_idx];
-
-  // A tag failure that finds this queue full is dropped, as the log queue would drop it
-  sme_fifo #(
-      .WIDTH(LOG_W),
-      .DEPTH(4)
-  ) u_tlog (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (gres_valid && gres_log),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .in_ready (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .in_data  (tlog_in),
-      .out_valid(tlog_out_valid),
-      .out_ready(tlog_out_ready),
-      .out_data (tlog_out),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  // A tag failure keeps its entry until the log has taken its record
+  assign tag_fail_valid = gres_valid && gres_log;
+  assign tag_fail_idx = gres_idx;
 
   // Landing stage
   always_ff @(posedge clk) begin
