@@ -528,8 +528,9 @@ NODE_TAG) with lockdown enabled, or EVICT_FAIL          Poison and DRAM errors n
 
 A burst with failed lines still returns every beat, each with its own response.
 A failed counter line, node or MAC line is logged once, with the metadata
-line's address and the key ID of the request that found the failure, however
-many requests were waiting on it. A MAC line that holds only some valid slots
+line's address and key ID 0, however many requests were waiting on it. A
+metadata line belongs to no key ID, and one walk can serve requests of
+several. A MAC line that holds only some valid slots
 is written to DRAM with strobes on those slots' bytes only.
 A data line's read that returns both controller poison and an error response
 is logged once, as DATA_POISON. A line rewritten after a failed re-encryption keeps the key ID recorded in its

@@ -112,8 +112,7 @@ Test                       What it checks
 A metadata failure in a directed test is predicted by the test, not the
 model, because only the test knows that the line cannot be cached yet (the
 page or subtree was not touched since the build). The error log entry of a
-metadata failure names the metadata line, with the key ID of the request
-that waited on it.
+metadata failure names the metadata line, with key ID 0.
 
 Until integrity mode lands, every one of these tests stops at its region
 build, which the engine accepts but never starts (``SME_STATUS`` never shows

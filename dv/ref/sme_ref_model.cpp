@@ -394,7 +394,7 @@ std::string Model::check_read_beat(uint16_t id, const Line& data, Resp resp, boo
     if (!poison) error += ": metadata failure without poison";
     if (data != Line{}) error += ": metadata failure with nonzero data";
     if (!error.empty()) return where + error;
-    log(line.meta.log_class, line.meta.meta_line_addr, line.keyid);
+    log(line.meta.log_class, line.meta.meta_line_addr, 0);
     return "";
   }
 
@@ -478,7 +478,7 @@ void Model::apply_write_line(WriteBurst& burst, unsigned beat, const Line& data,
     MetaFailure meta = take_meta_failure(line_addr);
     if (meta.log_class != LogClass::None) {
       burst.failed = true;
-      log(meta.log_class, meta.meta_line_addr, keyid);
+      log(meta.log_class, meta.meta_line_addr, 0);
       return;
     }
   }

@@ -269,7 +269,9 @@ class Campaign {
 
   // A metadata failure may name the data line or the metadata line that failed
   bool entry_fits(const Fault& fault, const LogEntry& entry) const {
-    if (entry.keyid != kGcmKey || !class_allowed(fault.kind, entry.log_class)) return false;
+    // Metadata lines belong to no key ID, so their entries carry key ID 0
+    unsigned expected_keyid = (entry.log_class == LOG_DATA_TAG) ? kGcmKey : 0;
+    if (entry.keyid != expected_keyid || !class_allowed(fault.kind, entry.log_class)) return false;
     if (entry.addr == fault.victim || entry.addr == fault.injection.addr) return true;
     if (entry.addr == layout_.mac_line(fault.victim) || entry.addr == layout_.counter_line(fault.victim)) return true;
     for (int level = 1; level <= layout_.node_levels(); level++)

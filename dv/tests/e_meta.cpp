@@ -121,9 +121,9 @@ SME_TEST(e_node_poison, 1, 2) {
     }
     if (fetched) tb.check(!entries.empty(), "level %d: poisoned node fetched but nothing logged", level);
     for (const LogEntry& entry : entries)
-      tb.check(entry.log_class == LOG_META_POISON && entry.keyid == kGcmKey,
-               "level %d: log entry class %u key ID %u, expected META_POISON of key ID %u", level, entry.log_class,
-               entry.keyid, kGcmKey);
+      tb.check(entry.log_class == LOG_META_POISON && entry.keyid == 0,
+               "level %d: log entry class %u key ID %u, expected META_POISON with key ID 0", level, entry.log_class,
+               entry.keyid);
 
     uint32_t status = tb.apb_read(REG_STATUS).data;
     tb.check(!(status & 0x8), "controller poison on a node locked integrity mode down (SME_STATUS 0x%08x)", status);
