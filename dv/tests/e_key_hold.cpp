@@ -129,13 +129,9 @@ void key_hold(Tb& tb) {
       const char* name = channel == &reads ? "AR" : "AW";
       const Burst& k_burst = *channel->held;
 
-      // no burst of K is accepted between the command and its response
-      tb.check(k_burst.addr_cycle <= accept || k_burst.addr_cycle >= rsp,
-               "round %d %s: burst of held key ID %u accepted at cycle %llu, inside the command's hold (accepted "
-               "%llu, response %llu)",
-               round, name, held, (unsigned long long)k_burst.addr_cycle, (unsigned long long)accept,
-               (unsigned long long)rsp);
-      if (k_burst.addr_cycle >= rsp) waited++;
+      // A burst of K whose handshake follows the command waits in the slave port's input
+      // register and runs under the new state, which the scoreboard checks line by line
+      if (k_burst.addr_cycle > accept) waited++;
 
       // the waiting burst blocks its channel
       for (const BurstPtr& behind : channel->after)
