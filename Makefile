@@ -18,7 +18,7 @@ PARAMS_default :=
 PARAMS_keys16  := -GNUM_KEYS=16
 PARAMS_trk32   := -GNUM_TRK=32
 
-.PHONY: all lint format elab test unit model round mutants clean
+.PHONY: all lint format elab test campaign unit model round mutants clean
 
 all: lint elab test
 
@@ -39,6 +39,10 @@ elab:
 
 test:
 	dv/run_all.sh $(BUILD)
+
+# All twenty seeds of the fault campaign, 20,000 faults; make test runs the first two
+campaign:
+	dv/tb/run_tests.sh --build $(BUILD)/campaign --jobs $(JOBS) --timeout 3600 e_attack_campaign
 
 unit:
 	dv/unit/aes/run.sh $(BUILD)/unit_aes

@@ -45,28 +45,28 @@ tally() {
   echo "$name: $line"
 }
 
-# Reference model self-test
-make -s -f dv/ref/ref.mk ref-selftest BUILD="$build" >"$build/ref_selftest.log" 2>&1
-tally "reference model self-test" "$build/ref_selftest.log" $?
-
-# Unit testbenches
-dv/unit/aes/run.sh "$build/unit_aes" >"$build/unit_aes.log" 2>&1
-tally "sme_aes unit" "$build/unit_aes.log" $?
-dv/unit/ghash/run.sh "$build/unit_ghash" >"$build/unit_ghash.log" 2>&1
-tally "sme_ghash unit" "$build/unit_ghash.log" $?
-dv/unit/rekey/run.sh "$build/unit_rekey" >"$build/unit_rekey.log" 2>&1
-tally "sme_rekey unit" "$build/unit_rekey.log" $?
-dv/unit/meta/run.sh "$build/unit_meta" >"$build/unit_meta.log" 2>&1
-tally "sme_mcache and sme_walk unit" "$build/unit_meta.log" $?
+# Model self-test and unit testbenches, side by side with the top-level runs below
+declare -A side_status
+side_names=(ref_selftest unit_aes unit_ghash unit_rekey unit_meta)
+side_titles=("reference model self-test" "sme_aes unit" "sme_ghash unit" "sme_rekey unit"
+  "sme_mcache and sme_walk unit")
+(make -s -f dv/ref/ref.mk ref-selftest BUILD="$build" >"$build/ref_selftest.log" 2>&1
+  echo $? >"$build/ref_selftest.status") &
+for unit in aes ghash rekey meta; do
+  (dv/unit/$unit/run.sh "$build/unit_$unit" >"$build/unit_$unit.log" 2>&1
+    echo $? >"$build/unit_$unit.status") &
+done
 
 # Top level, default build and the range corners
 run_top() {
   local config=$1
   shift
   local out=$build/top_$config
+  local log=$out/run.log
   mkdir -p "$out"
-  dv/tb/run_tests.sh --config "$config" --build "$out" --jobs "$jobs" "$@" >"$out/run.log" 2>&1
-  grep -E '^MEASURE ' "$out/run.log" | sort -u
+  [ "${1:-}" = --no-build ] && log=$out/run_rest.log
+  dv/tb/run_tests.sh --config "$config" --build "$out" --jobs "$jobs" --timeout "${TEST_TIMEOUT:-2400}" "$@" >"$log" 2>&1
+  grep -E '^MEASURE ' "$log" | sort -u
   while read -r verdict test seed rest; do
     [ -n "$test" ] || continue
     if [ "$verdict" = PASS ]; then
@@ -77,16 +77,34 @@ run_top() {
       failed=$((failed + 1))
       unexpected+=("$config $test $seed $rest")
     fi
-  done < <(grep -E '^(PASS|FAIL) ' "$out/run.log")
-  if ! grep -qE '^(PASS|FAIL) ' "$out/run.log"; then
+  done < <(grep -E '^(PASS|FAIL) ' "$log")
+  if ! grep -qE '^(PASS|FAIL) ' "$log"; then
     failed=$((failed + 1))
-    unexpected+=("$config: no test ran ($(tail -1 "$out/run.log"))")
+    unexpected+=("$config: no test ran ($(tail -1 "$log"))")
   fi
 }
 
-run_top default
+# The fault campaign's twenty seeds take hours of simulation, so the suite runs the
+# first CAMPAIGN_SEEDS of them and `make campaign` runs all twenty
+campaign_seeds=${CAMPAIGN_SEEDS:-2}
+run_top default a_smoke
+default_list=()
+while read -r test seed; do
+  [ "$test" = a_smoke ] && continue
+  if [ "$test" = e_attack_campaign ] && [ "$seed" -gt "$campaign_seeds" ]; then
+    continue
+  fi
+  default_list+=("$test:$seed")
+done < <("$build/top_default/sme_tb" +list)
+run_top default --no-build "${default_list[@]}"
 run_top keys16 a_bypass_random a_xts_random b_key_status b_key_unprogrammed b_key_commit_traffic
 run_top trk32 a_bypass_random a_xts_random a_mixed_random a_inflight a_reset_traffic
+
+wait
+for k in "${!side_names[@]}"; do
+  name=${side_names[$k]}
+  tally "${side_titles[$k]}" "$build/$name.log" "$(cat "$build/$name.status" 2>/dev/null || echo 1)"
+done
 
 for entry in "${known_failed[@]}"; do
   echo "KNOWN ISSUE $entry"
