@@ -18,7 +18,7 @@ PARAMS_default :=
 PARAMS_keys16  := -GNUM_KEYS=16
 PARAMS_trk32   := -GNUM_TRK=32
 
-.PHONY: all lint format elab test campaign unit model round mutants clean
+.PHONY: all lint format elab test long unit model round mutants clean
 
 all: lint elab test
 
@@ -40,9 +40,14 @@ elab:
 test:
 	dv/run_all.sh $(BUILD)
 
-# All twenty seeds of the fault campaign, 20,000 faults; make test runs the first two
-campaign:
-	dv/tb/run_tests.sh --build $(BUILD)/campaign --jobs $(JOBS) --timeout 3600 e_attack_campaign
+# Every seed of the integrity tests, the fault campaign's 20,000 faults included;
+# make test runs the first seed of each and two of the campaign
+LONG_TESTS := d_gcm_build d_gcm_traffic d_gcm_poison d_gcm_rmw_fail d_gcm_key_update d_gcm_hammer \
+  d_gcm_perf e_attack_campaign e_node_poison e_mac_partial_writeback e_evict_parent_poison_once \
+  e_evict_parent_tamper_once e_evict_parent_fail_twice e_rebuild_write_back_in_flight \
+  e_rebuild_dirty_cache e_evict_node_behind_b e_reset_mid_walk e_reset_mid_build
+long:
+	dv/tb/run_tests.sh --build $(BUILD)/long --jobs $(JOBS) --timeout 7200 $(LONG_TESTS)
 
 unit:
 	dv/unit/aes/run.sh $(BUILD)/unit_aes

@@ -84,18 +84,26 @@ run_top() {
   fi
 }
 
-# The fault campaign's twenty seeds take hours of simulation, so the suite runs the
-# first CAMPAIGN_SEEDS of them and `make campaign` runs all twenty
+# Integrity tests build a 1 GiB region first (300,000 cycles) and run for minutes each.
+# The suite runs the first HEAVY_SEEDS seeds of each and the first CAMPAIGN_SEEDS of the
+# fault campaign's twenty, and starts them first; `make long` runs every seed of them.
+heavy='^(d_gcm_|e_attack_campaign|e_node_|e_mac_|e_evict_|e_rebuild_|e_reset_mid_)'
+heavy_seeds=${HEAVY_SEEDS:-1}
 campaign_seeds=${CAMPAIGN_SEEDS:-2}
 run_top default a_smoke
-default_list=()
+heavy_list=()
+light_list=()
 while read -r test seed; do
   [ "$test" = a_smoke ] && continue
-  if [ "$test" = e_attack_campaign ] && [ "$seed" -gt "$campaign_seeds" ]; then
-    continue
+  if [ "$test" = e_attack_campaign ]; then
+    [ "$seed" -le "$campaign_seeds" ] && heavy_list+=("$test:$seed")
+  elif [[ "$test" =~ $heavy ]]; then
+    [ "$seed" -le "$heavy_seeds" ] && heavy_list+=("$test:$seed")
+  else
+    light_list+=("$test:$seed")
   fi
-  default_list+=("$test:$seed")
 done < <("$build/top_default/sme_tb" +list)
+default_list=("${heavy_list[@]}" "${light_list[@]}")
 run_top default --no-build "${default_list[@]}"
 run_top keys16 a_bypass_random a_xts_random b_key_status b_key_unprogrammed b_key_commit_traffic
 run_top trk32 a_bypass_random a_xts_random a_mixed_random a_inflight a_reset_traffic
