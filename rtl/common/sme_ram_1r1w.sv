@@ -13,19 +13,123 @@ module sme_ram_1r1w #(
     output logic [ WIDTH-1:0] rd_data
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  // Synthesis maps arrays over the flow's flop limit to the platform's
+  // 1R1W register file macros. Simulation always uses the array below.
+`ifdef SYNTHESIS
+  localparam int unsigned FLOP_BITS_MAX = 4096;
+  localparam bit USE_MACRO = (DEPTH * WIDTH) > FLOP_BITS_MAX;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  always_ff @(posedge clk) begin
-    if (wr_en) begin
-      mem[wr_addr] <= wr_data;
-    end
-  end
+  if (!USE_MACRO) begin : g_array
+    logic [WIDTH-1:0] mem[DEPTH];
 
-  // A read of the address being written returns the old contents
-  always_ff @(posedge clk) begin
-    if (rd_en) begin
-      rd_data <= mem[rd_addr];
+    always_ff @(posedge clk) begin
+      if (wr_en) begin
+        mem[wr_addr] <= wr_data;
+      end
     end
+
+    // A read of the address being written returns the old contents
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        rd_data <= mem[rd_addr];
+      end
+    end
+  end else begin : g_macro
+`ifdef SYNTHESIS
+    // Macro shape, then banks of depth and slices of width
+    localparam int unsigned MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
+    localparam int unsigned MACRO_WIDTH = (MACRO_DEPTH == 32) ? 46 : 64;
+    localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    localparam int unsigned BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned SLICES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+    localparam int unsigned PAD_W = SLICES * MACRO_WIDTH;
+
+    logic [MACRO_ADDR_W-1:0] macro_wr_addr;
+    logic [MACRO_ADDR_W-1:0] macro_rd_addr;
+    logic [BANK_W-1:0] wr_bank;
+    logic [BANK_W-1:0] rd_bank;
+    logic [BANK_W-1:0] rd_bank_q;
+    logic [PAD_W-1:0] wr_data_pad;
+    logic [PAD_W-1:0] rd_data_bank[BANKS];
+
+    assign macro_wr_addr = MACRO_ADDR_W'(wr_addr);
+    assign macro_rd_addr = MACRO_ADDR_W'(rd_addr);
+    assign wr_data_pad   = PAD_W'(wr_data);
+
+    if (BANKS > 1) begin : g_bank_sel
+      assign wr_bank = BANK_W'(wr_addr >> MACRO_ADDR_W);
+      assign rd_bank = BANK_W'(rd_addr >> MACRO_ADDR_W);
+    end else begin : g_one_bank
+      assign wr_bank = '0;
+      assign rd_bank = '0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        rd_bank_q <= rd_bank;
+      end
+    end
+
+    assign rd_data = WIDTH'(rd_data_bank[rd_bank_q]);
+
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      logic bank_wr_en;
+      logic bank_rd_en;
+
+      assign bank_wr_en = wr_en && (wr_bank == BANK_W'(bank));
+      assign bank_rd_en = rd_en && (rd_bank == BANK_W'(bank));
+
+      for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+        logic [MACRO_WIDTH-1:0] slice_wr_data;
+        logic [MACRO_WIDTH-1:0] slice_rd_data;
+
+        assign slice_wr_data = wr_data_pad[slice*MACRO_WIDTH+:MACRO_WIDTH];
+        assign rd_data_bank[bank][slice*MACRO_WIDTH+:MACRO_WIDTH] = slice_rd_data;
+
+        if (MACRO_DEPTH == 32) begin : g_rf32
+          fakeregfile_32x46 u_macro (
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (bank_rd_en),
+              .raddr_in (macro_rd_addr),
+              .rdata_out(slice_rd_data),
+              .wen_in   (bank_wr_en),
+              .waddr_in (macro_wr_addr),
+              .wdata_in (slice_wr_data),
+              .wmask_in ('1)
+          );
+        end else if (MACRO_DEPTH == 64) begin : g_rf64
+          fakeregfile_64x64 u_macro (
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (bank_rd_en),
+              .raddr_in (macro_rd_addr),
+              .rdata_out(slice_rd_data),
+              .wen_in   (bank_wr_en),
+              .waddr_in (macro_wr_addr),
+              .wdata_in (slice_wr_data),
+              .wmask_in ('1)
+          );
+        end else begin : g_rf128
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (bank_rd_en),
+              .raddr_in (macro_rd_addr),
+              .rdata_out(slice_rd_data),
+              .wen_in   (bank_wr_en),
+              .waddr_in (macro_wr_addr),
+              .wdata_in (slice_wr_data),
+              .wmask_in ('1)
+          );
+        end
+      end
+    end
+`endif
   end
 
 endmodule

@@ -1,5 +1,7 @@
 # Whole-design read: no latch, no combinational loop, no undriven or multiply driven net
-read_slang -f rtl/sme.f --top sme_top
+# Without SYNTHESIS the RAM wrapper keeps its arrays, since the macro
+# branch needs the platform libraries (make synth reads them)
+read_slang --no-synthesis-define -f rtl/sme.f --top sme_top
 hierarchy -check -top sme_top
 proc
 flatten
