@@ -18,7 +18,7 @@ PARAMS_default :=
 PARAMS_keys16  := -GNUM_KEYS=16
 PARAMS_trk32   := -GNUM_TRK=32
 
-.PHONY: all lint format elab test unit model round mutants clean
+.PHONY: all lint format elab test unit model round synth mutants clean
 
 all: lint elab test
 
@@ -46,6 +46,9 @@ unit:
 
 round:
 	syn/round/run.sh $(BUILD)/round 1 4
+
+synth:
+	syn/synth/run.sh $(BUILD)/synth
 
 model:
 	dv/murphi/run.sh $(BUILD)/model

@@ -1,0 +1,95 @@
+# The ASAP7 SIMPLE library has timing groups on output pins, a known harmless warning
+suppress_msg 1212
+
+set build $::env(SME_BUILD)
+set period 1667
+set path_count 20
+
+foreach lib [concat $::env(SME_LIBS) $::env(SME_MACRO_LIBS)] {
+  read_liberty $lib
+}
+read_verilog $build/sme_top.v
+link_design sme_top
+
+create_clock -name clk -period $period [get_ports clk]
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+
+# Port budget
+# Both AXI partners are assumed to launch from and capture into their own
+# flops near our pins. We give them a fifth of the cycle (333 ps) on each side,
+# which covers their clock-to-output or setup plus a short wire, and leaves 80%
+# of the cycle to any logic between our pins and our flops.
+set io_delay [expr {round($period * 0.2)}]
+set_driving_cell -lib_cell DFFHQNx2_ASAP7_75t_R -pin QN -from_pin CLK $data_inputs
+set_input_delay $io_delay -clock clk $data_inputs
+set_output_delay $io_delay -clock clk [all_outputs]
+set_load 4 [all_outputs]
+
+proc path_line {path} {
+  set start [get_full_name [get_property $path startpoint]]
+  set end [get_full_name [get_property $path endpoint]]
+  set slack [get_property $path slack]
+  return [format "%10.1f  %s -> %s" $slack $start $end]
+}
+
+# Combinational paths from input to output ports, one per port pair. The
+# reset exception below is not yet set, so reset paths are found too.
+proc port_paths {from tag} {
+  set paths [find_timing_paths -from $from -to [all_outputs] \
+    -group_path_count 100000 -endpoint_path_count 1000 -unique_paths_to_endpoint]
+  foreach path $paths {
+    puts "$tag [path_line $path]"
+  }
+  return [llength $paths]
+}
+
+puts "== input to output paths"
+set comb_count [port_paths [delete_from_list $data_inputs [get_ports rst_n]] comb]
+puts "input to output path count $comb_count"
+
+# The AXI and key ports must hold their valids and readies low for the whole
+# reset, and with a synchronous reset only a gate on rst_n does that from the
+# first reset cycle. These paths are listed apart and allowed.
+puts "== reset to output paths"
+set reset_count [port_paths [get_ports rst_n] reset]
+puts "reset to output path count $reset_count"
+
+# Resets
+# rst_n reaches every flop of every unit on one unbuffered net, so before
+# placement its delay is that of a single net with thousands of loads and says
+# nothing. The reset tree is built and timed in layout; here only data pins
+# are timed.
+set_false_path -from [get_ports rst_n]
+
+puts "== worst path"
+report_checks -path_delay max -group_path_count 1 -fields {fanout cap slew} -digits 1
+
+puts "== worst paths"
+puts [format "%10s  %s" "slack ps" "startpoint -> endpoint"]
+foreach path [find_timing_paths -path_delay max -group_path_count $path_count -endpoint_path_count 1] {
+  puts [path_line $path]
+}
+
+puts "== unit slack"
+foreach unit $::env(SME_UNIT_INSTANCES) {
+  set pins {}
+  foreach pin [all_registers -data_pins] {
+    if {[string match "$unit/*" [get_full_name $pin]]} {
+      lappend pins $pin
+    }
+  }
+  set paths {}
+  if {[llength $pins] > 0} {
+    set paths [find_timing_paths -path_delay max -to $pins -group_path_count 1]
+  }
+  if {[llength $paths] > 0} {
+    puts "unit $unit [path_line [lindex $paths 0]]"
+  } else {
+    puts "unit $unit none"
+  }
+}
+
+puts "== summary"
+report_worst_slack -max -digits 1
+report_tns -digits 1
+puts "== end"
