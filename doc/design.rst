@@ -137,6 +137,34 @@ An APB access completes in its first access cycle. The error log is a
 16-entry queue that takes one entry per source per cycle (the slave port's
 first), counts what it loses, and raises the interrupt.
 
+Synthesis
+---------
+
+``make synth`` reads ``sme_top`` with Yosys's slang frontend and maps it to
+the ASAP7 RVT cells at the slow corner. The eight units and the AES round
+stages stay modules and everything below them is flattened into them, so ABC
+runs on one module at a time and the whole design fits in about 2 GB. The
+hierarchy also gives the cells and area of each unit. ``sme_ghash`` is not
+instantiated in ``sme_top`` yet, so it is synthesized on its own inside its
+unit testbench harness.
+
+Under the ``SYNTHESIS`` define (set by the slang frontend) the RAM wrapper
+builds every array of more than 4,096 bits from the platform's 1R1W register
+file macros, because the flow refuses larger arrays as flops. A macro shape
+is picked by depth (``fakeregfile_32x46``, ``64x64`` or ``128x64``) and the
+array is built from width slices and, above 128 words, depth banks. The
+128-entry line buffers take 8 or 9 macros each, a key RAM 4, the H-power RAM
+12, and the 32-deep tracker queues and 16-deep tweak delay lines 12 or 13.
+Simulation and ``make elab`` keep the behavioural array.
+
+OpenSTA times the netlist at 1667 ps. Both AXI partners, the key port and
+the APB host are assumed to launch from and capture into their own flops, so
+every port gets 333 ps (a fifth of the cycle) outside the engine. ``rst_n`` is
+excluded because before placement it is a single unbuffered net to every
+flop. Every combinational path from an input to an output port is listed and
+fails the run, except the reset gates that hold the output valids and readies
+low during reset. The report is ``build/synth/report.txt``.
+
 Testbench
 ---------
 

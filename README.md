@@ -71,9 +71,11 @@ build (128 key IDs, 128 entries). All figures are printed by `make test` as
 | XTS read latency over bypass | at most 18 cycles | 16 | `a_perf_xts_latency` |
 | Bypass read latency, slave AR to R, latency 60 | | 76 cycles | `a_perf_xts_latency` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
+| Whole design, slow corner, 1667 ps | no negative slack | -729 ps in `sme_trk`, before placement | `make synth` |
 
-The full design has not been synthesized or laid out yet (`make synth` and
-`make pnr` do not exist yet).
+`make synth` synthesizes the whole design at the ASAP7 slow corner and times
+it at 1667 ps before placement. It does not pass yet, see the known issues.
+The design has not been laid out (`make pnr` does not exist yet).
 
 ## Known issues
 
@@ -87,7 +89,12 @@ The full design has not been synthesized or laid out yet (`make synth` and
   committed.
 - `make model` (the Murphi models of the metadata protocol, rules in
   `doc/metadata_protocol.rst`) is not part of CI.
-- `make synth`, `make pnr`, `make coverage` and `make formal` do not exist yet.
+- `make pnr`, `make coverage` and `make formal` do not exist yet.
+- `make synth` fails. The tracker's cipher issue path runs from the cipher
+  input register through the AES scheduler's combinational ready, the redo
+  pick and the pad buffer read address (slack -729 ps before placement). The
+  APB read data and PSLVERR are combinational from PADDR, PSEL, PENABLE and
+  PWRITE, and AxREADY from AxUSER.
 - `sme_keys` and `sme_aes` each have their own S-box module.
 - Mutants: rows 5 and 6 of `dv/mutants.tsv` are waived as equivalent, and
   row 17 survives as a known issue. It is equivalent by reading, but its eqy
@@ -105,6 +112,7 @@ make elab      # Yosys reads the whole design: no latch, loop, undriven or multi
 make test      # model self-test, unit testbenches, top-level suites (prints "N passed, N failed")
 make mutants   # one-line RTL faults from dv/mutants.tsv, each against its test
 make round     # one AES round stage synthesized and timed at the ASAP7 slow corner
+make synth     # whole design synthesized and timed at the ASAP7 slow corner, report in build/synth
 make model     # Murphi model of the metadata protocol (needs the rumur package)
 ```
 
@@ -120,5 +128,5 @@ in `dv/ref`, which calls OpenSSL for AES-256-XTS and AES-256-GCM.
 | `rtl/` | RTL, one module per file; `rtl/sme.f` lists the design, `rtl/chk/sme_chk.f` the bound checkers |
 | `dv/` | Testbench (`tb`), reference model (`ref`), top-level tests (`tests`), unit testbenches (`unit`), Murphi models (`murphi`), mutant table |
 | `doc/` | Interface specification, microarchitecture, design review, metadata protocol |
-| `syn/` | Elaboration check and the round-stage timing run |
+| `syn/` | Elaboration check, the round-stage timing run and the whole-design synthesis |
 | `include/` | Register header |
