@@ -143,7 +143,7 @@ Synthesis
 ``make synth`` reads ``sme_top`` with Yosys's slang frontend and maps it to
 the ASAP7 RVT cells at the slow corner. The eight units and the AES round
 stages stay modules and everything below them is flattened into them, so ABC
-runs on one module at a time and the whole design fits in about 2 GB. The
+runs on one module at a time and the whole design fits in about 3.3 GB. The
 hierarchy also gives the cells and area of each unit. ``sme_ghash`` is not
 instantiated in ``sme_top`` yet, so it is synthesized on its own inside its
 unit testbench harness.
