@@ -52,11 +52,11 @@ export SME_ROOT=$root
 export SME_BUILD=$build
 export SME_LIBS=$libs
 export SME_MACRO_LIBS=$macro_libs
-export SME_UNITS="sme_axi_in sme_trk sme_keys sme_aes sme_xts sme_ghash sme_axi_out sme_csr"
+export SME_UNITS="sme_axi_in sme_trk sme_keys sme_aes sme_xts sme_ghash sme_mcache sme_walk sme_rekey sme_axi_out sme_csr"
 
-# Units that sme_top does not instantiate yet are synthesized on their own,
-# inside their unit testbench harness
-standalone="sme_ghash:sme_ghash_tb:syn/synth/ghash.f"
+# Units that sme_top does not instantiate are synthesized on their own, inside their unit
+# testbench harness, as top:harness:file-list entries (none at present)
+standalone=""
 
 # One Yosys run per top, at most two at once and 10 GB between them
 synthesize() {
