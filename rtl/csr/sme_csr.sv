@@ -1,6 +1,8 @@
 // APB4 registers: region bounds and build, error log, lockdown and interrupt. Once the engine
-// runs, an access completes in its first access cycle. Read data and PSLVERR are decoded from
-// PADDR in that cycle, and a write that is not refused takes effect at its end. An accepted
+// runs, an access completes in its first access cycle. PADDR, PWRITE, PWDATA and PSTRB are
+// registered in the setup cycle, so read data and PSLVERR come from flops and no port input
+// reaches an output in the same clock. A write that is not refused takes effect at the end of
+// its access cycle. An accepted
 // BUILD write pulses the build start in its own access cycle, so that the key table sees the
 // build in the same clock as the registers do.
 module sme_csr
@@ -87,6 +89,14 @@ module sme_csr
 
   // Access decode
   logic                                   access;
+  logic                                   setup;
+  logic           [                 11:0] paddr_q;
+  // Held copies of write data and strobes, with the same unused bits as the ports
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [           DATA_W-1:0] pwdata_q;
+  logic           [                  3:0] pstrb_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                   pwrite_q;
   logic                                   write_done;
   logic                                   mapped;
   logic                                   region_reg;
@@ -127,6 +137,22 @@ module sme_csr
 
   assign apb_pready = run.run;
   assign access     = apb_psel && apb_penable;
+  assign setup      = apb_psel && !apb_penable;
+
+  // Transfer fields, held from the setup cycle through the access cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      paddr_q  <= '0;
+      pwdata_q <= '0;
+      pstrb_q  <= '0;
+      pwrite_q <= 1'b0;
+    end else if (setup) begin
+      paddr_q  <= apb_paddr;
+      pwdata_q <= apb_pwdata;
+      pstrb_q  <= apb_pstrb;
+      pwrite_q <= apb_pwrite;
+    end
+  end
 
   // Region check. Base bits below the size must be zero. Because the carve-out is aligned and
   // smaller than the region, it overlaps the region exactly when it starts inside it.
@@ -147,7 +173,7 @@ module sme_csr
   always_comb begin
     mapped = 1'b1;
     read_value = '0;
-    case (apb_paddr)
+    case (paddr_q)
       REG_ID: read_value = SME_ID_VALUE;
       REG_CTRL: read_value = {30'd0, lockdown_en, cfg_lock};
       REG_STATUS: read_value = {27'd0, building, lockdown, built, region_enable, run.run};
@@ -168,13 +194,13 @@ module sme_csr
     endcase
   end
 
-  assign region_reg = (apb_paddr >= REG_PROT_BASE_LO) && (apb_paddr <= REG_REGION_CTRL);
-  assign base_reg = (apb_paddr >= REG_PROT_BASE_LO) && (apb_paddr <= REG_META_BASE_HI);
+  assign region_reg = (paddr_q >= REG_PROT_BASE_LO) && (paddr_q <= REG_REGION_CTRL);
+  assign base_reg = (paddr_q >= REG_PROT_BASE_LO) && (paddr_q <= REG_META_BASE_HI);
 
   // Region control write, with byte 0 enabled
-  assign region_ctrl_write = (apb_paddr == REG_REGION_CTRL);
-  assign enable_write = region_ctrl_write && apb_pstrb[0] && apb_pwdata[REGION_ENABLE_BIT];
-  assign build_write = region_ctrl_write && apb_pstrb[0] && apb_pwdata[REGION_BUILD_BIT];
+  assign region_ctrl_write = (paddr_q == REG_REGION_CTRL);
+  assign enable_write = region_ctrl_write && pstrb_q[0] && pwdata_q[REGION_ENABLE_BIT];
+  assign build_write = region_ctrl_write && pstrb_q[0] && pwdata_q[REGION_BUILD_BIT];
 
   // Refused writes. A size above 4 is stored and only refused when ENABLE is set. While a
   // build runs or a key ID is in GCM mode, the region must not move, so every write to
@@ -194,20 +220,22 @@ module sme_csr
     if (enable_write && !region_ok) begin
       write_refused = 1'b1;
     end
-    if (build_write && !(apb_pwdata[REGION_ENABLE_BIT] && keyst.internal_fresh)) begin
+    if (build_write && !(pwdata_q[REGION_ENABLE_BIT] && keyst.internal_fresh)) begin
       write_refused = 1'b1;
     end
   end
 
-  assign access_error = !mapped || (apb_pwrite && write_refused);
-  assign write_done = access && run.run && apb_pwrite && !access_error;
+  assign access_error = !mapped || (pwrite_q && write_refused);
+  assign write_done = access && run.run && pwrite_q && !access_error;
 
-  assign apb_prdata = (access && !apb_pwrite) ? read_value : '0;
-  assign apb_pslverr = access && access_error;
+  // Valid whenever the registered transfer is in its access cycle; the requester samples
+  // them only then
+  assign apb_prdata = pwrite_q ? '0 : read_value;
+  assign apb_pslverr = access_error;
 
   assign build_accept = write_done && build_write;
-  assign enable_clear = write_done && region_ctrl_write && apb_pstrb[0]
-      && !apb_pwdata[REGION_ENABLE_BIT];
+  assign enable_clear = write_done && region_ctrl_write && pstrb_q[0]
+      && !pwdata_q[REGION_ENABLE_BIT];
 
   // Control and region registers
   always_ff @(posedge clk) begin
@@ -220,48 +248,48 @@ module sme_csr
       region_enable <= 1'b0;
       irq_enable    <= '0;
     end else if (write_done) begin
-      case (apb_paddr)
+      case (paddr_q)
         REG_CTRL: begin
-          if (apb_pstrb[0]) begin
-            cfg_lock <= cfg_lock || apb_pwdata[0];
+          if (pstrb_q[0]) begin
+            cfg_lock <= cfg_lock || pwdata_q[0];
             if (!cfg_lock) begin
-              lockdown_en <= apb_pwdata[1];
+              lockdown_en <= pwdata_q[1];
             end
           end
         end
         REG_PROT_BASE_LO: begin
-          if (apb_pstrb[3]) begin
-            prot_base[LOW_HALF_MSB:PROT_LSB] <= apb_pwdata[LOW_HALF_MSB:PROT_LSB];
+          if (pstrb_q[3]) begin
+            prot_base[LOW_HALF_MSB:PROT_LSB] <= pwdata_q[LOW_HALF_MSB:PROT_LSB];
           end
         end
         REG_PROT_BASE_HI: begin
-          if (apb_pstrb[0]) begin
-            prot_base[SME_ADDR_W-1:HIGH_HALF_LSB] <= apb_pwdata[7:0];
+          if (pstrb_q[0]) begin
+            prot_base[SME_ADDR_W-1:HIGH_HALF_LSB] <= pwdata_q[7:0];
           end
         end
         REG_PROT_SIZE: begin
-          if (apb_pstrb[0]) begin
-            size_sel <= apb_pwdata[SIZE_SEL_W-1:0];
+          if (pstrb_q[0]) begin
+            size_sel <= pwdata_q[SIZE_SEL_W-1:0];
           end
         end
         REG_META_BASE_LO: begin
-          if (apb_pstrb[3]) begin
-            meta_base[LOW_HALF_MSB:META_LSB] <= apb_pwdata[LOW_HALF_MSB:META_LSB];
+          if (pstrb_q[3]) begin
+            meta_base[LOW_HALF_MSB:META_LSB] <= pwdata_q[LOW_HALF_MSB:META_LSB];
           end
         end
         REG_META_BASE_HI: begin
-          if (apb_pstrb[0]) begin
-            meta_base[SME_ADDR_W-1:HIGH_HALF_LSB] <= apb_pwdata[7:0];
+          if (pstrb_q[0]) begin
+            meta_base[SME_ADDR_W-1:HIGH_HALF_LSB] <= pwdata_q[7:0];
           end
         end
         REG_REGION_CTRL: begin
-          if (apb_pstrb[0]) begin
-            region_enable <= apb_pwdata[REGION_ENABLE_BIT];
+          if (pstrb_q[0]) begin
+            region_enable <= pwdata_q[REGION_ENABLE_BIT];
           end
         end
         REG_IRQ_ENABLE: begin
-          if (apb_pstrb[0]) begin
-            irq_enable <= apb_pwdata[IRQ_W-1:0];
+          if (pstrb_q[0]) begin
+            irq_enable <= pwdata_q[IRQ_W-1:0];
           end
         end
         default: ;
@@ -270,7 +298,7 @@ module sme_csr
   end
 
   // Error log
-  assign log_pop = write_done && (apb_paddr == REG_LOG_POP) && apb_pstrb[0] && apb_pwdata[0];
+  assign log_pop = write_done && (paddr_q == REG_LOG_POP) && pstrb_q[0] && pwdata_q[0];
 
   sme_csr_log u_log (
       .clk       (clk),
@@ -296,8 +324,8 @@ module sme_csr
 
   // Interrupt. A new event wins over a clear in the same cycle.
   assign irq_set = {log_lost, log_added};
-  assign irq_clear = (write_done && (apb_paddr == REG_IRQ_STATUS) && apb_pstrb[0])
-      ? apb_pwdata[IRQ_W-1:0] : '0;
+  assign irq_clear = (write_done && (paddr_q == REG_IRQ_STATUS) && pstrb_q[0])
+      ? pwdata_q[IRQ_W-1:0] : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
