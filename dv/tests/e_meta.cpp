@@ -63,7 +63,7 @@ struct IntegrityBench {
   Pressure pressure;
 
   explicit IntegrityBench(Tb& bench_tb) : tb(bench_tb), bench(bench_tb), poller(bench_tb) {
-    tb.set_watchdog(tb.cycle() + 8000000);
+    tb.set_watchdog(tb.cycle() + 2500000);
     tb.set_hang_limit(100000);
     tb.dram.config.read_lat_min = 60;
     tb.dram.config.read_lat_max = 100;
