@@ -317,7 +317,7 @@ void rebuild(Tb& tb, bool write_back_in_flight) {
     tb.check(tb.cycle() - start < 1500000, "second build not finished (SME_STATUS 0x%08x)", status);
   } while (!(status & 0x4) || (status & 0x10));
   tb.note("second build started with %d DRAM writes outstanding", writes_at_build);
-  tb.check(bench.model.build_region(), "the model refused the second region build the engine ran");
+  tb.check(bench.bench.model.build_region(), "the model refused the second region build the engine ran");
 
   // the old line is gone: zeros, then a first write takes minor 1 under major 0
   tb.keys.issue(KCMD_LOAD_DATA, 0, 0, make_key(60000 + tb.seed()));
