@@ -6,9 +6,10 @@ module sme_walk_chk
     input logic clk,
     input logic rst_n,
 
-    sme_walk_if.walk   walk,
-    sme_dram_if.client dram,
-    sme_log_if.src     log,
+    sme_walk_if.walk    walk,
+    sme_dram_if.client  dram,
+    sme_log_if.src      log,
+    sme_ghash_if.client ghash,
 
     input logic [5:0] aes_inflight,
     input logic [5:0] mq_count,
@@ -53,6 +54,12 @@ module sme_walk_chk
       dram.w_data
   ));
 
+  // A GHASH request waiting for its grant holds still
+  a_ghash_hold :
+  assert property (ghash.req_valid && !ghash.req_ready |=> ghash.req_valid && $stable(
+      {ghash.req_line, ghash.req_data, ghash.req_mask, ghash.req_expect, ghash.req_entry}
+  ));
+
   // Log entries name a metadata class
   a_log_class :
   assert property (log.valid |-> log.log_class inside {SME_LOG_CTR_TAG, SME_LOG_NODE_TAG,
@@ -68,6 +75,7 @@ bind sme_walk sme_walk_chk u_walk_chk (
     .walk         (walk),
     .dram         (dram),
     .log          (log),
+    .ghash        (ghash),
     .aes_inflight (aes_inflight),
     .mq_count     (mq_count),
     .aes_rsp_valid(aes.rsp_valid),

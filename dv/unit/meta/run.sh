@@ -38,6 +38,7 @@ build_one() {
     "$root/rtl/mcache/sme_mcache.sv" \
     "$root/rtl/walk/sme_walk.sv" \
     "$root/rtl/ghash/sme_ghash_mul.sv" \
+    "$root/rtl/ghash/sme_ghash_grant.sv" \
     "$root/rtl/ghash/sme_ghash.sv" \
     "$root/rtl/chk/sme_mcache_chk.sv" \
     "$root/rtl/chk/sme_walk_chk.sv" \

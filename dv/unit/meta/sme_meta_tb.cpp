@@ -254,6 +254,14 @@ class Bench {
       }
     }
 
+    // Other GHASH clients: busy spells in which the tracker clients ask every clock
+    if (cycle_ % 256 == 0) ghash_storm_ = rng_() % 2 == 0;
+    uint8_t busy = 0;
+    for (int c = 0; c < 3; c++) {
+      if (ghash_storm_ ? (c < 2 || rng_() % 2 == 0) : rng_() % 5 == 0) busy |= static_cast<uint8_t>(1u << c);
+    }
+    top_->ghash_busy = busy;
+
     // AES mask lane, exactly 16 cycles after the grant
     top_->aes_req_ready = rng_() % 10 != 0;
     top_->aes_rsp_valid = 0;
@@ -289,6 +297,19 @@ class Bench {
       for (int b = 0; b < 16; b++) in[b] = static_cast<uint8_t>(get_field(&top_->aes_req_data[0], 8 * b, 8));
       aes_.push_back({cycle_ + kAesLatency, {aes_ecb(key_, in), top_->aes_req_tag}});
     }
+
+    // GHASH results come back to the granted client four cycles after the grant
+    for (int c = 0; c < 4; c++) {
+      bool grant = c < 3 ? ((top_->ghash_busy_grant >> c) & 1) : top_->ghash_meta_grant;
+      bool rsp = c < 3 ? ((top_->ghash_busy_rsp >> c) & 1) : top_->ghash_meta_rsp;
+      auto& due = ghash_due_[c];
+      bool owed = !due.empty() && due.front() == cycle_;
+      check(rsp == owed, "GHASH result to its granted client after four cycles", cycle_);
+      if (owed) due.pop_front();
+      if (grant) due.push_back(cycle_ + 4);
+    }
+    ghash_waits_ += top_->ghash_meta_wait;
+    ghash_grants_ += top_->ghash_meta_grant;
 
     // DRAM requests
     for (int port = 0; port < 2; port++) {
@@ -672,10 +693,11 @@ class Bench {
       }
     }
     std::printf("seed %u: %llu requests, %llu increments, %llu metadata reads, %llu metadata writes, %u replays, "
-                "%zu log entries, %llu cycles\n",
+                "%zu log entries, %llu cycles, %llu GHASH grants after %llu waiting cycles\n",
                 seed_, (unsigned long long)issued_, (unsigned long long)counted_incs_,
                 (unsigned long long)dram_reads_, (unsigned long long)dram_writes_, replays_, logs_.size(),
-                (unsigned long long)cycle_);
+                (unsigned long long)cycle_, (unsigned long long)ghash_grants_, (unsigned long long)ghash_waits_);
+    check(ghash_waits_ > 0, "metadata GHASH requests waited behind other clients", cycle_);
   }
 
   unsigned seed_;
@@ -714,6 +736,10 @@ class Bench {
   Entry mac_req_;
   unsigned mac_entry_ = 0;
   uint64_t mac_value_ = 0;
+  bool ghash_storm_ = false;
+  std::deque<uint64_t> ghash_due_[4];
+  uint64_t ghash_waits_ = 0;
+  uint64_t ghash_grants_ = 0;
   bool inval_req_ = false;
   bool inval_done_ = false;
   bool writes_closed_ = false;

@@ -69,6 +69,14 @@ module sme_meta_tb
     input  logic [SME_BLOCK_W-1:0] aes_rsp_data,
     input  logic [            7:0] aes_rsp_tag,
 
+    // Other GHASH clients (tracker read, tracker write, rekey), kept busy
+    input  logic [2:0] ghash_busy,
+    output logic [2:0] ghash_busy_grant,
+    output logic [2:0] ghash_busy_rsp,
+    output logic       ghash_meta_wait,
+    output logic       ghash_meta_grant,
+    output logic       ghash_meta_rsp,
+
     // GHASH powers of the internal key
     output logic                              hpow_valid,
     output logic                              hpow_internal,
@@ -88,6 +96,7 @@ module sme_meta_tb
   sme_walk_if walk_bus ();
   sme_aes_if #(.BLOCKS(1)) aes_bus ();
   sme_ghash_if ghash_bus ();
+  sme_ghash_if ghash_busy_bus[3] ();
   sme_hpow_if hpow_bus ();
   sme_log_if log_bus ();
 
@@ -159,6 +168,23 @@ module sme_meta_tb
   assign aes_bus.rsp_data = aes_rsp_data;
   assign aes_bus.rsp_tag = aes_rsp_tag;
 
+  for (genvar c = 0; c < 3; c++) begin : g_ghash_busy
+    assign ghash_busy_bus[c].req_valid = ghash_busy[c];
+    assign ghash_busy_bus[c].req_meta = 1'b0;
+    assign ghash_busy_bus[c].req_keyid = sme_keyid_t'(c + 1);
+    assign ghash_busy_bus[c].req_internal = 1'b0;
+    assign ghash_busy_bus[c].req_line = '1;
+    assign ghash_busy_bus[c].req_data = '1;
+    assign ghash_busy_bus[c].req_mask = '0;
+    assign ghash_busy_bus[c].req_expect = '0;
+    assign ghash_busy_bus[c].req_entry = 8'hff;
+    assign ghash_busy_grant[c] = ghash_busy[c] && ghash_busy_bus[c].req_ready;
+    assign ghash_busy_rsp[c] = ghash_busy_bus[c].rsp_valid;
+  end
+  assign ghash_meta_wait = ghash_bus.req_valid && !ghash_bus.req_ready;
+  assign ghash_meta_grant = ghash_bus.req_valid && ghash_bus.req_ready;
+  assign ghash_meta_rsp = ghash_bus.rsp_valid;
+
   assign hpow_valid = hpow_bus.valid;
   assign hpow_internal = hpow_bus.internal;
   assign hpow_bus.hpow = hpow_data;
@@ -196,10 +222,13 @@ module sme_meta_tb
   );
 
   sme_ghash u_ghash (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .ghash(ghash_bus),
-      .hpow (hpow_bus)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .trk_rd(ghash_busy_bus[0]),
+      .trk_wr(ghash_busy_bus[1]),
+      .meta  (ghash_bus),
+      .rekey (ghash_busy_bus[2]),
+      .hpow  (hpow_bus)
   );
 
 endmodule
