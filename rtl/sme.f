@@ -55,6 +55,12 @@ rtl/ghash/sme_ghash_mul.sv
 rtl/ghash/sme_ghash_grant.sv
 rtl/ghash/sme_ghash.sv
 rtl/mcache/sme_mcache_lines.sv
+rtl/mcache/sme_mcache_pend.sv
+rtl/mcache/sme_mcache_mshr.sv
+rtl/mcache/sme_mcache_wb.sv
+rtl/mcache/sme_mcache_dram.sv
+rtl/mcache/sme_mcache_bankc.sv
+rtl/mcache/sme_mcache_bankm.sv
 rtl/mcache/sme_mcache.sv
 rtl/walk/sme_walk.sv
 rtl/axi_out/sme_axi_out_arb.sv

@@ -18,6 +18,7 @@ package sme_meta_pkg;
   localparam int unsigned SME_COLS = SME_DATA_W / 64;
   localparam int unsigned SME_TOP_W = $clog2(SME_TOP_VERSIONS);
   localparam int unsigned SME_CHECK_ID_W = 8;
+  localparam int unsigned SME_DEPS_W = 4;
 
   typedef logic [SME_LEVEL_W-1:0] sme_level_t;
   typedef logic [SME_PAGE_W-1:0] sme_page_t;
@@ -59,6 +60,13 @@ package sme_meta_pkg;
     SME_WB_SENT     = 3'd5,
     SME_WB_STUCK    = 3'd6
   } sme_wb_state_e;
+
+  // What a request that cannot finish its lookup waits for
+  typedef enum logic [1:0] {
+    SME_WAIT_MSHR  = 2'd0,
+    SME_WAIT_WB    = 2'd1,
+    SME_WAIT_RETRY = 2'd2
+  } sme_wait_e;
 
   // Region geometry, registered from the configuration
   typedef struct packed {

@@ -35,6 +35,12 @@ build_one() {
     "$root/rtl/common/sme_ram_1r1w.sv" \
     "$root/rtl/common/sme_fifo.sv" \
     "$root/rtl/mcache/sme_mcache_lines.sv" \
+    "$root/rtl/mcache/sme_mcache_pend.sv" \
+    "$root/rtl/mcache/sme_mcache_mshr.sv" \
+    "$root/rtl/mcache/sme_mcache_wb.sv" \
+    "$root/rtl/mcache/sme_mcache_dram.sv" \
+    "$root/rtl/mcache/sme_mcache_bankc.sv" \
+    "$root/rtl/mcache/sme_mcache_bankm.sv" \
     "$root/rtl/mcache/sme_mcache.sv" \
     "$root/rtl/walk/sme_walk.sv" \
     "$root/rtl/ghash/sme_ghash_mul.sv" \

@@ -1,0 +1,554 @@
+// Bank M of the metadata cache: MAC lines, write-validate with a valid mask per slot.
+// An operation is picked in P, compares in L, and decides and reaches the data array
+// in D, so no forwarding is needed. D retries an operation whose line the previous
+// decision moved, because its hits are one clock old.
+module sme_mcache_bankm
+  import sme_pkg::*;
+  import sme_meta_pkg::*;
+#(
+    parameter  int unsigned META_KB = SME_META_KB_MAX,
+    parameter  int unsigned ENTRY_W = 7,
+    localparam int unsigned SETS    = META_KB,
+    localparam int unsigned SET_W   = $clog2(SETS),
+    localparam int unsigned WAYS    = SME_META_WAYS,
+    localparam int unsigned WAY_W   = $clog2(WAYS),
+    localparam int unsigned TAGF_W  = SME_LINE_W - SET_W,
+    localparam int unsigned REQ_W   = 1 + SME_LINE_W + SME_KEYID_W + ENTRY_W + SME_TAG_W
+) (
+    input logic      clk,
+    input logic      rst_n,
+    input logic      clear,
+    input logic      enable,
+    input logic      enable_trk,
+    // Only the MAC base and the index mask are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sme_geom_t geom,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      progress,
+
+    // Tracker MAC requests and responses
+    input  logic                            req_valid,
+    output logic                            req_ready,
+    input  logic                            req_write,
+    input  sme_line_t                       req_line,
+    input  sme_keyid_t                      req_keyid,
+    input  logic       [       ENTRY_W-1:0] req_entry,
+    input  sme_tag_t                        req_tag,
+    output logic                            rsp_valid,
+    output logic       [       ENTRY_W-1:0] rsp_entry,
+    output logic       [SME_MAC_SLOT_W-1:0] rsp_slot,
+    output logic                            rsp_fail,
+
+    // Pending table
+    input  logic                           pend_pick_valid,
+    input  logic          [SME_PEND_W-1:0] pend_pick,
+    input  logic          [     REQ_W-1:0] pend_pick_req,
+    input  logic                           pend_pick_fail,
+    output logic                           pend_pick_take,
+    input  logic          [  SME_PEND_W:0] pend_free_count,
+    input  logic          [SME_PEND_W-1:0] pend_new_slot,
+    output logic                           pend_write,
+    output logic          [SME_PEND_W-1:0] pend_write_slot,
+    output logic          [     REQ_W-1:0] pend_write_req,
+    output sme_wait_e                      pend_write_kind,
+    output sme_mshr_idx_t                  pend_write_idx,
+    output logic                           pend_write_go,
+    output logic                           pend_free,
+    output logic          [SME_PEND_W-1:0] pend_free_slot,
+    output logic                           pend_own,
+
+    // Lookup into the MSHR file and the write-back buffer
+    output sme_line_t                       look_line,
+    input  logic                            mshr_hit,
+    input  sme_mshr_idx_t                   mshr_hit_idx,
+    input  logic                            wb_hit,
+    input  sme_wb_idx_t                     wb_hit_idx,
+    input  logic                            mshr_pick_valid,
+    input  sme_mshr_idx_t                   mshr_pick,
+    input  logic                            mshr_room,
+    input  sme_mshr_state_e                 mshr_state     [SME_MSHRS],
+    input  logic            [SME_MSHRS-1:0] mshr_mac,
+    input  sme_line_t                       mshr_line      [SME_MSHRS],
+    input  sme_data_t                       mshr_data      [SME_MSHRS],
+    input  logic            [          7:0] mshr_mask      [SME_MSHRS],
+    input  logic            [SME_MSHRS-1:0] mshr_dirty,
+    input  logic            [SME_MSHRS-1:0] mshr_poison,
+    input  logic                            wb_room,
+    input  sme_wb_idx_t                     wb_new,
+
+    // MSHR and write-back updates
+    output logic                               alloc,
+    output sme_mshr_idx_t                      alloc_idx,
+    output logic                               alloc_move,
+    output sme_line_t                          alloc_line,
+    output logic          [               7:0] alloc_mask,
+    output logic                               alloc_dirty,
+    output logic                               move,
+    output sme_mshr_idx_t                      move_idx,
+    output sme_data_t                          move_data,
+    output logic                               mshr_write,
+    output sme_mshr_idx_t                      mshr_write_idx,
+    output logic          [               2:0] mshr_write_slot,
+    output logic          [SME_MAC_SLOT_W-1:0] mshr_write_value,
+    output logic                               release_mshr,
+    output sme_mshr_idx_t                      release_idx,
+    output logic                               wb_alloc,
+    output sme_line_t                          wb_alloc_line,
+    output logic          [               7:0] wb_alloc_mask,
+    output logic                               wb_fill,
+    output sme_wb_idx_t                        wb_fill_idx,
+    output sme_data_t                          wb_fill_data,
+
+    output logic              busy,
+    output logic [       7:0] tag_mask[SETS][WAYS],
+    output logic [TAGF_W-1:0] tag     [SETS][WAYS]
+);
+
+  localparam int unsigned DEPTH = SETS * WAYS;
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
+
+  typedef logic [SET_W-1:0] set_t;
+  typedef logic [WAY_W-1:0] way_t;
+  typedef logic [TAGF_W-1:0] tagf_t;
+  typedef logic [ADDR_W-1:0] addr_t;
+
+  typedef struct packed {
+    logic               write;
+    sme_line_t          line;
+    sme_keyid_t         keyid;
+    logic [ENTRY_W-1:0] entry;
+    sme_tag_t           tag;
+  } req_t;
+
+  typedef enum logic [1:0] {
+    IN_REQ     = 2'd0,
+    IN_FAIL    = 2'd1,
+    IN_INSTALL = 2'd2
+  } in_e;
+
+  typedef enum logic [2:0] {
+    OP_NONE   = 3'd0,
+    OP_RSP    = 3'd1,
+    OP_MSHR   = 3'd2,
+    OP_FAIL   = 3'd3,
+    OP_VICTIM = 3'd4,
+    OP_MOVE   = 3'd5
+  } op_e;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic set_t set_of(sme_line_t line);
+    return line[SET_W-1:0];
+  endfunction
+
+  function automatic tagf_t tag_of(sme_line_t line);
+    return line[SME_LINE_W-1:SET_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic addr_t addr_of(set_t set, way_t way);
+    return {way, set};
+  endfunction
+
+  logic          [WAYS-1:0] dirty      [SETS];
+  way_t                     rr         [SETS];
+
+  // ---------------------------------------------------------------------------------
+  // P: MSHR installs first, then waiting requests, then the tracker
+
+  logic                     inst_valid;
+  sme_mshr_idx_t            inst_pick;
+  always_comb begin
+    inst_valid = 1'b0;
+    inst_pick  = '0;
+    for (int x = SME_MSHRS - 1; x >= 0; x--) begin
+      if (mshr_mac[x] && (mshr_state[x] == SME_MSHR_ARRIVED || mshr_state[x] == SME_MSHR_FAILED))
+      begin
+        inst_valid = 1'b1;
+        inst_pick  = sme_mshr_idx_t'(x);
+      end
+    end
+  end
+
+  logic          l_valid;
+  in_e           l_in;
+  sme_mshr_idx_t l_mshr;
+  logic          d_valid;
+  in_e           d_in;
+  sme_mshr_idx_t d_mshr;
+
+  // An install in L or D cannot be picked again before its MSHR is free
+  logic          inst_busy;
+  assign inst_busy = (l_valid && l_in == IN_INSTALL && l_mshr == inst_pick) ||
+      (d_valid && d_in == IN_INSTALL && d_mshr == inst_pick);
+
+  logic sel_install;
+  logic sel_pend;
+  logic sel_trk;
+  logic pend_room;
+  assign pend_room = pend_free_count >= (SME_PEND_W + 1)'(3);
+  always_comb begin
+    sel_install = enable && inst_valid && !inst_busy;
+    sel_pend = enable && !sel_install && pend_pick_valid;
+    sel_trk = enable_trk && !sel_install && !pend_pick_valid && req_valid && pend_room;
+  end
+  assign req_ready = enable_trk && !sel_install && !pend_pick_valid && pend_room;
+  assign pend_pick_take = sel_pend;
+
+  req_t p_req;
+  always_comb begin
+    if (sel_pend) begin
+      p_req = req_t'(pend_pick_req);
+    end else begin
+      p_req.write = req_write;
+      p_req.line  = req_line;
+      p_req.keyid = req_keyid;
+      p_req.entry = req_entry;
+      p_req.tag   = req_tag;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------
+  // L: compares
+
+  req_t                       l_req;
+  logic                       l_pend;
+  logic      [SME_PEND_W-1:0] l_pend_idx;
+  sme_line_t                  l_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      l_valid <= 1'b0;
+    end else begin
+      l_valid <= sel_install || sel_pend || sel_trk;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    l_in <= sel_install ? IN_INSTALL : (sel_pend && pend_pick_fail) ? IN_FAIL : IN_REQ;
+    l_req <= p_req;
+    l_pend <= sel_pend;
+    l_pend_idx <= pend_pick;
+    l_mshr <= inst_pick;
+    l_line <= sel_install ? mshr_line[inst_pick] :
+        geom.mac_base + ((p_req.line & geom.index_mask) >> 3);
+  end
+
+  assign look_line = l_line;
+
+  req_t                       d_req;
+  logic                       d_pend;
+  logic      [SME_PEND_W-1:0] d_pend_idx;
+  sme_line_t                  d_line;
+  logic                       d_way_hit;
+  way_t                       d_way;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      d_valid <= 1'b0;
+    end else begin
+      d_valid <= l_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    d_in <= l_in;
+    d_req <= l_req;
+    d_pend <= l_pend;
+    d_pend_idx <= l_pend_idx;
+    d_mshr <= l_mshr;
+    d_line <= l_line;
+    d_way_hit <= 1'b0;
+    d_way <= '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (tag_mask[set_of(l_line)][w] != '0 && tag[set_of(l_line)][w] == tag_of(l_line)) begin
+        d_way_hit <= 1'b1;
+        d_way <= way_t'(w);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------
+  // D: decide and access the data array
+
+  set_t            set;
+  logic      [2:0] slot;
+  way_t            vic;
+  logic            vic_dirty;
+  sme_line_t       vic_line;
+  assign set  = set_of(d_line);
+  assign slot = 3'(d_req.line);
+
+  // Victim: a free way first, then round robin
+  always_comb begin
+    vic = rr[set];
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (tag_mask[set][w] == '0) vic = way_t'(w);
+    end
+    vic_dirty = (tag_mask[set][vic] != '0) && dirty[set][vic];
+  end
+  assign vic_line = {tag[set][vic], set};
+
+  // Lines that the previous decision moved
+  logic      moved_valid;
+  sme_line_t moved_line;
+  logic      moved_victim;
+  sme_line_t victim_line;
+  logic      d_stale;
+  assign d_stale = (moved_valid && moved_line == d_line) ||
+      (moved_victim && victim_line == d_line) ||
+      (mshr_hit && mshr_state[mshr_hit_idx] == SME_MSHR_FREE);
+
+  logic mshr_ok;
+  assign mshr_ok = mshr_room && mshr_pick_valid;
+
+  logic      [SME_MAC_SLOT_W-1:0] value;
+  op_e                            op;
+  logic                           rd;
+  logic      [      SME_COLS-1:0] wr;
+  sme_data_t                      wr_data;
+  way_t                           way;
+  logic                           way_write;
+  logic                           way_new;
+  logic      [               7:0] way_mask;
+  logic                           way_dirty;
+
+  assign value = {1'b0, d_req.keyid, d_req.tag};
+
+  always_comb begin
+    logic [7:0] install_mask;
+    op = OP_NONE;
+    rd = 1'b0;
+    wr = '0;
+    wr_data = {SME_COLS{value}};
+    pend_write = 1'b0;
+    pend_write_slot = d_pend ? d_pend_idx : pend_new_slot;
+    pend_write_kind = SME_WAIT_RETRY;
+    pend_write_idx = '0;
+    pend_write_go = 1'b0;
+    pend_free = 1'b0;
+    way_write = 1'b0;
+    way_new = 1'b0;
+    way_mask = '0;
+    way_dirty = 1'b0;
+    way = d_way;
+    wb_alloc = 1'b0;
+    alloc = 1'b0;
+    alloc_move = 1'b0;
+    mshr_write = 1'b0;
+    release_mshr = 1'b0;
+    install_mask = mshr_poison[d_mshr] ? mshr_mask[d_mshr] : '1;
+
+    if (d_valid) begin
+      case (d_in)
+        IN_FAIL: begin
+          op = OP_FAIL;
+        end
+
+        IN_REQ: begin
+          if (d_stale) begin
+            // Hits from before the last decision, look up again at once
+            pend_write = 1'b1;
+            pend_write_go = 1'b1;
+          end else if (!d_req.write) begin
+            if (d_way_hit && tag_mask[set][d_way][slot]) begin
+              op = OP_RSP;
+              rd = 1'b1;
+              pend_free = d_pend;
+            end else if (d_way_hit && mshr_ok) begin
+              // Partly valid line moves into an MSHR for its fill
+              op = OP_MOVE;
+              rd = 1'b1;
+              way_write = 1'b1;
+              alloc = 1'b1;
+              alloc_move = 1'b1;
+              pend_write = 1'b1;
+              pend_write_kind = SME_WAIT_MSHR;
+              pend_write_idx = mshr_pick;
+            end else if (d_way_hit) begin
+              pend_write = 1'b1;
+              pend_write_go = progress;
+            end else if (mshr_hit && mshr_mask[mshr_hit_idx][slot]) begin
+              op = OP_MSHR;
+              pend_free = d_pend;
+            end else if (mshr_hit && mshr_state[mshr_hit_idx] == SME_MSHR_FAILED) begin
+              op = OP_FAIL;
+              pend_free = d_pend;
+            end else if (mshr_hit) begin
+              pend_write = 1'b1;
+              pend_write_kind = SME_WAIT_MSHR;
+              pend_write_idx = mshr_hit_idx;
+            end else if (wb_hit) begin
+              pend_write = 1'b1;
+              pend_write_kind = SME_WAIT_WB;
+              pend_write_idx = sme_mshr_idx_t'(wb_hit_idx);
+            end else if (mshr_ok) begin
+              alloc = 1'b1;
+              pend_write = 1'b1;
+              pend_write_kind = SME_WAIT_MSHR;
+              pend_write_idx = mshr_pick;
+            end else begin
+              pend_write = 1'b1;
+              pend_write_go = progress;
+            end
+          end else begin
+            if (d_way_hit) begin
+              wr[slot]  = 1'b1;
+              way_write = 1'b1;
+              way_mask  = tag_mask[set][d_way] | (8'd1 << slot);
+              way_dirty = 1'b1;
+              pend_free = d_pend;
+            end else if (mshr_hit) begin
+              mshr_write = 1'b1;
+              pend_free  = d_pend;
+            end else if (wb_hit) begin
+              pend_write = 1'b1;
+              pend_write_kind = SME_WAIT_WB;
+              pend_write_idx = sme_mshr_idx_t'(wb_hit_idx);
+            end else if (!vic_dirty || wb_room) begin
+              // Write-validate: the line starts with this slot alone
+              way = vic;
+              way_write = 1'b1;
+              way_new = 1'b1;
+              way_mask = 8'd1 << slot;
+              way_dirty = 1'b1;
+              wr[slot] = 1'b1;
+              rd = vic_dirty;
+              wb_alloc = vic_dirty;
+              op = vic_dirty ? OP_VICTIM : OP_NONE;
+              pend_free = d_pend;
+            end else begin
+              pend_write = 1'b1;
+              pend_write_go = progress;
+            end
+          end
+        end
+
+        IN_INSTALL: begin
+          if (install_mask == '0) begin
+            release_mshr = 1'b1;
+          end else if (!vic_dirty || wb_room) begin
+            way = vic;
+            way_write = 1'b1;
+            way_new = 1'b1;
+            way_mask = install_mask;
+            way_dirty = mshr_dirty[d_mshr];
+            wr = '1;
+            wr_data = mshr_data[d_mshr];
+            rd = vic_dirty;
+            wb_alloc = vic_dirty;
+            op = vic_dirty ? OP_VICTIM : OP_NONE;
+            release_mshr = 1'b1;
+          end
+        end
+
+        default: ;
+      endcase
+    end
+  end
+
+  assign pend_write_req = REQ_W'(d_req);
+  assign pend_free_slot = d_pend_idx;
+  assign pend_own = d_pend;
+  assign alloc_idx = mshr_pick;
+  assign alloc_line = d_line;
+  assign alloc_mask = alloc_move ? tag_mask[set][d_way] : '0;
+  assign alloc_dirty = alloc_move && dirty[set][d_way];
+  assign mshr_write_idx = mshr_hit_idx;
+  assign mshr_write_slot = slot;
+  assign mshr_write_value = value;
+  assign release_idx = d_mshr;
+  assign wb_alloc_line = vic_line;
+  assign wb_alloc_mask = tag_mask[set][vic];
+
+  // Moved lines for the next decision
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      moved_valid  <= 1'b0;
+      moved_victim <= 1'b0;
+    end else begin
+      moved_valid  <= alloc || way_new || release_mshr;
+      moved_victim <= way_new && tag_mask[set][vic] != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    moved_line  <= d_line;
+    victim_line <= vic_line;
+  end
+
+  // Data array, every access in D
+  sme_data_t rd_data;
+  sme_mcache_lines #(
+      .DEPTH(DEPTH)
+  ) u_lines (
+      .clk    (clk),
+      .rd_en  (rd),
+      .rd_addr(addr_of(set, way)),
+      .rd_data(rd_data),
+      .wr_en  (wr),
+      .wr_addr(addr_of(set, way)),
+      .wr_data(wr_data)
+  );
+
+  // S: responses and the data of a move or a victim
+  op_e                                s_op;
+  logic          [       ENTRY_W-1:0] s_entry;
+  logic          [               2:0] s_slot;
+  logic          [SME_MAC_SLOT_W-1:0] s_mshr_slot;
+  sme_wb_idx_t                        s_wb;
+  sme_mshr_idx_t                      s_mshr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s_op <= OP_NONE;
+    end else begin
+      s_op <= op;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s_entry <= d_req.entry;
+    s_slot <= slot;
+    s_mshr_slot <= mshr_data[mshr_hit_idx][SME_MAC_SLOT_W*slot+:SME_MAC_SLOT_W];
+    s_wb <= wb_new;
+    s_mshr <= mshr_pick;
+  end
+
+  assign rsp_valid = (s_op == OP_RSP) || (s_op == OP_MSHR) || (s_op == OP_FAIL);
+  assign rsp_entry = s_entry;
+  assign rsp_slot = (s_op == OP_MSHR) ? s_mshr_slot : rd_data[SME_MAC_SLOT_W*s_slot+:SME_MAC_SLOT_W];
+  assign rsp_fail = (s_op == OP_FAIL);
+
+  assign move = (s_op == OP_MOVE);
+  assign move_idx = s_mshr;
+  assign move_data = rd_data;
+  assign wb_fill = (s_op == OP_VICTIM);
+  assign wb_fill_idx = s_wb;
+  assign wb_fill_data = rd_data;
+
+  assign busy = l_valid || d_valid || (s_op != OP_NONE);
+
+  // ---------------------------------------------------------------------------------
+  // Tags
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int unsigned s = 0; s < SETS; s++) begin
+        dirty[s] <= '0;
+        rr[s] <= '0;
+        for (int unsigned w = 0; w < WAYS; w++) begin
+          tag_mask[s][w] <= '0;
+        end
+      end
+    end else if (way_write) begin
+      tag_mask[set][way] <= way_mask;
+      dirty[set][way] <= way_dirty;
+      if (way_new) rr[set] <= way + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (way_write && way_new) tag[set][way] <= tag_of(d_line);
+  end
+
+endmodule

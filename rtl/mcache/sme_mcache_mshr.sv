@@ -1,0 +1,265 @@
+// MSHR file of the metadata cache. Lookups compare against every busy MSHR in flops and
+// return one clock later. The free MSHRs for a walk chain are picked from the previous
+// clock's state, so the lookup checks that they are still free before it takes them.
+module sme_mcache_mshr
+  import sme_pkg::*;
+  import sme_meta_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    // Bank C chain lookup and bank M line lookup, results one clock later
+    input  sme_line_t                     c_look_chain[SME_CHAIN],
+    output logic          [SME_CHAIN-1:0] c_look_hit,
+    output sme_mshr_idx_t                 c_look_idx  [SME_CHAIN],
+    input  sme_line_t                     m_look_line,
+    output logic                          m_look_hit,
+    output sme_mshr_idx_t                 m_look_idx,
+
+    // Free MSHRs for a chain (lowest first) and for a MAC miss (highest)
+    output logic          [SME_CHAIN-1:0]                 c_pick_valid,
+    output logic          [SME_CHAIN-1:0][SME_MSHR_W-1:0] c_pick,
+    output logic                                          c_pick_fresh,
+    output logic                                          m_pick_valid,
+    output sme_mshr_idx_t                                 m_pick,
+    output logic                                          m_room,
+
+    // Bank C
+    input logic                          c_alloc,
+    input logic          [SME_CHAIN-1:0] c_alloc_level,
+    input sme_line_t                     c_alloc_chain[SME_CHAIN],
+    input logic                          c_dep,
+    input sme_mshr_idx_t                 c_dep_idx,
+    input logic                          c_install,
+    input sme_mshr_idx_t                 c_install_idx,
+    input logic                          c_bump,
+    input sme_mshr_idx_t                 c_bump_idx,
+    input logic          [          2:0] c_bump_slot,
+
+    // Bank M
+    input logic                               m_alloc,
+    input sme_mshr_idx_t                      m_alloc_idx,
+    input logic                               m_alloc_move,
+    input sme_line_t                          m_alloc_line,
+    input logic          [               7:0] m_alloc_mask,
+    input logic                               m_alloc_dirty,
+    input logic                               m_move,
+    input sme_mshr_idx_t                      m_move_idx,
+    input sme_data_t                          m_move_data,
+    input logic                               m_write,
+    input sme_mshr_idx_t                      m_write_idx,
+    input logic          [               2:0] m_write_slot,
+    input logic          [SME_MAC_SLOT_W-1:0] m_write_value,
+    input logic                               m_release,
+    input sme_mshr_idx_t                      m_release_idx,
+
+    // DRAM and walker
+    input logic                          ar_taken,
+    input sme_mshr_idx_t                 ar_idx,
+    input logic                          r_valid,
+    input sme_mshr_idx_t                 r_idx,
+    input sme_data_t                     r_data,
+    input logic                          r_bad,
+    input logic          [SME_MSHRS-1:0] verify,
+    input logic          [SME_MSHRS-1:0] fail,
+    input logic                          release_valid,
+    input sme_mshr_idx_t                 release_idx,
+
+    // State
+    output sme_mshr_state_e                  state   [SME_MSHRS],
+    output sme_line_t                        line    [SME_MSHRS],
+    output logic            [ SME_MSHRS-1:0] mac,
+    output sme_level_t                       level   [SME_MSHRS],
+    output sme_data_t                        data    [SME_MSHRS],
+    output logic            [           7:0] mask    [SME_MSHRS],
+    output logic            [ SME_MSHRS-1:0] dirty,
+    output logic            [ SME_MSHRS-1:0] poison,
+    output logic            [SME_DEPS_W-1:0] deps    [SME_MSHRS],
+    output logic            [ SME_MSHRS-1:0] free,
+    output logic            [ SME_MSHRS-1:0] failed,
+    output logic                             all_free,
+    output logic                             freed
+);
+
+  localparam int unsigned CNT_W = $clog2(SME_MSHRS + 1);
+
+  logic [CNT_W-1:0] free_count;
+  always_comb begin
+    free_count = '0;
+    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+      free[x]    = (state[x] == SME_MSHR_FREE);
+      failed[x]  = (state[x] == SME_MSHR_FAILED);
+      free_count = free_count + CNT_W'(free[x]);
+    end
+  end
+  assign all_free = (free_count == CNT_W'(SME_MSHRS));
+
+  // MAC misses leave the walk share alone, counting a chain taken in the same clock
+  assign m_room   = (free_count > CNT_W'(SME_MSHRS_WALK + SME_CHAIN));
+
+  // Lookups
+  always_ff @(posedge clk) begin
+    for (int unsigned j = 0; j < SME_CHAIN; j++) begin
+      c_look_hit[j] <= 1'b0;
+      c_look_idx[j] <= '0;
+      for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+        if (!free[x] && !mac[x] && line[x] == c_look_chain[j]) begin
+          c_look_hit[j] <= 1'b1;
+          c_look_idx[j] <= sme_mshr_idx_t'(x);
+        end
+      end
+    end
+    m_look_hit <= 1'b0;
+    m_look_idx <= '0;
+    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+      if (!free[x] && mac[x] && line[x] == m_look_line) begin
+        m_look_hit <= 1'b1;
+        m_look_idx <= sme_mshr_idx_t'(x);
+      end
+    end
+  end
+
+  // Chain picks, registered from this clock's free vector
+  logic [SME_CHAIN-1:0][SME_MSHR_W-1:0] pick_next;
+  logic [SME_CHAIN-1:0]                 pick_valid_next;
+  logic [SME_MSHRS-1:0]                 pick_mask_next;
+  logic [SME_MSHRS-1:0]                 c_pick_mask;
+  always_comb begin
+    int unsigned taken;
+    taken = 0;
+    pick_next = '0;
+    pick_valid_next = '0;
+    pick_mask_next = '0;
+    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+      if (free[x] && taken < SME_CHAIN) begin
+        pick_next[taken] = SME_MSHR_W'(x);
+        pick_valid_next[taken] = 1'b1;
+        pick_mask_next[x] = 1'b1;
+        taken = taken + 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      c_pick_valid <= '0;
+      c_pick_mask  <= '0;
+    end else begin
+      c_pick_valid <= pick_valid_next;
+      c_pick_mask  <= pick_mask_next;
+    end
+    c_pick <= pick_next;
+  end
+  assign c_pick_fresh = ((c_pick_mask & ~free) == '0);
+
+  // MAC pick from the current state, away from the chain picks
+  always_comb begin
+    m_pick_valid = 1'b0;
+    m_pick = '0;
+    for (int x = 0; x < int'(SME_MSHRS); x++) begin
+      if (free[x] && !c_pick_mask[x]) begin
+        m_pick_valid = 1'b1;
+        m_pick = sme_mshr_idx_t'(x);
+      end
+    end
+  end
+
+  always_comb begin
+    freed = c_install || m_release;
+    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+      if (failed[x] && !mac[x] && deps[x] == '0) freed = 1'b1;
+    end
+  end
+
+  // Control state
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+        state[x] <= SME_MSHR_FREE;
+        deps[x]  <= '0;
+      end
+      mac <= '0;
+      dirty <= '0;
+      poison <= '0;
+    end else begin
+      for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+        if (failed[x] && !mac[x] && deps[x] == '0) state[x] <= SME_MSHR_FREE;
+        if (verify[x]) state[x] <= SME_MSHR_VERIFIED;
+        if (fail[x]) state[x] <= SME_MSHR_FAILED;
+        if (r_valid && r_idx == SME_MSHR_W'(x)) begin
+          poison[x] <= r_bad;
+          state[x]  <= (mac[x] && r_bad) ? SME_MSHR_FAILED : SME_MSHR_ARRIVED;
+        end
+        if (ar_taken && ar_idx == SME_MSHR_W'(x)) state[x] <= SME_MSHR_FETCH;
+        if (m_move && m_move_idx == SME_MSHR_W'(x)) state[x] <= SME_MSHR_ALLOC;
+      end
+
+      if (c_dep && !(release_valid && release_idx == c_dep_idx)) begin
+        deps[c_dep_idx] <= deps[c_dep_idx] + 1'b1;
+      end
+      if (release_valid && !(c_dep && release_idx == c_dep_idx)) begin
+        deps[release_idx] <= deps[release_idx] - 1'b1;
+      end
+
+      if (c_alloc) begin
+        for (int unsigned j = 0; j < SME_CHAIN; j++) begin
+          if (c_alloc_level[j]) begin
+            state[c_pick[j]]  <= SME_MSHR_ALLOC;
+            mac[c_pick[j]]    <= 1'b0;
+            dirty[c_pick[j]]  <= 1'b0;
+            poison[c_pick[j]] <= 1'b0;
+            deps[c_pick[j]]   <= '0;
+          end
+        end
+      end
+      if (c_install) state[c_install_idx] <= SME_MSHR_FREE;
+      if (c_bump) dirty[c_bump_idx] <= 1'b1;
+
+      if (m_alloc) begin
+        state[m_alloc_idx]  <= m_alloc_move ? SME_MSHR_MOVING : SME_MSHR_ALLOC;
+        mac[m_alloc_idx]    <= 1'b1;
+        dirty[m_alloc_idx]  <= m_alloc_dirty;
+        poison[m_alloc_idx] <= 1'b0;
+        deps[m_alloc_idx]   <= '0;
+      end
+      if (m_write) dirty[m_write_idx] <= 1'b1;
+      if (m_release) state[m_release_idx] <= SME_MSHR_FREE;
+    end
+  end
+
+  // Lines, levels, masks and data
+  always_ff @(posedge clk) begin
+    if (c_alloc) begin
+      for (int unsigned j = 0; j < SME_CHAIN; j++) begin
+        if (c_alloc_level[j]) begin
+          line[c_pick[j]]  <= c_alloc_chain[j];
+          level[c_pick[j]] <= sme_level_t'(j);
+        end
+      end
+    end
+    if (m_alloc) begin
+      line[m_alloc_idx]  <= m_alloc_line;
+      level[m_alloc_idx] <= '0;
+      mask[m_alloc_idx]  <= m_alloc_mask;
+    end
+
+    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+      if (r_valid && r_idx == SME_MSHR_W'(x) && !(mac[x] && r_bad)) begin
+        if (mac[x]) mask[x] <= '1;
+        for (int unsigned s = 0; s < SME_MAC_SLOTS; s++) begin
+          if (!mac[x] || !mask[x][s]) begin
+            data[x][SME_MAC_SLOT_W*s+:SME_MAC_SLOT_W] <= r_data[SME_MAC_SLOT_W*s+:SME_MAC_SLOT_W];
+          end
+        end
+      end
+      if (m_move && m_move_idx == SME_MSHR_W'(x)) data[x] <= m_move_data;
+    end
+    if (m_write) begin
+      mask[m_write_idx][m_write_slot] <= 1'b1;
+      data[m_write_idx][SME_MAC_SLOT_W*m_write_slot+:SME_MAC_SLOT_W] <= m_write_value;
+    end
+    if (c_bump) data[c_bump_idx] <= sme_node_bump(data[c_bump_idx], c_bump_slot);
+  end
+
+endmodule

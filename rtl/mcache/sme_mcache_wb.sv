@@ -1,0 +1,200 @@
+// Write-back buffer (entries 0 to 3 for bank C, 4 to 7 for bank M) and the eviction
+// walk's ancestor buffers. Lookups compare in flops and return one clock later.
+module sme_mcache_wb
+  import sme_pkg::*;
+  import sme_meta_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    // Lookups
+    input  sme_line_t                   c_look_chain[SME_CHAIN],
+    output logic        [SME_CHAIN-1:0] c_look_hit,
+    output sme_wb_idx_t                 c_look_idx  [SME_CHAIN],
+    output logic        [SME_CHAIN-1:0] c_look_evb,
+    input  sme_line_t                   m_look_line,
+    output logic                        m_look_hit,
+    output sme_wb_idx_t                 m_look_idx,
+
+    // Free entries of each bank, lowest first
+    output logic        c_room,
+    output sme_wb_idx_t c_new,
+    output logic        m_room,
+    output sme_wb_idx_t m_new,
+
+    // Victims of bank C and bank M, and their contents a few clocks later
+    input logic              c_alloc,
+    input sme_wb_idx_t       c_alloc_idx,
+    input sme_line_t         c_alloc_line,
+    input sme_level_t        c_alloc_level,
+    input sme_page_t         c_alloc_page,
+    input logic              c_fill,
+    input sme_wb_idx_t       c_fill_idx,
+    input sme_data_t         c_fill_data,
+    input logic              m_alloc,
+    input sme_wb_idx_t       m_alloc_idx,
+    input sme_line_t         m_alloc_line,
+    input logic        [7:0] m_alloc_mask,
+    input logic              m_fill,
+    input sme_wb_idx_t       m_fill_idx,
+    input sme_data_t         m_fill_data,
+
+    // Parent bump in an unsent entry, and the eviction buffers of a bump
+    input logic                        c_bump,
+    input sme_wb_idx_t                 c_bump_idx,
+    input logic        [          2:0] c_bump_slot,
+    input logic        [SME_CHAIN-1:0] evb_alloc,
+    input sme_line_t                   evb_chain  [SME_CHAIN],
+    input logic                        evb_release,
+
+    // Eviction walk
+    input logic        evict_take,
+    input sme_wb_idx_t evict_idx,
+    input logic        tag_valid,
+    input sme_wb_idx_t tag_idx,
+    input sme_tag_t    tag,
+    input logic        stuck_valid,
+    input sme_wb_idx_t stuck_idx,
+
+    // DRAM
+    input logic        send_take,
+    input sme_wb_idx_t send_idx,
+    input logic        b_valid,
+    input sme_wb_idx_t b_idx,
+
+    output sme_wb_state_e              state      [SME_WB],
+    output sme_line_t                  line       [SME_WB],
+    output sme_level_t                 level      [SME_WB],
+    output sme_page_t                  page       [SME_WB],
+    output sme_data_t                  data       [SME_WB],
+    output logic          [       7:0] mask       [SME_WB],
+    output logic          [SME_WB-1:0] ok,
+    output logic          [SME_WB-1:0] free,
+    output logic                       evict_valid,
+    output sme_wb_idx_t                evict_pick,
+    output logic                       send_valid,
+    output sme_wb_idx_t                send_pick,
+    output logic                       any_sent
+);
+
+  logic      [SME_CHAIN-1:0] e_valid;
+  sme_line_t                 e_line  [SME_CHAIN];
+
+  always_comb begin
+    c_room = 1'b0;
+    c_new = '0;
+    m_room = 1'b0;
+    m_new = '0;
+    evict_valid = 1'b0;
+    evict_pick = '0;
+    send_valid = 1'b0;
+    send_pick = '0;
+    any_sent = 1'b0;
+    for (int e = SME_WB - 1; e >= 0; e--) begin
+      free[e] = (state[e] == SME_WB_FREE);
+      if (free[e] && e < int'(SME_WB_BANK)) begin
+        c_room = 1'b1;
+        c_new  = sme_wb_idx_t'(e);
+      end
+      if (free[e] && e >= int'(SME_WB_BANK)) begin
+        m_room = 1'b1;
+        m_new  = sme_wb_idx_t'(e);
+      end
+      if (state[e] == SME_WB_NEEDWALK && ok[e]) begin
+        evict_valid = 1'b1;
+        evict_pick  = sme_wb_idx_t'(e);
+      end
+      if (state[e] == SME_WB_SEND) begin
+        send_valid = 1'b1;
+        send_pick  = sme_wb_idx_t'(e);
+      end
+      if (state[e] == SME_WB_SENT) any_sent = 1'b1;
+    end
+  end
+
+  // Lookups
+  always_ff @(posedge clk) begin
+    for (int unsigned j = 0; j < SME_CHAIN; j++) begin
+      c_look_hit[j] <= 1'b0;
+      c_look_idx[j] <= '0;
+      for (int unsigned e = 0; e < SME_WB_BANK; e++) begin
+        if (!free[e] && line[e] == c_look_chain[j]) begin
+          c_look_hit[j] <= 1'b1;
+          c_look_idx[j] <= sme_wb_idx_t'(e);
+        end
+      end
+      c_look_evb[j] <= e_valid[j] && e_line[j] == c_look_chain[j];
+    end
+    m_look_hit <= 1'b0;
+    m_look_idx <= '0;
+    for (int unsigned e = SME_WB_BANK; e < SME_WB; e++) begin
+      if (!free[e] && line[e] == m_look_line) begin
+        m_look_hit <= 1'b1;
+        m_look_idx <= sme_wb_idx_t'(e);
+      end
+    end
+  end
+
+  // Control state
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int unsigned e = 0; e < SME_WB; e++) begin
+        state[e] <= SME_WB_FREE;
+      end
+      ok <= '0;
+      e_valid <= '0;
+    end else begin
+      if (c_alloc) begin
+        state[c_alloc_idx] <= SME_WB_FILLING;
+        ok[c_alloc_idx] <= 1'b0;
+      end
+      if (c_fill) begin
+        state[c_fill_idx] <= SME_WB_NEEDWALK;
+        ok[c_fill_idx] <= 1'b1;
+      end
+      if (m_alloc) begin
+        state[m_alloc_idx] <= SME_WB_FILLING;
+        ok[m_alloc_idx] <= 1'b0;
+      end
+      if (m_fill) begin
+        state[m_fill_idx] <= SME_WB_SEND;
+        ok[m_fill_idx] <= 1'b1;
+      end
+      if (evict_take) state[evict_idx] <= SME_WB_WALKING;
+      if (tag_valid) state[tag_idx] <= SME_WB_SEND;
+      if (stuck_valid) state[stuck_idx] <= SME_WB_STUCK;
+      if (send_take) state[send_idx] <= SME_WB_SENT;
+      if (b_valid) state[b_idx] <= SME_WB_FREE;
+
+      if (evb_release) e_valid <= '0;
+      for (int unsigned j = 1; j < SME_CHAIN; j++) begin
+        if (evb_alloc[j]) e_valid[j] <= 1'b1;
+      end
+    end
+  end
+
+  // Lines and data
+  always_ff @(posedge clk) begin
+    if (c_alloc) begin
+      line[c_alloc_idx]  <= c_alloc_line;
+      level[c_alloc_idx] <= c_alloc_level;
+      page[c_alloc_idx]  <= c_alloc_page;
+      mask[c_alloc_idx]  <= '1;
+    end
+    if (m_alloc) begin
+      line[m_alloc_idx]  <= m_alloc_line;
+      level[m_alloc_idx] <= '0;
+      page[m_alloc_idx]  <= '0;
+      mask[m_alloc_idx]  <= m_alloc_mask;
+    end
+    if (c_fill) data[c_fill_idx] <= c_fill_data;
+    if (m_fill) data[m_fill_idx] <= m_fill_data;
+    if (c_bump) data[c_bump_idx] <= sme_node_bump(data[c_bump_idx], c_bump_slot);
+    if (tag_valid) data[tag_idx][SME_META_TAG_LSB+:SME_TAG_W] <= tag;
+    for (int unsigned j = 1; j < SME_CHAIN; j++) begin
+      if (evb_alloc[j]) e_line[j] <= evb_chain[j];
+    end
+  end
+
+endmodule
