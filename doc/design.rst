@@ -36,11 +36,9 @@ Units
 
 All units meet through SystemVerilog interfaces (``rtl/if``) and share the
 package ``sme_pkg``. ``sme_top`` only wires them together and has flat ports.
-The GHASH unit (``sme_ghash``) and the region build of ``sme_rekey`` are
-wired in. The metadata cache, the tree walker and page re-encryption are not
-built yet, so their shares of the master port, the AES lanes and the GHASH
-unit are held idle, and the build's cache invalidation is answered by a stub
-one clock after it is asked.
+The GHASH unit (``sme_ghash``), the region build of ``sme_rekey``, the
+metadata cache and the tree walker are wired in. Page re-encryption is not
+built yet, and the tracker does not use the metadata cache yet.
 
 Slave port (``sme_axi_in``)
 ---------------------------
@@ -163,6 +161,78 @@ re-encryption can later feed the same writer. A build runs in four steps:
 
 Reset drops the build at any point, and the registers come out of reset with
 the region not built.
+
+Metadata cache and walker (``sme_mcache``, ``sme_walk``)
+---------------------------------------------------------
+
+The cache has two banks, C for counter lines and tree nodes and M for MAC
+lines, each 8-way with half of the capacity and its data in eight 64-bit
+column RAMs. Both banks share a file of 32 MSHRs, an 8-entry write-back
+buffer (four entries per bank) and one master-port client, and each bank has
+a 16-entry pending table for requests that must wait. Every part is its own
+module under ``rtl/mcache``, and ``sme_mcache`` only holds the geometry, the
+invalidation of a region build and the wiring.
+
+A bank C operation is a tracker request, a waiting request, an install from
+the walker or an eviction walk's parent bump. It takes one pass through six
+stages:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - P
+     - Pick one operation and compute the addresses of its chain (the counter
+       line and every node above it).
+   * - L
+     - Compare the chain in flops against the ways, the MSHRs, the write-back
+       entries and the eviction buffers. The hits are registered.
+   * - D
+     - Decide from the registered hits: respond, wait, fail, grant a walk
+       with its MSHRs, install, or bump. The dirty bit is set here and the
+       column read is issued.
+   * - R
+     - RAM read. A bump in an MSHR or write-back copy reads its new version.
+   * - M
+     - Forward the youngest of the last three writes, then increment, bump or
+       assemble an install. Responses and walk starts leave here.
+   * - W
+     - Write the column (or the whole line of an install).
+
+The hits at D are one clock old, so D keeps the lines whose place its own
+previous decision changed (MSHRs it allocated, a line it installed and that
+install's victim, eviction buffers it took). An operation that meets one of
+them, or an MSHR hit that has been freed since, looks up again at once. For
+example, two cold pages under one node that arrive on consecutive clocks
+would otherwise both allocate the node: the second one sees the first's
+allocation at D and goes round again, and then anchors its walk on the first
+one's node MSHR. The free MSHRs for a chain are picked one clock ahead from
+the registered free vector, and D takes them only if they are all still
+free. Bank M picks the highest free MSHR outside that set, so the two banks
+never take the same one. Bank M runs P, L and D the same way and touches its
+data array only in D, so it needs no forwarding.
+
+An increment that overflows changes nothing, so M clears the dirty bit that D
+set for it, unless the line was dirty before or a younger write or install
+of the same way is in R.
+
+``sme_walk`` runs up to eight demand walks and one eviction walk. A demand
+walk waits for every fetch of its chain, checks the levels top down on the
+mask lane and GHASH (metadata client) against the versions in their fresh
+parents, and installs the chain top down once every level has passed. A
+failing walk fails its MSHRs, and the requests waiting on them fail too. The
+failing line is logged by the walk that fetched it, never by a walk that
+anchored on its MSHR.
+
+The unit testbench (``dv/unit/meta``) runs both units with the real
+``sme_ghash``, whose other three clients are kept busy in spells, against
+OpenSSL tags and a model of the counters and MAC slots. It injects tampered,
+poisoned and replayed lines and checks every response, every metadata write
+(a new version and the modelled contents) and that each faulty line is logged
+exactly once. A watchdog fails the run when no response arrives for 20,000
+cycles.
 
 Master port (``sme_axi_out``)
 -----------------------------

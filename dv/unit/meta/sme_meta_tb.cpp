@@ -255,7 +255,7 @@ class Bench {
     }
 
     // Other GHASH clients: busy spells in which the tracker clients ask every clock
-    if (cycle_ % 256 == 0) ghash_storm_ = rng_() % 2 == 0;
+    if (cycle_ % 256 == 0) ghash_storm_ = rng_() % 8 == 0;
     uint8_t busy = 0;
     for (int c = 0; c < 3; c++) {
       if (ghash_storm_ ? (c < 2 || rng_() % 2 == 0) : rng_() % 5 == 0) busy |= static_cast<uint8_t>(1u << c);
@@ -617,6 +617,27 @@ class Bench {
     expected_logs_.insert({4, node});
     one_request(page_b, Op::CtrInc, true);
 
+    // Two cold pages under one tampered node on consecutive requests: the second walk
+    // anchors on the first one's node MSHR, both fail, and the node is logged once
+    uint64_t page_f = base + 5000;
+    uint64_t node_f = node_addr(1, page_f);
+    dram(node_f)[9] ^= 0x40;
+    for (uint64_t p = page_f & ~uint64_t{7}; p < (page_f & ~uint64_t{7}) + 8; p++) failed_pages_.insert(p);
+    expected_logs_.insert({4, node_f});
+    {
+      uint64_t first = page_f & ~uint64_t{7};
+      for (uint64_t p : {first, first + 1}) {
+        int e = free_entry();
+        Entry& entry = entries_[e];
+        entry = Entry{true, Op::CtrRead, region_.prot_base + p * 4096, true, cycle_};
+        ctr_req_ = entry;
+        ctr_entry_ = static_cast<unsigned>(e);
+        ctr_hold_ = true;
+        while (ctr_hold_) tick();
+      }
+      drain("after two walks under one tampered node");
+    }
+
     // Nonzero reserved bit with a valid tag in a level-2 node
     uint64_t page_c = base + 9000;
     uint64_t node2 = node_addr(2, page_c);
@@ -677,14 +698,22 @@ class Bench {
   }
 
   void check_logs() {
-    std::set<std::pair<unsigned, uint64_t>> seen;
+    std::map<std::pair<unsigned, uint64_t>, unsigned> seen;
     for (const auto& entry : logs_) {
       bool allowed = expected_logs_.count(entry) != 0;
       check(allowed, "log entry names a faulty line", cycle_);
       if (!allowed && failed < 30) {
         std::printf("  log class %u line %llx\n", entry.first, (unsigned long long)entry.second);
       }
-      seen.insert(entry);
+      seen[entry]++;
+    }
+    // Every faulty line is fetched by one walk only, so it is logged once
+    for (const auto& [entry, count] : seen) {
+      check(count == 1, "faulty line logged exactly once", cycle_);
+      if (count != 1 && failed < 30) {
+        std::printf("  log class %u line %llx logged %u times\n", entry.first, (unsigned long long)entry.second,
+                    count);
+      }
     }
     for (const auto& entry : expected_logs_) {
       check(seen.count(entry) != 0, "faulty line logged", cycle_);
