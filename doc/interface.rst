@@ -121,9 +121,17 @@ Signal               Dir   Width  Use
 ``m_axi_rready``     out   1
 ===================  ====  =====  =================================================
 
-At most 96 reads are outstanding on the master port. Data lines may hold at
-most 88 of them, so the remaining 8 are always free for metadata. ``m_axi_rready``
-and ``m_axi_bready`` are high whenever the engine runs.
+At most 96 reads are outstanding on the master port. A read takes its slot
+when it is granted, ahead of its AR, and the slot is free again from the clock
+after its R handshake. While metadata reads can happen (a key ID is in GCM
+mode, or a region build or re-encryption runs), data lines may hold at most
+88 of the slots, so the remaining 8 are always free for metadata. Otherwise
+data lines may use all 96. When metadata reads become possible while data
+lines hold more than 88 slots, those data reads complete normally and no new
+data read is issued while data lines hold 88 or more. A metadata read is
+therefore never refused a slot for longer than the data reads above 88 take
+to return. ``m_axi_rready`` and ``m_axi_bready`` are high whenever the engine
+runs.
 
 Registers (APB4) and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -435,17 +443,19 @@ Keys under traffic
 
 A COMMIT or ZEROIZE of key ID K takes effect as follows:
 
-#. The slave port finishes splitting any burst of K it has already accepted,
-   and accepts no new AR or AW of K. An AR or AW of K that is waiting blocks
-   its channel, so requests behind it wait as well.
+#. The slave port finishes splitting any burst of K it has already accepted.
+   It still takes an AR or AW of K into the two-entry input register of its
+   channel, but such a burst is not accepted yet and waits there, so requests
+   behind it wait as well.
 #. Every line of K in the engine finishes, including any re-encryption.
 #. The new key material and mode are written and expanded.
 #. The waiting bursts are accepted and checked against the new state, and the
    command responds.
 
 So every burst runs entirely under the state of its acceptance, and no line
-ever uses two keys. A burst of K accepted in the same clock as the command
-runs under the old state. The new state is in place from the clock of the
+ever uses two keys. A burst of K whose AR or AW handshake is in the same
+clock as the command runs under the old state. One whose handshake comes
+later waits as in step 1. The new state is in place from the clock of the
 response, so a burst accepted in that clock or later runs under it.
 ``kp_mode`` is ignored by every command but COMMIT. A burst accepted before the command completes under the
 old key. A burst accepted after the response uses the new one.
@@ -518,8 +528,9 @@ NODE_TAG) with lockdown enabled, or EVICT_FAIL          Poison and DRAM errors n
 
 A burst with failed lines still returns every beat, each with its own response.
 A failed counter line, node or MAC line is logged once, with the metadata
-line's address and the key ID of the request that found the failure, however
-many requests were waiting on it. A MAC line that holds only some valid slots
+line's address and key ID 0, however many requests were waiting on it. A
+metadata line belongs to no key ID, and one walk can serve requests of
+several. A MAC line that holds only some valid slots
 is written to DRAM with strobes on those slots' bytes only.
 A data line's read that returns both controller poison and an error response
 is logged once, as DATA_POISON. A line rewritten after a failed re-encryption keeps the key ID recorded in its
@@ -590,13 +601,18 @@ aligned to a quarter of it, and the carve-out does not overlap the region.
 
 The error log is a 16-entry queue of line-aligned addresses. An entry is in
 the queue at most 16 cycles after the response that reports its failure, or
-after the DRAM B for a write error. Three units log, each at most one entry per
-cycle: the slave port, the tracker and the metadata cache with its walks.
-Entries of one cycle go into the queue in that order. An entry that finds the
-queue full is lost, counted in SME_LOG_STATUS and flagged by LOG_OVERFLOW,
-without setting LOG. A pop in the same cycle does not make room for it. A lost
-entry still locks integrity mode down if its class does (see "Errors"), and
-``SME_STATUS.LOCKDOWN`` reads 1 from the cycle after the entry. While the queue is empty
+after the DRAM B for a write error, while no other failure waits for the log.
+Failures of data lines reach the queue one per clock, and a failed line keeps
+its tracker entry (for a posted write, its write slot) until its entry has
+been passed on. A burst of failures can slow the acceptance of new requests,
+but every failure ends either in the queue or in the lost count. Three units
+log, each at most one entry per cycle: the slave port, the tracker and the
+metadata cache with its walks. Entries of one cycle go into the queue in that
+order. An entry that finds the queue full is lost, counted in SME_LOG_STATUS
+and flagged by LOG_OVERFLOW, without setting LOG. A pop in the same cycle does
+not make room for it. A lost entry still locks integrity mode down if its
+class does (see "Errors"), and ``SME_STATUS.LOCKDOWN`` reads 1 from the cycle
+after the entry. While the queue is empty
 the head registers read 0, and a pop is ignored. ``irq`` is the OR over the
 bits of SME_IRQ_STATUS AND SME_IRQ_ENABLE, one cycle later. A new event wins
 over a write-1-to-clear of its bit in the same cycle.

@@ -22,10 +22,9 @@ rtl/if/sme_inval_if.sv
 rtl/if/sme_walk_if.sv
 rtl/common/sme_ram_1r1w.sv
 rtl/common/sme_fifo.sv
-rtl/common/sme_aes_idle.sv
-rtl/common/sme_ghash_idle.sv
-rtl/common/sme_meta_idle.sv
+rtl/common/sme_aes_sbox.sv
 rtl/axi_in/sme_axi_in_skid.sv
+rtl/axi_in/sme_axi_in_areg.sv
 rtl/axi_in/sme_axi_in_decode.sv
 rtl/axi_in/sme_axi_in_check.sv
 rtl/axi_in/sme_axi_in_split.sv
@@ -37,15 +36,15 @@ rtl/trk/sme_trk_link.sv
 rtl/trk/sme_trk_pwt.sv
 rtl/trk/sme_trk_bq.sv
 rtl/trk/sme_trk_ent.sv
+rtl/trk/sme_trk_gcm.sv
 rtl/trk/sme_trk_rdp.sv
 rtl/trk/sme_trk_wrp.sv
+rtl/trk/sme_trk_log.sv
 rtl/trk/sme_trk.sv
-rtl/keys/sme_keys_sbox.sv
 rtl/keys/sme_keys_expand.sv
 rtl/keys/sme_keys_gfmul.sv
 rtl/keys/sme_keys_rdport.sv
 rtl/keys/sme_keys.sv
-rtl/aes/sme_aes_sbox.sv
 rtl/aes/sme_aes_round.sv
 rtl/aes/sme_aes_lane.sv
 rtl/aes/sme_aes_sched.sv

@@ -1,6 +1,6 @@
 // Line tracker. Every line request from the slave port takes an entry, waits behind
-// older requests to its 64-byte line, goes to DRAM and, in XTS mode, through the
-// cipher, and answers in per-ID order. Writes leave their entry once DRAM has their
+// older requests to its 64-byte line, goes to DRAM and, in XTS or GCM mode, through the
+// cipher and the tag check, and answers in per-ID order. Writes leave their entry once DRAM has their
 // data and stay in the posted-write table until the DRAM B. Each entry keeps the key
 // ID and mode it was accepted with, and everything after acceptance uses those.
 module sme_trk
@@ -27,6 +27,12 @@ module sme_trk
     sme_rsp_if.src    rsp,
     sme_keyctl_if.trk keyctl,
     sme_xts_if.trk    xts,
+    sme_meta_if.trk   meta,
+    sme_aes_if.client gcm_rd,
+    sme_aes_if.client gcm_wr,
+    sme_aes_if.client mask,
+    sme_ghash_if.client ghash_rd,
+    sme_ghash_if.client ghash_wr,
     sme_dram_if.client dram,
     sme_log_if.src    log
 );
@@ -35,7 +41,6 @@ module sme_trk
   localparam int unsigned PWT_W = $clog2(NUM_PWT);
   localparam int unsigned BQ_W = $clog2(NUM_BQ);
   localparam int unsigned FREE_CNT_W = $clog2(NUM_TRK + 1);
-  localparam int unsigned LOG_W = $bits(sme_trk_log_t);
 
   // Entry state
   sme_trk_st_e [NUM_TRK-1:0] e_state;
@@ -47,6 +52,7 @@ module sme_trk
   logic [NUM_TRK-1:0] e_valid;
   logic [NUM_TRK-1:0] e_wr;
   logic [NUM_TRK-1:0] e_xts;
+  logic [NUM_TRK-1:0] e_gcm;
   logic [NUM_TRK-1:0] e_rmw;
   logic [NUM_TRK-1:0] e_last;
   logic [NUM_TRK-1:0] e_poison;
@@ -73,6 +79,7 @@ module sme_trk
   logic [NUM_TRK-1:0] req_wsel_xts;
   logic [NUM_TRK-1:0] req_wsel_rmw;
   logic [NUM_TRK-1:0] req_wsel_fwd;
+  logic [NUM_TRK-1:0] req_wsel_gcm;
   logic [NUM_TRK-1:0] req_redo;
   logic [NUM_TRK-1:0] req_rsp;
   logic [NUM_TRK-1:0] pick_ar;
@@ -84,8 +91,8 @@ module sme_trk
   // Acceptance
   logic [FREE_CNT_W-1:0] free_count;
   logic [1:0][IDX_W-1:0] free_head;
-  logic [2:0] free_push;
-  logic [2:0][IDX_W-1:0] free_push_idx;
+  logic [3:0] free_push;
+  logic [3:0][IDX_W-1:0] free_push_idx;
   logic rd_acc;
   logic wr_acc;
   logic wr_alloc;
@@ -132,6 +139,7 @@ module sme_trk
 
   // Datapath events
   logic direct_valid;
+  logic gdirect_valid;
   logic [IDX_W-1:0] direct_idx;
   logic rrb_valid;
   logic [IDX_W-1:0] rrb_idx;
@@ -178,19 +186,50 @@ module sme_trk
   logic tw_pick_valid;
   logic [IDX_W-1:0] tw_pick_idx;
 
+  // Integrity
+  logic [NUM_TRK-1:0] g_start;
+  logic [NUM_TRK-1:0] g_start_inc;
+  logic [NUM_TRK-1:0] g_ready;
+  logic [NUM_TRK-1:0] g_pend;
+  logic [NUM_TRK-1:0] g_zero;
+  logic [NUM_TRK-1:0] g_mfail;
+  logic [NUM_TRK-1:0] g_derr;
+  logic [NUM_TRK-1:0] g_mac_done;
+  logic derr_valid;
+  logic [IDX_W-1:0] derr_idx;
+  logic drop_valid;
+  logic [IDX_W-1:0] drop_idx;
+  logic drop_take;
+  logic pad_want;
+  logic pad_allow;
+  logic pad_turn_q;
+  logic pad_rsp_valid;
+  logic [IDX_W-1:0] pad_rsp_idx;
+  sme_data_t pad_rsp_data;
+  logic wtag_valid;
+  logic [IDX_W-1:0] wtag_idx;
+  logic [SME_TAG_W-1:0] wtag;
+  logic buf_rd_en;
+  logic [IDX_W-1:0] buf_rd_addr;
+  logic [SME_TAG_W-1:0] mask_rd_data;
+  logic [SME_MAC_SLOT_W-1:0] slot_rd_data;
+
   // Log
   logic log_rd_valid;
-  sme_trk_log_t log_rd;
+  logic [IDX_W-1:0] log_rd_idx;
+  logic log_rd_poison;
+  logic log_tag_valid;
+  logic [IDX_W-1:0] log_tag_idx;
   logic log_wr_valid;
-  sme_trk_log_t log_wr;
-  logic [1:0] log_in_ready;
-  logic [1:0] log_out_valid;
-  logic [1:0] log_out_ready;
-  logic [1:0][LOG_W-1:0] log_out;
-  logic log_turn_q;
-  logic log_sel;
-  logic log_valid_q;
-  sme_trk_log_t log_q;
+  logic [PWT_W-1:0] log_wr_slot;
+  sme_keyid_t [NUM_PWT-1:0] p_keyid;
+  logic [1:0] finish_free;
+  logic rd_release_valid;
+  logic [IDX_W-1:0] rd_release_idx;
+  logic wr_release_valid;
+  logic [PWT_W-1:0] wr_release_slot;
+  logic log_valid;
+  sme_trk_log_t log_entry;
 
   // Key drain
   logic [NUM_TRK-1:0] busy_vec;
@@ -203,11 +242,10 @@ module sme_trk
   logic hold_new_q;
 
   // Acceptance
-  assign rd_reject = rd_req.req.reject ||
-      !((rd_req.req.mode == SME_MODE_BYPASS) || (rd_req.req.mode == SME_MODE_XTS));
-  assign wr_skip = wr_req.req.reject || wr_req.req.drop ||
-      !((wr_req.req.mode == SME_MODE_BYPASS) || (wr_req.req.mode == SME_MODE_XTS));
-  assign wr_rmw = (wr_req.req.mode == SME_MODE_XTS) && (wr_req.req.strb != '1);
+  assign rd_reject = rd_req.req.reject || (rd_req.req.mode == SME_MODE_OFF);
+  assign wr_skip = wr_req.req.reject || wr_req.req.drop || (wr_req.req.mode == SME_MODE_OFF);
+  assign wr_rmw = ((wr_req.req.mode == SME_MODE_XTS) || (wr_req.req.mode == SME_MODE_GCM)) &&
+      (wr_req.req.strb != '1);
 
   // Two free entries are kept back so that both ports can allocate without a priority
   assign rd_req.ready = run.run && (free_count >= FREE_CNT_W'(2));
@@ -219,12 +257,13 @@ module sme_trk
   assign rd_idx = free_head[0];
   assign wr_idx = rd_acc ? free_head[1] : free_head[0];
 
-  assign free_push = {fail_valid, post_valid, rsp_done_valid};
-  assign free_push_idx = {fail_idx, post_idx, rsp_done_idx};
+  // Failed lines whose log record waits are released later by the log
+  assign free_push = {rd_release_valid, finish_free[1], post_valid, finish_free[0]};
+  assign free_push_idx = {rd_release_idx, fail_idx, post_idx, rsp_done_idx};
 
   sme_trk_idxq #(
       .DEPTH     (NUM_TRK),
-      .PUSH      (3),
+      .PUSH      (4),
       .POP       (2),
       .RESET_FULL(1'b1)
   ) u_free (
@@ -294,7 +333,7 @@ module sme_trk
       .pick_wsel     (pick_wsel),
       .pick_redo     (pick_redo),
       .pick_rsp      (pick_rsp),
-      .direct_valid  (direct_valid),
+      .direct_valid  (direct_valid || gdirect_valid),
       .direct_idx    (direct_idx),
       .rrb_valid     (rrb_valid),
       .rrb_idx       (rrb_idx),
@@ -310,6 +349,10 @@ module sme_trk
       .rsp_done_idx  (rsp_done_idx),
       .id_wake_valid (id_wake_valid),
       .id_wake_idx   (id_wake_idx),
+      .g_ready       (g_ready),
+      .g_pend        (g_pend),
+      .g_start       (g_start),
+      .g_start_inc   (g_start_inc),
       .e_state       (e_state),
       .e_line        (e_line),
       .e_keyid       (e_keyid),
@@ -318,6 +361,7 @@ module sme_trk
       .e_valid       (e_valid),
       .e_wr          (e_wr),
       .e_xts         (e_xts),
+      .e_gcm         (e_gcm),
       .e_rmw         (e_rmw),
       .e_last        (e_last),
       .e_poison      (e_poison),
@@ -341,6 +385,7 @@ module sme_trk
       .req_wsel_xts  (req_wsel_xts),
       .req_wsel_rmw  (req_wsel_rmw),
       .req_wsel_fwd  (req_wsel_fwd),
+      .req_wsel_gcm  (req_wsel_gcm),
       .req_redo      (req_redo),
       .req_rsp       (req_rsp),
       .rsp_ready     (rsp_ready),
@@ -478,14 +523,17 @@ module sme_trk
       .b_valid        (dram.b_valid),
       .b_idx          (dram.b_idx),
       .b_resp         (dram.b_resp),
+      .release_valid  (wr_release_valid),
+      .release_slot   (wr_release_slot),
       .p_valid        (p_valid),
       .p_line         (p_line),
+      .p_keyid        (p_keyid),
       .p_has_succ     (p_has_succ),
       .fin_now        (fin_p),
       .wake_valid     (pwt_wake_valid),
       .wake_idx       (pwt_wake_idx),
-      .log_valid      (log_wr_valid),
-      .log_entry      (log_wr)
+      .fail_valid     (log_wr_valid),
+      .fail_slot      (log_wr_slot)
   );
 
   // DRAM reads. Plain reads go in the order they became ready and partial writes by
@@ -577,7 +625,19 @@ module sme_trk
       .count     (tw_count)
   );
 
-  assign tw_take       = !tw_valid || xts.tw_ready;
+  // Tweaks and GCM pads share the pad buffer's write port, so they are never offered to
+  // the lanes in one cycle; when both wait they take turns
+  assign pad_allow = !tw_valid || pad_turn_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pad_turn_q <= 1'b0;
+    end else if (tw_valid && pad_want) begin
+      pad_turn_q <= !pad_turn_q;
+    end
+  end
+
+  assign tw_take       = !tw_valid || (xts.tw_ready && xts.tw_valid);
   assign tw_pick_valid = tw_take && (tw_count != '0);
   assign tw_pick_idx   = tw_head[0];
 
@@ -592,7 +652,7 @@ module sme_trk
     if (!rst_n) begin
       tw_valid <= 1'b0;
     end else begin
-      tw_valid <= tw_pick_valid || (tw_valid && !xts.tw_ready);
+      tw_valid <= tw_pick_valid || (tw_valid && !(xts.tw_valid && xts.tw_ready));
     end
   end
 
@@ -602,23 +662,66 @@ module sme_trk
     end
   end
 
-  assign xts.tw_valid = tw_valid;
+  assign xts.tw_valid = tw_valid && !(pad_want && pad_turn_q);
   assign xts.tw_entry = SME_TRK_IDX_W'(tw_idx);
   assign xts.tw_keyid = e_keyid[tw_idx];
-  assign xts.tw_line  = e_line[tw_idx];
+  assign xts.tw_line = e_line[tw_idx];
 
   // Pad and tweak buffer, read side first on the read port
+  assign buf_rd_en = ptb_rd_en_rd || ptb_rd_en_wr;
+  assign buf_rd_addr = ptb_rd_en_rd ? ptb_rd_addr_rd : ptb_rd_addr_wr;
+
   sme_ram_1r1w #(
       .DEPTH(NUM_TRK),
       .WIDTH(SME_DATA_W)
   ) u_ptb (
       .clk    (clk),
-      .wr_en  (xts.tw_rsp_valid),
-      .wr_addr(IDX_W'(xts.tw_rsp_entry)),
-      .wr_data(xts.tw_rsp_tweaks),
-      .rd_en  (ptb_rd_en_rd || ptb_rd_en_wr),
-      .rd_addr(ptb_rd_en_rd ? ptb_rd_addr_rd : ptb_rd_addr_wr),
+      .wr_en  (xts.tw_rsp_valid || pad_rsp_valid),
+      .wr_addr(pad_rsp_valid ? pad_rsp_idx : IDX_W'(xts.tw_rsp_entry)),
+      .wr_data(pad_rsp_valid ? pad_rsp_data : xts.tw_rsp_tweaks),
+      .rd_en  (buf_rd_en),
+      .rd_addr(buf_rd_addr),
       .rd_data(ptb_rd_data)
+  );
+
+  // Counters, MAC slots, pads and masks of GCM lines
+  sme_trk_gcm #(
+      .NUM_TRK(NUM_TRK)
+  ) u_gcm (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .prot_size_sel(cfg.cfg.prot_size_sel),
+      .e_line       (e_line),
+      .e_keyid      (e_keyid),
+      .start        (g_start),
+      .start_inc    (g_start_inc),
+      .derr_valid   (derr_valid),
+      .derr_idx     (derr_idx),
+      .meta         (meta),
+      .aes_rd       (gcm_rd),
+      .aes_wr       (gcm_wr),
+      .aes_mask     (mask),
+      .pad_allow    (pad_allow),
+      .pad_want     (pad_want),
+      .pad_rsp_valid(pad_rsp_valid),
+      .pad_rsp_idx  (pad_rsp_idx),
+      .pad_rsp_data (pad_rsp_data),
+      .wtag_valid   (wtag_valid),
+      .wtag_idx     (wtag_idx),
+      .wtag         (wtag),
+      .buf_rd_en    (buf_rd_en),
+      .buf_rd_addr  (buf_rd_addr),
+      .mask_rd_data (mask_rd_data),
+      .slot_rd_data (slot_rd_data),
+      .g_ready      (g_ready),
+      .g_pend       (g_pend),
+      .g_zero       (g_zero),
+      .g_mfail      (g_mfail),
+      .g_derr       (g_derr),
+      .g_mac_done   (g_mac_done),
+      .drop_valid   (drop_valid),
+      .drop_idx     (drop_idx),
+      .drop_take    (drop_take)
   );
 
   // Read side
@@ -634,6 +737,11 @@ module sme_trk
       .dram_r_resp     (dram.r_resp),
       .dram_r_poison   (dram.r_poison),
       .e_xts           (e_xts),
+      .e_gcm           (e_gcm),
+      .g_ready         (g_ready),
+      .g_zero          (g_zero),
+      .g_mfail         (g_mfail),
+      .g_derr          (g_derr),
       .e_rmw           (e_rmw),
       .e_has_tw        (e_has_tw),
       .e_last          (e_last),
@@ -650,6 +758,7 @@ module sme_trk
       .pick_redo       (pick_redo),
       .pick_rsp        (pick_rsp),
       .direct_valid    (direct_valid),
+      .gdirect_valid   (gdirect_valid),
       .direct_idx      (direct_idx),
       .rrb_valid       (rrb_valid),
       .rrb_idx         (rrb_idx),
@@ -668,6 +777,14 @@ module sme_trk
       .xts_rd_rsp_valid(xts.rd_rsp_valid),
       .xts_rd_rsp_entry(xts.rd_rsp_entry),
       .xts_rd_rsp_data (xts.rd_rsp_data),
+      .ghash           (ghash_rd),
+      .mask_rd_data    (mask_rd_data),
+      .slot_rd_data    (slot_rd_data),
+      .derr_valid      (derr_valid),
+      .derr_idx        (derr_idx),
+      .drop_valid      (drop_valid),
+      .drop_idx        (drop_idx),
+      .drop_take       (drop_take),
       .ptb_rd_en       (ptb_rd_en_rd),
       .ptb_rd_addr     (ptb_rd_addr_rd),
       .ptb_rd_data     (ptb_rd_data),
@@ -684,8 +801,11 @@ module sme_trk
       .r_resp          (rsp.r_resp),
       .r_last          (rsp.r_last),
       .r_poison        (rsp.r_poison),
-      .log_valid       (log_rd_valid),
-      .log_entry       (log_rd)
+      .fail_valid      (log_rd_valid),
+      .fail_idx        (log_rd_idx),
+      .fail_poison     (log_rd_poison),
+      .tag_fail_valid  (log_tag_valid),
+      .tag_fail_idx    (log_tag_idx)
   );
 
   // Write side
@@ -707,6 +827,9 @@ module sme_trk
       .req_wsel_xts    (req_wsel_xts),
       .req_wsel_rmw    (req_wsel_rmw),
       .req_wsel_fwd    (req_wsel_fwd),
+      .req_wsel_gcm    (req_wsel_gcm),
+      .e_gcm           (e_gcm),
+      .g_mac_done      (g_mac_done),
       .tw_rsp_valid    (xts.tw_rsp_valid),
       .tw_rsp_idx      (IDX_W'(xts.tw_rsp_entry)),
       .tw_rsp_tweaks   (xts.tw_rsp_tweaks),
@@ -720,6 +843,11 @@ module sme_trk
       .rrb_rd_addr     (rrb_rd_addr_wr),
       .rrb_rd_data     (rrb_rd_data),
       .rmw_block       (rmw_block),
+      .mask_rd_data    (mask_rd_data),
+      .ghash           (ghash_wr),
+      .wtag_valid      (wtag_valid),
+      .wtag_idx        (wtag_idx),
+      .wtag            (wtag),
       .xts_wr_valid    (xts.wr_valid),
       .xts_wr_ready    (xts.wr_ready),
       .xts_wr_entry    (xts.wr_entry),
@@ -742,50 +870,39 @@ module sme_trk
       .post_idx        (post_idx)
   );
 
-  // Log, one small queue per source taken in turn
-  for (genvar k = 0; k < 2; k++) begin : g_log
-    sme_fifo #(
-        .WIDTH(LOG_W),
-        .DEPTH(4)
-    ) u_log_fifo (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid ((k == 0) ? log_rd_valid : log_wr_valid),
-        .in_ready (log_in_ready[k]),
-        .in_data  ((k == 0) ? log_rd : log_wr),
-        .out_valid(log_out_valid[k]),
-        .out_ready(log_out_ready[k]),
-        .out_data (log_out[k]),
-        // An entry that finds the queue full is dropped, which the checker covers
-        /* verilator lint_off PINCONNECTEMPTY */
-        .count    ()
-        /* verilator lint_on PINCONNECTEMPTY */
-    );
-  end
+  // Log
+  sme_trk_log #(
+      .NUM_TRK(NUM_TRK),
+      .NUM_PWT(NUM_PWT)
+  ) u_log (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_fail_valid   (log_rd_valid),
+      .rd_fail_idx     (log_rd_idx),
+      .rd_fail_poison  (log_rd_poison),
+      .tag_fail_valid  (log_tag_valid),
+      .tag_fail_idx    (log_tag_idx),
+      .e_line          (e_line),
+      .e_keyid         (e_keyid),
+      .finish_valid    ({fail_valid, rsp_done_valid}),
+      .finish_idx      ({fail_idx, rsp_done_idx}),
+      .free_valid      (finish_free),
+      .rd_release_valid(rd_release_valid),
+      .rd_release_idx  (rd_release_idx),
+      .wr_fail_valid   (log_wr_valid),
+      .wr_fail_slot    (log_wr_slot),
+      .p_line          (p_line),
+      .p_keyid         (p_keyid),
+      .wr_release_valid(wr_release_valid),
+      .wr_release_slot (wr_release_slot),
+      .log_valid       (log_valid),
+      .log_entry       (log_entry)
+  );
 
-  assign log_sel = log_out_valid[1] && (!log_out_valid[0] || log_turn_q);
-  assign log_out_ready = log_sel ? 2'b10 : {1'b0, log_out_valid[0]};
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      log_valid_q <= 1'b0;
-      log_turn_q  <= 1'b0;
-    end else begin
-      log_valid_q <= |log_out_valid;
-      if (|log_out_valid) begin
-        log_turn_q <= !log_sel;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    log_q <= log_out[log_sel];
-  end
-
-  assign log.valid     = log_valid_q;
-  assign log.log_class = log_q.log_class;
-  assign log.line      = log_q.line;
-  assign log.keyid     = log_q.keyid;
+  assign log.valid     = log_valid;
+  assign log.log_class = log_entry.log_class;
+  assign log.line      = log_entry.line;
+  assign log.keyid     = log_entry.keyid;
 
   // Key drain. The entry scan is a cycle old, so lines accepted in the last two
   // cycles and a key ID that has just changed count as busy on their own.
@@ -793,7 +910,7 @@ module sme_trk
     for (int i = 0; i < NUM_TRK; i++) begin
       busy_vec[i] = e_valid[i] && (e_keyid[i] == keyctl.hold_keyid) &&
           (((e_state[i] != SME_TST_DONE) && (e_state[i] != SME_TST_RSP)) ||
-           e_tw_pend[i] || req_tw[i]);
+           e_tw_pend[i] || req_tw[i] || (e_gcm[i] && g_pend[i]));
     end
   end
 
