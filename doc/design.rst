@@ -260,10 +260,14 @@ of the same way is in R.
 ``sme_walk`` runs up to eight demand walks and one eviction walk. A demand
 walk waits for every fetch of its chain, checks the levels top down on the
 mask lane and GHASH (metadata client) against the versions in their fresh
-parents, and installs the chain top down once every level has passed. A
-failing walk fails its MSHRs, and the requests waiting on them fail too. The
-failing line is logged by the walk that fetched it, never by a walk that
-anchored on its MSHR.
+parents, and installs the chain top down once every level has passed. When a
+level fails its check or comes back poisoned, that level and every level
+below it fail, and the requests waiting on them fail too. The levels above
+it passed against a trusted parent, so they are verified and installed as
+usual. Another walk may be anchored on one of them, and a
+replayed counter line must not fail its sibling page, whose chain is
+intact. The failing line is logged by the walk that fetched it, never by a
+walk that anchored on its MSHR.
 
 The unit testbench (``dv/unit/meta``) runs both units with the real
 ``sme_ghash``, whose other three clients are kept busy in spells, against

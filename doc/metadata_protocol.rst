@@ -31,7 +31,9 @@ Ownership and trust
 4. A walk merges with a fetch of the same ancestor that another demand walk
    already owns. A node's check waits until every leaf fetch below it has
    returned, so a failing node drops its whole chain and the requests waiting on
-   that chain fail together.
+   that chain fail together. The levels above the failing line have passed
+   against a trusted parent and are kept, so a walk anchored on one of them
+   goes on.
 5. A verified MSHR copy counts as trusted. A line is installed from its MSHR
    once verified, and a dirty victim moves to the write-back buffer in the same
    clock, so an install never waits for a write-back.

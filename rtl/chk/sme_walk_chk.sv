@@ -33,6 +33,8 @@ module sme_walk_chk
   assert property ((walk.mshr_verify & ~walk.mshr_arrived) == '0);
   a_verify_or_fail :
   assert property ((walk.mshr_verify & walk.mshr_fail) == '0);
+  a_verify_clean :
+  assert property ((walk.mshr_verify & walk.mshr_poison) == '0);
   a_install_verified :
   assert property (walk.install_valid |-> walk.mshr_verified[walk.install_mshr]);
 

@@ -92,6 +92,7 @@ module sme_walk
   sme_version_t                                  dw_version  [       SME_WALKS];
   sme_level_t                                    dw_ptr      [       SME_WALKS];
   sme_level_t                                    dw_done     [       SME_WALKS];
+  sme_level_t                                    dw_floor    [       SME_WALKS];
   logic          [SME_CHAIN-1:0]                 dw_pass     [       SME_WALKS];
   logic          [SME_CHAIN-1:0]                 dw_resbad   [       SME_WALKS];
   logic          [SME_CHAIN-1:0]                 dw_poison   [       SME_WALKS];
@@ -351,36 +352,51 @@ module sme_walk
     end
   end
 
+  // The highest failing level and everything below it fail. The levels above it passed
+  // against a trusted parent, so they are verified and installed: another walk may be
+  // anchored on one of them, and its page has no fault.
   logic                           dc_anchor_failed;
-  logic                           dc_poisoned;
   logic                           dc_ok;
+  logic                           dc_any_good;
   logic           [SME_CHAIN-1:0] dc_bad;
+  logic           [SME_CHAIN-1:0] dc_good;
   sme_level_t                     dc_log_level;
+  sme_level_t                     dc_floor;
   sme_log_class_e                 dc_log_class;
+  logic           [SME_MSHRS-1:0] dc_good_vec;
   always_comb begin
     logic [SME_CHAIN-1:0] in_chain;
     for (int unsigned k = 0; k < SME_CHAIN; k++) begin
       in_chain[k] = sme_level_t'(k) < dw_levels[dc_walk];
     end
     dc_anchor_failed = (dw_anchor[dc_walk] == SME_ANCHOR_MSHR) && walk.mshr_failed[dw_amshr[dc_walk]];
-    dc_poisoned = (dw_poison[dc_walk] & in_chain) != '0;
-    dc_bad = dc_poisoned ? (dw_poison[dc_walk] & in_chain) :
-        ((~dw_pass[dc_walk] | dw_resbad[dc_walk]) & in_chain);
+    dc_bad = (dw_poison[dc_walk] | ~dw_pass[dc_walk] | dw_resbad[dc_walk]) & in_chain;
     dc_ok = !dc_anchor_failed && (dc_bad == '0);
     dc_log_level = '0;
     for (int unsigned k = 0; k < SME_CHAIN; k++) begin
       if (dc_bad[k]) dc_log_level = sme_level_t'(k);
     end
-    dc_log_class = dc_poisoned ? SME_LOG_META_POISON :
+    dc_log_class = dw_poison[dc_walk][dc_log_level] ? SME_LOG_META_POISON :
         (dc_log_level == '0) ? SME_LOG_CTR_TAG : SME_LOG_NODE_TAG;
+
+    dc_floor = dc_ok ? '0 : dc_log_level + 1'b1;
+    dc_good = '0;
+    dc_good_vec = '0;
+    for (int unsigned k = 0; k < SME_CHAIN; k++) begin
+      if (in_chain[k] && !dc_anchor_failed && sme_level_t'(k) >= dc_floor) begin
+        dc_good[k] = 1'b1;
+        dc_good_vec[dw_mshr[dc_walk][k]] = 1'b1;
+      end
+    end
+    dc_any_good = dc_good != '0;
   end
 
   always_comb begin
     walk.mshr_verify = '0;
     walk.mshr_fail   = '0;
     if (dc_valid) begin
-      if (dc_ok) walk.mshr_verify = dw_mshr_vec[dc_walk];
-      else walk.mshr_fail = dw_mshr_vec[dc_walk];
+      walk.mshr_verify = dc_good_vec;
+      walk.mshr_fail   = dw_mshr_vec[dc_walk] & ~dc_good_vec;
     end
   end
   assign walk.release_valid = dc_valid && dw_anchor[dc_walk] == SME_ANCHOR_MSHR;
@@ -610,10 +626,7 @@ module sme_walk
       for (int unsigned w = 0; w < SME_WALKS; w++) begin
         case (dw_state[w])
           DW_FETCH: begin
-            if (dw_fetched[w]) begin
-              if (dw_poison[w] != '0) dw_state[w] <= DW_DECIDE;
-              else dw_state[w] <= DW_ISSUE;
-            end
+            if (dw_fetched[w]) dw_state[w] <= DW_ISSUE;
           end
           DW_WAIT: begin
             if (dw_done[w] == dw_levels[w] && dw_resolved[w]) dw_state[w] <= DW_DECIDE;
@@ -637,9 +650,10 @@ module sme_walk
       end
 
       if (dc_valid) begin
-        if (dc_ok) begin
+        if (dc_any_good) begin
           dw_state[dc_walk] <= DW_INSTALL;
           dw_ptr[dc_walk]   <= dw_levels[dc_walk] - 1'b1;
+          dw_floor[dc_walk] <= dc_floor;
         end else begin
           dw_state[dc_walk]   <= DW_IDLE;
           done_pulse[dc_walk] <= 1'b1;
@@ -657,7 +671,7 @@ module sme_walk
         in_wait <= 1'b1;
       end else if (in_wait && walk.install_ack) begin
         in_wait <= 1'b0;
-        if (dw_ptr[in_cur] == '0) begin
+        if (dw_ptr[in_cur] == dw_floor[in_cur]) begin
           in_busy <= 1'b0;
           dw_state[in_cur] <= DW_IDLE;
           done_pulse[in_cur] <= 1'b1;

@@ -372,6 +372,13 @@ class Bench {
       return;
     }
     check(!top_->ctr_rsp_fail, "no fail response on an intact chain", cycle_);
+    // A fail response changes no counter, so the model stays as it is and one fault
+    // is reported once rather than again at every later use of the page
+    if (top_->ctr_rsp_fail) {
+      if (failed < 30) std::printf("  page %llu line %u\n", (unsigned long long)page, index);
+      entry.busy = false;
+      return;
+    }
     check(top_->ctr_rsp_major == 0, "major counter is zero", cycle_);
     auto& minors = minors_[page];
     unsigned expect = minors[index];
@@ -636,6 +643,32 @@ class Bench {
         while (ctr_hold_) tick();
       }
       drain("after two walks under one tampered node");
+    }
+
+    // A failing counter line must not fail its sibling: the first walk fetches the node
+    // and a tampered counter line, the second anchors on that node's MSHR, and only the
+    // first page fails. Once with a bit flip and once with controller poison.
+    for (unsigned variant = 0; variant < 2; variant++) {
+      uint64_t first = (base + 40000 + 10000 * variant) & ~uint64_t{7};
+      if (variant == 0) {
+        dram(ctr_addr(first))[30] ^= 0x04;
+        expected_logs_.insert({3, ctr_addr(first)});
+      } else {
+        poison_.insert(ctr_addr(first));
+        expected_logs_.insert({6, ctr_addr(first)});
+      }
+      failed_pages_.insert(first);
+      for (uint64_t p : {first, first + 1}) {
+        int e = free_entry();
+        Entry& entry = entries_[e];
+        entry = Entry{true, p == first ? Op::CtrRead : Op::CtrInc, region_.prot_base + p * 4096, p == first, cycle_};
+        ctr_req_ = entry;
+        ctr_entry_ = static_cast<unsigned>(e);
+        ctr_hold_ = true;
+        while (ctr_hold_) tick();
+      }
+      drain("after a failing counter line beside an intact one");
+      one_request(first + 1, Op::CtrInc, false, region_.prot_base + (first + 1) * 4096);
     }
 
     // Nonzero reserved bit with a valid tag in a level-2 node
