@@ -210,7 +210,6 @@ module sme_walk
   sme_line_t                         ev_aes_line;
   sme_version_t                      ev_aes_version;
   logic         [          ID_W-1:0] ev_aes_id;
-  logic                              dw_aes_valid;
   logic                              aes_room;
   logic         [    FIFO_CNT_W-1:0] aes_inflight;
   logic         [    FIFO_CNT_W-1:0] mq_count;
@@ -219,18 +218,20 @@ module sme_walk
   logic                              mq_pop;
 
   assign aes_room = (aes_inflight + mq_count) < FIFO_CNT_W'(FIFO_DEPTH);
-  assign dw_aes_valid = is_valid && !ev_aes_valid;
+  // Check stage. The MSHR read of the parent version is registered here, so the 512-bit
+  // MSHR mux never reaches the lane request. MSHR data of a walk in ISSUE stays put
+  // until its decision, and an anchor MSHR is held by its dependency count.
+  logic                  cs_valid;
+  logic                  cs_load;
+  sme_block_t            cs_j0;
+  logic       [ID_W-1:0] cs_tag;
 
-  assign aes.req_valid = aes_room && (ev_aes_valid || dw_aes_valid);
+  assign aes.req_valid = aes_room && (ev_aes_valid || cs_valid);
   assign aes.req_keyid = '0;
   assign aes.req_internal = 1'b1;
   assign aes.req_key_sel = SME_KSEL_ENC;
-  assign aes.req_data = ev_aes_valid ? meta_j0(
-      ev_aes_line, ev_aes_version
-  ) : meta_j0(
-      is_line, is_version
-  );
-  assign aes.req_tag = ev_aes_valid ? ev_aes_id : {2'b00, is_walk, is_level};
+  assign aes.req_data = ev_aes_valid ? meta_j0(ev_aes_line, ev_aes_version) : cs_j0;
+  assign aes.req_tag = ev_aes_valid ? ev_aes_id : cs_tag;
 
   logic aes_grant;
   logic dw_grant;
@@ -238,6 +239,24 @@ module sme_walk
   assign aes_grant = aes.req_valid && aes.req_ready;
   assign dw_grant  = aes_grant && !ev_aes_valid;
   assign ev_grant  = aes_grant && ev_aes_valid;
+  assign cs_load   = is_valid && (!cs_valid || dw_grant);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cs_valid <= 1'b0;
+    end else if (cs_load) begin
+      cs_valid <= 1'b1;
+    end else if (dw_grant) begin
+      cs_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cs_load) begin
+      cs_j0  <= meta_j0(is_line, is_version);
+      cs_tag <= {2'b00, is_walk, is_level};
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -299,16 +318,45 @@ module sme_walk
     gq_data_level = gq_level;
   end
 
-  assign ghash.req_valid = mq_out_valid;
+  // GHASH stage, registered for the same reason as the check stage
+  logic                 gs_valid;
+  logic      [ID_W-1:0] gs_id;
+  sme_tag_t             gs_mask;
+  sme_line_t            gs_line;
+  sme_data_t            gs_data;
+  logic                 gs_pop;
+
+  assign gs_pop = gs_valid && ghash.req_ready;
+  assign mq_pop = mq_out_valid && (!gs_valid || gs_pop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gs_valid <= 1'b0;
+    end else if (mq_pop) begin
+      gs_valid <= 1'b1;
+    end else if (gs_pop) begin
+      gs_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mq_pop) begin
+      gs_id   <= gq_id;
+      gs_mask <= mq_out[SME_TAG_W-1:0];
+      gs_line <= gq_line;
+      gs_data <= gq_data;
+    end
+  end
+
+  assign ghash.req_valid = gs_valid;
   assign ghash.req_meta = 1'b1;
   assign ghash.req_keyid = '0;
   assign ghash.req_internal = 1'b1;
-  assign ghash.req_line = gq_line;
-  assign ghash.req_data = gq_data;
-  assign ghash.req_mask = mq_out[SME_TAG_W-1:0];
-  assign ghash.req_expect = gq_data[SME_META_TAG_LSB+:SME_TAG_W];
-  assign ghash.req_entry = (ghash.ENTRY_W)'(gq_id);
-  assign mq_pop = mq_out_valid && ghash.req_ready;
+  assign ghash.req_line = gs_line;
+  assign ghash.req_data = gs_data;
+  assign ghash.req_mask = gs_mask;
+  assign ghash.req_expect = gs_data[SME_META_TAG_LSB+:SME_TAG_W];
+  assign ghash.req_entry = (ghash.ENTRY_W)'(gs_id);
 
   logic                        gr_valid;
   logic       [      ID_W-1:0] gr_id;
@@ -635,7 +683,7 @@ module sme_walk
         endcase
       end
 
-      if (dw_grant) begin
+      if (cs_load) begin
         if (dw_ptr[is_walk] == '0) dw_state[is_walk] <= DW_WAIT;
         else dw_ptr[is_walk] <= dw_ptr[is_walk] - 1'b1;
       end
