@@ -275,7 +275,10 @@ OpenSSL tags and a model of the counters and MAC slots. It injects tampered,
 poisoned and replayed lines and checks every response, every metadata write
 (a new version and the modelled contents) and that each faulty line is logged
 exactly once. A watchdog fails the run when no response arrives for 20,000
-cycles.
+cycles. The default run, which CI uses, takes two 16 GiB seeds with a
+16 KiB cache and one 1 GiB seed with a 64 KiB cache, and its simulations
+take under 3 minutes on one core. ``run.sh --stress`` runs far more
+requests on six 16 GiB seeds for use outside CI.
 
 Master port (``sme_axi_out``)
 -----------------------------

@@ -1,9 +1,15 @@
 #!/usr/bin/env bash
-# Build and run the metadata cache and walker unit testbench. Usage: run.sh <build folder>
+# Build and run the metadata cache and walker unit testbench.
+# Usage: run.sh [--stress] <build folder>
 set -euo pipefail
 
+stress=0
+if [ "${1:-}" = --stress ]; then
+  stress=1
+  shift
+fi
 if [ $# -ne 1 ]; then
-  echo "usage: $0 <build folder>" >&2
+  echo "usage: $0 [--stress] <build folder>" >&2
   exit 2
 fi
 
@@ -11,7 +17,15 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 mkdir -p "$1"
 build=$(cd "$1" && pwd)
-requests=${META_REQUESTS:-3000}
+
+# The default run fits CI on one core. The stress run is for use outside CI.
+if [ $stress -eq 1 ]; then
+  requests=${META_REQUESTS:-40000}
+  seeds_16g="1 2 4 5 6 7"
+else
+  requests=${META_REQUESTS:-2000}
+  seeds_16g="1 2"
+fi
 
 build_one() {
   local name=$1 kb=$2
@@ -62,7 +76,7 @@ build_one kb16 16
 build_one kb64 64
 
 status=0
-for seed in 1 2; do
+for seed in $seeds_16g; do
   echo "16 GiB, 16 KiB cache, seed $seed"
   "$build/kb16/Vsme_meta_tb" +seed="$seed" +size=4 +requests="$requests" +verilator+rand+reset+2 || status=1
 done

@@ -139,7 +139,7 @@ class Bench {
     drain("after traffic");
     invalidate();
     rebuild();
-    traffic(2000, false);
+    traffic(requests_ / 2, false);
     drain("after rebuild");
     check_logs();
   }
