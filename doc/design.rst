@@ -269,6 +269,14 @@ replayed counter line must not fail its sibling page, whose chain is
 intact. The failing line is logged by the walk that fetched it, never by a
 walk that anchored on its MSHR.
 
+The walker is split the same way. ``sme_walk_demand`` holds the demand
+walks, ``sme_walk_evict`` the eviction walk, ``sme_walk_top`` the on-chip
+top and ``sme_walk_log`` the log queues. ``sme_walk`` shares the mask lane
+between the two kinds of walk (the eviction walk first) and keeps the queue
+of lane results and a registered stage in front of GHASH. The parent
+version of a demand check is registered too, so no MSHR read reaches the
+lane or GHASH request in the same clock.
+
 The unit testbench (``dv/unit/meta``) runs both units with the real
 ``sme_ghash``, whose other three clients are kept busy in spells, against
 OpenSSL tags and a model of the counters and MAC slots. It injects tampered,

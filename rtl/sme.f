@@ -61,6 +61,10 @@ rtl/mcache/sme_mcache_dram.sv
 rtl/mcache/sme_mcache_bankc.sv
 rtl/mcache/sme_mcache_bankm.sv
 rtl/mcache/sme_mcache.sv
+rtl/walk/sme_walk_top.sv
+rtl/walk/sme_walk_log.sv
+rtl/walk/sme_walk_demand.sv
+rtl/walk/sme_walk_evict.sv
 rtl/walk/sme_walk.sv
 rtl/axi_out/sme_axi_out_arb.sv
 rtl/axi_out/sme_axi_out.sv

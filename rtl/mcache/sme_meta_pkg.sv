@@ -129,6 +129,25 @@ package sme_meta_pkg;
     return bumped;
   endfunction
 
+  // J0 of a metadata tag: line address, version, six zero bits, then counter 1
+  function automatic sme_block_t sme_meta_j0(sme_line_t line, sme_version_t version);
+    logic [SME_IV_W-1:0] iv;
+    sme_block_t block;
+    iv = {line, version, 6'd0};
+    for (int unsigned b = 0; b < 12; b++) begin
+      block[8*b+:8] = iv[SME_IV_W-1-8*b-:8];
+    end
+    block[127:96] = 32'h0100_0000;
+    return block;
+  endfunction
+
+  // Reserved bits of a counter line (455 to 442) or a node (455 to 448)
+  function automatic logic sme_meta_reserved_bad(
+      logic [SME_META_TAG_LSB-1:SME_CTR_RSVD_LSB] reserved, sme_level_t level);
+    if (level == '0) return reserved != '0;
+    return reserved[SME_META_TAG_LSB-1:SME_NODE_RSVD_LSB] != '0;
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */
 

@@ -56,6 +56,10 @@ build_one() {
     "$root/rtl/mcache/sme_mcache_bankc.sv" \
     "$root/rtl/mcache/sme_mcache_bankm.sv" \
     "$root/rtl/mcache/sme_mcache.sv" \
+    "$root/rtl/walk/sme_walk_top.sv" \
+    "$root/rtl/walk/sme_walk_log.sv" \
+    "$root/rtl/walk/sme_walk_demand.sv" \
+    "$root/rtl/walk/sme_walk_evict.sv" \
     "$root/rtl/walk/sme_walk.sv" \
     "$root/rtl/ghash/sme_ghash_mul.sv" \
     "$root/rtl/ghash/sme_ghash_grant.sv" \

@@ -1,0 +1,357 @@
+// Eviction walk of the tree walker. It bumps the victim's version at its first on-chip
+// ancestor, fetches and checks the off-chip levels in between, writes them back under
+// bumped versions and gives the victim its new tag. It finishes on the last B. A failed
+// check is retried once, and a second failure leaves the victim stuck in its write-back
+// entry and is logged.
+module sme_walk_evict
+  import sme_pkg::*;
+  import sme_meta_pkg::*;
+(
+    input logic      clk,
+    input logic      rst_n,
+    input sme_geom_t geom,
+    input logic      run,
+
+    sme_walk_if.walk   walk,
+    sme_dram_if.client dram,
+
+    // On-chip top version of the victim's subtree
+    output logic         [SME_TOP_W-1:0] top_idx,
+    output logic                         top_bump,
+    input  sme_version_t                 top_version,
+
+    // Check and tag requests to the mask lane
+    output logic                            aes_valid,
+    output sme_block_t                      aes_j0,
+    output logic       [SME_CHECK_ID_W-1:0] aes_id,
+    input  logic                            aes_grant,
+
+    // Head of the mask queue, taken into the GHASH stage on pop
+    input  sme_level_t mq_level,
+    input  logic       mq_newtag,
+    input  logic       mq_pop,
+    output sme_data_t  mq_data,
+    output sme_line_t  mq_line,
+
+    // GHASH results
+    input logic       rsp_valid,
+    input sme_level_t rsp_level,
+    input logic       rsp_newtag,
+    input logic       rsp_match,
+    input sme_tag_t   rsp_tag,
+
+    // Second failure to the log
+    output logic      log_valid,
+    output sme_line_t log_line
+);
+
+  localparam int unsigned RETRY_CYCLES = 16;
+
+  typedef enum logic [3:0] {
+    EV_IDLE   = 4'd0,
+    EV_BUMP   = 4'd1,
+    EV_BUMPW  = 4'd2,
+    EV_DELAY  = 4'd3,
+    EV_FETCH  = 4'd4,
+    EV_FETCHW = 4'd5,
+    EV_CHECK  = 4'd6,
+    EV_CHECKW = 4'd7,
+    EV_TAG    = 4'd8,
+    EV_TAGW   = 4'd9,
+    EV_WRITE  = 4'd10,
+    EV_BWAIT  = 4'd11
+  } ev_state_e;
+
+  ev_state_e                    ev_state;
+  sme_wb_idx_t                  ev_wb;
+  sme_level_t                   ev_level;
+  sme_page_t                    ev_page;
+  sme_level_t                   ev_anchor;
+  sme_version_t                 ev_av;
+  logic                         ev_attempt;
+  sme_data_t                    ev_orig     [SME_CHAIN];
+  sme_tag_t                     ev_tag      [SME_CHAIN];
+  logic         [SME_CHAIN-1:0] ev_arrived;
+  logic         [SME_CHAIN-1:0] ev_poison;
+  logic         [SME_CHAIN-1:0] ev_pass;
+  logic         [SME_CHAIN-1:0] ev_resbad;
+  logic         [SME_CHAIN-1:0] ev_need;
+  logic         [SME_CHAIN-1:0] ev_sent;
+  logic         [SME_CHAIN-1:0] ev_done;
+  logic         [SME_CHAIN-1:0] ev_written;
+  logic         [SME_CHAIN-1:0] ev_bdone;
+  logic                         ev_victim_b;
+  sme_level_t                   ev_ptr;
+  logic         [          4:0] ev_delay;
+
+  // Buffers between the victim and its anchor
+  always_comb begin
+    for (int unsigned j = 0; j < SME_CHAIN; j++) begin
+      ev_need[j] = (sme_level_t'(j) > ev_level) && (sme_level_t'(j) < ev_anchor);
+    end
+  end
+
+  function automatic sme_version_t ev_old(int unsigned j, sme_level_t anchor, sme_version_t av,
+                                          sme_data_t parent, sme_page_t page);
+    if (sme_level_t'(j) == anchor - 1'b1) return av - 1'b1;
+    return sme_node_version(parent, sme_child_slot(page, j));
+  endfunction
+
+  sme_version_t ev_old_v[SME_CHAIN];
+  sme_data_t    ev_bumped[SME_CHAIN];
+  sme_version_t ev_victim_v;
+  always_comb begin
+    for (int unsigned j = 0; j < SME_CHAIN; j++) begin
+      ev_old_v[j] = ev_old(j, ev_anchor, ev_av, ev_orig[(j+1)%SME_CHAIN], ev_page);
+      ev_bumped[j] = (j == 0) ? ev_orig[j] :
+          sme_node_bump(ev_orig[j], sme_child_slot(ev_page, j - 1));
+    end
+    ev_victim_v = (ev_anchor == ev_level + 1'b1) ? ev_av :
+        sme_node_version(ev_orig[ev_level+1'b1], sme_child_slot(ev_page, int'(ev_level))) + 1'b1;
+  end
+
+  assign top_idx = SME_TOP_W'(ev_page >> (3 * geom.levels));
+  assign top_bump = (ev_state == EV_BUMPW) && walk.bump_rsp_valid &&
+      walk.bump_rsp_status == SME_BUMP_TOP;
+
+  // ---------------------------------------------------------------------------------
+  // Requests to the cache and DRAM
+
+  assign walk.evict_ready = (ev_state == EV_IDLE) && run;
+  assign walk.bump_valid = (ev_state == EV_BUMP);
+  assign walk.bump_level = ev_level;
+  assign walk.bump_page = ev_page;
+  assign walk.busy = (ev_state != EV_IDLE);
+  assign walk.wb_rd_idx = ev_wb;
+
+  sme_level_t ev_next_fetch;
+  logic       ev_fetch_left;
+  sme_level_t ev_next_write;
+  logic       ev_write_left;
+  always_comb begin
+    ev_fetch_left = 1'b0;
+    ev_next_fetch = '0;
+    ev_write_left = 1'b0;
+    ev_next_write = '0;
+    for (int j = SME_CHAIN - 1; j >= 0; j--) begin
+      if (ev_need[j] && !ev_sent[j]) begin
+        ev_fetch_left = 1'b1;
+        ev_next_fetch = sme_level_t'(j);
+      end
+      if (ev_need[j] && !ev_written[j]) begin
+        ev_write_left = 1'b1;
+        ev_next_write = sme_level_t'(j);
+      end
+    end
+  end
+
+  assign dram.ar_valid = (ev_state == EV_FETCH) && ev_fetch_left;
+  assign dram.ar_idx = SME_DRAM_IDX_W'(ev_next_fetch);
+  assign dram.ar_line = sme_chain_line(geom, ev_page, int'(ev_next_fetch));
+  assign dram.w_valid = (ev_state == EV_WRITE) && ev_write_left;
+  assign dram.w_idx = SME_DRAM_IDX_W'(ev_next_write);
+  assign dram.w_line = sme_chain_line(geom, ev_page, int'(ev_next_write));
+  always_comb begin
+    dram.w_data = ev_bumped[ev_next_write];
+    dram.w_data[SME_META_TAG_LSB+:SME_TAG_W] = ev_tag[ev_next_write];
+  end
+  assign dram.w_strb   = '1;
+  assign dram.w_poison = 1'b0;
+
+  // ---------------------------------------------------------------------------------
+  // Checks and tags, top down
+
+  sme_version_t aes_version;
+  always_comb begin
+    aes_valid = 1'b0;
+    aes_version = ev_old_v[ev_ptr];
+    aes_id = {2'b10, 3'd0, ev_ptr};
+    if (ev_state == EV_CHECK) begin
+      aes_valid = 1'b1;
+    end else if (ev_state == EV_TAG) begin
+      aes_valid = 1'b1;
+      aes_id = {2'b11, 3'd0, ev_ptr};
+      aes_version = (ev_ptr == ev_level) ? ev_victim_v : ev_old_v[ev_ptr] + 1'b1;
+    end
+  end
+  assign aes_j0 = sme_meta_j0(sme_chain_line(geom, ev_page, int'(ev_ptr)), aes_version);
+
+  // Old contents are checked, new ones tagged; the victim comes from its write-back entry
+  always_comb begin
+    if (!mq_newtag) mq_data = ev_orig[mq_level];
+    else if (mq_level == ev_level) mq_data = walk.wb_rd_data;
+    else mq_data = ev_bumped[mq_level];
+  end
+  assign mq_line = sme_chain_line(geom, ev_page, int'(mq_level));
+
+  logic ev_checks_done;
+  logic ev_tags_done;
+  logic ev_all_b;
+  assign ev_checks_done = ((ev_done & ev_need) == ev_need);
+  assign ev_tags_done = ((ev_done & (ev_need | (SME_CHAIN'(1) << ev_level))) ==
+                         (ev_need | (SME_CHAIN'(1) << ev_level)));
+  assign ev_all_b = ((ev_bdone & ev_need) == ev_need) && ev_victim_b;
+
+  logic ev_fail_now;
+  assign ev_fail_now = (ev_state == EV_CHECKW) && ev_checks_done &&
+      (((~ev_pass | ev_resbad | ev_poison) & ev_need) != '0);
+
+  assign walk.wb_tag_valid = rsp_valid && rsp_newtag && rsp_level == ev_level;
+  assign walk.wb_tag_idx = ev_wb;
+  assign walk.wb_tag = rsp_tag;
+  assign walk.wb_stuck_valid = ev_fail_now && ev_attempt;
+  assign walk.wb_stuck_idx = ev_wb;
+  assign walk.evbuf_release = ((ev_state == EV_BWAIT) && ev_all_b) || walk.wb_stuck_valid;
+
+  assign log_valid = walk.wb_stuck_valid;
+  assign log_line = sme_chain_line(geom, ev_page, int'(ev_level));
+
+  // ---------------------------------------------------------------------------------
+  // State
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ev_state <= EV_IDLE;
+      ev_attempt <= 1'b0;
+      ev_level <= '0;
+      ev_anchor <= '0;
+      ev_arrived <= '0;
+      ev_poison <= '0;
+      ev_pass <= '0;
+      ev_resbad <= '0;
+      ev_sent <= '0;
+      ev_done <= '0;
+      ev_written <= '0;
+      ev_bdone <= '0;
+      ev_victim_b <= 1'b0;
+      ev_ptr <= '0;
+      ev_delay <= '0;
+    end else begin
+      case (ev_state)
+        EV_IDLE: begin
+          if (walk.evict_valid && walk.evict_ready) begin
+            ev_state <= EV_BUMP;
+            ev_wb <= walk.evict_wb;
+            ev_level <= walk.evict_level;
+            ev_page <= walk.evict_page;
+            ev_attempt <= 1'b0;
+            ev_anchor <= walk.evict_level + 1'b1;
+            ev_victim_b <= 1'b0;
+          end
+        end
+        EV_BUMP: begin
+          if (walk.bump_ready) ev_state <= EV_BUMPW;
+        end
+        EV_BUMPW: begin
+          if (walk.bump_rsp_valid) begin
+            if (walk.bump_rsp_status == SME_BUMP_WAIT) begin
+              ev_state <= EV_DELAY;
+              ev_delay <= 5'(RETRY_CYCLES);
+            end else begin
+              ev_anchor <= walk.bump_rsp_anchor;
+              if (walk.bump_rsp_status == SME_BUMP_TOP) ev_av <= top_version + 1'b1;
+              else ev_av <= walk.bump_rsp_version;
+              ev_sent <= '0;
+              ev_arrived <= '0;
+              ev_poison <= '0;
+              ev_done <= '0;
+              ev_pass <= '0;
+              ev_resbad <= '0;
+              ev_written <= '0;
+              ev_bdone <= '0;
+              ev_state <= EV_FETCH;
+            end
+          end
+        end
+        EV_DELAY: begin
+          ev_delay <= ev_delay - 1'b1;
+          if (ev_delay == 5'd1) ev_state <= EV_BUMP;
+        end
+        EV_FETCH: begin
+          if (!ev_fetch_left) begin
+            ev_state <= EV_FETCHW;
+          end else if (dram.ar_ready) begin
+            ev_sent[ev_next_fetch] <= 1'b1;
+          end
+        end
+        EV_FETCHW: begin
+          if ((ev_arrived & ev_need) == ev_need) begin
+            ev_done  <= '0;
+            ev_ptr   <= ev_anchor - 1'b1;
+            ev_state <= (ev_need == '0) ? EV_TAG : EV_CHECK;
+            if (ev_need == '0) ev_ptr <= ev_level;
+          end
+        end
+        EV_CHECK: begin
+          if (aes_grant) begin
+            if (ev_ptr == ev_level + 1'b1) ev_state <= EV_CHECKW;
+            else ev_ptr <= ev_ptr - 1'b1;
+          end
+        end
+        EV_CHECKW: begin
+          if (ev_checks_done) begin
+            ev_done <= '0;
+            if (ev_fail_now) begin
+              if (!ev_attempt) begin
+                ev_attempt <= 1'b1;
+                ev_sent <= '0;
+                ev_arrived <= '0;
+                ev_poison <= '0;
+                ev_pass <= '0;
+                ev_resbad <= '0;
+                ev_state <= EV_FETCH;
+              end else begin
+                ev_state <= EV_IDLE;
+              end
+            end else begin
+              ev_ptr   <= ev_anchor - 1'b1;
+              ev_state <= EV_TAG;
+            end
+          end
+        end
+        EV_TAG: begin
+          if (aes_grant) begin
+            if (ev_ptr == ev_level) ev_state <= EV_TAGW;
+            else ev_ptr <= ev_ptr - 1'b1;
+          end
+        end
+        EV_TAGW: begin
+          // Without ancestor buffers the write-back entry holds the victim until its B
+          if (ev_tags_done) ev_state <= (ev_need == '0) ? EV_IDLE : EV_WRITE;
+        end
+        EV_WRITE: begin
+          if (!ev_write_left) begin
+            ev_state <= EV_BWAIT;
+          end else if (dram.w_ready) begin
+            ev_written[ev_next_write] <= 1'b1;
+          end
+        end
+        EV_BWAIT: begin
+          if (ev_all_b) ev_state <= EV_IDLE;
+        end
+        default: ev_state <= EV_IDLE;
+      endcase
+
+      if (dram.r_valid) begin
+        ev_arrived[dram.r_idx[SME_LEVEL_W-1:0]] <= 1'b1;
+        ev_poison[dram.r_idx[SME_LEVEL_W-1:0]]  <= dram.r_poison || (dram.r_resp != SME_RESP_OKAY);
+      end
+      if (dram.b_valid) ev_bdone[dram.b_idx[SME_LEVEL_W-1:0]] <= 1'b1;
+      if (walk.wb_b_valid && walk.wb_b_idx == ev_wb && ev_state != EV_IDLE) ev_victim_b <= 1'b1;
+      if (mq_pop && !mq_newtag) begin
+        ev_resbad[mq_level] <=
+            sme_meta_reserved_bad(mq_data[SME_META_TAG_LSB-1:SME_CTR_RSVD_LSB], mq_level);
+      end
+      if (rsp_valid) begin
+        ev_done[rsp_level] <= 1'b1;
+        if (!rsp_newtag) ev_pass[rsp_level] <= rsp_match;
+        else ev_tag[rsp_level] <= rsp_tag;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dram.r_valid) ev_orig[dram.r_idx[SME_LEVEL_W-1:0]] <= dram.r_data;
+  end
+
+endmodule
