@@ -18,6 +18,7 @@ package sme_meta_pkg;
   localparam int unsigned SME_COLS = SME_DATA_W / 64;
   localparam int unsigned SME_TOP_W = $clog2(SME_TOP_VERSIONS);
   localparam int unsigned SME_CHECK_ID_W = 8;
+  localparam int unsigned SME_DEPS_W = 4;
 
   typedef logic [SME_LEVEL_W-1:0] sme_level_t;
   typedef logic [SME_PAGE_W-1:0] sme_page_t;
@@ -59,6 +60,13 @@ package sme_meta_pkg;
     SME_WB_SENT     = 3'd5,
     SME_WB_STUCK    = 3'd6
   } sme_wb_state_e;
+
+  // What a request that cannot finish its lookup waits for
+  typedef enum logic [1:0] {
+    SME_WAIT_MSHR  = 2'd0,
+    SME_WAIT_WB    = 2'd1,
+    SME_WAIT_RETRY = 2'd2
+  } sme_wait_e;
 
   // Region geometry, registered from the configuration
   typedef struct packed {
@@ -119,6 +127,25 @@ package sme_meta_pkg;
     bumped = node;
     bumped[SME_VERSION_W*slot+:SME_VERSION_W] = node[SME_VERSION_W*slot+:SME_VERSION_W] + 1'b1;
     return bumped;
+  endfunction
+
+  // J0 of a metadata tag: line address, version, six zero bits, then counter 1
+  function automatic sme_block_t sme_meta_j0(sme_line_t line, sme_version_t version);
+    logic [SME_IV_W-1:0] iv;
+    sme_block_t block;
+    iv = {line, version, 6'd0};
+    for (int unsigned b = 0; b < 12; b++) begin
+      block[8*b+:8] = iv[SME_IV_W-1-8*b-:8];
+    end
+    block[127:96] = 32'h0100_0000;
+    return block;
+  endfunction
+
+  // Reserved bits of a counter line (455 to 442) or a node (455 to 448)
+  function automatic logic sme_meta_reserved_bad(
+      logic [SME_META_TAG_LSB-1:SME_CTR_RSVD_LSB] reserved, sme_level_t level);
+    if (level == '0) return reserved != '0;
+    return reserved[SME_META_TAG_LSB-1:SME_NODE_RSVD_LSB] != '0;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
