@@ -1,26 +1,34 @@
 # Sangamon-MEE
 
-Sangamon-MEE is an inline memory encryption engine for one DDR5-4800 channel.
-It sits between the last-level cache's memory port and the DDR5 controller,
-with 512-bit AXI4 on both sides at one 64-byte line per clock, and encrypts
-each line according to the key ID in AxUSER.
+Sangamon-MEE is an inline memory encryption and integrity engine for one
+DDR5-4800 channel. It sits between the last-level cache's memory port and the
+DDR5 controller, with 512-bit AXI4 on both sides at one 64-byte line per
+clock, and handles each line in the mode of the key ID in AxUSER: bypass,
+AES-256-XTS, or AES-256-GCM with 56-bit tags under an 8-ary replay tree.
 
 ```
-     cache                                                           DDR5 controller
-       |  AXI4 slave (512 b, 16-bit IDs, key ID in AxUSER)                  ^
-       v                                                                    |
-  +------------+  lines   +------------------+   one beat per line   +-------------+
-  | sme_axi_in |--------->|     sme_trk      |---------------------->| sme_axi_out |
-  |  split,    |<---------| 128 entries,     |<----------------------| 96 reads in |
-  |  checks    |  R, B    | hazards, order,  |                       |   flight    |
-  +------------+          | posted writes    |                       +-------------+
-     |    ^               +------------------+
-     |    | modes, hold      |          ^
-     v    |                  v          |
-  +------------+  keys   +---------+  +---------+       +---------+
-  |  sme_keys  |-------->| sme_aes |<-| sme_xts |       | sme_csr |<-- APB4, irq
-  +------------+         | 5 lanes |  +---------+       +---------+
-        ^ key port       +---------+
+  cache                                                             DDR5 controller
+    | AXI4 slave, 512 b, key ID in AxUSER                  AXI4 master, 512 b  ^
+    v                                                                          |
+  +------------+  line requests  +-------------+  data lines   +-------------+ |
+  | sme_axi_in |---------------->|   sme_trk   |-------------->| sme_axi_out |-+
+  | split,     |<----------------| 128 entries |<--------------| 96 reads    |
+  | checks     |      R, B       +-------------+               +-------------+
+  +------------+                   |         |                   ^         ^
+                     pads, masks,  |         | tag checks        |         |
+                     whitening     v         v                   |         |
+  +------------+            +------------+  +-----------+        |         |
+  |  sme_keys  |-- keys --->|  sme_aes   |  | sme_ghash |        |         |
+  | key port   |            |  5 lanes   |  | 4 clients |        |         |
+  +------------+            +------------+  +-----------+        |         |
+                              ^     ^             ^              |         |
+                   +---------+ |     |   +-------------------+   |         |
+                   | sme_xts |-+     +---| sme_mcache        |---+         |
+                   +---------+           | sme_walk (tree)   |   metadata  |
+                                         | counters and MAC  |             |
+                                         | slots for sme_trk |             |
+                                         +-------------------+             |
+  APB4 --> sme_csr --> irq                       sme_rekey (region build) -+
 ```
 
 ## Features
@@ -29,7 +37,8 @@ Working and tested at the top level:
 
 - AXI4 slave with 16-bit IDs: INCR bursts of 1 to 64 lines (unaligned starts
   included) and WRAP bursts of 2, 4, 8 and 16 lines, split into lines at one
-  read line and one write line per clock.
+  read line and one write line per clock. AxREADY comes from the port's own
+  input register.
 - Refusal with SLVERR, before any DRAM access, of unprogrammed, zeroized and
   out-of-range key IDs, FIXED bursts, AxSIZE other than 64 bytes, exclusive
   accesses, INCR bursts over 4 KiB, illegal WRAP bursts, any access to the
@@ -37,32 +46,37 @@ Working and tested at the top level:
   WLAST errors answer SLVERR on B and are logged.
 - Bypass mode, with strobes and poison passed to DRAM.
 - AES-256-XTS mode: each line is one data unit whose tweak is its address.
-  Partial writes are read-modify-write, and a failed read drops the write with
-  SLVERR.
+  Partial writes are read-modify-write.
+- AES-256-GCM mode: IV from line index, 58-bit major and 6-bit minor counter,
+  AAD of address and key ID, 56-bit tags in MAC lines with the writer's key
+  ID. Counter-mode pads and the tag mask are made while the DRAM fetch is in
+  flight, and no data leaves before its tag checks. Lines never written read
+  as zeros. Partial writes are read-modify-write.
+- Metadata cache of 64 KiB in two 8-way banks (counter lines and nodes, MAC
+  lines), 32 MSHRs, write-back buffer, MAC write-validate, and a tree walker
+  with eight demand walks and one eviction walk under an on-chip top of 64
+  versions. Metadata tags are checked and written under the internal key.
+- Region build through `SME_REGION_CTRL.BUILD`: every counter line and tree
+  node written with its tag, one line per clock, after the cache has been
+  drained and dropped.
 - Line tracker with 128 entries: same-line ordering, per-ID response order,
-  posted writes with a posted-write table, controller poison and errors
-  turned into SLVERR with poison and a log entry.
+  posted writes, controller poison and errors turned into SLVERR with poison.
+  Every failed line ends in the error log or in its lost count.
 - Key table with 128 key IDs behind a write-only key port, drain-gated
   commits and zeroize under traffic, key expansion and GHASH powers.
-- Five AES-256 pipelines, one round per stage, each stage encrypt or decrypt.
-- APB4 registers: region bounds with their checks and lock, region build,
-  lockdown, a 16-entry error log and the interrupt. The C header is
+- APB4 registers: region bounds and their checks, region build, lockdown,
+  a 16-entry error log with three sources and the interrupt. The C header is
   `include/sme_regs.h`.
-- GHASH of a line per clock with the 56-bit tag compare, shared by four
-  clients.
-- Region build: every counter line and tree node written with its tag under
-  the internal key, one line per clock (a 1 GiB build takes about 299,700
-  cycles in the unit testbench).
 
-Not built yet: the integrity data path (AES-256-GCM lines with the metadata
-cache and tree walks), page re-encryption, statistics. The specification
-(`doc/interface.rst`) already defines them.
+Not built yet: page re-encryption on minor-counter overflow (the 64th write
+to one line since the build gets SLVERR instead), statistics, and the size
+range tests. The specification (`doc/interface.rst`) already defines them.
 
 ## Measured results
 
-Against the testbench's controller model with fixed read latency, default
-build (128 key IDs, 128 entries). All figures are printed by `make test` as
-`MEASURE` lines.
+Against the testbench's controller model, default build (128 key IDs, 128
+entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
+`make test` as `MEASURE` lines of the named test.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -72,35 +86,59 @@ build (128 key IDs, 128 entries). All figures are printed by `make test` as
 | XTS random 2:1 read:write mix, % of bypass, latency 60 | at least 95 % | 96.8 % | `a_perf_xts_mix_lat60` |
 | Same, random latency 60 to 100 with reordering | at least 95 % | 96.5 % | `a_perf_xts_mix_lat60_100` |
 | XTS read latency over bypass | at most 18 cycles | 16 | `a_perf_xts_latency` |
-| Bypass read latency, slave AR to R, latency 60 | | 76 cycles | `a_perf_xts_latency` |
+| GCM read latency over bypass, metadata hit, latency 100 | at most 8 cycles | 4 | `d_gcm_perf` |
+| GCM sequential 4 KiB reads, warm metadata, latency 100 | at least 75 % of bypass | 100 % | `d_gcm_perf` |
+| GCM sequential 4 KiB writes, warm | at least 75 % | 100 % | `d_gcm_perf` |
+| GCM sequential 2:1 mix, warm | at least 75 % | 95.2 % | `d_gcm_perf` |
+| GCM sequential reads, cold metadata | at least 75 % | 45.1 % (missed) | `d_gcm_perf` |
+| GCM sequential writes, cold | at least 75 % | 32.5 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, cold | at least 75 % | 47.0 % (missed) | `d_gcm_perf` |
+| Fault campaign, seed 1 of 20 (1,000 faults) | at least 99.99 % detected | 89.9 % (missed, see known issues) | `e_attack_campaign` |
+| Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
-| Whole design, slow corner, 1667 ps | no negative slack | -729 ps in `sme_trk`, before placement | `make synth` |
+| Whole design before integrity mode, slow corner, 1667 ps | no negative slack | -729 ps in `sme_trk` (missed), before placement | `make synth` |
 
-`make synth` synthesizes the whole design at the ASAP7 slow corner and times
-it at 1667 ps before placement. It does not pass yet, see the known issues.
-The design has not been laid out (`make pnr` does not exist yet).
+The GCM figures were taken before the last change to the tree walker and were
+not repeated after it. The campaign figure is the only seed that ran to the
+end. The synthesis figures come from a run on the design as it stood before
+the integrity units were wired in: 885,172 cells and 113,695 um² of logic plus
+110 register-file macros (20,825 um²), of which `sme_aes` has 555,711 cells
+and `sme_trk` 272,955. Yosys took 80 minutes and 3.3 GB. The integrity units
+have not been synthesized yet.
 
 ## Known issues
 
-- `a_perf_bypass_lat100` fails its target: at 100 cycles of DRAM latency a
-  bypass read stream reaches 0.94 lines per clock. Data lines may use all 96
-  DRAM reads while no metadata read can happen, but a read slot's round trip
-  is about 102 cycles, so 96 slots cannot cover one line per clock at that
-  latency (96 / 102 = 0.94). It is listed in `dv/known_issues.txt`, so it
-  does not fail CI.
-- The integrity data path, re-encryption and statistics are not built. A
-  region can be built and GCM key IDs committed, but GCM lines are not yet
-  carried.
-- `make model` (the Murphi models of the metadata protocol, rules in
-  `doc/metadata_protocol.rst`) is not part of CI.
-- `make synth`, `make pnr`, `make coverage` and `make formal` do not exist yet.
+The list with one line per item is `dv/known_issues.txt`. Tests named there
+still run in `make test`, and their failures are reported but do not fail it.
+
+- `a_perf_bypass_lat100`: 96 read slots over a round trip of about 102
+  cycles give 0.94 lines per clock at 100 cycles of latency. While a key ID
+  is in GCM mode, 8 slots are kept for metadata and the figure is 0.86.
+- Cold GCM streams miss 75 %: a cold read holds its entry for a counter miss
+  and then a MAC miss, and cold writes wait for dirty counter-line evictions,
+  which run one eviction walk at a time.
+- The fault campaign detected 89.9 % on its first seed. Every miss was a
+  read that failed with SLVERR and poison but had no log entry, mostly after
+  tree-node flips. The cause found since (a walk that failed also failed the
+  verified levels above its failing line, and walks anchored on them failed
+  unlogged) is fixed, but the campaign has not been rerun to the end.
+- Re-encryption is not built, so `d_gcm_hammer` fails.
+- Several directed integrity tests fail or were not run to the end:
+  `e_evict_parent_poison_once`, `e_evict_parent_tamper_once`,
+  `e_mac_partial_writeback`, `e_evict_node_behind_b`, `e_reset_mid_walk`, and
+  the two rebuild tests, whose test slip is fixed but not rerun.
+- `make synth` fails its timing in `sme_trk` (-729 ps from the cipher queue
+  count through the AES scheduler's combinational ready and the line pick to
+  the pad buffer address). The APB outputs, which were combinational from the
+  port inputs, now come from flops. The AxREADY path from AxUSER is gone.
+- One eviction walk runs at a time, and the cache's pin inputs for
+  re-encryption are tied off.
+- `make test` runs the first seed of each integrity test and two of the
+  campaign's twenty, because each builds a 1 GiB region (300,000 cycles) and
+  the simulation runs at about 1,500 cycles per second. `make long` runs
+  every seed. `make model` (the Murphi models of the metadata protocol) is
+  not part of CI either.
 - `make pnr`, `make coverage` and `make formal` do not exist yet.
-- `make synth` fails. The tracker's cipher issue path runs from the cipher
-  input register through the AES scheduler's combinational ready, the redo
-  pick and the pad buffer read address (slack -729 ps before placement). The
-  APB read data and PSLVERR are combinational from PADDR, PSEL, PENABLE and
-  PWRITE, and AxREADY from AxUSER.
-- `sme_keys` and `sme_aes` each have their own S-box module.
 - Mutants: rows 5 and 6 of `dv/mutants.tsv` are waived as equivalent, and
   row 17 survives as a known issue. It is equivalent by reading, but its eqy
   proof did not finish, and the limit of two waivers is already used.
@@ -111,6 +149,7 @@ The design has not been laid out (`make pnr` does not exist yet).
 make lint      # Verilator -Wall and slang on the default, 16-key and 32-entry builds, Verible format check
 make elab      # Yosys reads the whole design: no latch, loop, undriven or multiply driven net
 make test      # model self-test, unit testbenches, top-level suites (prints their checks, then "N passed, N failed" over tests)
+make long      # every seed of the integrity tests, the fault campaign's 20,000 faults included
 make mutants   # one-line RTL faults from dv/mutants.tsv, each against its test, rows side by side
 make round     # one AES round stage synthesized and timed at the ASAP7 slow corner
 make synth     # whole design synthesized and timed at the ASAP7 slow corner, report in build/synth
@@ -119,8 +158,8 @@ make model     # Murphi model of the metadata protocol (needs the rumur package)
 
 `make test` is the test command. It needs Verilator 5, OpenSSL's libcrypto and
 its headers (Debian's `libssl-dev`). The tests are self-checking: every
-response and the final DRAM image are compared against the reference model
-in `dv/ref`, which calls OpenSSL for AES-256-XTS and AES-256-GCM.
+response and the DRAM image are compared against the reference model in
+`dv/ref`, which calls OpenSSL for AES-256-XTS and AES-256-GCM.
 
 ## Layout
 
@@ -128,6 +167,6 @@ in `dv/ref`, which calls OpenSSL for AES-256-XTS and AES-256-GCM.
 |---|---|
 | `rtl/` | RTL, one module per file; `rtl/sme.f` lists the design, `rtl/chk/sme_chk.f` the bound checkers |
 | `dv/` | Testbench (`tb`), reference model (`ref`), top-level tests (`tests`), unit testbenches (`unit`), Murphi models (`murphi`), mutant table |
-| `doc/` | Interface specification, microarchitecture, design review, metadata protocol |
+| `doc/` | Interface specification, microarchitecture, design review, metadata protocol, test plan |
 | `syn/` | Elaboration check, the round-stage timing run and the whole-design synthesis |
 | `include/` | Register header |
