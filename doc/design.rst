@@ -128,7 +128,13 @@ request to the line, which waits for the DRAM B, always finds the new tag. A
 partial GCM write runs the read check first, merges under its strobes and
 then takes its minor as a full write. A write that cannot take a minor
 (counter failure, or overflow until re-encryption is built) fails like a
-failed read-modify-write read: SLVERR on its B and nothing written.
+failed read-modify-write read: SLVERR on its B and nothing written. Its
+failure reaches the entry through the read return buffer's write event, which
+it normally takes in a cycle with no buffer write. A steady stream of landing
+lines could keep it out, so after 16 cycles of waiting it stops new cipher and
+hash passes and takes the first cycle without a pass result, and the landing
+line of that cycle goes to the landing queue. If that queue is full, new DRAM
+reads are held as well until the failure is through.
 
 Cipher (``sme_aes``, ``sme_xts``)
 ---------------------------------

@@ -7,6 +7,10 @@ module sme_trk_chk
     parameter int unsigned NUM_PWT = 128,
     parameter int unsigned LQ_DEPTH = 32,
     parameter int unsigned WOQ_DEPTH = 32,
+    // Longest wait of a dropped write for the read return buffer. It covers the wait
+    // before priority, the passes in flight and, with a full landing queue, the return
+    // of every DRAM read already sent at up to 100 cycles of latency.
+    parameter int unsigned DROP_BOUND = 512,
     localparam int unsigned IDX_W = $clog2(NUM_TRK),
     localparam int unsigned PWT_W = $clog2(NUM_PWT)
 ) (
@@ -69,7 +73,10 @@ module sme_trk_chk
     input logic [              IDX_W-1:0] log_rd_fail_idx,
     input logic                           log_wr_fail,
     input logic [              PWT_W-1:0] log_wr_fail_slot,
-    input logic                           bq_open
+    input logic                           bq_open,
+    input logic                           drop_valid,
+    input logic                           drop_take,
+    input logic                           drop_force
 );
 
   logic        [NUM_TRK-1:0] entry_valid;
@@ -203,6 +210,19 @@ module sme_trk_chk
       for (int k = 1; k < IV_WINDOW; k++) begin
         iv_window_q[k] <= iv_window_q[k-1];
       end
+    end
+  end
+
+  // Cycles the head of the dropped writes has waited
+  logic [$clog2(DROP_BOUND+2)-1:0] drop_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_wait_q <= '0;
+    end else if (!drop_valid || drop_take) begin
+      drop_wait_q <= '0;
+    end else if (32'(drop_wait_q) <= DROP_BOUND) begin
+      drop_wait_q <= drop_wait_q + 1'b1;
     end
   end
 
@@ -376,6 +396,12 @@ module sme_trk_chk
   c_log_held :
   cover property (log_rd_held != '0);
 
+  // A dropped write is served within the bound, even under a stream of landing lines
+  a_drop_bounded :
+  assert property (32'(drop_wait_q) <= DROP_BOUND);
+  c_drop_forced :
+  cover property (drop_force);
+
 endmodule
 
 bind sme_trk sme_trk_chk #(
@@ -439,5 +465,8 @@ bind sme_trk sme_trk_chk #(
     .log_rd_fail_idx(log_rd_idx),
     .log_wr_fail(log_wr_valid),
     .log_wr_fail_slot(log_wr_slot),
-    .bq_open(u_bq.open_q)
+    .bq_open(u_bq.open_q),
+    .drop_valid(drop_valid),
+    .drop_take(drop_take),
+    .drop_force(u_rdp.drop_force)
 );

@@ -200,6 +200,7 @@ module sme_trk
   logic drop_valid;
   logic [IDX_W-1:0] drop_idx;
   logic drop_take;
+  logic drop_hold;
   logic pad_want;
   logic pad_allow;
   logic pad_turn_q;
@@ -553,7 +554,8 @@ module sme_trk
       .count     (ar_count)
   );
 
-  assign ar_take = !ar_valid || dram.ar_ready;
+  // A dropped write that cannot get the read return buffer holds new reads
+  assign ar_take = (!ar_valid || dram.ar_ready) && !drop_hold;
   assign rmw_turn_now = rmw_turn_q && rmw_ar_any;
   assign ar_pop = ar_take && (ar_count != '0) && !rmw_turn_now;
 
@@ -785,6 +787,7 @@ module sme_trk
       .drop_valid      (drop_valid),
       .drop_idx        (drop_idx),
       .drop_take       (drop_take),
+      .drop_hold       (drop_hold),
       .ptb_rd_en       (ptb_rd_en_rd),
       .ptb_rd_addr     (ptb_rd_addr_rd),
       .ptb_rd_data     (ptb_rd_data),

@@ -88,6 +88,7 @@ module sme_trk_rdp
     input  logic             drop_valid,
     input  logic [IDX_W-1:0] drop_idx,
     output logic             drop_take,
+    output logic             drop_hold,
 
     // Pad and tweak buffer read port, shared with the write side
     output logic                  ptb_rd_en,
@@ -127,6 +128,9 @@ module sme_trk_rdp
   // A hash granted this many cycles after a decryption returns in the same cycle
   localparam int unsigned XTS_AHEAD = SME_AES_LAT - GH_LAT;
   localparam int unsigned GRES_W = SME_DATA_W + 4;
+  // Cycles a dropped write waits for a free buffer write before it takes priority
+  localparam int unsigned DROP_WAIT = 16;
+  localparam int unsigned WAIT_W = $clog2(DROP_WAIT + 1);
 
   // DRAM return, one cycle after arrival
   logic                           r0_valid;
@@ -197,6 +201,11 @@ module sme_trk_rdp
   logic          [      LQ_W-1:0] lq_head;
   logic          [  LQ_CNT_W-1:0] lq_count;
 
+  // Dropped writes that have waited too long
+  logic          [    WAIT_W-1:0] drop_wait_q;
+  logic                           drop_urgent;
+  logic                           drop_force;
+
   // Read return buffer
   logic                           rrb_wr_en;
   logic          [     IDX_W-1:0] rrb_wr_addr;
@@ -259,7 +268,7 @@ module sme_trk_rdp
     end
   end
 
-  assign credit_ok = (room_q != '0);
+  assign credit_ok = (room_q != '0) && !drop_urgent;
   // Both passes share the pad buffer's read port, so a pass that waits holds both
   assign cir_can_load = !cir_valid || xts_rd_ready;
   assign gir_can_load = !gir_valid || gir_go;
@@ -431,9 +440,28 @@ module sme_trk_rdp
     end
   end
 
+  // A dropped write normally takes the event of a cycle without a buffer write. After
+  // DROP_WAIT cycles it stops new passes, and takes the first cycle without a pass
+  // result, pushing that cycle's landing line into the queue. If the queue is full, new
+  // DRAM reads are held too, so the landing stream ends and the queue drains.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_wait_q <= '0;
+    end else if (!drop_valid || drop_take) begin
+      drop_wait_q <= '0;
+    end else if (!drop_urgent) begin
+      drop_wait_q <= drop_wait_q + 1'b1;
+    end
+  end
+
+  assign drop_urgent = drop_valid && (drop_wait_q == WAIT_W'(DROP_WAIT));
+  assign drop_force = drop_urgent && !xts_rd_rsp_valid && !gres_valid &&
+      ((room_q != '0) || !r1_valid);
+  assign drop_hold = drop_urgent && (room_q == '0);
+
   // Buffer write port, decrypted data first
-  assign lq_pop  = !xts_rd_rsp_valid && !gres_valid && lq_head_valid;
-  assign lq_push = r1_valid && (xts_rd_rsp_valid || gres_valid || lq_head_valid);
+  assign lq_pop = !xts_rd_rsp_valid && !gres_valid && lq_head_valid && !drop_force;
+  assign lq_push = r1_valid && (xts_rd_rsp_valid || gres_valid || lq_head_valid || drop_force);
 
   sme_trk_lineq #(
       .DEPTH(LQ_DEPTH),
@@ -462,6 +490,8 @@ module sme_trk_rdp
       rrb_wr_addr = gres_idx;
       rrb_wr_data = gres_data;
       rrb_wr_kind = gres_fail ? SME_RRB_ERR : SME_RRB_PLAIN;
+    end else if (drop_force) begin
+      rrb_wr_en = 1'b0;
     end else if (lq_head_valid) begin
       rrb_wr_addr = lq_head[SME_DATA_W+:IDX_W];
       rrb_wr_data = lq_head[SME_DATA_W-1:0];
@@ -471,8 +501,7 @@ module sme_trk_rdp
     end
   end
 
-  // A dropped write takes the event of a cycle without a buffer write and fails like the
-  // read of a partial write
+  // A dropped write fails like the read of a partial write
   assign drop_take = drop_valid && !rrb_wr_en;
 
   // Entries see the write one cycle later, which keeps the lookup off their paths
