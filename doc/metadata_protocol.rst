@@ -44,15 +44,9 @@ Requests
    DRAM B. Same-line requests therefore finish in acceptance order.
 7. A write takes its minor in one bank C pipeline pass (see below). Its IV is
    fixed at that moment, before the cipher runs.
-8. A read sends its DRAM fetch, its counter lookup and its MAC slot read as
-   soon as its line may go, and the read half of a partial write does the same.
-   The slot is used only if the counter is nonzero. A counter of zero (major 0,
-   minor 0) reads as zeros with no tag check, and its slot answer is dropped,
-   even one that failed on a poisoned MAC fill, because the line needs no MAC.
-   We ask for both at once for throughput: a cold read then waits for one
-   metadata round trip instead of a counter miss followed by a MAC miss. Asking
-   early opens no hazard, because by rule 6 every older write to the line has
-   had its DRAM B, and with it its MAC write, before the read starts.
+8. A read sends its DRAM fetch as soon as its line may go, in parallel with the
+   counter lookup. It takes its MAC slot after the counter, and a counter of
+   zero (major 0, minor 0) needs no MAC slot.
 9. MAC lines are write-validate. A read that needs a slot missing from a partly
    valid line moves the whole line into an MSHR for the fill, which keeps rule
    1. The fill is merged under the valid mask, and a partly valid line is
