@@ -190,11 +190,24 @@ module sme_trk_chk
     end
   end
 
+  // A key update brings new key material, and a region build needs fresh keys for every
+  // GCM key ID, so counters that start again from zero then use new keys. The window forgets
+  // the writes of a key ID under update.
+  logic [IV_WINDOW-1:0] iv_window_keep;
+
+  always_comb begin
+    for (int k = 0; k < IV_WINDOW; k++) begin
+      iv_window_keep[k] = !(keyctl.hold_valid && (iv_window_q[k].keyid == keyctl.hold_keyid));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       iv_window_valid_q <= '0;
     end else if (dram.w_valid && dram.w_ready && e_gcm[woq_head_idx]) begin
-      iv_window_valid_q <= {iv_window_valid_q[IV_WINDOW-2:0], 1'b1};
+      iv_window_valid_q <= {iv_window_valid_q[IV_WINDOW-2:0] & iv_window_keep[IV_WINDOW-2:0], 1'b1};
+    end else begin
+      iv_window_valid_q <= iv_window_valid_q & iv_window_keep;
     end
   end
 
