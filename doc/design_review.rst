@@ -25,8 +25,10 @@ covers it. Where the covering test does not exist yet, the row says so.
        once and its eviction walk bumps the parent's version wherever the
        parent is, or writes uncached ancestors straight through. Demand walks
        get their whole chain of MSHRs at once, and 7 MSHRs are kept for walks.
-     - Metadata protocol model (``make model``). Top-level stress test not
-       yet built (integrity mode).
+     - Metadata protocol model (``make model``). The metadata unit
+       testbench runs a 16 GiB region with a 16 KiB cache under a cycle
+       watchdog (``dv/unit/meta``, in ``make test``). No top-level 16 GiB
+       stress test yet.
    * - 2
      - A partly valid MAC line in the write-back buffer is read for a slot it
        never held.
@@ -34,7 +36,9 @@ covers it. Where the covering test does not exist yet, the row says so.
      - Partly valid MAC lines are written back with strobes on their valid
        slots, and a miss that finds its line in the write-back buffer waits
        for the DRAM B and fetches it.
-     - Not yet built (integrity mode).
+     - Metadata unit testbench (partly valid lines evicted and refetched).
+       The top-level test ``e_mac_partial_writeback`` does not finish yet
+       (known issue).
    * - 3
      - A key ID changes mode while one of its bursts is half split, so the
        burst runs under two states.
@@ -71,7 +75,9 @@ covers it. Where the covering test does not exist yet, the row says so.
      - high
      - A dirty line is never dropped. Its eviction is retried once, and a
        second failure locks integrity mode down.
-     - Metadata protocol model (``make model``). Top-level test not yet built.
+     - Metadata protocol model (``make model``). ``e_evict_parent_fail_twice``
+       passes. ``e_evict_parent_poison_once`` fails and
+       ``e_evict_parent_tamper_once`` has not run to the end (known issues).
    * - 8
      - One shared line buffer needs two writes and two reads per line, which
        caps XTS at 75 % and GCM at 50 %.
@@ -105,7 +111,9 @@ covers it. Where the covering test does not exist yet, the row says so.
      - medium
      - Tests share one build across phases, and the 16 GiB build runs only in
        the size-range tests.
-     - Not yet built (integrity mode).
+     - Each integrity test builds one 1 GiB region (about 300,000 cycles).
+       ``make test`` runs the first seed of each and ``make long`` all seeds.
+       The size-range tests do not exist yet.
    * - R1
      - A line that failed re-encryption was rewritten with the complement of
        its valid tag. A bus attacker complements the slot back and the line
@@ -145,7 +153,9 @@ covers it. Where the covering test does not exist yet, the row says so.
      - Before its first write, a build drains running evictions and
        invalidates the metadata cache and write-back buffer without writing
        them back.
-     - Not yet built (integrity mode).
+     - ``e_rebuild_dirty_cache`` and ``e_rebuild_write_back_in_flight``
+       (listed as known issues until they run to the end), and the
+       invalidation case of the metadata unit testbench.
    * - R6
      - Reset of the engine alone leaves the controller holding a write
        address without its data, so every later write lands one line late.
