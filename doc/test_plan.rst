@@ -118,18 +118,18 @@ model, because only the test knows that the line cannot be cached yet (the
 page or subtree was not touched since the build). The error log entry of a
 metadata failure names the metadata line, with key ID 0.
 
-Until integrity mode lands, every one of these tests stops at its region
-build, which the engine accepts but never starts (``SME_STATUS`` never shows
-BUILDING), and they stand in ``dv/known_issues.txt``. They have not yet run
-past that point, and neither have their monitor checks.
-=======
+These tests run on the engine. ``d_gcm_build``, ``d_gcm_traffic``,
+``d_gcm_poison``, ``d_gcm_rmw_fail`` and ``d_gcm_key_update`` pass.
+``d_gcm_perf`` misses its cold-stream targets and ``d_gcm_hammer`` needs
+re-encryption, and both stand in ``dv/known_issues.txt``.
+
 Integrity tests with the bus attacker
 -------------------------------------
 
 These tests run a 1 GiB region at ``0x40000000`` with its carve-out at
-``0x80000000``. Each builds the region and commits one GCM key ID first, so
-until the region build and GCM mode are in the RTL they stop there and are
-listed in ``dv/known_issues.txt``. Reads are checked against the last
+``0x80000000``. Each builds the region and commits one GCM key ID first. Those that fail or
+have not run to the end are listed in ``dv/known_issues.txt`` with what was
+seen. Reads are checked against the last
 plaintext the test wrote to each line. A failed read must carry SLVERR,
 poison and zero data, and a read with OKAY and any other data is a leak. The
 attacker (``dv/tb/README.rst``) changes the DRAM image directly and records
