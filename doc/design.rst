@@ -323,12 +323,12 @@ Synthesis
 ---------
 
 ``make synth`` reads ``sme_top`` with Yosys's slang frontend and maps it to
-the ASAP7 RVT cells at the slow corner. The eight units and the AES round
-stages stay modules and everything below them is flattened into them, so ABC
-runs on one module at a time and the whole design fits in about 3.3 GB. The
-hierarchy also gives the cells and area of each unit. ``sme_ghash`` is not
-instantiated in ``sme_top`` yet, so it is synthesized on its own inside its
-unit testbench harness.
+the ASAP7 RVT cells at the slow corner. The units and the AES round stages
+stay modules and everything below them is flattened into them, so ABC runs
+on one module at a time. The hierarchy also gives the cells and area of each
+unit. The last complete run was made before the metadata units were wired
+in, when ``sme_ghash`` was still synthesized on its own. It fitted in about
+3.3 GB and took 80 minutes.
 
 Under the ``SYNTHESIS`` define (set by the slang frontend) the RAM wrapper
 builds every array of more than 4,096 bits from the platform's 1R1W register
