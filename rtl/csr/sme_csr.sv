@@ -2,9 +2,8 @@
 // runs, an access completes in its first access cycle. PADDR, PWRITE, PWDATA and PSTRB are
 // registered in the setup cycle, so read data and PSLVERR come from flops and no port input
 // reaches an output in the same clock. A write that is not refused takes effect at the end of
-// its access cycle. An accepted
-// BUILD write pulses the build start in its own access cycle, so that the key table sees the
-// build in the same clock as the registers do.
+// its access cycle. An accepted BUILD write pulses the build start in its own access cycle, so
+// that the key table sees the build in the same clock as the registers do.
 module sme_csr
   import sme_pkg::*;
 (
