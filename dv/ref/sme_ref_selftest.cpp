@@ -834,13 +834,13 @@ void test_model_build(std::mt19937_64& rng) {
   expect(model.check_read_beat(2, plain, Resp::Okay, false, true).empty(), "failure taken by one line only");
   bool logged = false;
   for (auto& entry : model.log_expected())
-    logged |= entry.log_class == LogClass::MetaPoison && entry.addr == counter_line && entry.keyid == 3;
+    logged |= entry.log_class == LogClass::MetaPoison && entry.addr == counter_line && entry.keyid == 0;
   expect(!logged, "mismatched beat logs nothing");
   model.expect_meta_failure(line, LogClass::MetaPoison, counter_line);
   model.accept_read(read);
   expect(model.check_read_beat(2, Line{}, Resp::SlvErr, true, true).empty(), "META_POISON read");
   for (auto& entry : model.log_expected())
-    logged |= entry.log_class == LogClass::MetaPoison && entry.addr == counter_line && entry.keyid == 3;
+    logged |= entry.log_class == LogClass::MetaPoison && entry.addr == counter_line && entry.keyid == 0;
   expect(logged, "META_POISON logged at the counter line");
 
   // a write under a failed walk is dropped
