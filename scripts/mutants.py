@@ -232,6 +232,8 @@ def run_one(row, build, per_row):
     if any(text.startswith("FAIL build") for text in failures):
         return row, "ERROR testbench build failed (no kill)"
     caught = [text for text in failures if "killed after" not in text]
+    # A bound checker's assertion that stops a unit testbench is a failing check too
+    caught += [text for text in output.splitlines() if "Assertion failed" in text]
     if caught:
         shutil.rmtree(work, ignore_errors=True)
         return row, "killed"

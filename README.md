@@ -139,9 +139,10 @@ still run in `make test`, and their failures are reported but do not fail it.
   every seed. `make model` (the Murphi models of the metadata protocol) is
   not part of CI either.
 - `make pnr`, `make coverage` and `make formal` do not exist yet.
-- Mutants: rows 5 and 6 of `dv/mutants.tsv` are waived as equivalent, and
-  row 17 survives as a known issue. It is equivalent by reading, but its eqy
-  proof did not finish, and the limit of two waivers is already used.
+- Mutants: the table has 30 rows. Rows 5 and 6 of `dv/mutants.tsv` are
+  waived as equivalent, and rows 17 and 29 survive as known issues. Both are
+  loop bounds that are equivalent by reading, but neither is proved, and the
+  limit of two waivers is already used.
 
 ## Using it
 
