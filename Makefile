@@ -41,7 +41,7 @@ test:
 	dv/run_all.sh $(BUILD)
 
 # Every seed of the integrity tests, the fault campaign's 20,000 faults included;
-# make test runs the first seed of each and two of the campaign
+# make test runs the first seed of each, the campaign included
 LONG_TESTS := d_gcm_build d_gcm_traffic d_gcm_poison d_gcm_rmw_fail d_gcm_key_update d_gcm_hammer \
   d_gcm_perf e_attack_campaign e_node_poison e_mac_partial_writeback e_evict_parent_poison_once \
   e_evict_parent_tamper_once e_evict_parent_fail_twice e_rebuild_write_back_in_flight \

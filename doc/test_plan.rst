@@ -8,7 +8,7 @@ image against the reference model in ``dv/ref``. The model was written from
 seeds from random initial state, with assertions on and a cycle watchdog, so
 a hang fails the test. ``make test`` runs every test, but of the integrity
 tests (``d_gcm_*`` and the ``e_*`` tests that build a region) only the first
-seed, and of the fault campaign only seeds 1 and 2, because each builds a
+seed, and of the fault campaign only seed 1, because each builds a
 1 GiB region first and the simulation runs at about 1,500 cycles per second.
 ``make long`` runs every seed of them, the campaign's 20,000 faults included.
 

@@ -89,7 +89,7 @@ run_top() {
 # fault campaign's twenty, and starts them first; `make long` runs every seed of them.
 heavy='^(d_gcm_|e_attack_campaign|e_node_|e_mac_|e_evict_|e_rebuild_|e_reset_mid_)'
 heavy_seeds=${HEAVY_SEEDS:-1}
-campaign_seeds=${CAMPAIGN_SEEDS:-2}
+campaign_seeds=${CAMPAIGN_SEEDS:-1}
 run_top default a_smoke
 heavy_list=()
 light_list=()

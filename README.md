@@ -133,9 +133,9 @@ still run in `make test`, and their failures are reported but do not fail it.
   port inputs, now come from flops. The AxREADY path from AxUSER is gone.
 - One eviction walk runs at a time, and the cache's pin inputs for
   re-encryption are tied off.
-- `make test` runs the first seed of each integrity test and two of the
-  campaign's twenty, because each builds a 1 GiB region (300,000 cycles) and
-  the simulation runs at about 1,500 cycles per second. `make long` runs
+- `make test` runs the first seed of each integrity test, the campaign's
+  included (1,000 of its 20,000 faults), because each builds a 1 GiB region
+  (300,000 cycles) and the simulation runs at about 1,500 cycles per second. `make long` runs
   every seed. `make model` (the Murphi models of the metadata protocol) is
   not part of CI either.
 - `make pnr`, `make coverage` and `make formal` do not exist yet.
