@@ -46,7 +46,6 @@ tally() {
 }
 
 # Model self-test and unit testbenches, side by side with the top-level runs below
-declare -A side_status
 side_names=(ref_selftest unit_aes unit_ghash unit_rekey unit_meta)
 side_titles=("reference model self-test" "sme_aes unit" "sme_ghash unit" "sme_rekey unit"
   "sme_mcache and sme_walk unit")
