@@ -93,15 +93,16 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | GCM sequential reads, cold metadata | at least 75 % | 44.6 % (missed) | `d_gcm_perf` |
 | GCM sequential writes, cold | at least 75 % | 32.5 % (missed) | `d_gcm_perf` |
 | GCM sequential 2:1 mix, cold | at least 75 % | 47.0 % (missed) | `d_gcm_perf` |
-| Fault campaign, seed 1 of 20 (1,000 faults in six classes) | at least 99.99 % of 20,000 detected | 100 % of 1,000 (1,000 detected, 0 missed) | `e_attack_campaign` |
+| Fault campaign, seeds 1 and 2 of 20 (2,000 faults in six classes) | at least 99.99 % of 20,000 detected | 100 % of 2,000 (0 missed) | `e_attack_campaign` (`make long` for all seeds) |
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
 | Whole design before integrity mode, slow corner, 1667 ps | no negative slack | -729 ps in `sme_trk` (missed), before placement | `make synth` |
 
 The cold-read and campaign figures are from the final design. The other GCM
 figures were taken before the last change to the tree walker and were not
-repeated after it. Only seed 1 of the campaign's twenty has been run on the
-final design, so the 20,000-fault target (`make long`) is not yet shown. The synthesis figures come from a run on the design as it stood before
+repeated after it. Only seeds 1 and 2 of the campaign's twenty have been run
+on the final design, so the 20,000-fault target (`make long`) is not yet
+shown. The synthesis figures come from a run on the design as it stood before
 the integrity units were wired in: 885,172 cells and 113,695 um² of logic plus
 110 register-file macros (20,825 um²), of which `sme_aes` has 555,711 cells
 and `sme_trk` 272,955. Yosys took 80 minutes and 3.3 GB. The integrity units
@@ -118,14 +119,14 @@ still run in `make test`, and their failures are reported but do not fail it.
 - Cold GCM streams miss 75 %: a cold read holds its entry for a counter miss
   and then a MAC miss, and cold writes wait for dirty counter-line evictions,
   which run one eviction walk at a time.
-- The fault campaign has run one seed of twenty on the final design (1,000
+- The fault campaign has run two seeds of twenty on the final design (2,000
   faults, all detected). Before the last walker fix the same seed detected
   89.9 %, because a failing walk also failed the verified levels above its
   failing line and walks anchored on them failed without a log entry.
 - Re-encryption is not built, so `d_gcm_hammer` fails.
 - Several directed integrity tests fail or were not run to the end:
   `e_evict_parent_poison_once`, `e_evict_parent_tamper_once`,
-  `e_mac_partial_writeback`, `e_evict_node_behind_b`, `e_reset_mid_walk`, and
+  `e_mac_partial_writeback` (runs into its cycle watchdog), `e_reset_mid_walk`, and
   the two rebuild tests, whose test slip is fixed but not rerun.
 - `make synth` fails its timing in `sme_trk` (-729 ps from the cipher queue
   count through the AES scheduler's combinational ready and the line pick to
