@@ -590,6 +590,23 @@ Offset      Name                 Access  Fields
 0x050       SME_LOG_POP          WO      write bit 0 = 1 to drop the head entry
 0x060       SME_IRQ_STATUS       RW1C    bit 0 LOG (an entry was added), bit 1 LOG_OVERFLOW
 0x064       SME_IRQ_ENABLE       RW      same bits
+0x070       SME_STAT_CTRL        WO      write bit 0 = 1 to clear every statistics counter
+0x080       SME_STAT_RD_BYPASS   RO      read lines of bypass key IDs
+0x084       SME_STAT_WR_BYPASS   RO      write lines of bypass key IDs
+0x088       SME_STAT_RD_XTS      RO      read lines of XTS key IDs
+0x08C       SME_STAT_WR_XTS      RO      write lines of XTS key IDs
+0x090       SME_STAT_RD_GCM      RO      read lines of GCM key IDs
+0x094       SME_STAT_WR_GCM      RO      write lines of GCM key IDs
+0x098       SME_STAT_META_HIT    RO      metadata lookups that found a verified line
+0x09C       SME_STAT_META_MISS   RO      metadata lookups that did not
+0x0A0       SME_STAT_WALKS       RO      demand walks started
+0x0A4       SME_STAT_EVICTIONS   RO      dirty metadata lines written back
+0x0A8       SME_STAT_REKEYS      RO      page re-encryptions finished
+0x0AC       SME_STAT_POISON      RO      R beats sent with poison
+0x0B0       SME_STAT_SLVERR      RO      R beats and B responses sent with SLVERR
+0x0C4       SME_STAT_ERR_1       RO      failures of log class 1, and so on up to
+...         ...                  RO      ...
+0x0EC       SME_STAT_ERR_11      RO      failures of log class 11 (offset 0x0C0 + 4 · class)
 ==========  ===================  ======  ==========================================================
 
 Region registers (0x010 to 0x024) refuse writes with PSLVERR while CFG_LOCK is
@@ -616,6 +633,28 @@ after the entry. While the queue is empty
 the head registers read 0, and a pop is ignored. ``irq`` is the OR over the
 bits of SME_IRQ_STATUS AND SME_IRQ_ENABLE, one cycle later. A new event wins
 over a write-1-to-clear of its bit in the same cycle.
+
+Statistics
+~~~~~~~~~~
+
+Every statistics counter is 32 bits wide, starts at 0 after reset and wraps
+past its largest value. A write of 1 to bit 0 of SME_STAT_CTRL clears them
+all, and an event in the clock of that write is not counted. CFG_LOCK does not
+stop a clear.
+
+A line is counted in the read and write counters when it enters the tracker,
+under the mode its key ID had when its burst was accepted. Lines of refused
+bursts are not counted there. A read-modify-write counts once, as a write
+line. SME_STAT_META_HIT and SME_STAT_META_MISS count the tracker's counter
+requests and MAC slot reads (not MAC slot writes), so their sum equals the
+number of those requests, while the split between them depends on timing.
+SME_STAT_WALKS and SME_STAT_EVICTIONS also depend on timing and on the
+cache's size. SME_STAT_REKEYS counts pages, one per minor overflow.
+SME_STAT_POISON and SME_STAT_SLVERR count responses at the slave port, beat
+by beat for reads and once per B. A beat with both poison and SLVERR counts in
+both. SME_STAT_ERR_n counts every failure of log class n that reaches the log,
+including entries lost because the queue was full, so it equals the entries of
+class n that were queued plus those lost.
 
 The C header ``include/sme_regs.h`` gives these offsets and fields to
 software.
