@@ -8,6 +8,13 @@ CHK_F    := rtl/chk/sme_chk.f
 JOBS     ?= 2
 export TMPDIR ?= /tmp
 
+# Compiler cache for the testbench builds, where ccache is installed. A mutant's copy
+# differs from the main build in one file, so most of its C++ is found in the cache.
+export OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys

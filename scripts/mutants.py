@@ -207,7 +207,7 @@ def run_one(row, build, per_row):
         return row, "ERROR does not build"
 
     # The row's test builds into the copy's own build folder with its share of the cores
-    env = dict(os.environ, BUILD_JOBS=str(per_row), RUN_JOBS=str(per_row))
+    env = dict(os.environ, BUILD_JOBS=str(per_row), RUN_JOBS=str(per_row), CCACHE_BASEDIR=work)
     test = subprocess.Popen(
         ["bash", "-c", row["test"]],
         cwd=work,

@@ -69,10 +69,11 @@ for f in "$root"/dv/tb/*.cpp "$root"/dv/ref/*.cpp "$root"/dv/tests/*.cpp; do
   sources+=("$f")
 done
 
-# Build; Verilator skips the steps whose inputs did not change
+# Build; Verilator skips the steps whose inputs did not change. Its C++ files are compiled
+# one by one, not grouped, so that a compiler cache can reuse all but the changed ones.
 if [ $rebuild -eq 1 ]; then
   echo "building $build"
-  (cd "$root" && verilator --cc --exe --build -j "${BUILD_JOBS:-4}" --assert --x-assign unique --x-initial unique \
+  (cd "$root" && verilator --cc --exe --build -j "${BUILD_JOBS:-4}" --output-groups 0 --assert --x-assign unique --x-initial unique \
     -O2 -fno-dfg -Wno-fatal --top-module sme_top "${params[@]}" -Mdir "$build/obj" -o "$build/sme_tb" \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" \
     -CFLAGS "-std=c++17 -O2 -I$root/dv/tb -I$root/dv/ref $defines" -LDFLAGS -lcrypto \
