@@ -6,7 +6,8 @@ REF_OUT    := $(BUILD)/ref
 REF_CXX    ?= g++
 REF_FLAGS  := -std=c++17 -O2 -Wall -Wextra -I$(REF_DIR)
 REF_SRCS   := $(REF_DIR)/sme_ref_crypto.cpp $(REF_DIR)/sme_ref_layout.cpp \
-              $(REF_DIR)/sme_ref_state.cpp $(REF_DIR)/sme_ref_model.cpp
+              $(REF_DIR)/sme_ref_state.cpp $(REF_DIR)/sme_ref_model.cpp \
+              $(REF_DIR)/sme_ref_stats.cpp
 REF_OBJS   := $(patsubst $(REF_DIR)/%.cpp,$(REF_OUT)/%.o,$(REF_SRCS))
 
 .PHONY: ref-selftest

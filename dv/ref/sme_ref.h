@@ -76,6 +76,22 @@ constexpr uint32_t kLogInfo = 0x04C;
 constexpr uint32_t kLogPop = 0x050;
 constexpr uint32_t kIrqStatus = 0x060;
 constexpr uint32_t kIrqEnable = 0x064;
+constexpr uint32_t kStatCtrl = 0x070;
+constexpr uint32_t kStatRdBypass = 0x080;
+constexpr uint32_t kStatWrBypass = 0x084;
+constexpr uint32_t kStatRdXts = 0x088;
+constexpr uint32_t kStatWrXts = 0x08C;
+constexpr uint32_t kStatRdGcm = 0x090;
+constexpr uint32_t kStatWrGcm = 0x094;
+constexpr uint32_t kStatMetaHit = 0x098;
+constexpr uint32_t kStatMetaMiss = 0x09C;
+constexpr uint32_t kStatWalks = 0x0A0;
+constexpr uint32_t kStatEvictions = 0x0A4;
+constexpr uint32_t kStatRekeys = 0x0A8;
+constexpr uint32_t kStatPoison = 0x0AC;
+constexpr uint32_t kStatSlvErr = 0x0B0;
+constexpr uint32_t kStatErrBase = 0x0C0;  // SME_STAT_ERR_n at kStatErrBase + 4 * n, n = 1 to 11
+inline constexpr uint32_t stat_err(unsigned log_class) { return kStatErrBase + 4 * log_class; }
 
 constexpr uint32_t kIdValue = 0x534D4501;
 constexpr uint32_t kCtrlCfgLock = 1u << 0;
@@ -189,6 +205,7 @@ class Registers {
   struct Access {
     bool slverr = false;
     uint32_t rdata = 0;
+    bool exact = true;  // false for a statistics counter whose value depends on timing
   };
   struct LogEntry {
     LogClass log_class = LogClass::None;
@@ -322,6 +339,42 @@ class IvMonitor {
   std::map<std::pair<Key, Iv>, uint64_t> seen_;
 };
 
+// Statistics counters. Line counts per mode, POISON, SLVERR, REKEYS and ERR_n are predicted
+// exactly. Only the sum of META_HIT and META_MISS is known, and WALKS and EVICTIONS depend on
+// timing, so reads of those come back marked inexact.
+class Stats {
+ public:
+  void clear() { *this = Stats{}; }
+  static bool mapped(uint32_t addr);
+  Registers::Access read(uint32_t addr) const;
+
+  void line(bool write, Mode mode);
+  void meta_lookup(unsigned count = 1) { meta_lookups_ += count; }
+  void rekey() { rekeys_++; }
+  void read_beat(Resp resp, bool poison);
+  void b_response(Resp resp);
+  void failure(LogClass log_class);
+
+  uint32_t lines(bool write, Mode mode) const { return (write ? writes_ : reads_)[static_cast<unsigned>(mode) & 3]; }
+  uint32_t meta_lookups() const { return meta_lookups_; }
+  uint32_t rekeys() const { return rekeys_; }
+  uint32_t poison() const { return poison_; }
+  uint32_t slverr() const { return slverr_; }
+  uint32_t failures(LogClass log_class) const { return failures_[static_cast<unsigned>(log_class) & 15]; }
+  // Any GCM line since the last clear, so metadata counters may have moved
+  bool gcm_seen() const { return gcm_seen_; }
+
+ private:
+  std::array<uint32_t, 4> reads_{};
+  std::array<uint32_t, 4> writes_{};
+  uint32_t meta_lookups_ = 0;
+  uint32_t rekeys_ = 0;
+  uint32_t poison_ = 0;
+  uint32_t slverr_ = 0;
+  std::array<uint32_t, 16> failures_{};
+  bool gcm_seen_ = false;
+};
+
 // Slave-port transaction model. Feed it the handshakes in the order they happen. Within one
 // clock, give R and B beats first, then AR and AW, then W, then key-port commands.
 class Model {
@@ -355,6 +408,7 @@ class Model {
   Registers::Access apb_read(uint32_t addr) const;
   const Registers& regs() const { return regs_; }
   bool irq() const { return regs_.irq(); }
+  const Stats& stats() const { return stats_; }
 
   // DRAM behaviour that the harness's controller model also follows
   void set_dram_init(std::function<Line(uint64_t)> init) { dram_init_ = std::move(init); }
@@ -474,6 +528,7 @@ class Model {
 
   KeyTable keys_;
   Registers regs_;
+  Stats stats_;
   GcmState gcm_;
   std::function<Line(uint64_t)> dram_init_;
   std::map<uint64_t, History> lines_;

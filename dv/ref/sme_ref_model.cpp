@@ -26,6 +26,7 @@ Model::Model(unsigned num_keys) : keys_(num_keys) { reset(); }
 void Model::reset() {
   keys_.reset();
   regs_.reset();
+  stats_.clear();
   gcm_.reset(RegionMap{});
 
   // writes that may still sit in the controller are lost or kept, we cannot tell which
@@ -70,6 +71,11 @@ KeyStatus Model::key_command(KeyCmd cmd, unsigned keyid, Mode mode, const Key& k
 }
 
 Registers::Access Model::apb_write(uint32_t addr, uint32_t data, uint8_t strb) {
+  if (Stats::mapped(addr)) {
+    if (addr == reg::kStatCtrl && (strb & 1) && (data & 1)) stats_.clear();
+    return Registers::Access{};
+  }
+
   // SME_REGION_CTRL is frozen while a build runs or a key ID is in GCM mode, and BUILD has
   // conditions of its own. A refused write changes nothing, ENABLE included.
   bool build = false;
@@ -94,7 +100,9 @@ Registers::Access Model::apb_write(uint32_t addr, uint32_t data, uint8_t strb) {
   return access;
 }
 
-Registers::Access Model::apb_read(uint32_t addr) const { return regs_.read(addr); }
+Registers::Access Model::apb_read(uint32_t addr) const {
+  return Stats::mapped(addr) ? stats_.read(addr) : regs_.read(addr);
+}
 
 bool Model::start_build() {
   if (!regs_.enabled() || !keys_.internal_committed_since_build() || regs_.building()) return false;
@@ -248,6 +256,7 @@ std::map<uint64_t, Model::DramLine> Model::dram_image() const {
 
 void Model::log(LogClass log_class, uint64_t addr, unsigned keyid) {
   Registers::LogEntry entry{log_class, addr & kAddrMask & ~uint64_t{63}, keyid & 0x7F};
+  stats_.failure(log_class);
   if (regs_.push_log(entry)) log_expected_.insert(entry);
   if (regs_.lockdown_enabled() &&
       (log_class == LogClass::DataTag || log_class == LogClass::CtrTag || log_class == LogClass::NodeTag ||
@@ -327,7 +336,11 @@ void Model::accept_read(const AxReq& req) {
       History& history = this->history(lines[i]);
       history.readers++;
       line.seq_at_accept = history.base_seq + history.versions.size() - 1;
-      if (state.mode == Mode::Gcm) line.meta = take_meta_failure(lines[i]);
+      stats_.line(false, state.mode);
+      if (state.mode == Mode::Gcm) {
+        line.meta = take_meta_failure(lines[i]);
+        stats_.meta_lookup();
+      }
     }
     queue.push_back(line);
   }
@@ -369,6 +382,9 @@ std::string Model::check_read_beat(uint16_t id, const Line& data, Resp resp, boo
   ReadLine line = found->second.front();
   found->second.pop_front();
 
+  // counted as seen, because a beat that fails its check below stops the test
+  stats_.read_beat(resp, poison);
+
   std::string where = format("R ID 0x%04llx line 0x%010llx keyid %llu", id, line.line_addr, line.keyid);
   if (last != line.last) return where + format(": RLAST %llu, expected %llu", last, line.last);
 
@@ -402,6 +418,7 @@ std::string Model::check_read_beat(uint16_t id, const Line& data, Resp resp, boo
   size_t first = line.seq_at_accept >= history.base_seq ? line.seq_at_accept - history.base_seq : 0;
   std::string expected;
   bool matched = unknown;
+  bool mac_read = false;
   LogClass matched_fail = LogClass::None;
   for (size_t v = first; v < history.versions.size() && !matched; v++) {
     LogClass fail;
@@ -411,6 +428,7 @@ std::string Model::check_read_beat(uint16_t id, const Line& data, Resp resp, boo
     if (resp == want_resp && poison == want_poison && data == plain) {
       matched = true;
       matched_fail = fail;
+      mac_read = history.versions[v].gcm && (history.versions[v].major != 0 || history.versions[v].minor != 0);
     } else if (expected.empty()) {
       expected = std::string(resp_name(want_resp)) + " poison " + (want_poison ? "1" : "0") + " data " + hex(plain);
     }
@@ -426,6 +444,7 @@ std::string Model::check_read_beat(uint16_t id, const Line& data, Resp resp, boo
            ", expected " + expected +
            (history.versions.size() > 1 ? " (or a later write)" : "");
   if (matched_fail != LogClass::None) log(matched_fail, line.line_addr, line.keyid);
+  if (line.state.mode == Mode::Gcm && !unknown && mac_read) stats_.meta_lookup();
   return "";
 }
 
@@ -473,14 +492,19 @@ void Model::apply_write_line(WriteBurst& burst, unsigned beat, const Line& data,
   DramLine next;
   next.poison = poison;
   bool partial = strobes != kAllStrobes;
+  stats_.line(true, burst.state.mode);
 
+  // A GCM write asks for its counter once, and a partial one first looks up the old counter and
+  // MAC slot for its read half
   if (burst.state.mode == Mode::Gcm) {
+    stats_.meta_lookup();
     MetaFailure meta = take_meta_failure(line_addr);
     if (meta.log_class != LogClass::None) {
       burst.failed = true;
       log(meta.log_class, meta.meta_line_addr, 0);
       return;
     }
+    if (partial && old_line.gcm && (old_line.major != 0 || old_line.minor != 0)) stats_.meta_lookup();
   }
 
   // read half of a read-modify-write
@@ -506,6 +530,7 @@ void Model::apply_write_line(WriteBurst& burst, unsigned beat, const Line& data,
       log(fail, line_addr, keyid);
       return;
     }
+    if (burst.state.mode == Mode::Gcm) stats_.meta_lookup();
   }
 
   switch (burst.state.mode) {
@@ -587,6 +612,7 @@ void Model::rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, 
   }
 
   uint64_t major = gcm_.bump_major(page);
+  stats_.rekey();
   for (unsigned i = 0; i < kPageLines; i++) {
     uint64_t addr = page_base + i * kLineBytes;
     Pending& line = pending[i];
@@ -614,6 +640,7 @@ std::string Model::check_b(uint16_t id, Resp resp) {
   if (found == b_queue_.end() || found->second.empty()) return format("B on ID 0x%04llx with no write pending", id);
   std::shared_ptr<WriteBurst> burst = found->second.front();
   found->second.pop_front();
+  stats_.b_response(resp);
 
   std::string where = format("B ID 0x%04llx addr 0x%010llx len %llu keyid %llu", id, burst->req.addr, burst->req.len,
                              burst->req.keyid);

@@ -871,6 +871,100 @@ void test_model_build(std::mt19937_64& rng) {
   expect(model.apb_read(reg::kStatus).rdata == run, "BUILT cleared with ENABLE");
 }
 
+void test_stats(std::mt19937_64& rng) {
+  Model model;
+  commit(model, 1, Mode::Bypass, 1);
+  commit(model, 2, Mode::Xts, 2);
+  auto stat = [&](uint32_t addr) { return model.apb_read(addr).rdata; };
+
+  expect(!model.apb_read(reg::kStatCtrl).slverr && !model.apb_read(reg::stat_err(11)).slverr &&
+             model.apb_read(0x0B4).slverr && model.apb_read(0x0C0).slverr && model.apb_read(0x0F0).slverr,
+         "statistics offsets mapped, the gaps around them not");
+  expect(stat(reg::kStatRdBypass) == 0 && stat(reg::kStatSlvErr) == 0, "counters zero after reset");
+
+  // two bypass lines read, one XTS line written, a refused read of two beats
+  AxReq read;
+  read.id = 1;
+  read.addr = 0x1000;
+  read.len = 1;
+  read.keyid = 1;
+  model.accept_read(read);
+  model.check_read_beat(1, Line{}, Resp::Okay, false, false);
+  model.check_read_beat(1, Line{}, Resp::Okay, false, true);
+  AxReq write;
+  write.id = 2;
+  write.addr = 0x2000;
+  write.keyid = 2;
+  model.accept_write(write);
+  model.write_beat(random_line(rng), kAllStrobes, true, false);
+  model.check_b(2, Resp::Okay);
+  read.keyid = 7;
+  model.accept_read(read);
+  model.check_read_beat(1, Line{}, Resp::SlvErr, false, false);
+  model.check_read_beat(1, Line{}, Resp::SlvErr, false, true);
+  expect(stat(reg::kStatRdBypass) == 2 && stat(reg::kStatWrXts) == 1 && stat(reg::kStatRdXts) == 0,
+         "lines counted by mode, refused lines left out");
+  expect(stat(reg::kStatSlvErr) == 2 && stat(reg::kStatPoison) == 0, "refused beats count as SLVERR");
+
+  // a poisoned read: SLVERR and poison, DATA_POISON counted in ERR_5
+  model.set_read_fault(0x1000, ReadFault::Poison);
+  read.keyid = 1;
+  read.len = 0;
+  model.accept_read(read);
+  model.check_read_beat(1, Line{}, Resp::SlvErr, true, true);
+  expect(stat(reg::kStatPoison) == 1 && stat(reg::kStatSlvErr) == 3 && stat(reg::stat_err(5)) == 1,
+         "poisoned beat counted in POISON, SLVERR and ERR_5");
+
+  // ERR_n also counts entries lost to a full log
+  for (int n = 0; n < 20; n++) {
+    model.accept_read(read);
+    model.check_read_beat(1, Line{}, Resp::SlvErr, true, true);
+  }
+  expect(stat(reg::stat_err(5)) == 21 && model.regs().log_lost() == 5, "ERR_5 counts lost entries too");
+  expect(model.apb_read(reg::kStatWalks).exact && stat(reg::kStatMetaHit) == 0,
+         "metadata counters exact and zero without GCM lines");
+
+  // clear, whatever CFG_LOCK says
+  model.apb_write(reg::kCtrl, reg::kCtrlCfgLock, 0xF);
+  expect(!model.apb_write(reg::kStatRdBypass, 5, 0xF).slverr && stat(reg::kStatRdBypass) == 23,
+         "read-only counter ignores a write");
+  model.apb_write(reg::kStatCtrl, 1, 0x2);
+  expect(stat(reg::kStatRdBypass) == 23, "clear needs byte 0 enabled");
+  model.apb_write(reg::kStatCtrl, 1, 0xF);
+  expect(stat(reg::kStatRdBypass) == 0 && stat(reg::kStatSlvErr) == 0 && stat(reg::stat_err(5)) == 0,
+         "clear under CFG_LOCK");
+
+  // GCM: a read of a never-written line asks for its counter only, a write for its counter,
+  // and a read of a written line for its counter and MAC slot
+  Model gcm;
+  gcm.apb_write(reg::kProtBaseHi, 1, 0xF);
+  gcm.apb_write(reg::kMetaBaseLo, 0x40000000, 0xF);
+  gcm.apb_write(reg::kRegionCtrl, 1, 0xF);
+  gcm.key_command(KeyCmd::LoadData, 0, Mode::Off, key_bytes(40));
+  gcm.key_command(KeyCmd::CommitInternal, 0, Mode::Off, Key{});
+  gcm.build_region();
+  commit(gcm, 8, Mode::Gcm, 8);
+  AxReq line;
+  line.id = 4;
+  line.addr = 0x100000000ull + 0x40;
+  line.keyid = 8;
+  gcm.accept_read(line);
+  gcm.check_read_beat(4, Line{}, Resp::Okay, false, true);
+  Line data = random_line(rng);
+  gcm.accept_write(line);
+  gcm.write_beat(data, kAllStrobes, true, false);
+  gcm.check_b(4, Resp::Okay);
+  gcm.accept_read(line);
+  gcm.check_read_beat(4, data, Resp::Okay, false, true);
+  gcm.accept_write(line);
+  gcm.write_beat(data, 0xFF, true, false);
+  gcm.check_b(4, Resp::Okay);
+  expect(gcm.stats().meta_lookups() == 1 + 1 + 2 + 3, "metadata lookups of GCM reads and writes");
+  expect(!gcm.apb_read(reg::kStatMetaHit).exact && !gcm.apb_read(reg::kStatEvictions).exact &&
+             gcm.apb_read(reg::kStatRdGcm).rdata == 2 && gcm.apb_read(reg::kStatWrGcm).rdata == 2,
+         "GCM line counts exact, metadata counters not");
+}
+
 }  // namespace
 
 int main() {
@@ -887,6 +981,7 @@ int main() {
   test_model(rng);
   test_model_gcm(rng);
   test_model_build(rng);
+  test_stats(rng);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }

@@ -84,7 +84,7 @@ ApbResult Scoreboard::read_reg(uint16_t addr, bool compare) {
   tb_.run_until([&] { return done; }, 5000, strf("APB read of 0x%03x", addr));
   tb_.check(result.slverr == expected.slverr, "APB read 0x%03x: PSLVERR %d, expected %d", addr,
             result.slverr, expected.slverr);
-  if (compare)
+  if (compare && expected.exact)
     tb_.check(result.data == expected.rdata, "APB read 0x%03x: 0x%08x, expected 0x%08x", addr,
               result.data, expected.rdata);
   return result;
