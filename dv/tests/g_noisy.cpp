@@ -355,6 +355,7 @@ SME_TEST(g_noisy_poison, 1) {
   tb.dram.flip_bit(victim, int(tb.rand(0, 511)));
   model.tamper(victim, tb.dram.peek(victim));
   tb.cache.read(7, victim, 0, kGcmKey);
+  tb.drain();
   noisy.run(100);
 
   MetaActivity activity;
@@ -431,14 +432,17 @@ SME_TEST(g_noisy_reset_rekey, 1, 2) {
   Noisy noisy(tb);
   uint64_t page = noisy.region.page(200);
   uint64_t hammered = page + 0x80;
+  // the burst takes minor 1 of the hammered line and 62 more writes take it to 63
   tb.cache.write(1, page, 31, kGcmKey, lines(tb, 32));
-  for (int write = 0; write < 63; write++) {
+  for (int write = 0; write < 62; write++) {
     tb.cache.write(uint16_t(2 + write % 4), hammered, 0, kGcmKey, {tb.random_line()});
     if (tb.chance(0.3)) noisy.traffic.issue();
     while (tb.cache.pending() > 12) tb.tick();
   }
   noisy.bench.score.finish(800000);
 
+  tb.check(noisy.bench.model.gcm().counter(hammered).minor == 63, "the hammered line is at minor %u, expected 63",
+           noisy.bench.model.gcm().counter(hammered).minor);
   ArWatch rekey(tb, kDramClassRekey);
   tb.cache.write(6, hammered, 0, kGcmKey, {tb.random_line()});
   tb.run_until([&] { return rekey.seen(); }, 20000, "a re-encryption read on the master port after the 64th write");
