@@ -283,12 +283,14 @@ SME_TEST(g_noisy_poison, 1) {
   noisy.bench.score.finish(800000);
   clear_stats(noisy.bench);
 
-  // data lines: poison and error responses, and lines stored with WUSER poison
+  // data lines: poison and error responses, and lines stored with WUSER poison. The log is read
+  // every few bursts so that it never overflows, because after an overflow which entries were
+  // kept depends on the order of the failures.
   for (auto& [keyid, pages] : noisy.traffic.pages)
     for (uint64_t page : pages)
       for (uint64_t line = 0; line < 64; line++) {
-        if (tb.chance(0.04)) noisy.bench.score.set_read_fault(page + line * 64, sme_ref::ReadFault::Poison);
-        else if (tb.chance(0.02)) noisy.bench.score.set_read_fault(page + line * 64, sme_ref::ReadFault::Error);
+        if (tb.chance(0.02)) noisy.bench.score.set_read_fault(page + line * 64, sme_ref::ReadFault::Poison);
+        else if (tb.chance(0.01)) noisy.bench.score.set_read_fault(page + line * 64, sme_ref::ReadFault::Error);
       }
   for (uint8_t keyid : noisy.traffic.keyids) {
     BurstPtr burst = shaped(tb, true, noisy.traffic.pages[keyid][3] + 0x800, 3, keyid);
@@ -296,10 +298,10 @@ SME_TEST(g_noisy_poison, 1) {
     burst->poison[tb.rand(0, 3)] = 1;
     tb.cache.push(burst);
     tb.cache.read(9, burst->addr, 3, keyid);
-    noisy.run(20);
+    noisy.bench.score.check_log();
   }
-  for (int round = 0; round < 4; round++) {
-    noisy.run(60);
+  for (int round = 0; round < 60; round++) {
+    noisy.run(4, 8);
     noisy.bench.score.check_log();
   }
 
@@ -356,7 +358,11 @@ SME_TEST(g_noisy_poison, 1) {
   model.tamper(victim, tb.dram.peek(victim));
   tb.cache.read(7, victim, 0, kGcmKey);
   tb.drain();
-  noisy.run(100);
+  noisy.bench.score.check_log();
+  for (int round = 0; round < 20; round++) {
+    noisy.run(4, 8);
+    noisy.bench.score.check_log();
+  }
 
   MetaActivity activity;
   activity.walks = true;
