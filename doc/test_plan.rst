@@ -195,6 +195,61 @@ Test                                  Checks
                                       new build that finishes.
 ====================================  ==============================================================
 
+Bad input, statistics and region sizes
+--------------------------------------
+
+These tests check the statistics counters against the reference model at the
+end of each run. The line counts per mode, POISON, SLVERR, REKEYS and every
+SME_STAT_ERR_n must match it exactly. Of the metadata counters, META_HIT plus
+META_MISS must equal the lookups the model expects (one counter request per GCM
+read line and full GCM write line, a MAC slot read for a read whose counter is
+not zero, and for a partial GCM write the lookups of its read half plus the
+request that takes its minor). WALKS may not exceed META_MISS, and WALKS,
+META_MISS and EVICTIONS must be nonzero where the test forced fetches or
+evictions and zero while no GCM line has run. Every ``g_noisy_*`` test builds a
+1 GiB region at 1 GiB with its carve-out at 2 GiB and runs bypass, XTS and GCM
+traffic side by side with backpressure on every channel.
+
+=========================  ==================================================================
+Test                       What it checks
+=========================  ==================================================================
+``g_regs_header``          ``include/sme_regs.h`` against the register table of the
+                           specification, typed into the test: every register named with its
+                           offset, every offset the header names mapped, fields as one run of
+                           bits matching the specified field, the log classes and limits.
+                           Through APB: reset values, RO, RW, RW1C and WO behaviour, all ones
+                           written and read back as exactly the specified bits, CFG_LOCK, and
+                           PSLVERR on every other word offset
+``g_noisy_refusals``       Every refused kind (key ID off, zeroized or above NUM_KEYS, FIXED
+                           and reserved bursts, AxSIZE, AxLOCK, INCR over 4 KiB, bad WRAP,
+                           carve-out, region and lockdown) and WLAST errors mixed into legal
+                           traffic of all three modes, then a DATA_TAG with LOCKDOWN_EN and
+                           the same mix with GCM bursts refused
+``g_noisy_poison``         Controller poison and error responses on data lines of all three
+                           modes, lines written with WUSER poison, META_POISON on a counter
+                           line and a level-1 node (a read and a write waiting on them), and
+                           CTR_TAG, NODE_TAG and DATA_TAG from flipped tag and data bits, each
+                           logged in its own class
+``g_noisy_hammer``         One GCM line written 200 times beside traffic of all three modes:
+                           three page re-encryptions, counted in REKEYS
+``g_noisy_reset_walk``     Reset while demand walks fetch metadata, with bursts presented in
+                           the first cycle the engine runs, then statistics and log from zero,
+                           GCM COMMIT answering NOT_BUILT, and plain traffic with failures
+``g_noisy_reset_rekey``    The same with the reset while a page is re-encrypted (after the
+                           first re-encryption read on the master port)
+``g_size_region``          A 2 GiB (seed 1), 4 GiB (seed 2) or 16 GiB (seed 3, or
+                           ``+region_gib=N``) region build, then two GCM key IDs on 2,048
+                           pages spread over the whole region: one write per page to push
+                           dirty counter lines out, random bursts and a read of every page,
+                           checked by the model and the integrity monitor
+=========================  ==================================================================
+
+``make test`` runs the first seed of each ``g_noisy_*`` test, and ``make long``
+runs every seed of them and all three seeds of ``g_size_region``. The 2 GiB seed
+was still running after 15 minutes of wall time on a loaded machine (about 7
+minutes of CPU time), past the ten minutes that ``make test`` allows, so no region
+size runs in ``make test``. A 16 GiB build alone is about 4.8 million cycles.
+
 Tests still to write
 --------------------
 
@@ -218,6 +273,4 @@ review finding (``design_review.rst``) or the metadata protocol model.
   complement of every stored tag bit: the line must keep failing.
 * An overflowing full-line write by a key ID other than the line's last
   writer: the line holds the new data under the new key ID.
-* Reset in the middle of a re-encryption, with an access in the first cycle
-  after.
 * Counterexamples 1, 2 and 7 to 9 of the metadata protocol model.

@@ -86,7 +86,7 @@ run_top() {
 # Integrity tests build a 1 GiB region first (300,000 cycles) and run for minutes each.
 # The suite runs the first HEAVY_SEEDS seeds of each and the first CAMPAIGN_SEEDS of the
 # fault campaign's twenty, and starts them first; `make long` runs every seed of them.
-heavy='^(d_gcm_|e_attack_campaign|e_node_|e_mac_|e_evict_|e_rebuild_|e_reset_mid_)'
+heavy='^(d_gcm_|e_attack_campaign|e_node_|e_mac_|e_evict_|e_rebuild_|e_reset_mid_|g_noisy_)'
 heavy_seeds=${HEAVY_SEEDS:-1}
 campaign_seeds=${CAMPAIGN_SEEDS:-1}
 run_top default a_smoke
@@ -94,6 +94,8 @@ heavy_list=()
 light_list=()
 while read -r test seed; do
   [ "$test" = a_smoke ] && continue
+  # every region size test runs past ten minutes, so they run in make long only
+  [ "$test" = g_size_region ] && continue
   if [ "$test" = e_attack_campaign ]; then
     [ "$seed" -le "$campaign_seeds" ] && heavy_list+=("$test:$seed")
   elif [[ "$test" =~ $heavy ]]; then
