@@ -246,9 +246,9 @@ Test                       What it checks
 
 ``make test`` runs the first seed of each ``g_noisy_*`` test, and ``make long``
 runs every seed of them and all three seeds of ``g_size_region``. The 2 GiB seed
-was still running after 15 minutes of wall time on a loaded machine (about 7
-minutes of CPU time), past the ten minutes that ``make test`` allows, so no region
-size runs in ``make test``. A 16 GiB build alone is about 4.8 million cycles.
+was still running after 30 minutes of wall time on a loaded machine (12 minutes
+of CPU time), past the ten minutes that ``make test`` allows, so no region size
+runs in ``make test``. No seed of it has run to the end yet. A 16 GiB build alone is about 4.8 million cycles.
 
 Tests still to write
 --------------------
