@@ -23,6 +23,7 @@ rtl/if/sme_walk_if.sv
 rtl/common/sme_ram_1r1w.sv
 rtl/common/sme_fifo.sv
 rtl/common/sme_aes_sbox.sv
+rtl/common/sme_grant.sv
 rtl/axi_in/sme_axi_in_skid.sv
 rtl/axi_in/sme_axi_in_areg.sv
 rtl/axi_in/sme_axi_in_decode.sv
@@ -51,7 +52,6 @@ rtl/aes/sme_aes_sched.sv
 rtl/aes/sme_aes.sv
 rtl/xts/sme_xts.sv
 rtl/ghash/sme_ghash_mul.sv
-rtl/ghash/sme_ghash_grant.sv
 rtl/ghash/sme_ghash.sv
 rtl/mcache/sme_mcache_lines.sv
 rtl/mcache/sme_mcache_pend.sv

@@ -1,7 +1,6 @@
-// Admission scheduler of one lane group. It grants one requester per clock, combinationally on
-// req_valid, and starts the key read of the chosen request in the same cycle. Requester 0 has the
-// highest priority, but a requester that has waited AGE_LIMIT cycles turns urgent and urgent ones
-// go first in the same order, so a held request waits at most AGE_LIMIT + REQUESTERS - 1 cycles.
+// Admission scheduler of one lane group. It grants one requester per clock with the shared
+// age-bounded priority grant, combinationally on req_valid, and starts the key read of the
+// chosen request in the same cycle.
 module sme_aes_sched
   import sme_pkg::*;
 #(
@@ -27,47 +26,15 @@ module sme_aes_sched
     output logic               [    DATA_W-1:0]             sel_data
 );
 
-  localparam int unsigned AGE_W = $clog2(AGE_LIMIT + 1);
-  localparam logic [AGE_W-1:0] AGE_MAX = AGE_W'(AGE_LIMIT);
-
-  logic [REQUESTERS-1:0][AGE_W-1:0] age;
-  logic [REQUESTERS-1:0] urgent;
-  logic [REQUESTERS-1:0] candidates;
-  logic [REQUESTERS-1:0] grant;
-
-  // Urgent requesters first, then fixed priority
-  for (genvar i = 0; i < REQUESTERS; i++) begin : g_urgent
-    assign urgent[i] = req_valid[i] && (age[i] == AGE_MAX);
-  end
-
-  assign candidates = (|urgent) ? urgent : req_valid;
-
-  always_comb begin
-    grant = '0;
-    for (int unsigned i = 0; i < REQUESTERS; i++) begin
-      if (candidates[i] && grant == '0) begin
-        grant[i] = 1'b1;
-      end
-    end
-  end
-
-  // Nothing is accepted while in reset
-  assign req_ready = rst_n ? grant : '0;
-
-  // Waiting time of each requester
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      age <= '0;
-    end else begin
-      for (int unsigned i = 0; i < REQUESTERS; i++) begin
-        if (!req_valid[i] || grant[i]) begin
-          age[i] <= '0;
-        end else if (age[i] != AGE_MAX) begin
-          age[i] <= age[i] + 1'b1;
-        end
-      end
-    end
-  end
+  sme_grant #(
+      .REQUESTERS(REQUESTERS),
+      .AGE_LIMIT (AGE_LIMIT)
+  ) u_grant (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(req_valid),
+      .req_grant(req_ready)
+  );
 
   // Selected request
   always_comb begin

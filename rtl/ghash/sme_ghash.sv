@@ -161,14 +161,14 @@ module sme_ghash
   assign client_entry = {rekey.req_entry, meta.req_entry, trk_wr.req_entry, trk_rd.req_entry};
 
   // Grant
-  sme_ghash_grant #(
-      .CLIENTS  (CLIENTS),
-      .AGE_LIMIT(AGE_LIMIT)
+  sme_grant #(
+      .REQUESTERS(CLIENTS),
+      .AGE_LIMIT (AGE_LIMIT)
   ) u_grant (
       .clk      (clk),
       .rst_n    (rst_n),
       .req_valid(client_valid),
-      .grant    (grant)
+      .req_grant(grant)
   );
 
   assign {rekey.req_ready, meta.req_ready, trk_wr.req_ready, trk_rd.req_ready} = grant;

@@ -62,7 +62,7 @@ build_one() {
     "$root/rtl/walk/sme_walk_evict.sv" \
     "$root/rtl/walk/sme_walk.sv" \
     "$root/rtl/ghash/sme_ghash_mul.sv" \
-    "$root/rtl/ghash/sme_ghash_grant.sv" \
+    "$root/rtl/common/sme_grant.sv" \
     "$root/rtl/ghash/sme_ghash.sv" \
     "$root/rtl/chk/sme_mcache_chk.sv" \
     "$root/rtl/chk/sme_walk_chk.sv" \
