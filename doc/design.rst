@@ -135,6 +135,30 @@ hash passes and takes the first cycle without a pass result, and the landing
 line of that cycle goes to the landing queue. If that queue is full, new DRAM
 reads are held as well until the failure is through.
 
+The AES and GHASH grants are combinational in their own units, on the
+requests of the same cycle. We never let such a grant reach a tracker pick or
+a buffer read address in the cycle it is given, because the pick alone takes
+most of the clock. The tracker decides from flops instead:
+
+- The write side's cipher and hash input queues check their room without this
+  cycle's pop. Each has three places, one more than a line per clock needs
+  when the pop is counted.
+- A bypass line waiting for the DRAM write queue gives way to a hash request
+  as soon as it is raised, not when it is granted. The hash grant's age bound
+  keeps that wait short.
+- On the read side, the cipher and check input registers hold a line only for
+  the cycle in which the pad buffer, read return buffer, mask and slot RAMs
+  show it. A line that is not granted in that cycle moves into a two-place
+  queue behind its register, with everything it read. A new pass starts only
+  while that queue has room for the line in the register and the new one, and
+  none of these buffers is held for a waiting pass.
+
+When the lanes grant every cycle, each XTS path still carries one line per
+clock and no line waits in a queue, so the read latency is unchanged. The
+counter, MAC slot, pad and mask requests of GCM lines have no such path. Their
+readies advance a queue or a request register, and the counter pick that one
+of them feeds addresses no RAM.
+
 Cipher (``sme_aes``, ``sme_xts``)
 ---------------------------------
 
@@ -159,11 +183,11 @@ GHASH (``sme_ghash``)
 
 The GHASH unit hashes one line per clock in four stages and has four clients,
 highest priority first: tracker read checks, tracker write tags, metadata
-walks and the rekey unit. The grant is the same as the AES schedulers' with an
-age bound of 32 cycles, so a held request waits at most 35 cycles. The grant
-is combinational on ``req_valid``, the powers of H are read in the grant
-cycle, and the result comes back exactly 4 cycles after the grant on the
-client's own port, with the client's ``req_entry``.
+walks and the rekey unit. It uses the same grant module as the AES schedulers
+(``sme_grant``) with an age bound of 32 cycles, so a held request waits at
+most 35 cycles. The grant is combinational on ``req_valid``, the powers of H
+are read in the grant cycle, and the result comes back exactly 4 cycles after
+the grant on the client's own port, with the client's ``req_entry``.
 
 Keys (``sme_keys``)
 -------------------

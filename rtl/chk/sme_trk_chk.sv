@@ -66,6 +66,12 @@ module sme_trk_chk
     input logic [$clog2(WOQ_DEPTH+1)-1:0] woq_resv,
     input logic                           eir_push,
     input logic                           eir_in_ready,
+    input logic                           gq_push,
+    input logic                           gq_in_ready,
+    input logic                           cirq_push,
+    input logic                           cirq_in_ready,
+    input logic                           girq_push,
+    input logic                           girq_in_ready,
     input logic [            NUM_TRK-1:0] log_rd_wait,
     input logic [            NUM_TRK-1:0] log_rd_held,
     input logic [            NUM_PWT-1:0] log_wr_wait,
@@ -355,6 +361,12 @@ module sme_trk_chk
   assert property (32'(woq_count) <= 32'(woq_resv) && 32'(woq_resv) <= WOQ_DEPTH);
   a_eir_room :
   assert property (eir_push |-> eir_in_ready);
+  a_gq_room :
+  assert property (gq_push |-> gq_in_ready);
+  a_cirq_room :
+  assert property (cirq_push |-> cirq_in_ready);
+  a_girq_room :
+  assert property (girq_push |-> girq_in_ready);
 
   a_gcm_iv_once :
   assert property (dram.w_valid && dram.w_ready && e_gcm[woq_head_idx] |-> !iv_repeat);
@@ -464,6 +476,12 @@ bind sme_trk sme_trk_chk #(
     .woq_resv(u_wrp.woq_resv),
     .eir_push(u_wrp.eir_push),
     .eir_in_ready(u_wrp.eir_in_ready),
+    .gq_push(u_wrp.gq_push),
+    .gq_in_ready(u_wrp.u_gq.in_ready),
+    .cirq_push(u_rdp.cirq_push),
+    .cirq_in_ready(u_rdp.u_cirq.in_ready),
+    .girq_push(u_rdp.girq_push),
+    .girq_in_ready(u_rdp.u_girq.in_ready),
     .log_rd_wait(u_log.rd_wait_q),
     .log_rd_held(u_log.rd_held_q),
     .log_wr_wait(u_log.wr_wait_q),

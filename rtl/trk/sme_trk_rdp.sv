@@ -128,9 +128,16 @@ module sme_trk_rdp
   // A hash granted this many cycles after a decryption returns in the same cycle
   localparam int unsigned XTS_AHEAD = SME_AES_LAT - GH_LAT;
   localparam int unsigned GRES_W = SME_DATA_W + 4;
+  // Queues behind the cipher and check input registers
+  localparam int unsigned PASSQ_DEPTH = 2;
+  localparam int unsigned PASSQ_CNT_W = $clog2(PASSQ_DEPTH + 1);
+  localparam int unsigned CIRQ_W = IDX_W + 2 * SME_DATA_W;
+  localparam int unsigned GIRQ_W = IDX_W + 4 + 2 * SME_TAG_W + 2 * SME_DATA_W;
   // Cycles a dropped write waits for a free buffer write before it takes priority
   localparam int unsigned DROP_WAIT = 16;
   localparam int unsigned WAIT_W = $clog2(DROP_WAIT + 1);
+
+  typedef logic [PASSQ_CNT_W-1:0] passq_count_t;
 
   // DRAM return, one cycle after arrival
   logic                           r0_valid;
@@ -154,8 +161,16 @@ module sme_trk_rdp
   logic                           cir_from_rrb;
   logic          [     IDX_W-1:0] cir_idx;
   sme_data_t                      cir_data;
-  logic                           cir_can_load;
+  logic                           cir_room;
   logic                           cir_load;
+  logic          [    CIRQ_W-1:0] cir_line;
+  logic                           cirq_push;
+  logic                           cirq_valid;
+  logic          [    CIRQ_W-1:0] cirq_out;
+  passq_count_t                   cirq_count;
+  logic                           cir_head_valid;
+  logic          [    CIRQ_W-1:0] cir_head;
+  logic          [     IDX_W-1:0] cir_head_idx;
   logic          [  LQ_CNT_W-1:0] room_q;
   logic                           credit_ok;
 
@@ -167,12 +182,20 @@ module sme_trk_rdp
   logic                           gir_zero;
   logic                           gir_mfail;
   logic                           gir_derr;
-  logic                           gir_can_load;
+  logic                           gir_room;
   logic                           gir_load;
   logic                           gir_go;
   logic                           load_ok;
   sme_data_t                      gir_cipher;
   logic                           gir_slot_bad;
+  logic          [    GIRQ_W-1:0] gir_line;
+  logic                           girq_push;
+  logic                           girq_valid;
+  logic          [    GIRQ_W-1:0] girq_out;
+  passq_count_t                   girq_count;
+  logic                           gir_head_valid;
+  logic          [    GIRQ_W-1:0] gir_head;
+  logic          [     IDX_W-1:0] gir_head_idx;
   logic          [ XTS_AHEAD-1:0] xts_grants_q;
 
   // GCM results, delayed to meet their tags
@@ -269,17 +292,22 @@ module sme_trk_rdp
   end
 
   assign credit_ok = (room_q != '0) && !drop_urgent;
-  // Both passes share the pad buffer's read port, so a pass that waits holds both
-  assign cir_can_load = !cir_valid || xts_rd_ready;
-  assign gir_can_load = !gir_valid || gir_go;
-  assign load_ok = cir_can_load && gir_can_load;
+
+  // A pass starts only while the queue behind its input register has a place for
+  // the line now in the register and the new one. The lane and hash grants are
+  // combinational in their own units, so we keep them off the picks and the pad
+  // buffer address. One place would do if grants came a cycle early.
+  assign cir_room = ({1'b0, cirq_count} + (PASSQ_CNT_W + 1)'(cir_valid)) <
+      (PASSQ_CNT_W + 1)'(PASSQ_DEPTH);
+  assign gir_room = ({1'b0, girq_count} + (PASSQ_CNT_W + 1)'(gir_valid)) <
+      (PASSQ_CNT_W + 1)'(PASSQ_DEPTH);
+  assign load_ok = cir_room && gir_room;
   assign direct_valid = r0_valid && r0_xts && r0_has_tw && !r0_err && load_ok && credit_ok;
   assign gdirect_valid = r0_valid && r0_gcm && r0_gready && !r0_err && load_ok && credit_ok;
   assign direct_idx = r0_idx;
 
   // Parked lines wait for the direct path and for the buffers
-  assign rrb_hold = (out_valid && !r_ready) || (cir_valid && cir_from_rrb && !xts_rd_ready) ||
-      (gir_valid && gir_from_rrb && !gir_go);
+  assign rrb_hold = out_valid && !r_ready;
   assign redo_take = load_ok && !direct_valid && !gdirect_valid && credit_ok && !rrb_hold;
   assign redo_block = redo_any && redo_take;
 
@@ -299,7 +327,8 @@ module sme_trk_rdp
       .any_q      (redo_any)
   );
 
-  // Cipher input register
+  // Cipher input register, valid for the one cycle in which the buffers show its
+  // line. A line that is not granted then moves to the queue.
   assign cir_load = direct_valid || (redo_valid && !redo_gcm);
   assign gir_load = gdirect_valid || (redo_valid && redo_gcm);
 
@@ -307,7 +336,7 @@ module sme_trk_rdp
     if (!rst_n) begin
       cir_valid <= 1'b0;
     end else begin
-      cir_valid <= cir_load || (cir_valid && !xts_rd_ready);
+      cir_valid <= cir_load;
     end
   end
 
@@ -322,23 +351,49 @@ module sme_trk_rdp
     end
   end
 
-  assign xts_rd_valid  = cir_valid;
-  assign xts_rd_entry  = SME_TRK_IDX_W'(cir_idx);
-  assign xts_rd_keyid  = e_keyid[cir_idx];
-  assign xts_rd_data   = cir_from_rrb ? rrb_rd_data : cir_data;
-  assign xts_rd_tweaks = ptb_rd_data;
+  assign cir_line  = {cir_idx, cir_from_rrb ? rrb_rd_data : cir_data, ptb_rd_data};
+  assign cirq_push = cir_valid && (cirq_valid || !xts_rd_ready);
 
-  assign ptb_rd_en     = cir_load || gir_load;
-  assign ptb_rd_addr   = (direct_valid || gdirect_valid) ? r0_idx : redo_idx;
-  assign ptb_free_wr   = load_ok && !direct_valid && !gdirect_valid && !redo_block;
+  sme_fifo #(
+      .WIDTH(CIRQ_W),
+      .DEPTH(PASSQ_DEPTH)
+  ) u_cirq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cirq_push),
+      // Loads are gated by the queue's room
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data  (cir_line),
+      .out_valid(cirq_valid),
+      .out_ready(xts_rd_ready),
+      .out_data (cirq_out),
+      .count    (cirq_count)
+  );
+
+  // Queued lines are older and go first
+  assign cir_head_valid = cirq_valid || cir_valid;
+  assign cir_head = cirq_valid ? cirq_out : cir_line;
+  assign cir_head_idx = cir_head[CIRQ_W-1-:IDX_W];
+
+  assign xts_rd_valid = cir_head_valid;
+  assign xts_rd_entry = SME_TRK_IDX_W'(cir_head_idx);
+  assign xts_rd_keyid = e_keyid[cir_head_idx];
+  assign xts_rd_data = cir_head[SME_DATA_W+:SME_DATA_W];
+  assign xts_rd_tweaks = cir_head[SME_DATA_W-1:0];
+
+  assign ptb_rd_en = cir_load || gir_load;
+  assign ptb_rd_addr = (direct_valid || gdirect_valid) ? r0_idx : redo_idx;
+  assign ptb_free_wr = !direct_valid && !gdirect_valid && !redo_block;
 
   // GCM check input register. The line's flags are taken at load, when the counter and
-  // slot are known to be in.
+  // slot are known to be in. Like the cipher input, it holds a line for one cycle only.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gir_valid <= 1'b0;
     end else begin
-      gir_valid <= gir_load || (gir_valid && !gir_go);
+      gir_valid <= gir_load;
     end
   end
 
@@ -368,15 +423,50 @@ module sme_trk_rdp
     end
   end
 
-  assign ghash.req_valid = gir_valid && !xts_grants_q[XTS_AHEAD-1];
+  assign gir_line = {
+    gir_idx,
+    gir_zero,
+    gir_mfail,
+    gir_derr,
+    gir_slot_bad,
+    mask_rd_data,
+    slot_rd_data[SME_TAG_W-1:0],
+    gir_cipher,
+    gir_cipher ^ ptb_rd_data
+  };
+  assign girq_push = gir_valid && (girq_valid || !gir_go);
+
+  sme_fifo #(
+      .WIDTH(GIRQ_W),
+      .DEPTH(PASSQ_DEPTH)
+  ) u_girq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (girq_push),
+      // Loads are gated by the queue's room
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data  (gir_line),
+      .out_valid(girq_valid),
+      .out_ready(gir_go),
+      .out_data (girq_out),
+      .count    (girq_count)
+  );
+
+  assign gir_head_valid = girq_valid || gir_valid;
+  assign gir_head = girq_valid ? girq_out : gir_line;
+  assign gir_head_idx = gir_head[GIRQ_W-1-:IDX_W];
+
+  assign ghash.req_valid = gir_head_valid && !xts_grants_q[XTS_AHEAD-1];
   assign ghash.req_meta = 1'b0;
-  assign ghash.req_keyid = e_keyid[gir_idx];
+  assign ghash.req_keyid = e_keyid[gir_head_idx];
   assign ghash.req_internal = 1'b0;
-  assign ghash.req_line = e_line[gir_idx];
-  assign ghash.req_data = gir_cipher;
-  assign ghash.req_mask = mask_rd_data;
-  assign ghash.req_expect = slot_rd_data[SME_TAG_W-1:0];
-  assign ghash.req_entry = GH_ENTRY_W'(gir_idx);
+  assign ghash.req_line = e_line[gir_head_idx];
+  assign ghash.req_data = gir_head[SME_DATA_W+:SME_DATA_W];
+  assign ghash.req_mask = gir_head[2*SME_DATA_W+SME_TAG_W+:SME_TAG_W];
+  assign ghash.req_expect = gir_head[2*SME_DATA_W+:SME_TAG_W];
+  assign ghash.req_entry = GH_ENTRY_W'(gir_head_idx);
   assign gir_go = ghash.req_valid && ghash.req_ready;
 
   // Plaintext and flags wait in a delay ring as deep as the hash
@@ -399,7 +489,7 @@ module sme_trk_rdp
       .clk    (clk),
       .wr_en  (gir_go),
       .wr_addr(gd_wr_ptr),
-      .wr_data({gir_zero, gir_mfail, gir_derr, gir_slot_bad, gir_cipher ^ ptb_rd_data}),
+      .wr_data({gir_head[GIRQ_W-IDX_W-1-:4], gir_head[SME_DATA_W-1:0]}),
       .rd_en  (1'b1),
       .rd_addr(gd_rd_ptr),
       .rd_data(gd_out)

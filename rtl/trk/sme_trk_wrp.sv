@@ -91,10 +91,10 @@ module sme_trk_wrp
   localparam int unsigned EIR_W = IDX_W + SME_KEYID_W + 2 * SME_DATA_W;
   localparam int unsigned WOQ_W = IDX_W + SME_STRB_W + SME_DATA_W;
   localparam int unsigned WOQ_CNT_W = $clog2(WOQ_DEPTH + 1);
-  localparam int unsigned EIR_DEPTH = 2;
+  localparam int unsigned EIR_DEPTH = 3;
   localparam int unsigned EIR_CNT_W = $clog2(EIR_DEPTH + 1);
   localparam int unsigned GQ_W = IDX_W + SME_DATA_W + SME_TAG_W;
-  localparam int unsigned GQ_DEPTH = 2;
+  localparam int unsigned GQ_DEPTH = 3;
   localparam int unsigned GQ_CNT_W = $clog2(GQ_DEPTH + 1);
   localparam int unsigned GH_ENTRY_W = ghash.ENTRY_W;
 
@@ -186,10 +186,13 @@ module sme_trk_wrp
 
   // Full lines and partial lines are picked separately, because only a partial line
   // needs the read return buffer and its picker must say so before the pick
-  assign eir_ok = ({1'b0, eir_count} + (EIR_CNT_W + 1)'(x1_valid && (x1_kind != WSEL_BYP)) -
-                   (EIR_CNT_W + 1)'(eir_out_valid && xts_wr_ready)) < (EIR_CNT_W + 1)'(EIR_DEPTH);
-  assign gq_ok = ({1'b0, gq_count} + (GQ_CNT_W + 1)'(x1_valid && (x1_kind != WSEL_BYP) && x1_gcm) -
-                  (GQ_CNT_W + 1)'(gq_pop)) < (GQ_CNT_W + 1)'(GQ_DEPTH);
+  // Room checks leave out this cycle's pop, because the AES and GHASH grants are
+  // combinational in their own units and too late for the pick and the pad buffer
+  // address. Each queue has one place more than a line per clock needs instead.
+  assign eir_ok = ({1'b0, eir_count} + (EIR_CNT_W + 1)'(x1_valid && (x1_kind != WSEL_BYP))) <
+      (EIR_CNT_W + 1)'(EIR_DEPTH);
+  assign gq_ok = ({1'b0, gq_count} + (GQ_CNT_W + 1)'(x1_valid && (x1_kind != WSEL_BYP) && x1_gcm)) <
+      (GQ_CNT_W + 1)'(GQ_DEPTH);
   assign xts_ok = eir_ok && ptb_free_wr;
   assign gcm_ok = gq_ok && ptb_free_wr;
   assign rmw_ok = xts_ok && gcm_ok && rrb_free_wr;
@@ -265,8 +268,9 @@ module sme_trk_wrp
   assign rrb_rd_en   = rmw_valid;
   assign rrb_rd_addr = rmw_idx;
 
-  // Read stage
-  assign x1_byp_hold = x1_valid && (x1_kind == WSEL_BYP) && (xts_wr_rsp_valid || gq_pop);
+  // Read stage. A bypass line gives the queue to a hash request even before it is
+  // granted, because the grant is too late to stop the next pick.
+  assign x1_byp_hold = x1_valid && (x1_kind == WSEL_BYP) && (xts_wr_rsp_valid || ghash.req_valid);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -365,7 +369,7 @@ module sme_trk_wrp
     end else if (gq_pop) begin
       woq_push      = 1'b1;
       woq_push_data = {gq_idx, {SME_STRB_W{1'b1}}, gq_out[SME_TAG_W+:SME_DATA_W]};
-    end else if (x1_valid && (x1_kind == WSEL_BYP)) begin
+    end else if (x1_valid && (x1_kind == WSEL_BYP) && !x1_byp_hold) begin
       woq_push = 1'b1;
     end
   end
