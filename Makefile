@@ -12,11 +12,10 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-# Shipped builds: default and the range corners
-CONFIGS := default keys16 trk32
+# Shipped builds: default and the smallest corner of the range
+CONFIGS := default min
 PARAMS_default :=
-PARAMS_keys16  := -GNUM_KEYS=16
-PARAMS_trk32   := -GNUM_TRK=32
+PARAMS_min     := -GNUM_KEYS=16 -GNUM_TRK=32 -GMETA_KB=16
 
 .PHONY: all lint format elab test long unit model round synth mutants clean
 

@@ -56,7 +56,7 @@ for unit in aes ghash rekey meta; do
     echo $? >"$build/unit_$unit.status") &
 done
 
-# Top level, default build and the range corners
+# Top level, default build and the smallest corner of the range
 run_top() {
   local config=$1
   shift
@@ -104,8 +104,8 @@ while read -r test seed; do
 done < <("$build/top_default/sme_tb" +list)
 default_list=("${heavy_list[@]}" "${light_list[@]}")
 run_top default --no-build "${default_list[@]}"
-run_top keys16 a_bypass_random a_xts_random b_key_status b_key_unprogrammed b_key_commit_traffic
-run_top trk32 a_bypass_random a_xts_random a_mixed_random a_inflight a_reset_traffic
+run_top min a_bypass_random a_xts_random a_mixed_random a_inflight a_reset_traffic b_key_status \
+  b_key_unprogrammed b_key_commit_traffic d_gcm_traffic:1 e_evict_node_behind_b:1
 
 wait
 for k in "${!side_names[@]}"; do

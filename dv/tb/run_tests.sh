@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Builds the top-level testbench and runs its tests
 #
-#   dv/tb/run_tests.sh [--config default|keys16|trk32] [--build DIR] [--jobs N]
+#   dv/tb/run_tests.sh [--config default|min] [--build DIR] [--jobs N]
 #                      [--timeout SECONDS] [--rtl FILELIST] [--no-build] [TEST[:SEED] ...]
 #
 # Without TEST arguments every registered test runs on each of its seeds. BUILD_JOBS and
@@ -33,8 +33,7 @@ done
 
 case "$config" in
   default) params=(); defines="" ;;
-  keys16) params=(-GNUM_KEYS=16); defines="-DSME_TB_NUM_KEYS=16" ;;
-  trk32) params=(-GNUM_TRK=32); defines="-DSME_TB_NUM_TRK=32" ;;
+  min) params=(-GNUM_KEYS=16 -GNUM_TRK=32 -GMETA_KB=16); defines="-DSME_TB_NUM_KEYS=16 -DSME_TB_NUM_TRK=32" ;;
   *) echo "unknown config $config"; exit 2 ;;
 esac
 if [ -z "$build" ]; then
