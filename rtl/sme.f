@@ -20,6 +20,7 @@ rtl/if/sme_keyst_if.sv
 rtl/if/sme_build_if.sv
 rtl/if/sme_inval_if.sv
 rtl/if/sme_walk_if.sv
+rtl/if/sme_stat_if.sv
 rtl/common/sme_ram_1r1w.sv
 rtl/common/sme_fifo.sv
 rtl/common/sme_aes_sbox.sv
@@ -71,5 +72,6 @@ rtl/axi_out/sme_axi_out.sv
 rtl/rekey/sme_rekey_wr.sv
 rtl/rekey/sme_rekey.sv
 rtl/csr/sme_csr_log.sv
+rtl/csr/sme_csr_stat.sv
 rtl/csr/sme_csr.sv
 rtl/top/sme_top.sv

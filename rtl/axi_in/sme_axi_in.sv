@@ -53,7 +53,8 @@ module sme_axi_in
     sme_rd_req_if.src  rd_req,
     sme_wr_req_if.src  wr_req,
     sme_rsp_if.dst     rsp,
-    sme_log_if.src     log
+    sme_log_if.src     log,
+    sme_stat_if.port   stat
 );
 
   localparam int unsigned KEY_IDX_W = (NUM_KEYS > 1) ? $clog2(NUM_KEYS) : 1;
@@ -476,7 +477,16 @@ module sme_axi_in
       .spare_data (b_spare)
   );
 
-  assign s_axi_bid   = b_out.id;
+  assign s_axi_bid = b_out.id;
   assign s_axi_bresp = b_out.resp;
+
+  // Statistics
+  assign stat.rd_line = rd_req.valid && rd_req.ready && !rd_req.req.reject;
+  assign stat.rd_mode = rd_req.req.mode;
+  assign stat.wr_line = wr_req.valid && wr_req.ready && !wr_req.req.reject;
+  assign stat.wr_mode = wr_req.req.mode;
+  assign stat.r_poison = s_axi_rvalid && s_axi_rready && r_out.poison;
+  assign stat.r_slverr = s_axi_rvalid && s_axi_rready && (r_out.resp == SME_RESP_SLVERR);
+  assign stat.b_slverr = s_axi_bvalid && s_axi_bready && (b_out.resp == SME_RESP_SLVERR);
 
 endmodule

@@ -49,19 +49,24 @@ module sme_csr_chk
     input logic                  log_head_valid,
     input sme_log_class_e        log_head_class,
     input sme_line_t             log_head_line,
-    input sme_keyid_t            log_head_keyid
+    input sme_keyid_t            log_head_keyid,
+
+          sme_stat_if.csr stat,
+    input logic           stat_clear
 );
 
   localparam int unsigned LOG_DEPTH = 16;
   localparam int unsigned LOST_MAX = 65535;
   localparam int unsigned ENTRY_W = 4 + SME_LINE_W + SME_KEYID_W;
   localparam logic [31:0] ID_VALUE = 32'h534D_4501;
+  localparam int unsigned STAT_SLOTS = 28;
+  localparam int unsigned STAT_ERR_FIRST = 17;
 
   logic                          access;
   logic                          mapped;
   int unsigned                   region_log2;
   logic                          region_legal;
-  logic            [ENTRY_W-1:0] log_model     [$];
+  logic            [ENTRY_W-1:0] log_model      [         $];
   int unsigned                   lost_model;
   logic            [ENTRY_W-1:0] head_expected;
   longint unsigned               prot_start;
@@ -76,6 +81,15 @@ module sme_csr_chk
   logic                          build_allowed;
   logic                          lock_event;
 
+  // Statistics by offset slot from 0x080; the registers show a clock's events two clocks later
+  logic            [       31:0] stat_model     [STAT_SLOTS];
+  logic            [       31:0] stat_shown     [STAT_SLOTS];
+  int unsigned                   stat_step      [STAT_SLOTS];
+  logic                          stat_cleared;
+  logic                          stat_read;
+  int unsigned                   stat_slot;
+  logic                          stat_slot_used;
+
   assign access = psel && penable && pready;
 
   // Classes that lock integrity mode down
@@ -86,7 +100,7 @@ module sme_csr_chk
 
   assign mapped = paddr inside {12'h000, 12'h004, 12'h008, 12'h010, 12'h014, 12'h018, 12'h01C,
                                 12'h020, 12'h024, 12'h040, 12'h044, 12'h048, 12'h04C, 12'h050,
-                                12'h060, 12'h064};
+                                12'h060, 12'h064, 12'h070} || (stat_read && stat_slot_used);
 
   // Region rules, recomputed from byte addresses
   always_comb begin
@@ -221,6 +235,56 @@ module sme_csr_chk
   // Interrupt
   assert property (@(posedge clk) disable iff (!rst_n) irq == irq_expected);
 
+  // Statistics
+  assign stat_read = (paddr >= 12'h080) && (paddr < 12'h0F0) && (paddr[1:0] == 2'd0);
+  assign stat_slot = int'(paddr[11:2]) - 32;
+  assign stat_slot_used = (stat_slot <= 12) || (stat_slot >= STAT_ERR_FIRST);
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < STAT_SLOTS; slot++) stat_step[slot] = 0;
+    if (stat.rd_line && stat.rd_mode != SME_MODE_OFF) stat_step[2*(int'(stat.rd_mode)-1)] += 1;
+    if (stat.wr_line && stat.wr_mode != SME_MODE_OFF) stat_step[2*(int'(stat.wr_mode)-1)+1] += 1;
+    stat_step[6]  = int'(stat.ctr_hit) + int'(stat.mac_hit);
+    stat_step[7]  = int'(stat.ctr_miss) + int'(stat.mac_miss);
+    stat_step[8]  = int'(stat.walk_start);
+    stat_step[9]  = int'(stat.writeback);
+    stat_step[10] = int'(stat.rekey_done);
+    stat_step[11] = int'(stat.r_poison);
+    stat_step[12] = int'(stat.r_slverr) + int'(stat.b_slverr);
+    if (log_in_valid && log_in_class != SME_LOG_NONE) stat_step[16+int'(log_in_class)] += 1;
+    if (log_trk_valid && log_trk_class != SME_LOG_NONE) stat_step[16+int'(log_trk_class)] += 1;
+    if (log_meta_valid && log_meta_class != SME_LOG_NONE) stat_step[16+int'(log_meta_class)] += 1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat_cleared <= 1'b0;
+      for (int unsigned slot = 0; slot < STAT_SLOTS; slot++) begin
+        stat_model[slot] <= '0;
+        stat_shown[slot] <= '0;
+      end
+    end else begin
+      stat_cleared <= stat_clear;
+      for (int unsigned slot = 0; slot < STAT_SLOTS; slot++) begin
+        stat_model[slot] <= stat_clear ? '0 : stat_model[slot] + 32'(stat_step[slot]);
+        stat_shown[slot] <= stat_model[slot];
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_clear |-> access && pwrite && (paddr == 12'h070) && pstrb && pwdata[0] && !pslverr);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && pwrite && (paddr == 12'h070) && pstrb && pwdata[0] |-> stat_clear);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && !pwrite && stat_read && stat_slot_used
+      |-> !pslverr && prdata == (stat_cleared ? '0 : stat_shown[stat_slot]));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(stat.ctr_hit && stat.ctr_miss) && !(stat.mac_hit && stat.mac_miss));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat.rd_line |-> stat.rd_mode != SME_MODE_OFF);
+  assert property (@(posedge clk) disable iff (!rst_n) stat.wr_line |-> stat.wr_mode != SME_MODE_OFF);
+
 endmodule
 
 bind sme_csr sme_csr_chk u_chk (
@@ -266,5 +330,7 @@ bind sme_csr sme_csr_chk u_chk (
     .log_head_valid (log_head_valid),
     .log_head_class (log_head_class),
     .log_head_line  (log_head_line),
-    .log_head_keyid (log_head_keyid)
+    .log_head_keyid (log_head_keyid),
+    .stat           (stat),
+    .stat_clear     (stat_clear)
 );

@@ -1,9 +1,9 @@
-// APB4 registers: region bounds and build, error log, lockdown and interrupt. Once the engine
-// runs, an access completes in its first access cycle. PADDR, PWRITE, PWDATA and PSTRB are
-// registered in the setup cycle, so read data and PSLVERR come from flops and no port input
-// reaches an output in the same clock. A write that is not refused takes effect at the end of
-// its access cycle. An accepted BUILD write pulses the build start in its own access cycle, so
-// that the key table sees the build in the same clock as the registers do.
+// APB4 registers: region bounds and build, error log, lockdown, interrupt and statistics.
+// Once the engine runs, an access completes in its first access cycle. PADDR, PWRITE, PWDATA
+// and PSTRB are registered in the setup cycle, so read data and PSLVERR come from flops and no
+// port input reaches an output in the same clock. A write that is not refused takes effect at
+// the end of its access cycle. An accepted BUILD write pulses the build start in its own
+// access cycle, so that the key table sees the build in the same clock as the registers do.
 module sme_csr
   import sme_pkg::*;
 (
@@ -33,7 +33,8 @@ module sme_csr
     sme_keyst_if.csr keyst,
     sme_log_if.dst   log_in,
     sme_log_if.dst   log_trk,
-    sme_log_if.dst   log_meta
+    sme_log_if.dst   log_meta,
+    sme_stat_if.csr  stat
 );
 
   localparam int unsigned ADDR_W = 12;
@@ -65,6 +66,7 @@ module sme_csr
   localparam logic [ADDR_W-1:0] REG_LOG_POP = 12'h050;
   localparam logic [ADDR_W-1:0] REG_IRQ_STATUS = 12'h060;
   localparam logic [ADDR_W-1:0] REG_IRQ_ENABLE = 12'h064;
+  localparam logic [ADDR_W-1:0] REG_STAT_CTRL = 12'h070;
 
   localparam logic [DATA_W-1:0] SME_ID_VALUE = 32'h534D_4501;
 
@@ -134,6 +136,11 @@ module sme_csr
   logic           [      LOG_SOURCES-1:0] log_locks;
   logic           [            IRQ_W-1:0] irq_clear;
 
+  // Statistics
+  logic                                   stat_clear;
+  logic                                   stat_mapped;
+  logic           [           DATA_W-1:0] stat_value;
+
   assign apb_pready = run.run;
   assign access     = apb_psel && apb_penable;
   assign setup      = apb_psel && !apb_penable;
@@ -189,7 +196,11 @@ module sme_csr
       REG_LOG_POP: read_value = '0;
       REG_IRQ_STATUS: read_value = {30'd0, irq_status};
       REG_IRQ_ENABLE: read_value = {30'd0, irq_enable};
-      default: mapped = 1'b0;
+      REG_STAT_CTRL: read_value = '0;
+      default: begin
+        mapped = stat_mapped;
+        read_value = stat_value;
+      end
     endcase
   end
 
@@ -314,6 +325,22 @@ module sme_csr
       .lost_count(log_lost_count),
       .added     (log_added),
       .lost      (log_lost)
+  );
+
+  // Statistics
+  assign stat_clear = write_done && (paddr_q == REG_STAT_CTRL) && pstrb_q[0] && pwdata_q[0];
+
+  sme_csr_stat u_stat (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .stat       (stat),
+      .log_in     (log_in),
+      .log_trk    (log_trk),
+      .log_meta   (log_meta),
+      .clear      (stat_clear),
+      .read_addr  (paddr_q),
+      .read_mapped(stat_mapped),
+      .read_value (stat_value)
   );
 
   // Head fields read as zero while the log is empty

@@ -18,6 +18,7 @@ module sme_mcache
     sme_inval_if.cache inval,
     sme_dram_if.client dram,
     sme_walk_if.cache  walk,
+    sme_stat_if.cache  stat,
 
     // Pins of counter lines waiting for re-encryption
     input logic      pin_enable,
@@ -673,6 +674,56 @@ module sme_mcache
       else if (!inval.req) inval_sent <= 1'b0;
     end
   end
+
+  // ---------------------------------------------------------------------------------
+  // Statistics
+
+  // A tracker request hits when its first lookup answers it with the line. That answer
+  // leaves bank C four clocks and bank M three clocks after the request is taken, so each
+  // request's entry is delayed by as much and compared with the response of that clock.
+  localparam int unsigned CTR_FIRST_RSP = 4;
+  localparam int unsigned MAC_FIRST_RSP = 3;
+
+  logic [CTR_FIRST_RSP-1:0] ctr_first_valid;
+  logic [      ENTRY_W-1:0] ctr_first_entry [CTR_FIRST_RSP];
+  logic                     ctr_first_hit;
+  logic [MAC_FIRST_RSP-1:0] mac_first_valid;
+  logic [      ENTRY_W-1:0] mac_first_entry [MAC_FIRST_RSP];
+  logic                     mac_first_hit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctr_first_valid <= '0;
+      mac_first_valid <= '0;
+    end else begin
+      ctr_first_valid <= {
+        ctr_first_valid[CTR_FIRST_RSP-2:0], meta.ctr_req_valid && meta.ctr_req_ready
+      };
+      mac_first_valid <= {
+        mac_first_valid[MAC_FIRST_RSP-2:0],
+        meta.mac_req_valid && meta.mac_req_ready && !meta.mac_req_write
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ctr_first_entry[0] <= meta.ctr_req_entry;
+    mac_first_entry[0] <= meta.mac_req_entry;
+    for (int unsigned k = 1; k < CTR_FIRST_RSP; k++) ctr_first_entry[k] <= ctr_first_entry[k-1];
+    for (int unsigned k = 1; k < MAC_FIRST_RSP; k++) mac_first_entry[k] <= mac_first_entry[k-1];
+  end
+
+  assign ctr_first_hit = meta.ctr_rsp_valid && !meta.ctr_rsp_fail
+      && (meta.ctr_rsp_entry == ctr_first_entry[CTR_FIRST_RSP-1]);
+  assign mac_first_hit = meta.mac_rsp_valid && !meta.mac_rsp_fail
+      && (meta.mac_rsp_entry == mac_first_entry[MAC_FIRST_RSP-1]);
+
+  assign stat.ctr_hit = ctr_first_valid[CTR_FIRST_RSP-1] && ctr_first_hit;
+  assign stat.ctr_miss = ctr_first_valid[CTR_FIRST_RSP-1] && !ctr_first_hit;
+  assign stat.mac_hit = mac_first_valid[MAC_FIRST_RSP-1] && mac_first_hit;
+  assign stat.mac_miss = mac_first_valid[MAC_FIRST_RSP-1] && !mac_first_hit;
+  assign stat.walk_start = walk.start_valid;
+  assign stat.writeback = send_take;
 
 
 endmodule

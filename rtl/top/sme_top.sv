@@ -140,6 +140,7 @@ module sme_top
   sme_inval_if inval_bus ();
   sme_meta_if meta_bus ();
   sme_walk_if walk_bus ();
+  sme_stat_if stat_bus ();
 
   // Slave port
   sme_axi_in #(
@@ -188,7 +189,8 @@ module sme_top
       .rd_req       (rd_req_bus),
       .wr_req       (wr_req_bus),
       .rsp          (rsp_bus),
-      .log          (log_in_bus)
+      .log          (log_in_bus),
+      .stat         (stat_bus)
   );
 
   // Line tracker
@@ -341,7 +343,8 @@ module sme_top
       .keyst      (keyst_bus),
       .log_in     (log_in_bus),
       .log_trk    (log_trk_bus),
-      .log_meta   (log_meta_bus)
+      .log_meta   (log_meta_bus),
+      .stat       (stat_bus)
   );
 
   // Region build
@@ -368,6 +371,7 @@ module sme_top
       .inval      (inval_bus),
       .dram       (dram_mshr_bus),
       .walk       (walk_bus),
+      .stat       (stat_bus),
       .pin_enable (1'b0),
       .unpin_valid(1'b0),
       .unpin_line ('0)
@@ -386,5 +390,7 @@ module sme_top
       .log  (log_meta_bus)
   );
 
+  // Page re-encryption is not built, so no page ever finishes
+  assign stat_bus.rekey_done = 1'b0;
 
 endmodule
