@@ -319,6 +319,32 @@ An accepted BUILD write pulses the build start in its own access cycle. The
 key table sees that pulse in the same clock and refuses a COMMIT_INTERNAL or
 a GCM commit that arrives with it.
 
+Statistics events reach the registers as one-clock pulses on ``sme_stat_if``.
+The slave port drives the lines it hands to the tracker (not those of refused
+bursts), with the mode of their burst, and the R and B handshakes that carry
+poison or SLVERR. The metadata cache drives its lookup results, the demand
+walks it grants and the write-back buffer entries it sends to DRAM. The rekey
+unit will drive the end of each page re-encryption, and until then the top
+level ties that pulse to 0. Failures per log class are counted from the three
+log sources ahead of the queue, so an entry that finds the queue full still
+counts.
+
+``sme_csr_stat`` registers a step of 0 to 3 per counter in the clock of the
+events and adds it to the 32-bit counter one clock later. An event therefore
+shows in its register two clocks after it happens, and neither the event
+logic nor the APB read mux sits in series with an adder. A clear zeroes the
+counters and the registered steps together, so the events of the clear's own
+clock are not counted.
+
+A tracker request counts as a metadata hit when its first lookup answers it
+with the line. Bank C answers four clocks after it takes a request and bank M
+three, so ``sme_mcache`` delays each request's entry by that much and compares
+it with the response of that clock. A request that waits in a pending table,
+starts a walk or fails counts as a miss. If the bank pipelines change length,
+these two delays must change with them. ``SME_STAT_EVICTIONS`` counts lines of
+either bank sent from the write-back buffer to DRAM. Ancestors that an
+eviction walk writes straight through are not counted.
+
 Synthesis
 ---------
 

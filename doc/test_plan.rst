@@ -38,6 +38,8 @@ Registers, log and interrupt   ``b_reg_access``, ``b_reg_region``, ``b_reg_enabl
                                ``b_reg_log_collision``, ``b_reg_log_collision_protocol``,
                                ``e_log_flood``, ``e_log_flood_pops`` and the
                                single-source and two-source floods
+Statistics                     ``s_stat_counts`` (counts expected from the stimulus,
+                               bypass, XTS and refused bursts, controller faults, clear)
 Reset                          ``a_reset_traffic`` (reset in mid-traffic, DRAM and cache
                                models discard their outstanding transfers),
                                ``a_reset_first_cycle`` (an access in the first cycle the

@@ -65,12 +65,16 @@ Working and tested at the top level:
 - Key table with 128 key IDs behind a write-only key port, drain-gated
   commits and zeroize under traffic, key expansion and GHASH powers.
 - APB4 registers: region bounds and their checks, region build, lockdown,
-  a 16-entry error log with three sources and the interrupt. The C header is
-  `include/sme_regs.h`.
+  a 16-entry error log with three sources, the interrupt and 24 statistics
+  counters. The C header is `include/sme_regs.h`.
+- Two shipped builds, the default and `min` (16 key IDs, 32 tracker entries,
+  16 KiB metadata cache), both linted and run by `make test`.
 
 Not built yet: page re-encryption on minor-counter overflow (the 64th write
-to one line since the build gets SLVERR instead), statistics, and the size
-range tests. The specification (`doc/interface.rst`) already defines them.
+to one line since the build gets SLVERR instead, and `SME_STAT_REKEYS` stays
+0). The specification (`doc/interface.rst`) already defines it. Top-level
+integrity tests use 1 GiB regions, and 16 GiB regions run only in the
+metadata unit testbench.
 
 ## Measured results
 
@@ -148,7 +152,7 @@ still run in `make test`, and their failures are reported but do not fail it.
 ## Using it
 
 ```
-make lint      # Verilator -Wall and slang on the default, 16-key and 32-entry builds, Verible format check
+make lint      # Verilator -Wall and slang on the default and min builds, Verible format check
 make elab      # Yosys reads the whole design: no latch, loop, undriven or multiply driven net
 make test      # model self-test, unit testbenches, top-level suites (prints their checks, then "N passed, N failed" over tests)
 make long      # every seed of the integrity tests, the fault campaign's 20,000 faults included
