@@ -76,6 +76,21 @@ constexpr uint32_t kLogInfo = 0x04C;
 constexpr uint32_t kLogPop = 0x050;
 constexpr uint32_t kIrqStatus = 0x060;
 constexpr uint32_t kIrqEnable = 0x064;
+constexpr uint32_t kStatCtrl = 0x070;
+constexpr uint32_t kStatRdBypass = 0x080;
+constexpr uint32_t kStatWrBypass = 0x084;
+constexpr uint32_t kStatRdXts = 0x088;
+constexpr uint32_t kStatWrXts = 0x08C;
+constexpr uint32_t kStatRdGcm = 0x090;
+constexpr uint32_t kStatWrGcm = 0x094;
+constexpr uint32_t kStatMetaHit = 0x098;
+constexpr uint32_t kStatMetaMiss = 0x09C;
+constexpr uint32_t kStatWalks = 0x0A0;
+constexpr uint32_t kStatEvictions = 0x0A4;
+constexpr uint32_t kStatRekeys = 0x0A8;
+constexpr uint32_t kStatPoison = 0x0AC;
+constexpr uint32_t kStatSlvErr = 0x0B0;
+constexpr uint32_t kStatErrBase = 0x0C0;  // + 4 * class, classes 1 to 11
 
 constexpr uint32_t kIdValue = 0x534D4501;
 constexpr uint32_t kCtrlCfgLock = 1u << 0;
@@ -90,6 +105,12 @@ constexpr uint32_t kRegionBuild = 1u << 1;
 constexpr uint32_t kInfoValid = 1u << 31;
 constexpr uint32_t kIrqLog = 1u << 0;
 constexpr uint32_t kIrqLogOverflow = 1u << 1;
+
+inline uint32_t stat_err(LogClass log_class) { return kStatErrBase + 4 * static_cast<uint32_t>(log_class); }
+// Statistics counters whose value depends on timing or cache size, which the model cannot predict
+inline bool stat_timing(uint32_t addr) {
+  return addr == kStatMetaHit || addr == kStatMetaMiss || addr == kStatWalks || addr == kStatEvictions;
+}
 }  // namespace reg
 
 // Line and field helpers
@@ -221,6 +242,10 @@ class Registers {
   const std::deque<LogEntry>& log() const { return log_; }
   uint32_t log_lost() const { return log_lost_; }
 
+  // Statistics, by register offset; the counters wrap at 32 bits
+  void count(uint32_t stat_addr, uint32_t events = 1);
+  uint32_t stat(uint32_t stat_addr) const;
+
  private:
   bool cfg_lock_ = false;
   bool lockdown_en_ = false;
@@ -237,6 +262,7 @@ class Registers {
   uint32_t irq_enable_ = 0;
   std::deque<LogEntry> log_;
   uint32_t log_lost_ = 0;
+  std::map<uint32_t, uint32_t> stats_;
 };
 
 // Key table and key port
@@ -294,6 +320,10 @@ class GcmState {
   uint64_t bump_major(uint64_t page);
   // A line that failed re-encryption: zero tag, keeps failing
   void poison_slot(uint64_t addr, const Counter& counter);
+  // Sets one line's counter and slot, and records the slot in its history
+  void set_line(uint64_t addr, const Counter& counter, const MacSlot& slot);
+  // Sets one line's minor without touching its slot
+  void set_minor(uint64_t addr, unsigned minor);
   // Every slot value a line has held since the build, oldest first
   const std::vector<MacSlot>& slot_history(uint64_t addr) const;
 
@@ -334,6 +364,8 @@ class Model {
     uint64_t major = 0;
     unsigned minor = 0;
     MacSlot slot;
+    // Written by a re-encryption, before any later write of the line
+    bool rekey = false;
   };
   struct ReadBeat {
     std::vector<Line> candidates;  // allowed plaintexts, empty for a failed or refused line
@@ -414,9 +446,22 @@ class Model {
     Key key{};
     Iv iv{};
     bool poison = false;
+    Line plain{};
+    DramLine prior;  // the line as it stood before this write
+    bool rekey = false;  // written by a re-encryption, so it cannot move past another one
   };
   bool take_data_write(uint64_t line_addr, DataWrite& write);
   size_t data_writes_owed() const;
+
+  // A write to a page under re-encryption that has not taken its counter is held and runs after
+  // the re-encryption, and one that has runs before, which the ports cannot show. Such writes
+  // stay unsettled until the line's next DRAM write tells which side each one fell on. Call this
+  // with every DRAM write of a GCM data line before take_data_write. It returns false when the
+  // line had nothing unsettled or the data matches neither side; take_data_write then settles
+  // the line in the order of the W beats.
+  bool settle_data_write(uint64_t line_addr, const Line& cipher);
+  size_t lines_unsettled() const { return floating_.size(); }
+  uint64_t rekeys() const { return regs_.stat(reg::kStatRekeys); }
 
   // Directed metadata failure: the next accepted line of this address fails with this class,
   // logged at the metadata line (the test knows the engine must fetch it)
@@ -462,11 +507,45 @@ class Model {
   History& history(uint64_t line_addr);
   const DramLine& current(uint64_t line_addr);
   void store(uint64_t line_addr, const DramLine& value);
+  // A line of a page under re-encryption with writes that may fall on either side of it
+  struct FloatWrite {
+    Line plain{};
+    unsigned keyid = 0;
+    Key key{};
+    bool poison = false;
+    bool may_precede = false;  // in flight while the hold could still let it go first
+    bool queued_at_open = false;  // W beat before the overflowing one
+  };
+  struct FloatLine {
+    uint64_t old_major = 0;
+    uint64_t new_major = 0;
+    DramLine base;  // the line before its first unsettled write
+    unsigned base_keyid = 0;
+    Key base_key{};
+    Line base_plain{};
+    LogClass base_fail = LogClass::None;
+    std::vector<FloatWrite> writes;
+    size_t ahead = 0;  // writes already seen at DRAM ahead of the re-encryption
+  };
+
   void apply_write_line(WriteBurst& burst, unsigned beat, const Line& data, Strobe strobes, bool poison);
-  void rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, const Line& plain, bool poison);
+  void rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, const Line& plain, bool poison,
+                  const WriteBurst* burst);
+  DramLine seal_line(uint64_t line_addr, unsigned keyid, const Key& key, const GcmState::Counter& counter,
+                     const Line& plain, bool poison) const;
+  struct Rekeyed {
+    DramLine line;
+    LogClass fail = LogClass::None;
+    unsigned keyid = 0;
+    Key key{};
+    Line plain{};
+  };
+  Rekeyed rekey_outcome(uint64_t line_addr, const FloatLine& line) const;
+  void float_ahead(uint64_t line_addr, FloatLine& line);
+  void settle_line(uint64_t line_addr, size_t ahead);
   bool start_build();
   void owe_data_write(uint64_t line_addr, const Line& cipher, unsigned keyid, const Key& key,
-                      const GcmState::Counter& counter, bool encrypted, bool poison);
+                      const GcmState::Counter& counter, bool encrypted, bool poison, const Line& plain);
   MetaFailure take_meta_failure(uint64_t line_addr);
   void log(LogClass log_class, uint64_t addr, unsigned keyid);
   ReadFault read_fault(uint64_t line_addr, const DramLine& stored) const;
@@ -496,6 +575,8 @@ class Model {
   std::multiset<Registers::LogEntry> log_expected_;
   std::map<uint64_t, std::deque<DataWrite>> data_writes_;
   std::map<uint64_t, MetaFailure> meta_failures_;
+  std::map<uint64_t, FloatLine> floating_;
+  std::map<uint64_t, const WriteBurst*> holds_;  // page -> overflowing burst still without its B
   std::vector<std::pair<uint64_t, uint64_t>> meta_ranges_;  // carve-outs of the builds so far
 };
 

@@ -1,4 +1,5 @@
 // Slave-port transaction model: checks, bursts, expected responses and DRAM image
+#include <algorithm>
 #include <cstdio>
 #include <sstream>
 
@@ -44,6 +45,8 @@ void Model::reset() {
   log_expected_.clear();
   data_writes_.clear();
   meta_failures_.clear();
+  floating_.clear();
+  holds_.clear();
   for (auto& [line, history] : lines_) {
     history.readers = 0;
     history.base_seq += history.versions.size() - 1;
@@ -57,7 +60,18 @@ void Model::reset_dram() {
   recent_writes_.clear();
 }
 
-void Model::dram_quiet() { recent_writes_.clear(); }
+void Model::dram_quiet() {
+  recent_writes_.clear();
+
+  // lines of a re-encrypted page that no DRAM write settled take the order of their W beats
+  while (!floating_.empty()) {
+    auto& [line_addr, line] = *floating_.begin();
+    size_t ahead = line.ahead;
+    for (size_t k = 0; k < line.writes.size(); k++)
+      if (line.writes[k].queued_at_open) ahead = std::max(ahead, k + 1);
+    settle_line(line_addr, ahead);
+  }
+}
 
 // Key port and registers
 
@@ -131,8 +145,10 @@ bool Model::dram_unknown(uint64_t line_addr) const {
 // GCM data writes and directed metadata failures
 
 void Model::owe_data_write(uint64_t line_addr, const Line& cipher, unsigned keyid, const Key& key,
-                           const GcmState::Counter& counter, bool encrypted, bool poison) {
+                           const GcmState::Counter& counter, bool encrypted, bool poison, const Line& plain) {
   DataWrite write;
+  write.plain = plain;
+  write.prior = current(line_addr);
   write.line_addr = line_addr;
   write.cipher = cipher;
   write.encrypted = encrypted;
@@ -144,6 +160,14 @@ void Model::owe_data_write(uint64_t line_addr, const Line& cipher, unsigned keyi
 }
 
 bool Model::take_data_write(uint64_t line_addr, DataWrite& write) {
+  auto unsettled = floating_.find(line_addr);
+  if (unsettled != floating_.end() && !data_writes_.count(line_addr)) {
+    const FloatLine& line = unsettled->second;
+    size_t ahead = line.ahead;
+    for (size_t k = 0; k < line.writes.size(); k++)
+      if (line.writes[k].queued_at_open) ahead = std::max(ahead, k + 1);
+    settle_line(line_addr, ahead);
+  }
   auto found = data_writes_.find(line_addr);
   if (found == data_writes_.end() || found->second.empty()) return false;
   write = found->second.front();
@@ -155,6 +179,7 @@ bool Model::take_data_write(uint64_t line_addr, DataWrite& write) {
 size_t Model::data_writes_owed() const {
   size_t count = 0;
   for (auto& [line, queue] : data_writes_) count += queue.size();
+  for (auto& [line, unsettled] : floating_) count += 1 + unsettled.writes.size() - unsettled.ahead;
   return count;
 }
 
@@ -248,6 +273,7 @@ std::map<uint64_t, Model::DramLine> Model::dram_image() const {
 
 void Model::log(LogClass log_class, uint64_t addr, unsigned keyid) {
   Registers::LogEntry entry{log_class, addr & kAddrMask & ~uint64_t{63}, keyid & 0x7F};
+  regs_.count(reg::stat_err(log_class));
   if (regs_.push_log(entry)) log_expected_.insert(entry);
   if (regs_.lockdown_enabled() &&
       (log_class == LogClass::DataTag || log_class == LogClass::CtrTag || log_class == LogClass::NodeTag ||
@@ -328,6 +354,14 @@ void Model::accept_read(const AxReq& req) {
       history.readers++;
       line.seq_at_accept = history.base_seq + history.versions.size() - 1;
       if (state.mode == Mode::Gcm) line.meta = take_meta_failure(lines[i]);
+      if (state.mode == Mode::Bypass) regs_.count(reg::kStatRdBypass);
+      if (state.mode == Mode::Xts) regs_.count(reg::kStatRdXts);
+      if (state.mode == Mode::Gcm) regs_.count(reg::kStatRdGcm);
+
+      // until the page is released, a read may still be served under the old counters
+      bool held = state.mode == Mode::Gcm && gcm_.region().in_region(lines[i]) &&
+                  holds_.count(gcm_.region().line_index(lines[i]) / kPageLines);
+      if (held && history.versions.back().rekey && history.versions.size() > 1) line.seq_at_accept--;
     }
     queue.push_back(line);
   }
@@ -368,6 +402,8 @@ std::string Model::check_read_beat(uint16_t id, const Line& data, Resp resp, boo
   if (found == reads_.end() || found->second.empty()) return format("R beat on ID 0x%04llx with no read pending", id);
   ReadLine line = found->second.front();
   found->second.pop_front();
+  if (poison) regs_.count(reg::kStatPoison);
+  if (resp == Resp::SlvErr) regs_.count(reg::kStatSlvErr);
 
   std::string where = format("R ID 0x%04llx line 0x%010llx keyid %llu", id, line.line_addr, line.keyid);
   if (last != line.last) return where + format(": RLAST %llu, expected %llu", last, line.last);
@@ -474,6 +510,10 @@ void Model::apply_write_line(WriteBurst& burst, unsigned beat, const Line& data,
   next.poison = poison;
   bool partial = strobes != kAllStrobes;
 
+  if (burst.state.mode == Mode::Bypass) regs_.count(reg::kStatWrBypass);
+  if (burst.state.mode == Mode::Xts) regs_.count(reg::kStatWrXts);
+  if (burst.state.mode == Mode::Gcm) regs_.count(reg::kStatWrGcm);
+
   if (burst.state.mode == Mode::Gcm) {
     MetaFailure meta = take_meta_failure(line_addr);
     if (meta.log_class != LogClass::None) {
@@ -517,17 +557,35 @@ void Model::apply_write_line(WriteBurst& burst, unsigned beat, const Line& data,
       break;
     case Mode::Gcm: {
       Line plain = merge(old_plain, data, strobes);
+
+      // a line of a page under re-encryption waits to be settled
+      auto unsettled = floating_.find(line_addr);
+      if (unsettled != floating_.end()) {
+        FloatLine& line = unsettled->second;
+        FloatWrite write;
+        write.plain = plain;
+        write.keyid = keyid;
+        write.key = key.data;
+        write.poison = poison;
+        write.may_precede = holds_.count(gcm_.region().line_index(line_addr) / kPageLines) != 0;
+        line.writes.push_back(write);
+        gcm_.set_minor(line_addr, static_cast<unsigned>(line.writes.size()));
+        next = seal_line(line_addr, keyid, key.data, {line.new_major, static_cast<unsigned>(line.writes.size())},
+                         plain, poison);
+        break;
+      }
+
       GcmState::Counter counter;
       if (!gcm_.next_counter(line_addr, counter)) {
-        rekey_page(line_addr, keyid, key, plain, poison);
+        rekey_page(line_addr, keyid, key, plain, poison, &burst);
         return;
       }
       next.data = gcm_.seal(line_addr, keyid, key.data, counter, plain);
+      owe_data_write(line_addr, next.data, keyid, key.data, counter, true, poison, plain);
       next.gcm = true;
       next.major = counter.major;
       next.minor = counter.minor;
       next.slot = gcm_.slot(line_addr);
-      owe_data_write(line_addr, next.data, keyid, key.data, counter, true, poison);
       break;
     }
     default:
@@ -542,71 +600,212 @@ void Model::apply_write_line(WriteBurst& burst, unsigned beat, const Line& data,
   store(line_addr, next);
 }
 
-void Model::rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, const Line& plain, bool poison) {
+Model::DramLine Model::seal_line(uint64_t line_addr, unsigned keyid, const Key& key, const GcmState::Counter& counter,
+                                 const Line& plain, bool poison) const {
+  DramLine line;
+  Iv iv = gcm_data_iv(gcm_.region().line_index(line_addr), counter.major, counter.minor);
+  Aad aad = gcm_data_aad(line_addr, keyid);
+  line.slot.tag = gcm_encrypt(key, iv, aad.data(), aad.size(), &plain, &line.data);
+  line.slot.keyid = keyid;
+  line.gcm = true;
+  line.major = counter.major;
+  line.minor = counter.minor;
+  line.poison = poison;
+  return line;
+}
+
+void Model::rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, const Line& plain, bool poison,
+                       const WriteBurst* burst) {
   const RegionMap& region = gcm_.region();
   uint64_t page = region.line_index(line_addr) / kPageLines;
   uint64_t page_base = region.prot_base + page * kPageLines * kLineBytes;
 
-  // open every line under its recorded key ID before the counters move
-  struct Pending {
-    Line plain{};
-    unsigned keyid = 0;
-    Key key{};
-    LogClass fail = LogClass::None;
-    bool poison = false;
-  };
-  std::vector<Pending> pending(kPageLines);
+  // a page that overflows again before the last re-encryption settled
   for (unsigned i = 0; i < kPageLines; i++) {
     uint64_t addr = page_base + i * kLineBytes;
-    Pending& line = pending[i];
-    if (addr == line_addr) {
-      line.plain = plain;
-      line.keyid = keyid;
-      line.key = key.data;
-      line.poison = poison;
-      continue;
-    }
-    GcmState::Counter counter = gcm_.counter(addr);
-    if (counter.zero()) {
-      line.keyid = keyid;
-      line.key = key.data;
-      continue;
-    }
-    MacSlot slot = gcm_.slot(addr);
-    const KeyEntry& owner = keys_.entry(slot.keyid);
-    line.keyid = slot.keyid;
-    line.key = owner.data;
-    if (owner.mode != Mode::Gcm) {
-      line.fail = LogClass::RekeyKey;
-      continue;
-    }
-    const DramLine& stored = current(addr);
-    if (read_fault(addr, stored) != ReadFault::None ||
-        gcm_open(region, addr, slot.keyid, owner.data, counter, slot, stored.data, line.plain) != LogClass::None)
-      line.fail = LogClass::RekeyTag;
+    auto unsettled = floating_.find(addr);
+    if (unsettled != floating_.end()) settle_line(addr, unsettled->second.writes.size());
   }
 
-  uint64_t major = gcm_.bump_major(page);
+  // Every other line as it stood before its writes that have not reached DRAM. Those writes may
+  // have taken their counters before the hand-over or be held until the release.
+  uint64_t old_major = gcm_.counter(page_base).major;
+  uint64_t new_major = old_major + 1;
   for (unsigned i = 0; i < kPageLines; i++) {
     uint64_t addr = page_base + i * kLineBytes;
-    Pending& line = pending[i];
-    GcmState::Counter counter{major, 0};
-    DramLine next;
-    next.gcm = true;
-    next.major = major;
-    next.minor = 0;
-    next.poison = line.poison;
-    if (line.fail != LogClass::None) {
-      gcm_.poison_slot(addr, counter);
-      log(line.fail, addr, line.keyid);
-      owe_data_write(addr, next.data, line.keyid, line.key, counter, false, line.poison);
+    if (addr == line_addr) continue;
+    FloatLine line;
+    line.old_major = old_major;
+    line.new_major = new_major;
+    auto owed = data_writes_.find(addr);
+    size_t first = 0;
+    if (owed != data_writes_.end())
+      for (size_t k = 0; k < owed->second.size(); k++)
+        if (owed->second[k].rekey) first = k + 1;
+    if (owed != data_writes_.end() && first < owed->second.size()) {
+      std::deque<DataWrite>& queue = owed->second;
+      line.base = queue[first].prior;
+      for (size_t k = first; k < queue.size(); k++) {
+        FloatWrite write;
+        write.plain = queue[k].plain;
+        write.keyid = queue[k].keyid;
+        write.key = queue[k].key;
+        write.poison = queue[k].poison;
+        write.may_precede = true;
+        write.queued_at_open = true;
+        line.writes.push_back(write);
+      }
+      queue.resize(first);
+      if (queue.empty()) data_writes_.erase(owed);
     } else {
-      next.data = gcm_.seal(addr, line.keyid, line.key, counter, line.plain);
-      owe_data_write(addr, next.data, line.keyid, line.key, counter, true, line.poison);
+      line.base = current(addr);
     }
-    next.slot = gcm_.slot(addr);
-    store(addr, next);
+
+    // the base content, opened under the key ID in its slot
+    GcmState::Counter counter{line.base.major, line.base.minor};
+    if (!line.base.gcm || counter.zero()) {
+      line.base_keyid = keyid;
+      line.base_key = key.data;
+    } else {
+      MacSlot slot = line.base.slot;
+      line.base_keyid = slot.keyid;
+      bool own = slot.keyid == keyid;
+      KeyEntry owner = own ? key : keys_.entry(slot.keyid);
+      line.base_key = owner.data;
+      if (owner.mode != Mode::Gcm)
+        line.base_fail = LogClass::RekeyKey;
+      else if (read_fault(addr, line.base) != ReadFault::None ||
+               gcm_open(region, addr, slot.keyid, owner.data, counter, slot, line.base.data, line.base_plain) !=
+                   LogClass::None)
+        line.base_fail = LogClass::RekeyTag;
+    }
+    floating_[addr] = line;
   }
+
+  gcm_.bump_major(page);
+  regs_.count(reg::kStatRekeys);
+  holds_[page] = burst;
+
+  // the overflowing line takes minor 0 under the writer's own key ID
+  GcmState::Counter zero{new_major, 0};
+  DramLine next = seal_line(line_addr, keyid, key.data, zero, plain, poison);
+  owe_data_write(line_addr, next.data, keyid, key.data, zero, true, poison, plain);
+  data_writes_[line_addr].back().rekey = true;
+  gcm_.set_line(line_addr, zero, next.slot);
+  next.rekey = true;
+  store(line_addr, next);
+
+  // reads see the other lines as re-encrypted after their writes in W order, which has the same
+  // plaintext and the same failures whichever side the writes fall on
+  for (unsigned i = 0; i < kPageLines; i++) {
+    uint64_t addr = page_base + i * kLineBytes;
+    if (addr == line_addr) continue;
+    FloatLine& line = floating_[addr];
+    unsigned minor = static_cast<unsigned>(line.writes.size());
+    gcm_.set_minor(addr, minor);
+    DramLine shown;
+    if (!line.writes.empty()) {
+      const FloatWrite& last = line.writes.back();
+      shown = seal_line(addr, last.keyid, last.key, {new_major, minor}, last.plain, last.poison);
+    } else if (line.base_fail != LogClass::None) {
+      shown.gcm = true;
+      shown.major = new_major;
+      shown.slot.keyid = line.base_keyid;
+    } else {
+      shown = seal_line(addr, line.base_keyid, line.base_key, zero, line.base_plain, false);
+    }
+    shown.rekey = true;
+    store(addr, shown);
+  }
+}
+
+bool Model::settle_data_write(uint64_t line_addr, const Line& cipher) {
+  auto found = floating_.find(line_addr);
+  if (found == floating_.end()) return false;
+  FloatLine& line = found->second;
+
+  // the next unsettled write, ahead of the re-encryption
+  unsigned base_minor = line.base.gcm ? line.base.minor : 0;
+  if (line.ahead < line.writes.size() && line.writes[line.ahead].may_precede && base_minor + line.ahead < 63) {
+    const FloatWrite& write = line.writes[line.ahead];
+    GcmState::Counter counter{line.old_major, base_minor + static_cast<unsigned>(line.ahead) + 1};
+    if (seal_line(line_addr, write.keyid, write.key, counter, write.plain, write.poison).data == cipher) {
+      float_ahead(line_addr, line);
+      return true;
+    }
+  }
+
+  // the re-encryption of what the line holds by then
+  Rekeyed rekeyed = rekey_outcome(line_addr, line);
+  if (rekeyed.line.data != cipher) return false;
+  settle_line(line_addr, line.ahead);
+  return true;
+}
+
+Model::Rekeyed Model::rekey_outcome(uint64_t line_addr, const FloatLine& line) const {
+  Rekeyed out;
+  GcmState::Counter zero{line.new_major, 0};
+  out.fail = line.base_fail;
+  out.keyid = line.base_keyid;
+  out.key = line.base_key;
+  out.plain = line.base_plain;
+  if (line.ahead > 0) {
+    // the re-encryption reads back what that write left in DRAM
+    const FloatWrite& write = line.writes[line.ahead - 1];
+    out.keyid = write.keyid;
+    out.key = write.key;
+    out.plain = write.plain;
+    bool fault = read_faults_.count(line_addr) || (write.poison && stored_poison_fails_);
+    out.fail = fault ? LogClass::RekeyTag : LogClass::None;
+  }
+  if (out.fail == LogClass::None) {
+    out.line = seal_line(line_addr, out.keyid, out.key, zero, out.plain, false);
+  } else {
+    out.plain = Line{};
+    out.line.gcm = true;
+    out.line.major = line.new_major;
+    out.line.slot.keyid = out.keyid;
+  }
+  out.line.rekey = true;
+  return out;
+}
+
+void Model::float_ahead(uint64_t line_addr, FloatLine& line) {
+  const FloatWrite& write = line.writes[line.ahead];
+  unsigned base_minor = line.base.gcm ? line.base.minor : 0;
+  GcmState::Counter counter{line.old_major, base_minor + static_cast<unsigned>(line.ahead) + 1};
+  DramLine sealed = seal_line(line_addr, write.keyid, write.key, counter, write.plain, write.poison);
+  owe_data_write(line_addr, sealed.data, write.keyid, write.key, counter, true, write.poison, write.plain);
+  gcm_.set_line(line_addr, {line.new_major, static_cast<unsigned>(line.writes.size())}, sealed.slot);
+  line.ahead++;
+}
+
+void Model::settle_line(uint64_t line_addr, size_t ahead) {
+  auto found = floating_.find(line_addr);
+  if (found == floating_.end()) return;
+  FloatLine line = found->second;
+  floating_.erase(found);
+  while (line.ahead < ahead && line.ahead < line.writes.size()) float_ahead(line_addr, line);
+
+  // the re-encryption of the last write ahead of it, or of the base
+  GcmState::Counter counter{line.new_major, 0};
+  Rekeyed rekeyed = rekey_outcome(line_addr, line);
+  DramLine last = rekeyed.line;
+  if (rekeyed.fail != LogClass::None) log(rekeyed.fail, line_addr, rekeyed.keyid);
+  owe_data_write(line_addr, last.data, rekeyed.keyid, rekeyed.key, counter, rekeyed.fail == LogClass::None, false,
+                 rekeyed.plain);
+  data_writes_[line_addr].back().rekey = true;
+  gcm_.set_line(line_addr, counter, last.slot);
+
+  // the held writes, under the new major
+  for (size_t k = line.ahead; k < line.writes.size(); k++) {
+    const FloatWrite& write = line.writes[k];
+    counter.minor++;
+    last = seal_line(line_addr, write.keyid, write.key, counter, write.plain, write.poison);
+    owe_data_write(line_addr, last.data, write.keyid, write.key, counter, true, write.poison, write.plain);
+    gcm_.set_line(line_addr, counter, last.slot);
+  }
+  store(line_addr, last);
 }
 
 std::string Model::check_b(uint16_t id, Resp resp) {
@@ -614,6 +813,19 @@ std::string Model::check_b(uint16_t id, Resp resp) {
   if (found == b_queue_.end() || found->second.empty()) return format("B on ID 0x%04llx with no write pending", id);
   std::shared_ptr<WriteBurst> burst = found->second.front();
   found->second.pop_front();
+  if (resp == Resp::SlvErr) regs_.count(reg::kStatSlvErr);
+
+  // the overflowing burst's B comes at the release, so later writes of the page run after it
+  for (auto hold = holds_.begin(); hold != holds_.end();) {
+    if (hold->second == burst.get()) {
+      for (auto& [line_addr, unsettled] : floating_)
+        if (gcm_.region().line_index(line_addr) / kPageLines == hold->first)
+          for (auto& write : unsettled.writes) write.may_precede = false;
+      hold = holds_.erase(hold);
+    } else {
+      ++hold;
+    }
+  }
 
   std::string where = format("B ID 0x%04llx addr 0x%010llx len %llu keyid %llu", id, burst->req.addr, burst->req.len,
                              burst->req.keyid);

@@ -695,6 +695,7 @@ void test_model_gcm(std::mt19937_64& rng) {
   expect(model.check_read_beat(4, Line{}, Resp::SlvErr, true, true).empty(), "other key ID fails its tag");
 
   // the DRAM holds EVP's ciphertext of the zeros under major 2, minor 0
+  model.dram_quiet();
   uint64_t zero_line = page + 64 * 7;
   auto iv = pack_msb_first({{region.line_index(zero_line), 28}, {2, 58}, {0, 6}, {0, 4}});
   auto aad = pack_msb_first({{zero_line, 64}, {8, 8}, {0, 56}});
@@ -711,6 +712,7 @@ void test_model_gcm(std::mt19937_64& rng) {
     model.write_beat(random_line(rng), kAllStrobes, true, false);
     model.check_b(2, Resp::Okay);
   }
+  model.dram_quiet();
   bool rekey_key = false;
   for (auto& entry : model.log_expected())
     rekey_key |= entry.log_class == LogClass::RekeyKey && entry.addr == neighbour && entry.keyid == 9;
@@ -721,6 +723,174 @@ void test_model_gcm(std::mt19937_64& rng) {
   expect(monitor.use(key_bytes(1), gcm_data_iv(1, 2, 3)), "first use of an IV");
   expect(monitor.use(key_bytes(1), gcm_data_iv(1, 2, 4)), "another IV");
   expect(!monitor.use(key_bytes(1), gcm_data_iv(1, 2, 3)), "repeated IV caught");
+}
+
+// Re-encryption with writes of the page in flight, a key update racing it, and the statistics
+
+Model built_model(const std::vector<unsigned>& gcm_keyids) {
+  Model model;
+  model.apb_write(reg::kProtBaseHi, 1, 0xF);
+  model.apb_write(reg::kMetaBaseLo, 0x40000000, 0xF);
+  model.apb_write(reg::kRegionCtrl, 1, 0xF);
+  model.key_command(KeyCmd::LoadData, 0, Mode::Off, key_bytes(50));
+  model.key_command(KeyCmd::CommitInternal, 0, Mode::Off, Key{});
+  model.build_region();
+  for (unsigned keyid : gcm_keyids) commit(model, keyid, Mode::Gcm, static_cast<uint8_t>(keyid));
+  return model;
+}
+
+void write_line(Model& model, uint64_t addr, unsigned keyid, const Line& data, uint16_t id = 1) {
+  AxReq write;
+  write.id = id;
+  write.addr = addr;
+  write.keyid = static_cast<uint8_t>(keyid);
+  model.accept_write(write);
+  model.write_beat(data, kAllStrobes, true, false);
+}
+
+// EVP's ciphertext of one data line
+Line evp_line(const RegionMap& region, uint64_t addr, unsigned keyid, const Key& key, uint64_t major, unsigned minor,
+              const Line& plain) {
+  auto iv = pack_msb_first({{region.line_index(addr), 28}, {major, 58}, {minor, 6}, {0, 4}});
+  auto aad = pack_msb_first({{addr, 64}, {keyid, 8}, {0, 56}});
+  std::vector<uint8_t> tag;
+  auto cipher = evp_gcm(key.data(), iv, aad, std::vector<uint8_t>(plain.begin(), plain.end()), tag);
+  Line line{};
+  std::memcpy(line.data(), cipher.data(), 64);
+  return line;
+}
+
+// Takes every write owed on a line and returns the (major, minor) of each IV in order
+std::vector<std::pair<uint64_t, unsigned>> owed_counters(Model& model, uint64_t addr, std::vector<Line>* ciphers) {
+  std::vector<std::pair<uint64_t, unsigned>> counters;
+  Model::DataWrite write;
+  while (model.take_data_write(addr, write)) {
+    uint64_t bits = 0;
+    for (unsigned k = 3; k < 12; k++) bits = bits << 8 | write.iv[k];
+    // IV bytes 3 to 11 hold index bits 3:0, major, minor and four zero bits
+    unsigned minor = static_cast<unsigned>((bits >> 4) & 63);
+    uint64_t major = (bits >> 10) & ((uint64_t{1} << 58) - 1);
+    counters.push_back({major, minor});
+    if (ciphers) ciphers->push_back(write.cipher);
+  }
+  return counters;
+}
+
+void test_model_rekey(std::mt19937_64& rng) {
+  using Counters = std::vector<std::pair<uint64_t, unsigned>>;
+  const Key key8 = key_bytes(8);
+
+  // line 5 at minor 7 and line 6 at minor 63; a write to line 5 is still owed when line 6
+  // overflows, and another follows
+  for (int ahead = 0; ahead < 2; ahead++) {
+    Model model = built_model({8});
+    const RegionMap region = model.regs().region();
+    uint64_t line5 = region.prot_base + 0x7000 + 5 * 64, line6 = line5 + 64;
+    for (int k = 0; k < 7; k++) write_line(model, line5, 8, random_line(rng));
+    for (int k = 0; k < 63; k++) write_line(model, line6, 8, random_line(rng));
+    Line before = Line{};
+    {
+      Model::DramLine stored = model.dram_line(line5);
+      gcm_decrypt(key8, gcm_data_iv(region.line_index(line5), 0, 7), gcm_data_aad(line5, 8).data(), 16, &stored.data,
+                  stored.slot.tag, &before);
+    }
+    owed_counters(model, line5, nullptr);
+    owed_counters(model, line6, nullptr);
+    Line plain5 = random_line(rng), plain6 = random_line(rng), later5 = random_line(rng);
+    write_line(model, line5, 8, plain5);
+    write_line(model, line6, 8, plain6, 2);
+    write_line(model, line5, 8, later5, 3);
+    expect(model.rekeys() == 1 && model.lines_unsettled() == 63, "overflow leaves 63 lines to settle");
+
+    AxReq read;
+    read.id = 9;
+    read.addr = line5;
+    read.keyid = 8;
+    model.accept_read(read);
+    expect(model.check_read_beat(9, later5, Resp::Okay, false, true).empty(), "held writes read back in W order");
+
+    // line 5: either its write took minor 8 before the hand-over, or it was held
+    Line first = ahead ? evp_line(region, line5, 8, key8, 0, 8, plain5) : evp_line(region, line5, 8, key8, 1, 0, before);
+    expect(model.settle_data_write(line5, first), ahead ? "write ahead of the hold settles" : "hold settles");
+    std::vector<Line> ciphers;
+    Counters seen = owed_counters(model, line5, &ciphers);
+    Counters want = ahead ? Counters{{0, 8}, {1, 0}, {1, 1}} : Counters{{1, 0}, {1, 1}, {1, 2}};
+    expect(seen == want, ahead ? "line 5 writes: minor 8, re-encryption, minor 1"
+                               : "line 5 writes: re-encryption, then minors 1 and 2");
+    expect(!ciphers.empty() && ciphers.back() == evp_line(region, line5, 8, key8, 1, ahead ? 1 : 2, later5),
+           "line 5's last write matches EVP");
+    expect(model.gcm().counter(line5).major == 1 && model.gcm().counter(line5).minor == (ahead ? 1u : 2u),
+           "line 5 counter after settling");
+    expect(owed_counters(model, line6, nullptr) == Counters{{1, 0}}, "overflowing line at minor 0");
+
+    // a never-written line, settled by its DRAM write
+    uint64_t line9 = line5 + 4 * 64;
+    expect(model.settle_data_write(line9, evp_line(region, line9, 8, key8, 1, 0, Line{})), "zeros under major 1");
+    expect(owed_counters(model, line9, nullptr) == Counters{{1, 0}}, "never-written line owed once");
+    expect(!model.settle_data_write(line9, Line{}), "a settled line takes no more settling");
+    model.dram_quiet();
+    expect(model.lines_unsettled() == 0 && model.data_writes_owed() == 61, "the other lines settle at the end");
+  }
+
+  // the writer's key ID updated between its AW and the overflowing W beat: its other lines are
+  // re-encrypted under the key the burst was accepted with
+  {
+    Model model = built_model({8});
+    const RegionMap region = model.regs().region();
+    uint64_t line0 = region.prot_base + 0x9000, line1 = line0 + 64;
+    write_line(model, line1, 8, random_line(rng));
+    for (int k = 0; k < 63; k++) write_line(model, line0, 8, random_line(rng));
+    AxReq write;
+    write.id = 1;
+    write.addr = line0;
+    write.keyid = 8;
+    model.accept_write(write);
+    model.key_command(KeyCmd::LoadData, 0, Mode::Off, key_bytes(99));
+    model.key_command(KeyCmd::Commit, 8, Mode::Gcm, Key{});
+    model.write_beat(random_line(rng), kAllStrobes, true, false);
+    model.dram_quiet();
+    expect(model.log_expected().empty(), "no REKEY_TAG for a line of the writer under its old key");
+    expect(model.gcm().slot(line1).keyid == 8 && model.dram_line(line1).major == 1, "line 1 re-encrypted");
+  }
+
+  // statistics: lines per mode, pages re-encrypted, responses, failures per class, clear
+  {
+    Model model = built_model({8});
+    commit(model, 1, Mode::Bypass, 1);
+    const RegionMap region = model.regs().region();
+    uint64_t line = region.prot_base + 0xA000;
+    model.set_read_fault(line + 128, ReadFault::Error);
+    write_line(model, line + 128, 8, random_line(rng));
+    model.set_write_fault(line + 128, false);
+    for (int k = 0; k < 64; k++) write_line(model, line, 8, random_line(rng));
+    write_line(model, 0x2000, 1, random_line(rng));
+    AxReq read;
+    read.id = 3;
+    read.addr = line + 64;
+    read.keyid = 8;
+    model.accept_read(read);
+    model.check_read_beat(3, Line{}, Resp::Okay, false, true);
+    expect(model.apb_read(reg::kStatRekeys).rdata == 1 && model.apb_read(reg::kStatWrGcm).rdata == 65 &&
+               model.apb_read(reg::kStatWrBypass).rdata == 1 && model.apb_read(reg::kStatRdGcm).rdata == 1,
+           "statistics count lines per mode and pages re-encrypted");
+    model.check_b(1, Resp::SlvErr);
+    expect(model.apb_read(reg::kStatSlvErr).rdata == 1, "SLVERR responses counted");
+    expect(!model.apb_read(reg::kStatMetaHit).slverr && reg::stat_timing(reg::kStatMetaHit) &&
+               !reg::stat_timing(reg::kStatRekeys),
+           "timing-dependent counters are mapped but not predicted");
+    expect(model.apb_read(0x0C0).slverr && model.apb_read(0x0B4).slverr, "no counter at 0x0B4 or 0x0C0");
+    model.dram_quiet();
+    bool logged = false;
+    for (auto& entry : model.log_expected())
+      logged |= entry.log_class == LogClass::RekeyTag && entry.addr == line + 128 && entry.keyid == 8;
+    expect(logged && model.apb_read(reg::stat_err(LogClass::RekeyTag)).rdata == 1,
+           "a read error during re-encryption is REKEY_TAG, counted in SME_STAT_ERR_9");
+    Model::DramLine failed = model.dram_line(line + 128);
+    expect(failed.data == Line{} && failed.slot.tag == 0 && failed.slot.keyid == 8, "failed line: zeros, zero tag");
+    expect(!model.apb_write(reg::kStatCtrl, 1, 0xF).slverr && model.apb_read(reg::kStatRekeys).rdata == 0 &&
+               model.apb_read(reg::kStatCtrl).rdata == 0,
+           "SME_STAT_CTRL clears every counter");
+  }
 }
 
 // Region build through SME_REGION_CTRL.BUILD, the metadata map and the owed GCM writes
@@ -886,6 +1056,7 @@ int main() {
   test_registers();
   test_model(rng);
   test_model_gcm(rng);
+  test_model_rekey(rng);
   test_model_build(rng);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;

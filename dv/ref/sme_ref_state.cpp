@@ -80,6 +80,15 @@ KeyStatus KeyTable::command(KeyCmd cmd, unsigned keyid, Mode mode, const Key& ke
 
 // Registers
 
+namespace {
+
+bool is_stat(uint32_t addr) {
+  if (addr >= reg::kStatRdBypass && addr <= reg::kStatSlvErr) return true;
+  return addr >= reg::stat_err(LogClass::Protocol) && addr <= reg::stat_err(LogClass::EvictFail);
+}
+
+}  // namespace
+
 bool Registers::LogEntry::operator<(const LogEntry& other) const {
   if (log_class != other.log_class) return log_class < other.log_class;
   if (addr != other.addr) return addr < other.addr;
@@ -169,6 +178,10 @@ Registers::Access Registers::write(uint32_t addr, uint32_t data, uint8_t strb) {
       if ((mask & 1) && (data & 1) && !log_.empty()) log_.pop_front();
       break;
 
+    case reg::kStatCtrl:
+      if ((mask & 1) && (data & 1)) stats_.clear();
+      break;
+
     case reg::kIrqStatus:
       irq_status_ &= ~(data & mask & 3u);
       break;
@@ -178,7 +191,7 @@ Registers::Access Registers::write(uint32_t addr, uint32_t data, uint8_t strb) {
       break;
 
     default:
-      access.slverr = true;
+      if (!is_stat(addr)) access.slverr = true;
   }
   return access;
 }
@@ -237,10 +250,23 @@ Registers::Access Registers::read(uint32_t addr) const {
     case reg::kIrqEnable:
       access.rdata = irq_enable_;
       break;
+    case reg::kStatCtrl:
+      access.rdata = 0;
+      break;
     default:
-      access.slverr = true;
+      if (is_stat(addr))
+        access.rdata = stat(addr);
+      else
+        access.slverr = true;
   }
   return access;
+}
+
+void Registers::count(uint32_t stat_addr, uint32_t events) { stats_[stat_addr] += events; }
+
+uint32_t Registers::stat(uint32_t stat_addr) const {
+  auto found = stats_.find(stat_addr);
+  return found == stats_.end() ? 0 : found->second;
 }
 
 bool Registers::push_log(const LogEntry& entry) {
@@ -332,6 +358,15 @@ void GcmState::poison_slot(uint64_t addr, const Counter& counter) {
   slots_[line_addr].tag = 0;
   slot_history_[line_addr].push_back(slots_[line_addr]);
 }
+
+void GcmState::set_line(uint64_t addr, const Counter& counter, const MacSlot& slot) {
+  uint64_t line_addr = addr & ~uint64_t{63};
+  minor_[line_addr] = static_cast<uint8_t>(counter.minor);
+  slots_[line_addr] = slot;
+  slot_history_[line_addr].push_back(slot);
+}
+
+void GcmState::set_minor(uint64_t addr, unsigned minor) { minor_[addr & ~uint64_t{63}] = static_cast<uint8_t>(minor); }
 
 const std::vector<MacSlot>& GcmState::slot_history(uint64_t addr) const {
   static const std::vector<MacSlot> none;
