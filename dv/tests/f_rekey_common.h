@@ -1,0 +1,124 @@
+// Shared setup of the re-encryption tests
+#pragma once
+
+#include <string>
+#include <vector>
+
+#include "d_gcm_common.h"
+
+namespace f_tests {
+
+using namespace sme_tb;
+using namespace d_tests;
+
+// First page of the metadata sweeps, far above the pages the tests use
+constexpr uint64_t kSweepPage = 140000;
+constexpr int kSweepPages = 1024;
+
+// Integrity bench whose model learns from each DRAM write of a data line which side of a
+// re-encryption the writes in flight fell on, before the monitor checks that write
+struct RekeyBench : GcmBench {
+  explicit RekeyBench(Tb& bench_tb) : GcmBench(bench_tb) {
+    auto monitor_hook = tb.dram.on_write;
+    tb.dram.on_write = [this, monitor_hook](uint64_t addr, uint16_t id, const Line& data, uint64_t strb, bool poison,
+                                            uint8_t resp) {
+      if (model.gcm().region().in_region(addr)) model.settle_data_write(line_of(addr), data);
+      if (monitor_hook) monitor_hook(addr, id, data, strb, poison, resp);
+    };
+  }
+
+  uint64_t sweep_page = kSweepPage;
+};
+
+inline BurstPtr write_line(Tb& tb, uint16_t id, uint64_t addr, uint8_t keyid, uint64_t strobes = kAllStrobes) {
+  return tb.cache.write(id, addr, 0, keyid, random_lines(tb, 1), {strobes});
+}
+
+// Full-line writes to one line, a few in flight at a time
+inline void hammer(Tb& tb, uint64_t line, uint8_t keyid, int writes, size_t in_flight = 6) {
+  for (int n = 0; n < writes; ++n) {
+    write_line(tb, uint16_t(1 + n % 4), line, keyid);
+    while (tb.cache.pending() > in_flight) tb.tick();
+  }
+}
+
+// Whole-line writes of a range of lines, eight to a burst
+inline void fill_lines(Tb& tb, uint64_t first, int lines, uint8_t keyid, uint16_t id = 1) {
+  for (int n = 0; n < lines; n += 8) {
+    int beats = std::min(8, lines - n);
+    tb.cache.write(id, first + uint64_t(n) * 64, uint8_t(beats - 1), keyid, random_lines(tb, beats));
+  }
+}
+
+inline uint32_t read_rekeys(GcmBench& bench) {
+  return bench.score.read_reg(uint16_t(sme_ref::reg::kStatRekeys)).data;
+}
+
+// Every statistics counter the model predicts, compared after a drain; the others only for PSLVERR
+inline void check_stats(GcmBench& bench) {
+  bench.tb.drain();
+  std::vector<uint32_t> offsets;
+  for (uint32_t addr = sme_ref::reg::kStatRdBypass; addr <= sme_ref::reg::kStatSlvErr; addr += 4)
+    offsets.push_back(addr);
+  for (unsigned log_class = 1; log_class <= 11; ++log_class)
+    offsets.push_back(sme_ref::reg::stat_err(sme_ref::LogClass(log_class)));
+  for (uint32_t addr : offsets) bench.score.read_reg(uint16_t(addr), !sme_ref::reg::stat_timing(addr));
+}
+
+// Reads each line on its own under the key ID given for it
+inline void read_lines(Tb& tb, const std::map<uint64_t, uint8_t>& owners, uint16_t id = 9) {
+  for (auto& [line, keyid] : owners) {
+    tb.cache.read(id, line, 0, keyid);
+    while (tb.cache.pending() > 16) tb.tick();
+  }
+  tb.drain();
+}
+
+// One full-line write to each of kSweepPages fresh pages, so the metadata of older pages is
+// written back and dropped from the cache
+inline void sweep(RekeyBench& bench, uint8_t keyid) {
+  sweep_metadata(bench, keyid, bench.sweep_page, kSweepPages);
+  bench.sweep_page += kSweepPages;
+}
+
+// The counter line of a page and the MAC slots of its lines as they stand in DRAM, against the model
+inline std::string page_metadata_mismatch(GcmBench& bench, uint64_t page_index) {
+  const sme_ref::RegionMap& region = bench.monitor.region();
+  uint64_t page = page_addr(page_index);
+  sme_ref::CounterLine stored = sme_ref::unpack_counter(bench.tb.dram.peek(region.counter_line_addr(page)));
+  sme_ref::CounterLine expected = bench.model.gcm().counter_line(page_index);
+  if (stored.major != expected.major || stored.reserved != 0)
+    return strf("counter line 0x%010llx: major %llu reserved 0x%x, expected major %llu",
+                (unsigned long long)region.counter_line_addr(page), (unsigned long long)stored.major, stored.reserved,
+                (unsigned long long)expected.major);
+  for (unsigned i = 0; i < 64; ++i) {
+    uint64_t line = page + i * 64;
+    if (stored.minor[i] != expected.minor[i])
+      return strf("counter line of page 0x%010llx: line %u minor %u, expected %u", (unsigned long long)page, i,
+                  stored.minor[i], expected.minor[i]);
+    sme_ref::MacSlot slot = sme_ref::get_mac_slot(bench.tb.dram.peek(region.mac_line_addr(line)), region.mac_slot(line));
+    sme_ref::MacSlot want = bench.model.gcm().slot(line);
+    if (slot.tag != want.tag || slot.keyid != want.keyid || slot.reserved)
+      return strf("MAC slot of line 0x%010llx: tag 0x%014llx key ID %u reserved %d, expected tag 0x%014llx key ID %u",
+                  (unsigned long long)line, (unsigned long long)slot.tag, slot.keyid, slot.reserved,
+                  (unsigned long long)want.tag, want.keyid);
+  }
+  return "";
+}
+
+// Sweeps until the page's counter line and MAC slots are back in DRAM, three sweeps at most
+inline void check_page_metadata(RekeyBench& bench, uint8_t keyid, uint64_t page_index) {
+  for (int round = 1;; ++round) {
+    sweep(bench, keyid);
+    std::string mismatch = page_metadata_mismatch(bench, page_index);
+    if (mismatch.empty()) return;
+    bench.tb.check(round < 3, "page %llu after %d metadata sweeps: %s", (unsigned long long)page_index, round,
+                   mismatch.c_str());
+  }
+}
+
+inline void lockdown_enable(GcmBench& bench, bool enable) {
+  bench.score.write_reg(REG_CTRL, enable ? 2u : 0u);
+}
+
+}  // namespace f_tests
