@@ -1,0 +1,96 @@
+// A tampered line whose page overflows keeps failing, whatever the bus attacker then writes
+#include "f_rekey_common.h"
+
+using namespace sme_tb;
+using namespace f_tests;
+
+// A flipped data line is found by the re-encryption of its page (REKEY_TAG, no lockdown with
+// LOCKDOWN_EN set) and rewritten as zeros with a zero tag. The attacker then complements the
+// stored tag, writes other data under it and replays the line's last valid ciphertext and tag;
+// every read fails until the line is written again.
+SME_TEST(f_rekey_flipped, 1, 2) {
+  RekeyBench bench(tb);
+  tb.set_watchdog(tb.cycle() + 6000000);
+  build_region(bench, tb.seed());
+  const uint8_t key = 50;
+  commit_gcm(bench, key, 500 + tb.seed());
+  const sme_ref::RegionMap& region = bench.monitor.region();
+
+  uint64_t page_index = 600 + tb.seed();
+  uint64_t page = page_addr(page_index);
+  fill_lines(tb, page, 16, key);
+  tb.drain();
+  uint64_t victim = page + 4 * 64, hammered = page + 12 * 64;
+  uint64_t mac_line = region.mac_line_addr(victim);
+  unsigned slot = region.mac_slot(victim);
+  Line valid_data = tb.dram.peek(victim);
+  sme_ref::MacSlot valid_slot = bench.model.gcm().slot(victim);
+
+  int bit = int(tb.rand(0, 511));
+  tb.dram.flip_bit(victim, bit);
+  bench.model.tamper(victim, tb.dram.peek(victim));
+  tb.note("flipped bit %d of line 0x%010llx", bit, (unsigned long long)victim);
+
+  // the overflow finds the flipped line
+  lockdown_enable(bench, true);
+  hammer(tb, hammered, key, 63);
+  tb.drain();
+  uint32_t rekeys = read_rekeys(bench);
+  tb.check(rekeys == 1, "SME_STAT_REKEYS %u after the overflow", rekeys);
+  uint32_t status = bench.score.read_reg(REG_STATUS).data;
+  tb.check(!(status & 8), "SME_STATUS 0x%08x: REKEY_TAG locked integrity mode down", status);
+  bench.score.check_log();
+  lockdown_enable(bench, false);
+
+  // zeros with a zero tag in DRAM, under the line's own key ID, and a read fails
+  read_lines(tb, {{victim, key}});
+  check_page_metadata(bench, key, page_index);
+  tb.check(tb.dram.peek(victim) == Line{}, "line 0x%010llx after a failed re-encryption holds %s, expected zeros",
+           (unsigned long long)victim, hex_line(tb.dram.peek(victim)).c_str());
+  sme_ref::MacSlot stored = sme_ref::get_mac_slot(tb.dram.peek(mac_line), slot);
+  tb.check(stored.tag == 0 && stored.keyid == key, "slot of the failed line: tag 0x%014llx key ID %u",
+           (unsigned long long)stored.tag, stored.keyid);
+  bench.score.check_log();
+
+  // each rewrite is read back from DRAM, sweeping again if the MAC line was still cached
+  auto attack_and_read = [&](const char* what) {
+    for (int round = 0;; ++round) {
+      uint64_t at = tb.cycle();
+      read_lines(tb, {{victim, key}});
+      if (tb.dram.last_read(mac_line) > at) break;
+      tb.check(round < 2, "%s: the MAC line was not read back after three sweeps", what);
+      sweep(bench, key);
+    }
+    bench.score.check_log();
+  };
+
+  Line complement{};
+  for (int k = 0; k < 7; ++k) complement[8 * slot + k] = 0xFF;
+  tb.dram.flip_bits(mac_line, complement);
+  attack_and_read("complemented tag");
+
+  Line other = tb.random_line();
+  tb.dram.poke(victim, other);
+  bench.model.tamper(victim, other);
+  sweep(bench, key);
+  attack_and_read("other data under the complemented tag");
+
+  sweep(bench, key);
+  Line mac = tb.dram.peek(mac_line);
+  sme_ref::set_mac_slot(mac, slot, valid_slot);
+  tb.dram.poke(mac_line, mac);
+  tb.dram.poke(victim, valid_data);
+  bench.model.tamper(victim, valid_data);
+  attack_and_read("replay of the last valid line and tag");
+
+  // a partial write still fails its read, a full write restores the line
+  write_line(tb, 1, victim, key, 0x00000000FFFF0000ull);
+  tb.drain();
+  write_line(tb, 1, victim, key);
+  tb.drain();
+  read_lines(tb, {{victim, key}});
+  bench.score.check_log();
+
+  check_stats(bench);
+  finish(bench);
+}
