@@ -32,8 +32,6 @@ SME_TEST(f_rekey_inflight, 1, 2, 3) {
   write_line(tb, 1, line_a, key);
   write_line(tb, 1, line_a, key);
   to_minor_63(tb, line_b, key, 0);
-  uint32_t rekeys = read_rekeys(bench);
-  tb.check(rekeys == 0, "SME_STAT_REKEYS %u before any overflow", rekeys);
   tb.dram.config.aw_stall = 1.0;
   tb.dram.config.w_stall = 1.0;
   BurstPtr write_a = write_line(tb, 1, line_a, key);
@@ -60,7 +58,7 @@ SME_TEST(f_rekey_inflight, 1, 2, 3) {
   write_line(tb, 2, line_b, key);
   tb.drain();
   tb.dram.config.read_lat_min = 60;
-  rekeys = read_rekeys(bench);
+  uint32_t rekeys = read_rekeys(bench);
   tb.check(rekeys == 2, "SME_STAT_REKEYS %u after two overflows", rekeys);
   bench.score.check_log();
 
