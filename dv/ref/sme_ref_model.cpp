@@ -684,6 +684,10 @@ void Model::rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, 
 
   gcm_.bump_major(page);
   regs_.count(reg::kStatRekeys);
+
+  // keep each line's version from before the re-encryption until the release
+  if (!holds_.count(page))
+    for (unsigned i = 0; i < kPageLines; i++) history(page_base + i * kLineBytes).readers++;
   holds_[page] = burst;
 
   // the overflowing line takes minor 0 under the writer's own key ID
@@ -821,6 +825,15 @@ std::string Model::check_b(uint16_t id, Resp resp) {
       for (auto& [line_addr, unsettled] : floating_)
         if (gcm_.region().line_index(line_addr) / kPageLines == hold->first)
           for (auto& write : unsettled.writes) write.may_precede = false;
+      uint64_t page_base = gcm_.region().prot_base + hold->first * kPageLines * kLineBytes;
+      for (unsigned i = 0; i < kPageLines; i++) {
+        History& line = history(page_base + i * kLineBytes);
+        if (line.readers) line.readers--;
+        if (line.readers == 0) {
+          line.base_seq += line.versions.size() - 1;
+          line.versions.erase(line.versions.begin(), line.versions.end() - 1);
+        }
+      }
       hold = holds_.erase(hold);
     } else {
       ++hold;

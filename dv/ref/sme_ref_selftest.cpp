@@ -823,11 +823,25 @@ void test_model_rekey(std::mt19937_64& rng) {
            "line 5 counter after settling");
     expect(owed_counters(model, line6, nullptr) == Counters{{1, 0}}, "overflowing line at minor 0");
 
-    // a never-written line, settled by its DRAM write
+    // a never-written line read during the hold by another key ID: zeros from before the
+    // re-encryption, or its tag failing after it
     uint64_t line9 = line5 + 4 * 64;
+    commit(model, 9, Mode::Gcm, 9);
+    read.addr = line9;
+    read.keyid = 9;
+    model.accept_read(read);
+    expect(model.check_read_beat(9, Line{}, Resp::Okay, false, true).empty(), "old zeros during the hold");
+    model.accept_read(read);
+    expect(model.check_read_beat(9, Line{}, Resp::SlvErr, true, true).empty(), "foreign tag during the hold");
+
+    // a never-written line, settled by its DRAM write
     expect(model.settle_data_write(line9, evp_line(region, line9, 8, key8, 1, 0, Line{})), "zeros under major 1");
     expect(owed_counters(model, line9, nullptr) == Counters{{1, 0}}, "never-written line owed once");
     expect(!model.settle_data_write(line9, Line{}), "a settled line takes no more settling");
+    model.check_b(1, Resp::Okay);
+    model.check_b(2, Resp::Okay);
+    model.accept_read(read);
+    expect(!model.check_read_beat(9, Line{}, Resp::Okay, false, true).empty(), "no old zeros after the release");
     model.dram_quiet();
     expect(model.lines_unsettled() == 0 && model.data_writes_owed() == 61, "the other lines settle at the end");
   }
