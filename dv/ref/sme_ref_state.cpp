@@ -333,6 +333,15 @@ void GcmState::poison_slot(uint64_t addr, const Counter& counter) {
   slot_history_[line_addr].push_back(slots_[line_addr]);
 }
 
+void GcmState::set_line(uint64_t addr, const Counter& counter, const MacSlot& slot) {
+  uint64_t line_addr = addr & ~uint64_t{63};
+  minor_[line_addr] = static_cast<uint8_t>(counter.minor);
+  slots_[line_addr] = slot;
+  slot_history_[line_addr].push_back(slot);
+}
+
+void GcmState::set_minor(uint64_t addr, unsigned minor) { minor_[addr & ~uint64_t{63}] = static_cast<uint8_t>(minor); }
+
 const std::vector<MacSlot>& GcmState::slot_history(uint64_t addr) const {
   static const std::vector<MacSlot> none;
   auto found = slot_history_.find(addr & ~uint64_t{63});
