@@ -20,6 +20,7 @@ rtl/if/sme_keyst_if.sv
 rtl/if/sme_build_if.sv
 rtl/if/sme_inval_if.sv
 rtl/if/sme_walk_if.sv
+rtl/if/sme_rekey_if.sv
 rtl/common/sme_ram_1r1w.sv
 rtl/common/sme_fifo.sv
 rtl/common/sme_aes_sbox.sv
@@ -40,6 +41,7 @@ rtl/trk/sme_trk_gcm.sv
 rtl/trk/sme_trk_rdp.sv
 rtl/trk/sme_trk_wrp.sv
 rtl/trk/sme_trk_log.sv
+rtl/trk/sme_trk_hold.sv
 rtl/trk/sme_trk.sv
 rtl/keys/sme_keys_expand.sv
 rtl/keys/sme_keys_gfmul.sv
@@ -61,6 +63,7 @@ rtl/mcache/sme_mcache_dram.sv
 rtl/mcache/sme_mcache_bankc.sv
 rtl/mcache/sme_mcache_bankm.sv
 rtl/mcache/sme_mcache.sv
+rtl/mcache/sme_mcache_port.sv
 rtl/walk/sme_walk_top.sv
 rtl/walk/sme_walk_log.sv
 rtl/walk/sme_walk_demand.sv
@@ -69,6 +72,7 @@ rtl/walk/sme_walk.sv
 rtl/axi_out/sme_axi_out_arb.sv
 rtl/axi_out/sme_axi_out.sv
 rtl/rekey/sme_rekey_wr.sv
+rtl/rekey/sme_rekey_page.sv
 rtl/rekey/sme_rekey.sv
 rtl/csr/sme_csr_log.sv
 rtl/csr/sme_csr.sv

@@ -7,27 +7,59 @@ module sme_rekey_chk
 
     sme_build_if.rekey  build,
     sme_inval_if.rekey  inval,
+    sme_keyctl_if.rekey keyctl,
+    sme_rekey_if.rekey  trk,
     sme_aes_if.client   aes,
     sme_ghash_if.client ghash,
-    sme_dram_if.client  dram
+    sme_dram_if.client  dram,
+
+    input logic page_start,
+    input logic page_active,
+    input logic page_finish,
+    input logic build_idle
 );
 
   localparam int unsigned AES_LAT = SME_AES_LAT;
   localparam int unsigned GROUPS = 8;
+  localparam int unsigned IV_WINDOW = 64;
+  localparam int unsigned TAG_TOP = aes.TAG_W - 1;
+  localparam logic [1:0] GRANT_NEW = 2'd2;
 
-  // Groups in flight on the AES lanes and lines waiting for their B
+  // IV of a counter block in bus byte order, the first twelve bytes
+  function automatic logic [SME_IV_W-1:0] block_iv(logic [SME_BLOCK_W-1:0] block);
+    logic [SME_IV_W-1:0] iv;
+    for (int unsigned k = 0; k < SME_IV_W / 8; k++) begin
+      iv[SME_IV_W-8-8*k+:8] = block[8*k+:8];
+    end
+    return iv;
+  endfunction
+
+  // Build groups in flight on the AES lanes and lines waiting for their B
   int unsigned groups_open;
   int unsigned writes_open;
+  int unsigned page_writes_open;
   logic        running;
+  logic        quiet_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      groups_open <= 0;
-      writes_open <= 0;
-      running     <= 1'b0;
+      groups_open      <= 0;
+      writes_open      <= 0;
+      page_writes_open <= 0;
+      running          <= 1'b0;
+      quiet_seen       <= 1'b0;
     end else begin
-      groups_open <= groups_open + ((aes.req_valid && aes.req_ready) ? 1 : 0)
-          - (aes.rsp_valid ? 1 : 0);
+      groups_open <= groups_open +
+          ((aes.req_valid && aes.req_ready && !aes.req_tag[TAG_TOP]) ? 1 : 0)
+          - ((aes.rsp_valid && !aes.rsp_tag[TAG_TOP]) ? 1 : 0);
+      page_writes_open <= page_writes_open +
+          ((dram.w_valid && dram.w_ready && dram.w_idx[SME_DRAM_IDX_W-1]) ? 1 : 0)
+          - ((dram.b_valid && dram.b_idx[SME_DRAM_IDX_W-1]) ? 1 : 0);
+      if (page_start) begin
+        quiet_seen <= 1'b0;
+      end else if (trk.drain_valid && trk.quiet) begin
+        quiet_seen <= 1'b1;
+      end
       writes_open <= writes_open + ((dram.w_valid && dram.w_ready) ? 1 : 0)
           - (dram.b_valid ? 1 : 0);
       if (build.start) begin
@@ -59,13 +91,16 @@ module sme_rekey_chk
   a_inval_drop :
   assert property (inval.done |=> !inval.req);
   a_inval_quiet :
-  assert property (inval.req |-> !aes.req_valid && !ghash.req_valid && !dram.w_valid);
+  assert property (inval.req |-> !aes.req_valid && !ghash.req_valid && !dram.w_valid &&
+      !page_active);
   a_inval_running :
   assert property (inval.req |-> running);
 
   // Requests are held until taken
   a_aes_held :
-  assert property (aes.req_valid && !aes.req_ready |=> aes.req_valid && $stable(aes.req_data));
+  assert property (aes.req_valid && !aes.req_ready |=> aes.req_valid && $stable(
+      {aes.req_data, aes.req_keyid, aes.req_tag}
+  ));
   a_ghash_held :
   assert property (ghash.req_valid && !ghash.req_ready |=> ghash.req_valid);
   a_dram_held :
@@ -73,32 +108,107 @@ module sme_rekey_chk
       {dram.w_line, dram.w_data}
   ));
 
-  // Internal key, encryption, room for every result
+  // Internal key for the build, data keys for pages, encryption, room for every result
   a_aes_key :
-  assert property (aes.req_valid |-> aes.req_internal && aes.req_key_sel == SME_KSEL_ENC);
+  assert property (aes.req_valid |-> aes.req_internal == !page_active &&
+      aes.req_key_sel == SME_KSEL_ENC && aes.req_tag[TAG_TOP] == page_active);
   a_aes_room :
   assert property (groups_open <= GROUPS);
   a_aes_result :
-  assert property (aes.rsp_valid |-> groups_open != 0);
+  assert property (aes.rsp_valid && !aes.rsp_tag[TAG_TOP] |-> groups_open != 0);
   a_aes_latency :
   assert property (aes.req_valid && aes.req_ready |-> ##AES_LAT aes.rsp_valid);
 
   // Whole lines only, and every B belongs to a write
   a_dram_line :
   assert property (dram.w_valid |-> dram.w_strb == '1 && !dram.w_poison);
-  a_dram_no_read :
-  assert property (!dram.ar_valid);
+  a_dram_read_page :
+  assert property (dram.ar_valid |-> page_active && dram.ar_idx[SME_DRAM_IDX_W-1]);
   a_dram_b :
   assert property (dram.b_valid |-> writes_open != 0);
+
+  // Pages: one at a time, never beside a build or a key being applied, released only
+  // after the tracker reported the page quiet and every line write has its B
+  a_page_start :
+  assert property (page_start |-> !page_active && build_idle && !keyctl.hold_apply &&
+      trk.page_valid != '0);
+  a_page_no_build :
+  assert property (page_active |-> build_idle);
+  a_page_release :
+  assert property (page_finish |-> quiet_seen && page_writes_open == 0);
+  a_page_release_pulse :
+  assert property (page_finish |=> !page_finish);
+  a_page_busy :
+  assert property (page_active |-> trk.page_valid != '0);
+
+  // Every page line gets a fresh IV under major + 1 with minor 0: it is never one of the
+  // last 64 used by the unit, and its major is one above the old pads' major
+  typedef struct packed {
+    sme_keyid_t keyid;
+    logic [SME_IV_W-1:0] iv;
+  } iv_use_t;
+
+  iv_use_t                   iv_window       [IV_WINDOW];
+  logic    [  IV_WINDOW-1:0] iv_window_valid;
+  logic    [   SME_IV_W-1:0] iv_now;
+  logic    [SME_MAJOR_W-1:0] major_old_last;
+  logic                      iv_grant_new;
+  logic                      iv_repeat;
+
+  assign iv_now = block_iv(aes.req_data[SME_BLOCK_W-1:0]);
+  assign iv_grant_new = aes.req_valid && aes.req_ready && page_active &&
+      (aes.req_tag[TAG_TOP-1-:2] == GRANT_NEW);
+
+  always_comb begin
+    iv_repeat = 1'b0;
+    for (int k = 0; k < IV_WINDOW; k++) begin
+      if (iv_window_valid[k] && (iv_window[k] == {aes.req_keyid, iv_now})) begin
+        iv_repeat = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      iv_window_valid <= '0;
+    end else if (iv_grant_new) begin
+      iv_window_valid <= {iv_window_valid[IV_WINDOW-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (iv_grant_new) begin
+      iv_window[0] <= {aes.req_keyid, iv_now};
+      for (int k = 1; k < IV_WINDOW; k++) begin
+        iv_window[k] <= iv_window[k-1];
+      end
+    end
+    if (aes.req_valid && aes.req_ready && page_active && (aes.req_tag[TAG_TOP-1-:2] == 2'd1)) begin
+      major_old_last <= iv_now[4+SME_MINOR_W+:SME_MAJOR_W];
+    end
+  end
+
+  a_page_iv_once :
+  assert property (iv_grant_new |-> !iv_repeat);
+  a_page_iv_minor :
+  assert property (iv_grant_new |-> iv_now[4+:SME_MINOR_W] == '0);
+  a_page_iv_major :
+  assert property (iv_grant_new |-> iv_now[4+SME_MINOR_W+:SME_MAJOR_W] == major_old_last + 1'b1);
 
 endmodule
 
 bind sme_rekey sme_rekey_chk u_rekey_chk (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .build(build),
-    .inval(inval),
-    .aes  (aes),
-    .ghash(ghash),
-    .dram (dram)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .build      (build),
+    .inval      (inval),
+    .keyctl     (keyctl),
+    .trk        (trk),
+    .aes        (aes),
+    .ghash      (ghash),
+    .dram       (dram),
+    .page_start (page_start),
+    .page_active(page_active),
+    .page_finish(page_finish),
+    .build_idle (build_idle)
 );

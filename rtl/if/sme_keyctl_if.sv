@@ -7,10 +7,20 @@ interface sme_keyctl_if #(
   sme_mode_e  mode       [NUM_KEYS];
   logic       hold_valid;
   sme_keyid_t hold_keyid;
+  // The drain is over and the new key is being written and expanded
+  logic       hold_apply;
   logic       in_busy;
   logic       trk_busy;
 
-  modport keys(output mode, output hold_valid, output hold_keyid, input in_busy, input trk_busy);
+  modport keys(
+      output mode,
+      output hold_valid,
+      output hold_keyid,
+      output hold_apply,
+      input in_busy,
+      input trk_busy
+  );
   modport axin(input mode, input hold_valid, input hold_keyid, output in_busy);
   modport trk(input hold_valid, input hold_keyid, output trk_busy);
+  modport rekey(input mode, input hold_apply);
 endinterface

@@ -3,16 +3,19 @@
 // Requests carry the tracker entry, and every response names it again. Responses
 // are always accepted. A read asks for its counter first and for its MAC slot once
 // the counter is known and nonzero. A write takes its next minor with an increment
-// and later stores its tag and key ID with a MAC write, which has no response.
+// and later stores its tag and key ID with a MAC write, which has no response. The
+// rekey unit uses a second port of the same kind.
 interface sme_meta_if #(
     parameter int unsigned ENTRY_W = 7
 );
   import sme_pkg::*;
 
-  // Counter request: read it, or take the next minor
+  // Counter request: read it, or take the next minor. A roll (with inc) moves the
+  // page to major + 1 with every minor 0.
   logic                            ctr_req_valid;
   logic                            ctr_req_ready;
   logic                            ctr_req_inc;
+  logic                            ctr_req_roll;
   sme_line_t                       ctr_req_line;
   sme_keyid_t                      ctr_req_keyid;
   logic       [       ENTRY_W-1:0] ctr_req_entry;
@@ -26,6 +29,8 @@ interface sme_meta_if #(
   logic       [   SME_MINOR_W-1:0] ctr_rsp_minor;
   logic                            ctr_rsp_overflow;
   logic                            ctr_rsp_fail;
+  // The whole counter line as it was before the request
+  sme_data_t                       ctr_rsp_line;
 
   // MAC slot request: read the line's slot, or write tag and key ID into it
   logic                            mac_req_valid;
@@ -46,6 +51,7 @@ interface sme_meta_if #(
   modport trk(
       output ctr_req_valid,
       output ctr_req_inc,
+      output ctr_req_roll,
       output ctr_req_line,
       output ctr_req_keyid,
       output ctr_req_entry,
@@ -56,6 +62,7 @@ interface sme_meta_if #(
       input ctr_rsp_minor,
       input ctr_rsp_overflow,
       input ctr_rsp_fail,
+      input ctr_rsp_line,
       output mac_req_valid,
       output mac_req_write,
       output mac_req_line,
@@ -71,6 +78,7 @@ interface sme_meta_if #(
   modport cache(
       input ctr_req_valid,
       input ctr_req_inc,
+      input ctr_req_roll,
       input ctr_req_line,
       input ctr_req_keyid,
       input ctr_req_entry,
@@ -81,6 +89,7 @@ interface sme_meta_if #(
       output ctr_rsp_minor,
       output ctr_rsp_overflow,
       output ctr_rsp_fail,
+      output ctr_rsp_line,
       input mac_req_valid,
       input mac_req_write,
       input mac_req_line,

@@ -480,6 +480,7 @@ module sme_keys
   assign run.run               = run_q;
   assign keyctl.hold_valid     = hold_q;
   assign keyctl.hold_keyid     = cmd_keyid;
+  assign keyctl.hold_apply     = hold_q && (state != KEYS_DRAIN);
   for (genvar key = 0; key < NUM_KEYS; key++) begin : g_mode
     assign keyctl.mode[key] = mode_q[key];
   end

@@ -28,6 +28,7 @@ module sme_mcache_bankc
     input  logic                         req_valid,
     output logic                         req_ready,
     input  logic                         req_inc,
+    input  logic                         req_roll,
     input  sme_line_t                    req_line,
     input  sme_keyid_t                   req_keyid,
     input  logic       [    ENTRY_W-1:0] req_entry,
@@ -37,6 +38,7 @@ module sme_mcache_bankc
     output logic       [SME_MINOR_W-1:0] rsp_minor,
     output logic                         rsp_overflow,
     output logic                         rsp_fail,
+    output sme_data_t                    rsp_line,
 
     // Pending table
     input  logic                           pend_pick_valid,
@@ -270,6 +272,8 @@ module sme_mcache_bankc
       p_req.line  = req_line;
       p_req.keyid = req_keyid;
       p_req.entry = req_entry;
+      // A counter request has no tag, so a roll rides in the tag field
+      p_req.tag   = SME_TAG_W'(req_roll);
     end
     p_page = sel_bump ? bump_page : page_of(geom.index_mask, p_req.line);
   end
@@ -793,18 +797,24 @@ module sme_mcache_bankc
   logic [        SME_MINOR_W-1:0] m_minor;
   logic [        SME_MAJOR_W-1:0] m_major;
   logic                           m_overflow;
+  logic                           m_roll;
   logic [SME_PAGE_LINES_LOG2-1:0] m_line_idx;
 
   always_comb begin
     m_line_idx = m_stage.req.line[SME_PAGE_LINES_LOG2-1:0];
     m_minor = m_line[SME_MINOR_W*m_line_idx+:SME_MINOR_W];
     m_major = m_line[SME_CTR_MAJOR_LSB+:SME_MAJOR_W];
-    m_overflow = m_stage.req.write && (m_minor == '1);
+    m_roll = m_stage.req.write && m_stage.req.tag[0];
+    m_overflow = m_stage.req.write && !m_roll && (m_minor == '1);
     m_write = 1'b0;
     m_new = m_line;
     case (m_stage.op)
       OP_RSP: begin
-        if (m_stage.req.write && !m_overflow) begin
+        if (m_roll) begin
+          m_write = 1'b1;
+          m_new[SME_CTR_MINOR_LSB+:SME_CTR_MAJOR_LSB] = '0;
+          m_new[SME_CTR_MAJOR_LSB+:SME_MAJOR_W] = m_major + 1'b1;
+        end else if (m_stage.req.write && !m_overflow) begin
           m_write = 1'b1;
           m_new[SME_MINOR_W*m_line_idx+:SME_MINOR_W] = m_minor + 1'b1;
         end
@@ -837,9 +847,10 @@ module sme_mcache_bankc
   assign rsp_valid = (m_stage.op == OP_RSP) || (m_stage.op == OP_FAIL);
   assign rsp_entry = m_stage.req.entry;
   assign rsp_major = m_major;
-  assign rsp_minor = m_stage.req.write && !m_overflow ? m_minor + 1'b1 : m_minor;
+  assign rsp_minor = m_stage.req.write && !m_overflow && !m_roll ? m_minor + 1'b1 : m_minor;
   assign rsp_overflow = (m_stage.op == OP_RSP) && m_overflow;
   assign rsp_fail = (m_stage.op == OP_FAIL);
+  assign rsp_line = m_line;
 
   // Walk start
   assign start_valid = (m_stage.op == OP_START);

@@ -134,12 +134,22 @@ module sme_top
   sme_aes_if #(.BLOCKS(1)) aes_keys_bus ();
   sme_log_if log_in_bus ();
   sme_log_if log_trk_bus ();
+  sme_log_if log_walk_bus ();
   sme_log_if log_meta_bus ();
   sme_build_if build_bus ();
   sme_keyst_if keyst_bus ();
   sme_inval_if inval_bus ();
-  sme_meta_if meta_bus ();
+  sme_meta_if #(.ENTRY_W($clog2(NUM_TRK))) meta_trk_bus ();
+  sme_meta_if #(.ENTRY_W(SME_PAGE_LINES_LOG2)) meta_rekey_bus ();
+  sme_meta_if #(.ENTRY_W(SME_TRK_IDX_W + 1)) meta_bus ();
   sme_walk_if walk_bus ();
+  sme_rekey_if rekey_bus ();
+  logic unpin_valid;
+  sme_line_t unpin_line;
+  // Page re-encryptions, for the statistics registers
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rekey_page_done;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Slave port
   sme_axi_in #(
@@ -205,14 +215,15 @@ module sme_top
       .rsp     (rsp_bus),
       .keyctl  (keyctl_bus),
       .xts     (xts_bus),
-      .meta    (meta_bus),
+      .meta    (meta_trk_bus),
       .gcm_rd  (aes_gcm_rd_bus),
       .gcm_wr  (aes_gcm_wr_bus),
       .mask    (aes_mask_bus),
       .ghash_rd(ghash_trk_rd_bus),
       .ghash_wr(ghash_trk_wr_bus),
       .dram    (dram_data_bus),
-      .log     (log_trk_bus)
+      .log     (log_trk_bus),
+      .rekey   (rekey_bus)
   );
 
   // Key table
@@ -344,16 +355,33 @@ module sme_top
       .log_meta   (log_meta_bus)
   );
 
-  // Region build
-  sme_rekey u_rekey (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg_bus),
-      .build(build_bus),
-      .inval(inval_bus),
-      .aes  (aes_rekey_bus),
-      .ghash(ghash_rekey_bus),
-      .dram (dram_rekey_bus)
+  // Page re-encryption and region build
+  sme_rekey #(
+      .NUM_KEYS(NUM_KEYS)
+  ) u_rekey (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg_bus),
+      .build      (build_bus),
+      .inval      (inval_bus),
+      .keyctl     (keyctl_bus),
+      .trk        (rekey_bus),
+      .meta       (meta_rekey_bus),
+      .aes        (aes_rekey_bus),
+      .ghash      (ghash_rekey_bus),
+      .dram       (dram_rekey_bus),
+      .log_in     (log_walk_bus),
+      .log        (log_meta_bus),
+      .unpin_valid(unpin_valid),
+      .unpin_line (unpin_line),
+      .page_done  (rekey_page_done)
+  );
+
+  // Metadata requests of the tracker and the rekey unit
+  sme_mcache_port u_meta_port (
+      .trk  (meta_trk_bus),
+      .rekey(meta_rekey_bus),
+      .cache(meta_bus)
   );
 
   // Metadata cache
@@ -368,9 +396,9 @@ module sme_top
       .inval      (inval_bus),
       .dram       (dram_mshr_bus),
       .walk       (walk_bus),
-      .pin_enable (1'b0),
-      .unpin_valid(1'b0),
-      .unpin_line ('0)
+      .pin_enable (1'b1),
+      .unpin_valid(unpin_valid),
+      .unpin_line (unpin_line)
   );
 
   // Tree walks
@@ -383,7 +411,7 @@ module sme_top
       .dram (dram_evict_bus),
       .aes  (aes_meta_bus),
       .ghash(ghash_meta_bus),
-      .log  (log_meta_bus)
+      .log  (log_walk_bus)
   );
 
 

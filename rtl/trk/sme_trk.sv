@@ -34,7 +34,8 @@ module sme_trk
     sme_ghash_if.client ghash_rd,
     sme_ghash_if.client ghash_wr,
     sme_dram_if.client dram,
-    sme_log_if.src    log
+    sme_log_if.src    log,
+    sme_rekey_if.trk  rekey
 );
 
   localparam int unsigned IDX_W = $clog2(NUM_TRK);
@@ -189,6 +190,7 @@ module sme_trk
   // Integrity
   logic [NUM_TRK-1:0] g_start;
   logic [NUM_TRK-1:0] g_start_inc;
+  logic [NUM_TRK-1:0] g_start_keep;
   logic [NUM_TRK-1:0] g_ready;
   logic [NUM_TRK-1:0] g_pend;
   logic [NUM_TRK-1:0] g_zero;
@@ -214,6 +216,17 @@ module sme_trk
   logic [IDX_W-1:0] buf_rd_addr;
   logic [SME_TAG_W-1:0] mask_rd_data;
   logic [SME_MAC_SLOT_W-1:0] slot_rd_data;
+
+  // Page hold
+  logic [NUM_TRK-1:0] hold_go;
+  logic [NUM_TRK-1:0] hold_block;
+  logic [NUM_TRK-1:0] hold_held;
+  logic [NUM_TRK-1:0] hold_retry;
+  logic [NUM_TRK-1:0] hold_keep;
+  logic [NUM_TRK-1:0] hold_ar;
+  logic hold_busy;
+  logic ovf_valid;
+  logic [IDX_W-1:0] ovf_idx;
 
   // Log
   logic log_rd_valid;
@@ -354,6 +367,13 @@ module sme_trk
       .g_pend        (g_pend),
       .g_start       (g_start),
       .g_start_inc   (g_start_inc),
+      .g_start_keep  (g_start_keep),
+      .hold_go       (hold_go),
+      .hold_block    (hold_block),
+      .hold_held     (hold_held),
+      .hold_retry    (hold_retry),
+      .hold_keep     (hold_keep),
+      .hold_ar       (hold_ar),
       .e_state       (e_state),
       .e_line        (e_line),
       .e_keyid       (e_keyid),
@@ -697,6 +717,7 @@ module sme_trk
       .e_keyid      (e_keyid),
       .start        (g_start),
       .start_inc    (g_start_inc),
+      .start_keep   (g_start_keep),
       .derr_valid   (derr_valid),
       .derr_idx     (derr_idx),
       .meta         (meta),
@@ -723,7 +744,38 @@ module sme_trk
       .g_mac_done   (g_mac_done),
       .drop_valid   (drop_valid),
       .drop_idx     (drop_idx),
-      .drop_take    (drop_take)
+      .drop_take    (drop_take),
+      .ovf_valid    (ovf_valid),
+      .ovf_idx      (ovf_idx)
+  );
+
+  // Pages under re-encryption
+  sme_trk_hold #(
+      .NUM_TRK(NUM_TRK),
+      .NUM_PWT(NUM_PWT)
+  ) u_hold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .e_state  (e_state),
+      .e_line   (e_line),
+      .e_keyid  (e_keyid),
+      .e_valid  (e_valid),
+      .e_wr     (e_wr),
+      .e_gcm    (e_gcm),
+      .g_pend   (g_pend),
+      .p_valid  (p_valid),
+      .p_line   (p_line),
+      .go       (hold_go),
+      .ovf_valid(ovf_valid),
+      .ovf_idx  (ovf_idx),
+      .pick_ar  (pick_ar),
+      .block    (hold_block),
+      .held     (hold_held),
+      .retry    (hold_retry),
+      .keep     (hold_keep),
+      .ar_want  (hold_ar),
+      .busy     (hold_busy),
+      .rekey    (rekey)
   );
 
   // Read side
@@ -937,7 +989,8 @@ module sme_trk
     end
   end
 
+  // A re-encryption may touch lines of any key ID, so every update waits for it
   assign keyctl.trk_busy = keyctl.hold_valid &&
-      (busy_q || acc_match || acc_match_q || hold_new || hold_new_q);
+      (busy_q || acc_match || acc_match_q || hold_new || hold_new_q || hold_busy);
 
 endmodule

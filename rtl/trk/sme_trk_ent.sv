@@ -74,6 +74,15 @@ module sme_trk_ent
     input  logic [NUM_TRK-1:0] g_pend,
     output logic [NUM_TRK-1:0] g_start,
     output logic [NUM_TRK-1:0] g_start_inc,
+    output logic [NUM_TRK-1:0] g_start_keep,
+
+    // Page hold: lines that would start now, and the hold's answer
+    output logic [NUM_TRK-1:0] hold_go,
+    input  logic [NUM_TRK-1:0] hold_block,
+    input  logic [NUM_TRK-1:0] hold_held,
+    input  logic [NUM_TRK-1:0] hold_retry,
+    input  logic [NUM_TRK-1:0] hold_keep,
+    input  logic [NUM_TRK-1:0] hold_ar,
 
     // Entry state
     output sme_trk_st_e [NUM_TRK-1:0]            e_state,
@@ -162,12 +171,14 @@ module sme_trk_ent
   assign tw_push[1] = acc_wr_valid && (acc_wr_req.mode == SME_MODE_XTS);
   assign tw_push_idx[1] = acc_wr_idx;
 
-  // Reads that may go to DRAM now, in the order they became ready
-  assign rd_issue_push[0] = link_rd_valid && !link_rd_wait && !e_reject[link_rd_idx];
+  // Reads that may go to DRAM now, in the order they became ready. A read of a held page
+  // waits and later asks the picker instead.
+  assign rd_issue_push[0] = link_rd_valid && !link_rd_wait && !e_reject[link_rd_idx] &&
+      !hold_block[link_rd_idx];
   assign rd_issue_idx[0] = link_rd_idx;
-  assign rd_issue_push[1] = line_wake_valid && !e_wr[line_wake_idx];
+  assign rd_issue_push[1] = line_wake_valid && !e_wr[line_wake_idx] && !hold_block[line_wake_idx];
   assign rd_issue_idx[1] = line_wake_idx;
-  assign rd_issue_push[2] = pwt_wake_valid && !e_wr[pwt_wake_idx];
+  assign rd_issue_push[2] = pwt_wake_valid && !e_wr[pwt_wake_idx] && !hold_block[pwt_wake_idx];
   assign rd_issue_idx[2] = pwt_wake_idx;
 
   // Counter requests of GCM lines, in the cycle they may go and when a partial write's
@@ -184,8 +195,14 @@ module sme_trk_ent
             (pwt_wake_valid && (pwt_wake_idx == IDX_W'(i)))));
       rmw_pass = (state_q[i] == SME_TST_DEC) && e_rmw[i] && rrb_valid &&
           (rrb_idx == IDX_W'(i)) && (rrb_kind != SME_RRB_ERR);
-      g_start[i] = e_gcm[i] && (may_go || rmw_pass);
-      g_start_inc[i] = e_wr[i] && (rmw_pass || !e_rmw[i]);
+      hold_go[i] = e_gcm[i] && (may_go || rmw_pass);
+      g_start[i] = (hold_go[i] && !hold_block[i]) || hold_retry[i];
+      g_start_keep[i] = hold_retry[i] && hold_keep[i];
+      if (hold_retry[i]) begin
+        g_start_inc[i] = e_wr[i] && (state_q[i] == SME_TST_META);
+      end else begin
+        g_start_inc[i] = e_wr[i] && (rmw_pass || !e_rmw[i]);
+      end
     end
   end
 
@@ -200,7 +217,8 @@ module sme_trk_ent
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
       e_valid[i] = (state_q[i] != SME_TST_FREE);
-      req_ar[i] = (state_q[i] == SME_TST_AR) && e_rmw[i] && (e_has_tw[i] || e_gcm[i]);
+      req_ar[i] = (state_q[i] == SME_TST_AR) && !hold_held[i] &&
+          ((e_rmw[i] && (e_has_tw[i] || e_gcm[i])) || hold_ar[i]);
       req_tw[i] = tw_need_q[i];
       req_wsel_byp[i] = (state_q[i] == SME_TST_WSEL) && !e_xts[i] && !e_gcm[i];
       req_wsel_xts[i] = (state_q[i] == SME_TST_WSEL) && e_xts[i] && e_has_tw[i] && !e_rmw[i];

@@ -19,9 +19,11 @@ module sme_trk_gcm
     input sme_line_t  [NUM_TRK-1:0] e_line,
     input sme_keyid_t [NUM_TRK-1:0] e_keyid,
 
-    // Counter request wanted, with or without increment
+    // Counter request wanted, with or without increment. A kept write takes the counter
+    // as it is, which is minor 0 after its own page's re-encryption.
     input logic [NUM_TRK-1:0] start,
     input logic [NUM_TRK-1:0] start_inc,
+    input logic [NUM_TRK-1:0] start_keep,
 
     // Controller error or poison seen on the line's DRAM read
     input logic             derr_valid,
@@ -64,7 +66,11 @@ module sme_trk_gcm
     // Writes that cannot take a counter, dropped through the read return buffer
     output logic             drop_valid,
     output logic [IDX_W-1:0] drop_idx,
-    input  logic             drop_take
+    input  logic             drop_take,
+
+    // Writes whose minor would pass 63, held for re-encryption
+    output logic             ovf_valid,
+    output logic [IDX_W-1:0] ovf_idx
 );
 
   localparam int unsigned CNT_W = $clog2(NUM_TRK + 1);
@@ -89,6 +95,7 @@ module sme_trk_gcm
   // Per-entry flags
   logic [NUM_TRK-1:0] need_q;
   logic [NUM_TRK-1:0] inc_q;
+  logic [NUM_TRK-1:0] keep_q;
   logic [NUM_TRK-1:0] got_q;
   logic [NUM_TRK-1:0] pend_ctr_q;
   logic [NUM_TRK-1:0] pend_mac_q;
@@ -109,6 +116,7 @@ module sme_trk_gcm
   logic rsp_zero;
   logic rsp_more;
   logic rsp_drop;
+  logic rsp_ovf;
   logic c1_valid;
   logic c1_wr;
   logic [IDX_W-1:0] c1_idx;
@@ -155,8 +163,12 @@ module sme_trk_gcm
 
   assign rsp_idx = IDX_W'(meta.ctr_rsp_entry);
   assign rsp_zero = (meta.ctr_rsp_major == '0) && (meta.ctr_rsp_minor == '0);
-  assign rsp_drop = inc_q[rsp_idx] && (meta.ctr_rsp_fail || meta.ctr_rsp_overflow);
-  assign rsp_more = !meta.ctr_rsp_fail && !rsp_drop && (inc_q[rsp_idx] || !rsp_zero);
+  assign rsp_drop = inc_q[rsp_idx] && meta.ctr_rsp_fail;
+  assign rsp_ovf = inc_q[rsp_idx] && !meta.ctr_rsp_fail && meta.ctr_rsp_overflow;
+  assign rsp_more = !meta.ctr_rsp_fail && !rsp_ovf && (inc_q[rsp_idx] || !rsp_zero);
+
+  assign ovf_valid = meta.ctr_rsp_valid && rsp_ovf;
+  assign ovf_idx = rsp_idx;
 
   assign prd_rsp_idx = IDX_W'(aes_rd.rsp_tag);
   assign pwr_rsp_idx = IDX_W'(aes_wr.rsp_tag);
@@ -168,6 +180,7 @@ module sme_trk_gcm
     if (!rst_n) begin
       need_q      <= '0;
       inc_q       <= '0;
+      keep_q      <= '0;
       got_q       <= '0;
       pend_ctr_q  <= '0;
       pend_mac_q  <= '0;
@@ -183,6 +196,7 @@ module sme_trk_gcm
         if (start[i]) begin
           need_q[i]     <= 1'b1;
           inc_q[i]      <= start_inc[i];
+          keep_q[i]     <= start_keep[i];
           got_q[i]      <= 1'b0;
           drop_q[i]     <= 1'b0;
           g_zero[i]     <= 1'b0;
@@ -196,7 +210,7 @@ module sme_trk_gcm
           end
           if (meta.ctr_rsp_valid && (rsp_idx == IDX_W'(i))) begin
             pend_ctr_q[i]  <= 1'b0;
-            got_q[i]       <= !rsp_drop;
+            got_q[i]       <= !rsp_drop && !rsp_ovf;
             drop_q[i]      <= rsp_drop;
             g_zero[i]      <= !inc_q[i] && rsp_zero;
             g_mfail[i]     <= meta.ctr_rsp_fail;
@@ -273,8 +287,15 @@ module sme_trk_gcm
   end
 
   assign meta.ctr_req_valid = ctr_valid_q;
-  assign meta.ctr_req_inc   = inc_q[ctr_idx_q];
-  assign meta.ctr_req_line  = e_line[ctr_idx_q];
+  assign meta.ctr_req_inc   = inc_q[ctr_idx_q] && !keep_q[ctr_idx_q];
+  assign meta.ctr_req_roll  = 1'b0;
+
+  // The tracker takes its counter field by field
+  /* verilator lint_off UNUSEDSIGNAL */
+  sme_data_t ctr_line_unused;
+  assign ctr_line_unused = meta.ctr_rsp_line;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign meta.ctr_req_line = e_line[ctr_idx_q];
   assign meta.ctr_req_keyid = e_keyid[ctr_idx_q];
   assign meta.ctr_req_entry = META_ENTRY_W'(ctr_idx_q);
 
@@ -492,7 +513,7 @@ module sme_trk_gcm
   assign meta.mac_req_keyid = e_keyid[mac_idx_q];
   assign meta.mac_req_entry = META_ENTRY_W'(mac_idx_q);
 
-  // Dropped writes. Overflow will hand the write to re-encryption instead.
+  // Dropped writes
   sme_trk_idxq #(
       .DEPTH     (NUM_TRK),
       .PUSH      (1),

@@ -115,6 +115,7 @@ module sme_meta_tb
   assign meta_bus.ctr_req_inc = ctr_req_inc;
   assign meta_bus.ctr_req_line = ctr_req_line;
   assign meta_bus.ctr_req_keyid = '0;
+  assign meta_bus.ctr_req_roll = 1'b0;
   assign meta_bus.ctr_req_entry = ctr_req_entry;
   assign ctr_req_ready = meta_bus.ctr_req_ready;
   assign ctr_rsp_valid = meta_bus.ctr_rsp_valid;

@@ -20,13 +20,20 @@ verilator --cc --exe --build -j 2 --assert \
   -O3 -CFLAGS "-O2 -std=c++17 -I$root/dv/ref" -LDFLAGS "$build/ref/libsme_ref.a -lcrypto" \
   -Mdir "$build/obj" --top-module sme_rekey_tb \
   "$root/rtl/pkg/sme_pkg.sv" \
+  "$root/rtl/mcache/sme_meta_pkg.sv" \
   "$root/rtl/if/sme_cfg_if.sv" \
   "$root/rtl/if/sme_build_if.sv" \
   "$root/rtl/if/sme_inval_if.sv" \
   "$root/rtl/if/sme_aes_if.sv" \
   "$root/rtl/if/sme_ghash_if.sv" \
   "$root/rtl/if/sme_dram_if.sv" \
+  "$root/rtl/if/sme_keyctl_if.sv" \
+  "$root/rtl/if/sme_rekey_if.sv" \
+  "$root/rtl/if/sme_meta_if.sv" \
+  "$root/rtl/if/sme_log_if.sv" \
+  "$root/rtl/common/sme_ram_1r1w.sv" \
   "$root/rtl/rekey/sme_rekey_wr.sv" \
+  "$root/rtl/rekey/sme_rekey_page.sv" \
   "$root/rtl/rekey/sme_rekey.sv" \
   "$root/rtl/chk/sme_rekey_chk.sv" \
   "$here/sme_rekey_tb.sv" \

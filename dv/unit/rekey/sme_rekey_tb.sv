@@ -59,6 +59,45 @@ module sme_rekey_tb
   sme_ghash_if ghash_bus ();
   sme_dram_if dram_bus ();
 
+  // No page overflows in a build run, so the re-encryption side is tied off
+  sme_keyctl_if keyctl_bus ();
+  sme_rekey_if rekey_bus ();
+  sme_meta_if meta_bus ();
+  sme_log_if log_in_bus ();
+  sme_log_if log_bus ();
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unpin_valid;
+  sme_line_t unpin_line;
+  logic page_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar key = 0; key < SME_MAX_KEYS; key++) begin : g_mode
+    assign keyctl_bus.mode[key] = SME_MODE_OFF;
+  end
+  assign keyctl_bus.hold_apply = 1'b0;
+  assign rekey_bus.ovf_valid = 1'b0;
+  assign rekey_bus.ovf_line = '0;
+  assign rekey_bus.ovf_keyid = '0;
+  assign rekey_bus.ovf_entry = '0;
+  assign rekey_bus.quiet = 1'b0;
+  assign meta_bus.ctr_req_ready = 1'b0;
+  assign meta_bus.ctr_rsp_valid = 1'b0;
+  assign meta_bus.ctr_rsp_entry = '0;
+  assign meta_bus.ctr_rsp_major = '0;
+  assign meta_bus.ctr_rsp_minor = '0;
+  assign meta_bus.ctr_rsp_overflow = 1'b0;
+  assign meta_bus.ctr_rsp_fail = 1'b0;
+  assign meta_bus.ctr_rsp_line = '0;
+  assign meta_bus.mac_req_ready = 1'b0;
+  assign meta_bus.mac_rsp_valid = 1'b0;
+  assign meta_bus.mac_rsp_entry = '0;
+  assign meta_bus.mac_rsp_slot = '0;
+  assign meta_bus.mac_rsp_fail = 1'b0;
+  assign log_in_bus.valid = 1'b0;
+  assign log_in_bus.log_class = SME_LOG_NONE;
+  assign log_in_bus.line = '0;
+  assign log_in_bus.keyid = '0;
+
   // Only the region fields matter to the build
   always_comb begin
     cfg_bus.cfg               = '0;
@@ -113,15 +152,25 @@ module sme_rekey_tb
   assign dram_bus.b_idx      = dram_b_idx;
   assign dram_bus.b_resp     = sme_resp_e'(dram_b_resp);
 
-  sme_rekey u_rekey (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg_bus),
-      .build(build_bus),
-      .inval(inval_bus),
-      .aes  (aes_bus),
-      .ghash(ghash_bus),
-      .dram (dram_bus)
+  sme_rekey #(
+      .NUM_KEYS(SME_MAX_KEYS)
+  ) u_rekey (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg_bus),
+      .build      (build_bus),
+      .inval      (inval_bus),
+      .keyctl     (keyctl_bus),
+      .trk        (rekey_bus),
+      .meta       (meta_bus),
+      .aes        (aes_bus),
+      .ghash      (ghash_bus),
+      .dram       (dram_bus),
+      .log_in     (log_in_bus),
+      .log        (log_bus),
+      .unpin_valid(unpin_valid),
+      .unpin_line (unpin_line),
+      .page_done  (page_done)
   );
 
 endmodule

@@ -1,0 +1,67 @@
+// Page re-encryption with lines of several key IDs, a tampered line and a zeroized owner
+#include "d_gcm_common.h"
+
+using namespace sme_tb;
+using namespace d_tests;
+
+// Key IDs A and B own lines of one page, C owns two lines and is then zeroized, and one
+// line of A is tampered in DRAM. Hammering a line of A overflows the page while reads of
+// both owners run. Every line then reads back what the model predicts: A and B their
+// data, the tampered line a tag failure, C refused. REKEY_TAG and REKEY_KEY are logged.
+SME_TEST(r_reenc_owners, 1) {
+  GcmBench bench(tb);
+  tb.set_watchdog(tb.cycle() + 3000000);
+  build_region(bench, tb.seed());
+  const uint8_t key_a = 21, key_b = 22, key_c = 23;
+  commit_gcm(bench, key_a, 210);
+  commit_gcm(bench, key_b, 220);
+  commit_gcm(bench, key_c, 230);
+
+  uint64_t page = page_addr(91);
+  std::map<uint64_t, uint8_t> owner;
+  auto write = [&](uint16_t id, uint64_t addr, int beats, uint8_t keyid) {
+    tb.cache.write(id, addr, uint8_t(beats - 1), keyid, random_lines(tb, beats));
+    for (int k = 0; k < beats; ++k) owner[addr + 64 * k] = keyid;
+  };
+
+  write(1, page, 8, key_a);
+  write(2, page + 8 * 64, 8, key_b);
+  write(3, page + 20 * 64, 1, key_c);
+  write(4, page + 50 * 64, 1, key_c);
+  write(5, page + 30 * 64, 1, key_a);
+  write(6, page + 30 * 64, 1, key_b);
+  write(7, page + 40 * 64, 1, key_a);
+  tb.drain();
+
+  // A flipped ciphertext bit fails the re-encryption's check
+  uint64_t tampered = page + 40 * 64;
+  tb.dram.flip_bit(tampered, 77);
+  bench.model.tamper(tampered, tb.dram.peek(tampered));
+
+  expect_key_status(bench, KCMD_ZEROIZE, key_c, 0, {}, KSTAT_OK, "ZEROIZE of C");
+
+  // Line 5 was written once, so the 63rd write here overflows
+  uint64_t hammered = page + 5 * 64;
+  for (int n = 0; n < 70; ++n) {
+    tb.cache.write(uint16_t(8 + n % 3), hammered, 0, key_a, random_lines(tb, 1),
+                   {n % 7 == 6 ? 0xFFFF0000FFFF0000ull : kAllStrobes});
+    if (n % 8 == 3) tb.cache.read(12, page + 8 * 64, 7, key_b);
+    if (n % 8 == 7) tb.cache.read(13, page, 7, key_a);
+    while (tb.cache.pending() > 8) tb.tick();
+  }
+  tb.drain();
+
+  read_back(bench, owner);
+  tb.cache.read(14, page + 60 * 64, 3, key_a);
+  tb.drain();
+
+  // The failed line takes new writes again
+  tb.cache.write(15, tampered, 0, key_a, random_lines(tb, 1));
+  tb.drain();
+  tb.cache.read(16, tampered, 0, key_a);
+  tb.drain();
+
+  tb.check(bench.model.gcm().overflows() == 1, "model counted %llu overflows, expected 1",
+           (unsigned long long)bench.model.gcm().overflows());
+  finish(bench);
+}
