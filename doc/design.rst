@@ -37,9 +37,8 @@ Units
 All units meet through SystemVerilog interfaces (``rtl/if``) and share the
 package ``sme_pkg``. ``sme_top`` only wires them together and has flat ports.
 The GHASH unit (``sme_ghash``) serves four clients: the tracker's read
-checks and write tags, the tree walker and the region build. The region
-build, the metadata cache and the tree walker are wired in. Page
-re-encryption is not built yet.
+checks and write tags, the tree walker and the rekey unit (page
+re-encryption and the region build).
 
 Slave port (``sme_axi_in``)
 ---------------------------
@@ -125,9 +124,9 @@ granted, and the tag goes to the MAC slot from the hash result. The queue's
 head does not go to DRAM before the cache has taken that MAC write, so a later
 request to the line, which waits for the DRAM B, always finds the new tag. A
 partial GCM write runs the read check first, merges under its strobes and
-then takes its minor as a full write. A write that cannot take a minor
-(counter failure, or overflow until re-encryption is built) fails like a
-failed read-modify-write read: SLVERR on its B and nothing written. Its
+then takes its minor as a full write. A write whose minor would pass 63 is held
+for re-encryption (see below). A write that cannot take a minor because its
+counter line failed fails like a failed read-modify-write read: SLVERR on its B and nothing written. Its
 failure reaches the entry through the read return buffer's write event, which
 it normally takes in a cycle with no buffer write. A steady stream of landing
 lines could keep it out, so after 16 cycles of waiting it stops new cipher and
@@ -182,11 +181,94 @@ is fresh (committed and expanded since the last build started) and whether any
 key ID is in GCM mode, counting a GCM commit that is still draining. It also
 pulses when a COMMIT_INTERNAL takes effect, which clears ``BUILT``.
 
+Page re-encryption (``sme_rekey``, ``sme_trk_hold``)
+----------------------------------------------------
+
+When a write's increment comes back with overflow, nothing has changed in the
+counter line, and bank C pins the line's way so that it stays on chip until the
+page is released. The tracker keeps the write's entry and queues it at the
+rekey unit. The unit keeps up to four pages in order and re-encrypts one at a
+time. A second overflow on a page that is already queued only waits.
+
+From the clock a page enters the queue, ``sme_trk_hold`` compares every GCM
+entry's page against the queued pages and registers the result. A line of a
+queued page that would now take its counter or send its read (a link result or
+a wake-up, or a partial write whose read has passed) is caught instead. It
+keeps its state (``AR`` for a read or a partial write's read, ``META`` for a
+write) and a held flag, so it has neither a counter nor a DRAM access. Lines
+that had already started before the hold took effect go on. Once its page has
+left the queue, a held line starts again: reads through the read picker, every
+GCM line with a new counter request. For example, take a page whose line 5 is
+at minor 7 and line 6 at minor 63. A write to line 5 takes minor 8 and on the
+next clock a write to line 6 overflows. The write to line 5 has its counter,
+so it goes on to DRAM. A read of line 9 that arrives a few clocks later is
+caught and waits for the release.
+
+The unit takes the page at the head of its queue and waits four clocks for
+the hold to settle. Then it waits for the tracker's quiet signal, which is
+high when no unheld entry of the page is between its start and its finish and
+no posted write of the page waits for its B. Reads count as finished once
+their result is in the line buffer, so per-ID response order never holds up a
+re-encryption. A key update that is past its drain holds back the start of a
+new page, so that every line is re-encrypted under one state of the keys.
+
+``sme_rekey_page`` then streams the page:
+
+#. It reads the counter line through its own port on the metadata cache (the
+   cache returns the whole line with every counter response) and the MAC slot
+   of every line but the overflowing one. It fetches every line that has been
+   written since the build through the rekey DRAM client, which uses the
+   reserved metadata read slots, into a 64-line buffer indexed by line.
+#. In line order, once a line's slot and data are there, it sorts the line:
+   never written (major 0, minor 0), re-encrypted, or failed (poison or error
+   on the fetch, lost MAC slot, reserved bit, key ID not in GCM mode). It then
+   asks the AES data group for three grants under the line's key ID: the old
+   and new tag masks, the old pads and the new pads. A never-written or failed
+   line uses the overflowing write's key ID for these grants. Results carry
+   the line's ring slot in their tag. There are eight ring slots, and a line
+   takes one at its first grant, so the lanes never stall.
+#. As the new pads arrive, the old ciphertext is read from the buffer. The two
+   pad sets are folded into one, so the new ciphertext is the old ciphertext
+   XOR both pads (for a never-written line the old pads are dropped, which
+   encrypts zeros). GHASH takes two passes per line: a check of the old
+   ciphertext against its slot, and the tag of the new one.
+#. The head line is written to DRAM, its MAC slot is written through bank M,
+   and a failed line is logged. A failed line is written as 64 zero bytes
+   with a zero tag, and its slot keeps its key ID (key ID 0 if the slot was
+   lost to a poisoned MAC fill).
+#. After the last line, the counter line rolls to major + 1 with every minor 0
+   in one bank C pass. Once every line write has its B, any write error is
+   logged, the page leaves the queue, its counter line is unpinned and
+   ``page_done`` pulses for one clock.
+
+The overflowing line is neither read nor written by the unit. Its write is
+released with a keep flag, asks for its counter without an increment, gets
+minor 0 under the new major and runs as an ordinary full write (a partial
+write merges again from the read result it kept). So the write's own data
+becomes the line's minor-0 content under its own key ID, and hammering one
+line re-encrypts its page once every 64 writes.
+
+Each line needs three data group grants and two GHASH passes, so a page needs
+at least 189 grants once its fetches are back. The rekey requester has
+priority over write pads on the data group, and GHASH serves the rekey client
+last, with its age bound. No figure has been measured for the length of a
+re-encryption.
+
+Log entries of the unit share the metadata source of the registers. The walks'
+entries pass straight through, and the unit's entries wait for a cycle without
+one.
+
+The unit testbench of ``sme_rekey`` runs builds only. Re-encryption is tested
+at the top level by ``d_gcm_hammer`` (two overflows of one page, lines of two
+key IDs) and ``r_reenc_owners`` (three key IDs, a tampered line and a
+zeroized owner), which pass on seed 1. Poison and error responses on the
+fetches, write errors, a lost MAC slot and reset during a re-encryption have
+not been run.
+
 Region build (``sme_rekey``)
 ----------------------------
 
-The rekey unit has a small command front end and a line writer, so that page
-re-encryption can later feed the same writer. A build runs in four steps:
+A build waits until no page is queued or under way. It runs in four steps:
 
 #. It holds the invalidation request to the metadata cache until the cache has
    drained its eviction walks and sent write-backs and dropped everything.
@@ -204,8 +286,9 @@ re-encryption can later feed the same writer. A build runs in four steps:
    the last line has its B, the front end pulses done to the registers, with
    a failed flag if any B was an error.
 
-Reset drops the build at any point, and the registers come out of reset with
-the region not built.
+Reset drops the build or a page at any point. The queue, the hold flags and
+the pins are all cleared, and the registers come out of reset with the region
+not built.
 
 Metadata cache and walker (``sme_mcache``, ``sme_walk``)
 ---------------------------------------------------------

@@ -53,7 +53,8 @@ covers it. Where the covering test does not exist yet, the row says so.
      - high
      - A line counts as finished once its result is in the line buffer. The
        AXI response can come later.
-     - Not yet built (re-encryption).
+     - ``d_gcm_hammer`` reads its page with one ID while the page overflows
+       (passes).
    * - 5
      - One key ID re-encrypting a page fails every line that another key ID
        wrote.
@@ -61,14 +62,17 @@ covers it. Where the covering test does not exist yet, the row says so.
      - Each MAC slot records its writer's key ID, and re-encryption uses it.
        A line that cannot be re-encrypted is logged in its own class, which
        does not trigger lockdown.
-     - Not yet built (re-encryption).
+     - ``r_reenc_owners`` (three key IDs on one page, one of them zeroized)
+       and ``d_gcm_hammer`` pass.
    * - 6
      - A read's DRAM fetch goes out before its page overflows and is then
        checked against the new major.
      - high
      - The page hold covers requests not yet sent to DRAM. Those already sent
        finish under the current counters first.
-     - Not yet built (re-encryption).
+     - ``d_gcm_hammer`` and ``r_reenc_owners`` overflow a page with its reads
+       in flight (pass). The directed test with a counter-line miss is not
+       written yet.
    * - 7
      - A dirty counter line whose parent walk fails is dropped and later
        refetched with an older minor, so a line replays and an IV repeats.
@@ -105,7 +109,8 @@ covers it. Where the covering test does not exist yet, the row says so.
      - Hammering one line overflowed every 63 writes.
      - medium
      - The overflowing write's data becomes its line's minor-0 content.
-     - Not yet built (re-encryption).
+     - ``d_gcm_hammer`` sees two overflows and 259 GCM data writes in 130
+       writes to one line (passes).
    * - 12
      - A region build per test would overrun CI.
      - medium
@@ -121,14 +126,16 @@ covers it. Where the covering test does not exist yet, the row says so.
      - high
      - A failed line is rewritten as zero ciphertext with an all-zero tag, so
        no value derived from a valid tag ever leaves the chip.
-     - Not yet built (re-encryption).
+     - ``r_reenc_owners`` tampers a line before the overflow and reads it
+       back failed (passes). The test that complements the stored tag is not
+       written yet.
    * - R2
      - The overflowing write was encrypted under the key ID recorded for its
        line, which is its previous owner's.
      - high
      - The overflowing line is encrypted under the write's own key ID, which
        is recorded in its slot. Its old content is not decrypted.
-     - Not yet built (re-encryption).
+     - Built. The directed test is not written yet.
    * - R3
      - The page hold caught a write that had already taken its minor, so the
        re-encryption checked stale ciphertext against the new minor.
@@ -136,7 +143,7 @@ covers it. Where the covering test does not exist yet, the row says so.
      - The hold catches only requests that have not taken a counter. A write
        that has taken one finishes, tag and DRAM B included, before the page
        is handed over.
-     - Not yet built (re-encryption).
+     - Built. The directed test is not written yet.
    * - R4
      - A dirty counter line is evicted while a demand walk for a sibling holds
        their parent in an MSHR, not yet verified. A second fetch of the

@@ -292,7 +292,9 @@ Each line is one AES-256-GCM message under its key ID's data key.
 
 A line whose counter is zero (major 0 and minor 0) has never been written
 since the region was built. It reads as 64 zero bytes with OKAY and no tag
-check.
+check. Minor 0 under a nonzero major is an ordinary counter: the
+re-encryption that set that major wrote the line and its tag, as encrypted
+zeros under the overflowing write's key ID if it had never been written.
 
 A write first takes the next minor counter of its line (after the read of a
 read-modify-write has passed its check), then writes the ciphertext and
@@ -301,6 +303,15 @@ counter would pass 63, the page is re-encrypted under major + 1 with every
 minor 0, and the write's data becomes its line's minor-0 content, encrypted
 under the write's own key ID, which is recorded in its slot. Hammering one
 line therefore re-encrypts its page once every 64 writes.
+
+Every other line of the page is checked under the key ID recorded in its MAC
+slot at its old counter and re-encrypted under that key ID at major + 1,
+minor 0. A line that was never written (counter zero) becomes the encryption
+of 64 zero bytes under the overflowing write's key ID, which its slot then
+records. The failures of this re-encryption are listed under "Errors". Each
+overflowing page counts once in SME_STAT_REKEYS, also when a second line of
+the page overflows before the page is done. That line is re-encrypted with the
+page, and its write then takes minor 1.
 
 A read checks the tag before any data leaves. A mismatch, a nonzero reserved
 bit or a recorded key ID other than the reader's fails the line.
@@ -447,7 +458,9 @@ A COMMIT or ZEROIZE of key ID K takes effect as follows:
    It still takes an AR or AW of K into the two-entry input register of its
    channel, but such a burst is not accepted yet and waits there, so requests
    behind it wait as well.
-#. Every line of K in the engine finishes, including any re-encryption.
+#. Every line of K in the engine finishes, including any re-encryption that
+   is queued or running, whatever key IDs its page holds. A page that
+   overflows after this step is re-encrypted once the command has responded.
 #. The new key material and mode are written and expanded.
 #. The waiting bursts are accepted and checked against the new state, and the
    command responds.
@@ -517,6 +530,9 @@ Data tag mismatch (GCM)                                SLVERR, poison 1, data ze
 Counter or tree tag mismatch                           SLVERR, poison 1 on every waiting line, log
                                                        CTR_TAG or NODE_TAG
 Controller poison on a metadata line                   same, log META_POISON
+Controller poison or error response on a line that     rewritten like a line failing its check (below),
+re-encryption fetches                                  log DATA_POISON or DRAM_RDERR
+Controller error response on a re-encryption write     log DRAM_WRERR, the line then fails its check
 Write whose counter line or MAC line fails as above    write dropped, counter unchanged, SLVERR on B
 Line failing its check during re-encryption, or whose  rewritten as 64 zero ciphertext bytes with an
 recorded key ID is no longer in GCM mode               all-zero tag, so it keeps failing until it is
@@ -533,9 +549,15 @@ metadata line belongs to no key ID, and one walk can serve requests of
 several. A MAC line that holds only some valid slots
 is written to DRAM with strobes on those slots' bytes only.
 A data line's read that returns both controller poison and an error response
-is logged once, as DATA_POISON. A line rewritten after a failed re-encryption keeps the key ID recorded in its
-MAC slot. A DRAM write error may come back after the burst's B, which is then
-OKAY, or before it, which makes it SLVERR.
+is logged once, as DATA_POISON. A DRAM write error may come back after the
+burst's B, which is then OKAY, or before it, which makes it SLVERR.
+
+A line rewritten after a failed re-encryption keeps the key ID recorded in its
+MAC slot, or gets key ID 0 if its MAC line came back poisoned (that poison is
+logged once, as META_POISON). A reserved bit set in a slot fails the line with
+REKEY_TAG. A line whose key ID is no longer in GCM mode is logged REKEY_KEY
+whatever its fetch returned. The entries of one re-encryption reach the log in
+line order, and its DRAM_WRERR entries come last.
 
 Error log classes
 ~~~~~~~~~~~~~~~~~
@@ -624,7 +646,8 @@ its tracker entry (for a posted write, its write slot) until its entry has
 been passed on. A burst of failures can slow the acceptance of new requests,
 but every failure ends either in the queue or in the lost count. Three units
 log, each at most one entry per cycle: the slave port, the tracker and the
-metadata cache with its walks. Entries of one cycle go into the queue in that
+metadata side (the metadata cache with its walks, and the re-encryption,
+which gives way to the walks). Entries of one cycle go into the queue in that
 order. An entry that finds the queue full is lost, counted in SME_LOG_STATUS
 and flagged by LOG_OVERFLOW, without setting LOG. A pop in the same cycle does
 not make room for it. A lost entry still locks integrity mode down if its

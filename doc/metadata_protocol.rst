@@ -94,16 +94,19 @@ Re-encryption
 
 15. The write that finds its minor at 63 pins its counter line's way and is
     queued at ``sme_rekey``. The pin stops the line from being evicted until the
-    page is released.
-16. When ``sme_rekey`` takes the page, the tracker holds every request on it
+    page is released, so every counter access of the re-encryption hits.
+16. From the clock the page is queued, the tracker holds every request on it
     that has neither sent its DRAM access nor taken a counter. A request that
     has done either finishes first. A write that took its minor finishes its tag
     update and its DRAM B, and a read whose fetch is out finishes its counter
-    lookup and its check. Then the page is handed over.
-17. ``sme_rekey`` re-encrypts the page line by line under major + 1, writes the
-    new tags through bank M, then writes the counter line (new major, zero
-    minors) and releases the page. The overflowing writes finish at the release,
-    and held requests start again under the new counters.
+    lookup and its check. When ``sme_rekey`` takes the page, it waits until
+    the tracker reports that nothing started on the page is left.
+17. ``sme_rekey`` re-encrypts every line but the overflowing one under major +
+    1, writes the new tags through bank M, then rolls the counter line (new
+    major, zero minors), waits for the B of every line it wrote and releases
+    the page. Held requests then start again under the new counters. The
+    overflowing write reads its counter without an increment, so it takes
+    minor 0 and writes its own line and tag.
 
 For example, take a page whose line 5 sits at minor 7 and whose line 6 sits at
 minor 63. A write to line 5 takes minor 8 and enters the cipher, and on the
@@ -312,6 +315,9 @@ The models leave these out:
 * AXI response order per ID (a read counts as finished at its check),
 * more than one integrity key ID, and re-encryption under the key ID recorded
   in each MAC slot,
+* the hold from the clock a page is queued (the models hold from the clock
+  ``sme_rekey`` takes it, which is later), and the overflowing write taking
+  minor 0 after the release instead of inside the re-encryption,
 * deeper trees, more sets, several eviction walks, and more than one page
   waiting for re-encryption,
 * reset in mid-operation,

@@ -108,6 +108,9 @@ Test                       What it checks
 ``d_gcm_key_update``       COMMIT and ZEROIZE of a GCM key ID with its reads pending
 ``d_gcm_hammer``           130 writes to one line: two re-encryptions of its page, neighbours
                            of another key ID keep their data
+``r_reenc_owners``         One page with lines of three key IDs, one of them zeroized and one
+                           line tampered, overflowed while reads of the page run: REKEY_TAG
+                           and REKEY_KEY logged, every line reads back as the model predicts
 ``d_gcm_perf``             Sequential 4 KiB reads, writes and a 2:1 mix at 100 cycles of
                            latency, cold and warm, against 75 % of bypass; read latency with
                            a metadata hit against 8 cycles over bypass
@@ -119,9 +122,9 @@ page or subtree was not touched since the build). The error log entry of a
 metadata failure names the metadata line, with key ID 0.
 
 These tests run on the engine. ``d_gcm_build``, ``d_gcm_traffic``,
-``d_gcm_poison``, ``d_gcm_rmw_fail`` and ``d_gcm_key_update`` pass.
-``d_gcm_perf`` misses its cold-stream targets and ``d_gcm_hammer`` needs
-re-encryption, and both stand in ``dv/known_issues.txt``.
+``d_gcm_poison``, ``d_gcm_rmw_fail``, ``d_gcm_key_update``, ``d_gcm_hammer``
+and ``r_reenc_owners`` pass. ``d_gcm_perf`` misses its cold-stream targets
+and stands in ``dv/known_issues.txt``.
 
 Integrity tests with the bus attacker
 -------------------------------------
@@ -198,7 +201,7 @@ Test                                  Checks
 Tests still to write
 --------------------
 
-These cover parts that are not built yet. Each comes from a requirement, a
+These cover parts that are not built or not yet tested. Each comes from a requirement, a
 review finding (``design_review.rst``) or the metadata protocol model.
 
 * A monitor of the third invariant (every cached metadata line with a
@@ -211,7 +214,7 @@ review finding (``design_review.rst``) or the metadata protocol model.
 * Re-encryption: an overflow with other reads and writes of the page in
   flight; a same-ID read burst across the page while another write
   overflows; a counter-line miss overlapped with an overflow of its page;
-  two key IDs sharing a page; a partial write during an overflow; a write
+  a partial write during an overflow; a write
   that took its minor one clock before another line of its page overflows
   (it must finish first).
 * A line that failed its check during re-encryption, then a bus write of the

@@ -28,7 +28,7 @@ AES-256-XTS, or AES-256-GCM with 56-bit tags under an 8-ary replay tree.
                                          | counters and MAC  |             |
                                          | slots for sme_trk |             |
                                          +-------------------+             |
-  APB4 --> sme_csr --> irq                       sme_rekey (region build) -+
+  APB4 --> sme_csr --> irq                       sme_rekey (pages, build) -+
 ```
 
 ## Features
@@ -56,6 +56,10 @@ Working and tested at the top level:
   lines), 32 MSHRs, write-back buffer, MAC write-validate, and a tree walker
   with eight demand walks and one eviction walk under an on-chip top of 64
   versions. Metadata tags are checked and written under the internal key.
+- Page re-encryption on minor overflow: the page's requests that have not
+  started are held, every line is checked and re-encrypted under major + 1
+  with its own key ID, failed lines are rewritten as zeros with a zero tag and
+  logged, and the overflowing write takes minor 0 after the release.
 - Region build through `SME_REGION_CTRL.BUILD`: every counter line and tree
   node written with its tag, one line per clock, after the cache has been
   drained and dropped.
@@ -68,9 +72,7 @@ Working and tested at the top level:
   a 16-entry error log with three sources and the interrupt. The C header is
   `include/sme_regs.h`.
 
-Not built yet: page re-encryption on minor-counter overflow (the 64th write
-to one line since the build gets SLVERR instead), statistics, and the size
-range tests. The specification (`doc/interface.rst`) already defines them.
+Not built yet: statistics and the size range tests. The specification (`doc/interface.rst`) already defines them.
 
 ## Measured results
 
@@ -123,7 +125,6 @@ still run in `make test`, and their failures are reported but do not fail it.
   faults, all detected). Before the last walker fix the same seed detected
   89.9 %, because a failing walk also failed the verified levels above its
   failing line and walks anchored on them failed without a log entry.
-- Re-encryption is not built, so `d_gcm_hammer` fails.
 - Several directed integrity tests fail or were not run to the end:
   `e_evict_parent_poison_once`, `e_evict_parent_tamper_once`,
   `e_mac_partial_writeback` (runs into its cycle watchdog), `e_reset_mid_walk`, and
@@ -132,8 +133,7 @@ still run in `make test`, and their failures are reported but do not fail it.
   count through the AES scheduler's combinational ready and the line pick to
   the pad buffer address). The APB outputs, which were combinational from the
   port inputs, now come from flops. The AxREADY path from AxUSER is gone.
-- One eviction walk runs at a time, and the cache's pin inputs for
-  re-encryption are tied off.
+- One eviction walk runs at a time.
 - `make test` runs the first seed of each integrity test, the campaign's
   included (1,000 of its 20,000 faults), because each builds a 1 GiB region
   (300,000 cycles) and the simulation runs at about 1,500 cycles per second. `make long` runs
