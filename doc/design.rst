@@ -430,10 +430,10 @@ Statistics events reach the registers as one-clock pulses on ``sme_stat_if``.
 The slave port drives the lines it hands to the tracker (not those of refused
 bursts), with the mode of their burst, and the R and B handshakes that carry
 poison or SLVERR. Beats discarded after a WLAST disagreement still enter the
-tracker as dropped lines, so they count as write lines. The metadata cache
+tracker as dropped lines, but they are not counted. The metadata cache
 drives its lookup results, the demand walks it grants and the write-back
-buffer entries it sends to DRAM. The rekey unit will drive the end of each
-page re-encryption, and until then the top level ties that pulse to 0.
+buffer entries it sends to DRAM. The rekey unit drives the end of each page
+re-encryption.
 Failures per log class are counted from the three log sources ahead of the
 queue, so an entry that finds the queue full still counts.
 

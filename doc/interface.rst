@@ -667,7 +667,8 @@ stop a clear.
 
 A line is counted in the read and write counters when it enters the tracker,
 under the mode its key ID had when its burst was accepted. Lines of refused
-bursts are not counted there. A read-modify-write counts once, as a write
+bursts are not counted there, nor are the beats dropped from the first one
+that disagrees with WLAST to the end of the burst. A read-modify-write counts once, as a write
 line. SME_STAT_META_HIT and SME_STAT_META_MISS count the tracker's counter
 requests and MAC slot reads (not MAC slot writes), so their sum equals the
 number of those requests, while the split between them depends on timing.

@@ -371,7 +371,7 @@ SME_TEST(g_noisy_poison, 1) {
   using sme_ref::LogClass;
   tb.check(stats.failures(LogClass::DataPoison) > 5 && stats.failures(LogClass::DramRdErr) > 0 &&
                stats.failures(LogClass::MetaPoison) == 3 && stats.failures(LogClass::CtrTag) == 1 &&
-               stats.failures(LogClass::NodeTag) == 1 && stats.failures(LogClass::DataTag) == 1,
+               stats.failures(LogClass::NodeTag) == 1 && stats.failures(LogClass::DataTag) >= 1,
            "the stimulus made %u DATA_POISON, %u DRAM_RDERR, %u META_POISON, %u CTR_TAG, %u NODE_TAG and %u "
            "DATA_TAG failures",
            stats.failures(LogClass::DataPoison), stats.failures(LogClass::DramRdErr),

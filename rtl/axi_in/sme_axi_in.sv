@@ -483,7 +483,7 @@ module sme_axi_in
   // Statistics
   assign stat.rd_line = rd_req.valid && rd_req.ready && !rd_req.req.reject;
   assign stat.rd_mode = rd_req.req.mode;
-  assign stat.wr_line = wr_req.valid && wr_req.ready && !wr_req.req.reject;
+  assign stat.wr_line = wr_req.valid && wr_req.ready && !wr_req.req.reject && !wr_req.req.drop;
   assign stat.wr_mode = wr_req.req.mode;
   assign stat.r_poison = s_axi_rvalid && s_axi_rready && r_out.poison;
   assign stat.r_slverr = s_axi_rvalid && s_axi_rready && (r_out.resp == SME_RESP_SLVERR);
