@@ -259,6 +259,14 @@ free. Bank M picks the highest free MSHR outside that set, so the two banks
 never take the same one. Bank M runs P, L and D the same way and touches its
 data array only in D, so it needs no forwarding.
 
+A MAC write can wait in bank M's pending table (for a write-back entry, or for
+a victim's write-back room) after the tracker has counted it as taken and sent
+the line's data to DRAM. A read of that line can then arrive from the
+tracker, and the way, MSHR or DRAM copy it would find still holds the old
+tag. So bank M compares a read in L against the lines of the writes in its
+pending table, and D also checks the write that the previous decision parked.
+A read that matches waits in the table until that entry is gone.
+
 An increment that overflows changes nothing, so M clears the dirty bit that D
 set for it, unless the line was dirty before or a younger write or install
 of the same way is in R.

@@ -185,6 +185,7 @@ module sme_mcache
   logic                                                 m_pend_free;
   logic            [    SME_PEND_W-1:0]                 m_pend_free_slot;
   logic            [      SME_PEND-1:0]                 pm_valid;
+  logic            [         REQ_W-1:0]                 pm_held            [ SME_PEND];
   logic                                                 m_l_pend;
 
   // DRAM port
@@ -346,6 +347,8 @@ module sme_mcache
       .pend_pick_fail  (pm_pick_fail),
       .pend_pick_take  (pm_take),
       .pend_free_count (pm_free_count),
+      .pend_valid      (pm_valid),
+      .pend_held       (pm_held),
       .pend_new_slot   (pm_new),
       .pend_write      (mo_pend_write),
       .pend_write_slot (mo_pend_slot),
@@ -425,7 +428,11 @@ module sme_mcache
       .write_go   (c_pend_go),
       .free       (c_pend_free),
       .free_slot  (c_pend_free_slot),
-      .valid      (pc_valid)
+      .valid      (pc_valid),
+      // Only bank M looks for parked writes
+      /* verilator lint_off PINCONNECTEMPTY */
+      .held       ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   sme_mcache_pend #(
@@ -454,7 +461,8 @@ module sme_mcache
       .write_go   (m_pend_go),
       .free       (m_pend_free),
       .free_slot  (m_pend_free_slot),
-      .valid      (pm_valid)
+      .valid      (pm_valid),
+      .held       (pm_held)
   );
 
   sme_mcache_mshr u_mshr (

@@ -46,6 +46,8 @@ module sme_mcache_bankm
     input  logic                           pend_pick_fail,
     output logic                           pend_pick_take,
     input  logic          [  SME_PEND_W:0] pend_free_count,
+    input  logic          [  SME_PEND-1:0] pend_valid,
+    input  logic          [     REQ_W-1:0] pend_held      [SME_PEND],
     input  logic          [SME_PEND_W-1:0] pend_new_slot,
     output logic                           pend_write,
     output logic          [SME_PEND_W-1:0] pend_write_slot,
@@ -250,6 +252,25 @@ module sme_mcache_bankm
     end
   end
 
+  // MAC writes of the same data line parked in the pending table
+  logic [SME_PEND-1:0] l_held;
+  always_comb begin
+    for (int unsigned p = 0; p < SME_PEND; p++) begin
+      l_held[p] = pend_valid[p] && pend_held[p][REQ_W-1] &&
+          pend_held[p][REQ_W-2-:SME_LINE_W] == l_req.line;
+    end
+  end
+
+  logic                  d_held;
+  logic [SME_PEND_W-1:0] d_held_slot;
+  always_ff @(posedge clk) begin
+    d_held <= l_held != '0;
+    d_held_slot <= '0;
+    for (int p = SME_PEND - 1; p >= 0; p--) begin
+      if (l_held[p]) d_held_slot <= SME_PEND_W'(p);
+    end
+  end
+
   always_ff @(posedge clk) begin
     d_in <= l_in;
     d_req <= l_req;
@@ -301,6 +322,21 @@ module sme_mcache_bankm
   logic mshr_ok;
   assign mshr_ok = mshr_room && mshr_pick_valid;
 
+  // A write that the previous decision parked is not in the hits of L yet
+  logic                       parked_valid;
+  sme_line_t                  parked_line;
+  logic      [SME_PEND_W-1:0] parked_slot;
+  logic                       held;
+  logic      [SME_PEND_W-1:0] held_slot;
+  always_comb begin
+    held = d_held && pend_valid[d_held_slot];
+    held_slot = d_held_slot;
+    if (parked_valid && parked_line == d_req.line) begin
+      held = 1'b1;
+      held_slot = parked_slot;
+    end
+  end
+
   logic      [SME_MAC_SLOT_W-1:0] value;
   op_e                            op;
   logic                           rd;
@@ -350,7 +386,13 @@ module sme_mcache_bankm
             pend_write = 1'b1;
             pend_write_go = 1'b1;
           end else if (!d_req.write) begin
-            if (d_way_hit && tag_mask[set][d_way][slot]) begin
+            if (held) begin
+              // The parked write holds this slot's newest tag, which no way, MSHR or
+              // fill has yet, so the read waits until that write has left the table
+              pend_write = 1'b1;
+              pend_write_kind = SME_WAIT_PEND;
+              pend_write_idx = sme_mshr_idx_t'(held_slot);
+            end else if (d_way_hit && tag_mask[set][d_way][slot]) begin
               op = OP_RSP;
               rd = 1'b1;
               pend_free = d_pend;
@@ -460,20 +502,24 @@ module sme_mcache_bankm
   assign wb_alloc_line = vic_line;
   assign wb_alloc_mask = tag_mask[set][vic];
 
-  // Moved lines for the next decision
+  // Moved lines and parked writes for the next decision
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       moved_valid  <= 1'b0;
       moved_victim <= 1'b0;
+      parked_valid <= 1'b0;
     end else begin
       moved_valid  <= alloc || way_new || release_mshr;
       moved_victim <= way_new && tag_mask[set][vic] != '0;
+      parked_valid <= pend_write && d_in == IN_REQ && d_req.write;
     end
   end
 
   always_ff @(posedge clk) begin
     moved_line  <= d_line;
     victim_line <= vic_line;
+    parked_line <= d_req.line;
+    parked_slot <= pend_write_slot;
   end
 
   // Data array, every access in D

@@ -37,7 +37,8 @@ module sme_mcache_pend
     input logic                           free,
     input logic          [SME_PEND_W-1:0] free_slot,
 
-    output logic [SME_PEND-1:0] valid
+    output logic [SME_PEND-1:0] valid,
+    output logic [   REQ_W-1:0] held [SME_PEND]
 );
 
   logic          [SME_PEND-1:0] busy;
@@ -71,6 +72,7 @@ module sme_mcache_pend
   end
 
   assign pick_req  = req[pick];
+  assign held      = req;
   assign pick_fail = fail[pick];
 
   always_ff @(posedge clk) begin
@@ -89,6 +91,9 @@ module sme_mcache_pend
             end
             SME_WAIT_WB: begin
               if (wb_free[SME_WB_W'(idx[p])]) go[p] <= 1'b1;
+            end
+            SME_WAIT_PEND: begin
+              if (!valid[SME_PEND_W'(idx[p])]) go[p] <= 1'b1;
             end
             default: begin
               if (progress) go[p] <= 1'b1;

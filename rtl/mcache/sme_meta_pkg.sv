@@ -65,7 +65,8 @@ package sme_meta_pkg;
   typedef enum logic [1:0] {
     SME_WAIT_MSHR  = 2'd0,
     SME_WAIT_WB    = 2'd1,
-    SME_WAIT_RETRY = 2'd2
+    SME_WAIT_RETRY = 2'd2,
+    SME_WAIT_PEND  = 2'd3
   } sme_wait_e;
 
   // Region geometry, registered from the configuration
