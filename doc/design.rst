@@ -97,10 +97,11 @@ for its result, because the cipher never stalls. A partial XTS write reads,
 decrypts, merges and re-encrypts inside its entry.
 
 A GCM line asks the metadata cache for its counter in the cycle it may go,
-and a read sends its DRAM fetch in the same cycle. The counter response fixes
-the IV, and from it we ask for the MAC slot (reads only), the four pads
-(E(K, IV || 2) to E(K, IV || 5)) on the data group and the tag mask
-E(K, IV || 1) on the mask lane. Pads are parked in the pad and tweak buffer,
+and a read sends its DRAM fetch and its MAC slot request in the same cycle, so
+a cold read overlaps both metadata misses with the fetch. The counter response
+fixes the IV, and from it we ask for the four pads (E(K, IV || 2) to
+E(K, IV || 5)) on the data group and the tag mask E(K, IV || 1) on the mask
+lane. Pads are parked in the pad and tweak buffer,
 masks and slots in two small RAMs beside it. Tweaks and pads share the
 buffer's write port, so the tracker never offers both to the lanes in one
 cycle. A line is settled once all of these are back, which normally happens
@@ -115,8 +116,9 @@ sits there. A line that is not settled, or that arrives with a controller
 error, lands as a parked ciphertext and takes the check later from the
 buffer. A hash result must not meet an XTS decryption at the buffer's write
 port, so a hash is not started in the cycle that falls 12 cycles after an XTS
-decryption grant. A counter of zero needs no slot and reads as zeros; its
-DRAM fetch still completes before the entry can be reused.
+decryption grant. A counter of zero needs no slot and reads as zeros, and a
+failed slot answer does not fail it. Its DRAM fetch and slot answer still
+complete before the entry can be reused.
 
 A full GCM write takes its minor with an incrementing counter request,
 then its pads and mask, and is picked for the XOR only when the DRAM write

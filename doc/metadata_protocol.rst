@@ -46,14 +46,18 @@ Requests
    DRAM B. Same-line requests therefore finish in acceptance order.
 7. A write takes its minor in one bank C pipeline pass (see below). Its IV is
    fixed at that moment, before the cipher runs.
-8. A read sends its DRAM fetch as soon as its line may go, in parallel with the
-   counter lookup. It takes its MAC slot after the counter, and a counter of
-   zero (major 0, minor 0) needs no MAC slot. By rule 6 every older write to
-   the line has handed its MAC write to bank M before the read starts, but that
-   write may still wait in bank M's pending table (for a write-back entry, or
-   for room for its victim). A slot read of the same data line then waits in
-   the table until the write has left it, because every copy it could find
-   still holds the old tag.
+8. A read sends its DRAM fetch, its counter lookup and its MAC slot read as
+   soon as its line may go, and the read half of a partial write does the same.
+   The slot is used only if the counter is nonzero. A counter of zero (major 0,
+   minor 0) reads as zeros with no tag check, and its slot answer is dropped,
+   even one that failed on a poisoned MAC fill, because the line needs no MAC.
+   We ask for both at once for throughput: a cold read then waits for one
+   metadata round trip instead of a counter miss followed by a MAC miss. By
+   rule 6 every older write to the line has handed its MAC write to bank M
+   before the read starts, but that write may still wait in bank M's pending
+   table (for a write-back entry, or for room for its victim). A slot read of
+   the same data line then waits in the table until the write has left it,
+   because every copy it could find still holds the old tag.
 9. MAC lines are write-validate. A read that needs a slot missing from a partly
    valid line moves the whole line into an MSHR for the fill, which keeps rule
    1. The fill is merged under the valid mask, and a partly valid line is

@@ -106,18 +106,21 @@ module sme_trk_chk
   assign dram_b_slot   = PWT_W'(dram.b_idx);
   assign held_count    = $countones(log_rd_held);
 
-  // What the metadata and hash ports said about each GCM entry since its counter request
+  // What the metadata and hash ports said about each GCM entry since its counter and
+  // slot requests, which may be answered in either order
   localparam int unsigned IV_WINDOW = 64;
 
   logic [NUM_TRK-1:0] chk_inc_q;
   logic [NUM_TRK-1:0] chk_zero_q;
   logic [NUM_TRK-1:0] chk_tag_q;
   logic [NUM_TRK-1:0] chk_slot_q;
-  logic [NUM_TRK-1:0] chk_meta_ok_q;
+  logic [NUM_TRK-1:0] chk_ctr_ok_q;
+  logic [NUM_TRK-1:0] chk_mac_ok_q;
   logic [NUM_TRK-1:0][SME_MAJOR_W-1:0] chk_major_q;
   logic [NUM_TRK-1:0][SME_MINOR_W-1:0] chk_minor_q;
   logic [IDX_W-1:0] ctr_req_entry;
   logic [IDX_W-1:0] ctr_rsp_entry;
+  logic [IDX_W-1:0] mac_req_entry;
   logic [IDX_W-1:0] mac_rsp_entry;
   logic [IDX_W-1:0] gh_rsp_entry;
 
@@ -135,37 +138,40 @@ module sme_trk_chk
 
   assign ctr_req_entry = IDX_W'(meta.ctr_req_entry);
   assign ctr_rsp_entry = IDX_W'(meta.ctr_rsp_entry);
+  assign mac_req_entry = IDX_W'(meta.mac_req_entry);
   assign mac_rsp_entry = IDX_W'(meta.mac_rsp_entry);
   assign gh_rsp_entry  = IDX_W'(ghash_rd.rsp_entry);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      chk_inc_q     <= '0;
-      chk_zero_q    <= '0;
-      chk_tag_q     <= '0;
-      chk_slot_q    <= '0;
-      chk_meta_ok_q <= '0;
+      chk_inc_q    <= '0;
+      chk_zero_q   <= '0;
+      chk_tag_q    <= '0;
+      chk_slot_q   <= '0;
+      chk_ctr_ok_q <= '0;
+      chk_mac_ok_q <= '0;
     end else begin
       if (meta.ctr_req_valid && meta.ctr_req_ready) begin
-        chk_inc_q[ctr_req_entry]     <= meta.ctr_req_inc;
-        chk_zero_q[ctr_req_entry]    <= 1'b0;
-        chk_tag_q[ctr_req_entry]     <= 1'b0;
-        chk_slot_q[ctr_req_entry]    <= 1'b0;
-        chk_meta_ok_q[ctr_req_entry] <= 1'b0;
+        chk_inc_q[ctr_req_entry]    <= meta.ctr_req_inc;
+        chk_zero_q[ctr_req_entry]   <= 1'b0;
+        chk_tag_q[ctr_req_entry]    <= 1'b0;
+        chk_ctr_ok_q[ctr_req_entry] <= 1'b0;
+      end
+      if (meta.mac_req_valid && meta.mac_req_ready && !meta.mac_req_write) begin
+        chk_slot_q[mac_req_entry]   <= 1'b0;
+        chk_mac_ok_q[mac_req_entry] <= 1'b0;
       end
       if (meta.ctr_rsp_valid) begin
         chk_zero_q[ctr_rsp_entry] <= !meta.ctr_rsp_fail && (meta.ctr_rsp_major == '0) &&
             (meta.ctr_rsp_minor == '0) && !chk_inc_q[ctr_rsp_entry];
-        chk_meta_ok_q[ctr_rsp_entry] <= !meta.ctr_rsp_fail;
+        chk_ctr_ok_q[ctr_rsp_entry] <= !meta.ctr_rsp_fail;
         chk_major_q[ctr_rsp_entry] <= meta.ctr_rsp_major;
         chk_minor_q[ctr_rsp_entry] <= meta.ctr_rsp_minor;
       end
       if (meta.mac_rsp_valid) begin
         chk_slot_q[mac_rsp_entry] <= !meta.mac_rsp_slot[SME_MAC_RSVD_BIT] &&
             (meta.mac_rsp_slot[SME_MAC_KEYID_LSB+:SME_KEYID_W] == e_keyid[mac_rsp_entry]);
-        if (meta.mac_rsp_fail) begin
-          chk_meta_ok_q[mac_rsp_entry] <= 1'b0;
-        end
+        chk_mac_ok_q[mac_rsp_entry] <= !meta.mac_rsp_fail;
       end
       if (ghash_rd.rsp_valid) begin
         chk_tag_q[gh_rsp_entry] <= ghash_rd.rsp_match;
@@ -389,7 +395,8 @@ module sme_trk_chk
   a_gcm_rd_checked :
   assert property (rsp.r_valid && rsp.r_ready && (rsp.r_resp == SME_RESP_OKAY) && e_gcm[out_idx] |->
                    (chk_zero_q[out_idx] && (rsp.r_data == '0)) ||
-                   (chk_tag_q[out_idx] && chk_slot_q[out_idx] && chk_meta_ok_q[out_idx]));
+                   (chk_tag_q[out_idx] && chk_slot_q[out_idx] && chk_ctr_ok_q[out_idx] &&
+                    chk_mac_ok_q[out_idx]));
 
 
   // A failed line has at most one record waiting

@@ -1,9 +1,10 @@
 // Tracker to metadata cache: counters and MAC slots of integrity lines
 //
 // Requests carry the tracker entry, and every response names it again. Responses
-// are always accepted. A read asks for its counter first and for its MAC slot once
-// the counter is known and nonzero. A write takes its next minor with an increment
-// and later stores its tag and key ID with a MAC write, which has no response.
+// are always accepted. A read asks for its counter and its MAC slot together, and the
+// two answers may come in either order; the slot of a zero counter is dropped. A write
+// takes its next minor with an increment and later stores its tag and key ID with a
+// MAC write, which has no response.
 interface sme_meta_if #(
     parameter int unsigned ENTRY_W = 7
 );

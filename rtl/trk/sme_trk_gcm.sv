@@ -1,8 +1,9 @@
 // Integrity side of the tracker entries. A GCM line asks for its counter once it may
-// go, and the counter response starts its MAC slot read, its four counter-mode pads on
-// the data group and its tag mask on the mask lane, all with the IV fixed there. The
-// entry is settled once every one of these has come back. A write's tag goes to its
-// MAC slot here as well, and the DRAM write waits until the cache has taken it.
+// go, and a read asks for its MAC slot in the same pick. The counter response starts
+// its four counter-mode pads on the data group and its tag mask on the mask lane, all
+// with the IV fixed there. The entry is settled once every one of these has come back.
+// A write's tag goes to its MAC slot here as well, and the DRAM write waits until the
+// cache has taken it.
 module sme_trk_gcm
   import sme_pkg::*;
 #(
@@ -95,6 +96,8 @@ module sme_trk_gcm
   logic [NUM_TRK-1:0] pend_pad_q;
   logic [NUM_TRK-1:0] pend_mask_q;
   logic [NUM_TRK-1:0] drop_q;
+  logic [NUM_TRK-1:0] ctr_fail_q;
+  logic [NUM_TRK-1:0] mac_fail_q;
 
   // Counter requests
   logic ctr_take;
@@ -174,8 +177,9 @@ module sme_trk_gcm
       pend_pad_q  <= '0;
       pend_mask_q <= '0;
       drop_q      <= '0;
+      ctr_fail_q  <= '0;
+      mac_fail_q  <= '0;
       g_zero      <= '0;
-      g_mfail     <= '0;
       g_derr      <= '0;
       g_mac_done  <= '0;
     end else begin
@@ -186,21 +190,22 @@ module sme_trk_gcm
           got_q[i]      <= 1'b0;
           drop_q[i]     <= 1'b0;
           g_zero[i]     <= 1'b0;
-          g_mfail[i]    <= 1'b0;
+          ctr_fail_q[i] <= 1'b0;
+          mac_fail_q[i] <= 1'b0;
           g_derr[i]     <= 1'b0;
           g_mac_done[i] <= 1'b0;
         end else begin
           if (ctr_pick_onehot[i]) begin
             need_q[i]     <= 1'b0;
             pend_ctr_q[i] <= 1'b1;
+            pend_mac_q[i] <= !inc_q[i];
           end
           if (meta.ctr_rsp_valid && (rsp_idx == IDX_W'(i))) begin
             pend_ctr_q[i]  <= 1'b0;
             got_q[i]       <= !rsp_drop;
             drop_q[i]      <= rsp_drop;
             g_zero[i]      <= !inc_q[i] && rsp_zero;
-            g_mfail[i]     <= meta.ctr_rsp_fail;
-            pend_mac_q[i]  <= rsp_more && !inc_q[i];
+            ctr_fail_q[i]  <= meta.ctr_rsp_fail;
             pend_pad_q[i]  <= rsp_more;
             pend_mask_q[i] <= rsp_more;
           end
@@ -215,9 +220,7 @@ module sme_trk_gcm
           end
           if (meta.mac_rsp_valid && (mac_rsp_idx == IDX_W'(i))) begin
             pend_mac_q[i] <= 1'b0;
-            if (meta.mac_rsp_fail) begin
-              g_mfail[i] <= 1'b1;
-            end
+            mac_fail_q[i] <= meta.mac_rsp_fail;
           end
           if (mac_valid_q && mac_write_q && meta.mac_req_ready && (mac_idx_q == IDX_W'(i))) begin
             g_mac_done[i] <= 1'b1;
@@ -235,6 +238,9 @@ module sme_trk_gcm
 
   assign g_ready  = got_q & ~pend_mac_q & ~pend_pad_q & ~pend_mask_q;
   assign g_pend   = need_q | pend_ctr_q | pend_mac_q | pend_pad_q | pend_mask_q | drop_q;
+
+  // A zero counter needs no slot, so a failed MAC fill does not fail its line
+  assign g_mfail  = ctr_fail_q | (mac_fail_q & ~g_zero);
 
   // Counter requests
   assign ctr_take = !ctr_valid_q || meta.ctr_req_ready;
@@ -426,8 +432,10 @@ module sme_trk_gcm
       .rd_data(slot_rd_data)
   );
 
-  // MAC requests, slot writes first because a DRAM write waits on each
-  assign mrd_push = c1_valid && !c1_wr;
+  // MAC requests, slot writes first because a DRAM write waits on each. A read's slot
+  // request leaves with its counter request, so a cold read waits for one metadata miss
+  // instead of two in a row.
+  assign mrd_push = ctr_pick_valid && !inc_q[ctr_pick_idx];
 
   sme_trk_idxq #(
       .DEPTH     (NUM_TRK),
@@ -438,7 +446,7 @@ module sme_trk_gcm
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(mrd_push),
-      .push_idx  (c1_idx),
+      .push_idx  (ctr_pick_idx),
       .pop_count (mrd_pop),
       .head      (mrd_head),
       .count     (mrd_count)
