@@ -396,6 +396,9 @@ void integrity_traffic(IntegrityBench& bench, uint64_t first_page, int count) {
 // refused, and a bypass key ID programmed right after works on the former region
 void after_reset(Tb& tb) {
   Bench plain(tb);
+  // The new model starts at the reset, and DRAM keeps whatever the traffic before it left
+  for (auto& [line, data] : tb.dram.image())
+    if (line < kMetaBase || line >= kMetaBase + kProtSize / 4) plain.model.preload(line, data, tb.dram.poisoned(line));
   BurstPtr read = read_lines(tb, 0x30, kProtBase, 2, kGcmKey);
   BurstPtr write = write_lines(tb, 0x31, kProtBase + 0x1000, 2, kGcmKey);
   tb.release_reset();
