@@ -194,6 +194,7 @@ void evict_parent_fail(Tb& tb, bool tamper, int failures) {
     Line good = tb.dram.peek(parent);
     int eviction_fetches = 0;
     int failed_fetches = 0;
+    bool restored = false;
     tb.dram.on_read = [&](uint64_t addr, uint16_t id, uint8_t, bool) {
       if (addr != parent || ((id >> 7) & 3) != 2) return;
       eviction_fetches++;
@@ -203,6 +204,7 @@ void evict_parent_fail(Tb& tb, bool tamper, int failures) {
         if (failed_fetches == failures) {
           tb.dram.set_read_fault(parent, DramModel::READ_OK);
           tb.dram.poke(parent, good);
+          restored = true;
         }
       }
     };
@@ -214,8 +216,12 @@ void evict_parent_fail(Tb& tb, bool tamper, int failures) {
     bench.pressure.apply(tb, bench.poller, [&] { return eviction_fetches > failures || failed_fetches >= 2; });
     bench.settle_all();
     tb.dram.on_read = nullptr;
-    tb.dram.set_read_fault(parent, DramModel::READ_OK);
-    tb.dram.poke(parent, good);
+    // Once restored, the node may have been written back with a bumped version, and
+    // putting the old image back would replay it
+    if (!restored) {
+      tb.dram.set_read_fault(parent, DramModel::READ_OK);
+      tb.dram.poke(parent, good);
+    }
 
     std::vector<LogEntry> entries = bench.poller.take();
     std::vector<LineResult> results = bench.score->take();
