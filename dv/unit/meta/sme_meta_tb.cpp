@@ -341,7 +341,9 @@ class Bench {
       mac_hold_ = false;
       if (mac_req_.op == Op::MacWrite) {
         entries_[mac_entry_].busy = false;
-        busy_until_[mac_req_.addr] = cycle_ + 600;
+        // The data write's B can come a few clocks after the cache took its MAC write, and a
+        // read of the line may start right then
+        busy_until_[mac_req_.addr] = cycle_ + (rng_() % 2 ? 3 + rng_() % 16 : 600);
         progress_ = cycle_;
       }
     }
