@@ -37,8 +37,8 @@ covers it. Where the covering test does not exist yet, the row says so.
        slots, and a miss that finds its line in the write-back buffer waits
        for the DRAM B and fetches it.
      - Metadata unit testbench (partly valid lines evicted and refetched).
-       The top-level test ``e_mac_partial_writeback`` does not finish yet
-       (known issue).
+       The top-level test ``e_mac_partial_writeback`` is longer than its old
+       watchdog and has not yet run to the end (known issue).
    * - 3
      - A key ID changes mode while one of its bursts is half split, so the
        burst runs under two states.
@@ -76,8 +76,8 @@ covers it. Where the covering test does not exist yet, the row says so.
      - A dirty line is never dropped. Its eviction is retried once, and a
        second failure locks integrity mode down.
      - Metadata protocol model (``make model``). ``e_evict_parent_fail_twice``
-       passes. ``e_evict_parent_poison_once`` fails and
-       ``e_evict_parent_tamper_once`` has not run to the end (known issues).
+       passes, and so do ``e_evict_parent_poison_once`` and
+       ``e_evict_parent_tamper_once`` (seed 1).
    * - 8
      - One shared line buffer needs two writes and two reads per line, which
        caps XTS at 75 % and GCM at 50 %.

@@ -116,18 +116,18 @@ still run in `make test`, and their failures are reported but do not fail it.
 - `a_perf_bypass_lat100`: 96 read slots over a round trip of about 102
   cycles give 0.94 lines per clock at 100 cycles of latency. While a key ID
   is in GCM mode, 8 slots are kept for metadata and the figure is 0.86.
-- Cold GCM streams miss 75 %: a cold read holds its entry for a counter miss
-  and then a MAC miss, and cold writes wait for dirty counter-line evictions,
-  which run one eviction walk at a time.
+- Cold GCM streams miss 75 %: cold writes wait for dirty counter-line
+  evictions, which run one eviction walk at a time. A cold read now asks for
+  its counter and MAC slot together, and the cold figures were not measured
+  again after that change.
 - The fault campaign has run two seeds of twenty on the final design (2,000
   faults, all detected). Before the last walker fix the same seed detected
   89.9 %, because a failing walk also failed the verified levels above its
   failing line and walks anchored on them failed without a log entry.
 - Re-encryption is not built, so `d_gcm_hammer` fails.
-- Several directed integrity tests fail or were not run to the end:
-  `e_evict_parent_poison_once`, `e_evict_parent_tamper_once`,
-  `e_mac_partial_writeback` (runs into its cycle watchdog), `e_reset_mid_walk`, and
-  the two rebuild tests, whose test slip is fixed but not rerun.
+- Several directed integrity tests were not run to the end after their
+  test slips were fixed: `e_mac_partial_writeback` (longer than its old
+  watchdog), seed 2 of `e_reset_mid_walk`, and the two rebuild tests.
 - `make synth` fails its timing in `sme_trk` (-729 ps from the cipher queue
   count through the AES scheduler's combinational ready and the line pick to
   the pad buffer address). The APB outputs, which were combinational from the
