@@ -127,7 +127,7 @@ still run in `make test`, and their failures are reported but do not fail it.
 - Re-encryption is not built, so `d_gcm_hammer` fails.
 - Several directed integrity tests were not run to the end after their
   test slips were fixed: `e_mac_partial_writeback` (longer than its old
-  watchdog), seed 2 of `e_reset_mid_walk`, and the two rebuild tests.
+  watchdog) and the two rebuild tests.
 - `make synth` fails its timing in `sme_trk` (-729 ps from the cipher queue
   count through the AES scheduler's combinational ready and the line pick to
   the pad buffer address). The APB outputs, which were combinational from the
