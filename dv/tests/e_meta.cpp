@@ -138,6 +138,9 @@ SME_TEST(e_node_poison, 1, 2) {
 // needs another slot of it. The sibling must read its own data, sweeping the read across the eviction.
 SME_TEST(e_mac_partial_writeback, 1, 2) {
   IntegrityBench bench(tb);
+  // 24 rounds of two cold sweeps take about 85,000 cycles each, so the test runs to about
+  // 2.5 million cycles in all and needs a longer watchdog than the other tests here
+  tb.set_watchdog(tb.cycle() + 5000000);
   bench.pressure.setup(tb, bench.poller, 2048);
 
   for (int round = 0; round < 24; round++) {
@@ -194,6 +197,7 @@ void evict_parent_fail(Tb& tb, bool tamper, int failures) {
     Line good = tb.dram.peek(parent);
     int eviction_fetches = 0;
     int failed_fetches = 0;
+    bool restored = false;
     tb.dram.on_read = [&](uint64_t addr, uint16_t id, uint8_t, bool) {
       if (addr != parent || ((id >> 7) & 3) != 2) return;
       eviction_fetches++;
@@ -203,6 +207,7 @@ void evict_parent_fail(Tb& tb, bool tamper, int failures) {
         if (failed_fetches == failures) {
           tb.dram.set_read_fault(parent, DramModel::READ_OK);
           tb.dram.poke(parent, good);
+          restored = true;
         }
       }
     };
@@ -214,8 +219,12 @@ void evict_parent_fail(Tb& tb, bool tamper, int failures) {
     bench.pressure.apply(tb, bench.poller, [&] { return eviction_fetches > failures || failed_fetches >= 2; });
     bench.settle_all();
     tb.dram.on_read = nullptr;
-    tb.dram.set_read_fault(parent, DramModel::READ_OK);
-    tb.dram.poke(parent, good);
+    // Once restored, the node may have been written back with a bumped version, and
+    // putting the old image back would replay it
+    if (!restored) {
+      tb.dram.set_read_fault(parent, DramModel::READ_OK);
+      tb.dram.poke(parent, good);
+    }
 
     std::vector<LogEntry> entries = bench.poller.take();
     std::vector<LineResult> results = bench.score->take();
@@ -396,6 +405,9 @@ void integrity_traffic(IntegrityBench& bench, uint64_t first_page, int count) {
 // refused, and a bypass key ID programmed right after works on the former region
 void after_reset(Tb& tb) {
   Bench plain(tb);
+  // The new model starts at the reset, and DRAM keeps whatever the traffic before it left
+  for (auto& [line, data] : tb.dram.image())
+    if (line < kMetaBase || line >= kMetaBase + kProtSize / 4) plain.model.preload(line, data, tb.dram.poisoned(line));
   BurstPtr read = read_lines(tb, 0x30, kProtBase, 2, kGcmKey);
   BurstPtr write = write_lines(tb, 0x31, kProtBase + 0x1000, 2, kGcmKey);
   tb.release_reset();
