@@ -121,9 +121,7 @@
 #define SME_STAT_CTRL_CLEAR_SHIFT 0u
 #define SME_STAT_CTRL_CLEAR_MASK 0x00000001u
 
-/* Statistics counters are 32 bits wide and wrap */
-#define SME_STAT_COUNT_SHIFT 0u
-#define SME_STAT_COUNT_MASK 0xFFFFFFFFu
+/* Statistics counters use the whole 32-bit register and wrap */
 
 /* Error log */
 #define SME_LOG_DEPTH 16u

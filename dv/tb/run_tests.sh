@@ -107,6 +107,8 @@ else
   done
 fi
 
+export SME_REGS_HEADER=$root/include/sme_regs.h
+
 run_one() {
   local name=$1 seed=$2
   local log=$build/logs/${name}_${seed}.log

@@ -145,7 +145,10 @@ struct Define {
   bool plain = false;  // a plain integer literal
 };
 
+// The compiler cache may turn __FILE__ into a path relative to the build folder, so the runner
+// names the header
 std::string header_path() {
+  if (const char* path = std::getenv("SME_REGS_HEADER")) return path;
   std::string source = __FILE__;
   return source.substr(0, source.rfind('/') + 1) + "../../include/sme_regs.h";
 }
