@@ -46,6 +46,7 @@ build_one() {
     "$root/rtl/if/sme_ghash_if.sv" \
     "$root/rtl/if/sme_hpow_if.sv" \
     "$root/rtl/if/sme_log_if.sv" \
+    "$root/rtl/if/sme_stat_if.sv" \
     "$root/rtl/common/sme_ram_1r1w.sv" \
     "$root/rtl/common/sme_fifo.sv" \
     "$root/rtl/mcache/sme_mcache_lines.sv" \

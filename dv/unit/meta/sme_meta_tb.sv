@@ -99,6 +99,7 @@ module sme_meta_tb
   sme_ghash_if ghash_busy_bus[3] ();
   sme_hpow_if hpow_bus ();
   sme_log_if log_bus ();
+  sme_stat_if stat_bus ();
 
   always_comb begin
     cfg_bus.cfg = '0;
@@ -205,6 +206,7 @@ module sme_meta_tb
       .inval      (inval_bus),
       .dram       (dram_bus[0]),
       .walk       (walk_bus),
+      .stat       (stat_bus),
       .pin_enable (1'b0),
       .unpin_valid(1'b0),
       .unpin_line ('0)
