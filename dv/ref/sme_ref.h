@@ -575,6 +575,7 @@ class Model {
     Line plain{};
   };
   Rekeyed rekey_outcome(uint64_t line_addr, const FloatLine& line) const;
+  static LogClass fetch_fail(ReadFault fault);
   void float_ahead(uint64_t line_addr, FloatLine& line);
   void settle_line(uint64_t line_addr, size_t ahead);
   bool start_build();

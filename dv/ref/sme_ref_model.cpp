@@ -688,11 +688,13 @@ void Model::rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, 
       bool own = slot.keyid == keyid;
       KeyEntry owner = own ? key : keys_.entry(slot.keyid);
       line.base_key = owner.data;
+      ReadFault fault = read_fault(addr, line.base);
       if (owner.mode != Mode::Gcm)
         line.base_fail = LogClass::RekeyKey;
-      else if (read_fault(addr, line.base) != ReadFault::None ||
-               gcm_open(region, addr, slot.keyid, owner.data, counter, slot, line.base.data, line.base_plain) !=
-                   LogClass::None)
+      else if (fault != ReadFault::None)
+        line.base_fail = fetch_fail(fault);
+      else if (gcm_open(region, addr, slot.keyid, owner.data, counter, slot, line.base.data, line.base_plain) !=
+               LogClass::None)
         line.base_fail = LogClass::RekeyTag;
     }
     floating_[addr] = line;
@@ -762,6 +764,13 @@ bool Model::settle_data_write(uint64_t line_addr, const Line& cipher) {
   return true;
 }
 
+// A poisoned or failed fetch is logged with the class a read would get, not REKEY_TAG
+LogClass Model::fetch_fail(ReadFault fault) {
+  if (fault == ReadFault::Poison) return LogClass::DataPoison;
+  if (fault == ReadFault::Error) return LogClass::DramRdErr;
+  return LogClass::None;
+}
+
 Model::Rekeyed Model::rekey_outcome(uint64_t line_addr, const FloatLine& line) const {
   Rekeyed out;
   GcmState::Counter zero{line.new_major, 0};
@@ -775,8 +784,9 @@ Model::Rekeyed Model::rekey_outcome(uint64_t line_addr, const FloatLine& line) c
     out.keyid = write.keyid;
     out.key = write.key;
     out.plain = write.plain;
-    bool fault = read_faults_.count(line_addr) || (write.poison && stored_poison_fails_);
-    out.fail = fault ? LogClass::RekeyTag : LogClass::None;
+    DramLine written;
+    written.poison = write.poison;
+    out.fail = fetch_fail(read_fault(line_addr, written));
   }
   if (out.fail == LogClass::None) {
     out.line = seal_line(line_addr, out.keyid, out.key, zero, out.plain, false);

@@ -896,9 +896,10 @@ void test_model_rekey(std::mt19937_64& rng) {
     model.dram_quiet();
     bool logged = false;
     for (auto& entry : model.log_expected())
-      logged |= entry.log_class == LogClass::RekeyTag && entry.addr == line + 128 && entry.keyid == 8;
-    expect(logged && model.apb_read(reg::stat_err(LogClass::RekeyTag)).rdata == 1,
-           "a read error during re-encryption is REKEY_TAG, counted in SME_STAT_ERR_9");
+      logged |= entry.log_class == LogClass::DramRdErr && entry.addr == line + 128 && entry.keyid == 8;
+    expect(logged && model.apb_read(reg::stat_err(LogClass::DramRdErr)).rdata == 1 &&
+               model.apb_read(reg::stat_err(LogClass::RekeyTag)).rdata == 0,
+           "a read error during re-encryption is DRAM_RDERR, counted in SME_STAT_ERR_7");
     Model::DramLine failed = model.dram_line(line + 128);
     expect(failed.data == Line{} && failed.slot.tag == 0 && failed.slot.keyid == 8, "failed line: zeros, zero tag");
     expect(!model.apb_write(reg::kStatCtrl, 1, 0xF).slverr && model.apb_read(reg::kStatRekeys).rdata == 0 &&
