@@ -51,6 +51,34 @@ SME_TEST(r_reenc_owners, 1) {
   }
   tb.drain();
 
+  // The two REKEY_KEY lines and the REKEY_TAG line between them are logged in line order
+  tb.tick(100);
+  std::vector<sme_ref::Registers::LogEntry> seen;
+  uint32_t waiting = tb.apb_read(REG_LOG_STATUS).data & 0x1F;
+  for (uint32_t n = 0; n < waiting; ++n) {
+    uint32_t addr_lo = tb.apb_read(REG_LOG_ADDR_LO).data;
+    uint32_t addr_hi = tb.apb_read(REG_LOG_ADDR_HI).data;
+    uint32_t info = tb.apb_read(REG_LOG_INFO).data;
+    sme_ref::Registers::LogEntry entry;
+    entry.log_class = sme_ref::LogClass(info & 0xF);
+    entry.keyid = (info >> 8) & 0x7F;
+    entry.addr = uint64_t(addr_hi & 0xFF) << 32 | addr_lo;
+    seen.push_back(entry);
+    tb.apb_write(REG_LOG_POP, 1);
+  }
+  std::string errors = bench.model.compare_log(seen);
+  for (auto& entry : seen) bench.model.log_popped(entry);
+  tb.check(errors.empty(), "error log after the overflow: %s", errors.c_str());
+  std::vector<uint64_t> order;
+  for (auto& entry : seen) order.push_back(entry.addr);
+  std::vector<uint64_t> lines{page + 20 * 64, tampered, page + 50 * 64};
+  tb.check(order == lines, "re-encryption log holds %zu entries, not lines 20, 40 and 50 in that order%s",
+           order.size(),
+           order.size() == 3 ? strf(" (0x%010llx, 0x%010llx, 0x%010llx)", (unsigned long long)order[0],
+                                    (unsigned long long)order[1], (unsigned long long)order[2])
+                                   .c_str()
+                             : "");
+
   read_back(bench, owner);
   tb.cache.read(14, page + 60 * 64, 3, key_a);
   tb.drain();
