@@ -192,3 +192,59 @@ SME_TEST(f_rekey_ctr_miss, 1, 2) {
   check_stats(bench);
   finish(bench);
 }
+
+// Two lines of one page at minor 63 written back to back with the controller's write channels
+// stalled. The page is re-encrypted once and the second line's write then takes minor 1. Two
+// other lines come back from the re-encryption's fetch with poison and an error response.
+SME_TEST(f_rekey_double, 1, 2) {
+  RekeyBench bench(tb);
+  tb.set_watchdog(tb.cycle() + 4000000);
+  build_region(bench, tb.seed());
+  const uint8_t key = 27;
+  commit_gcm(bench, key, 270 + tb.seed());
+
+  uint64_t page_index = 1100 + tb.seed();
+  uint64_t page = page_addr(page_index);
+  uint64_t first = page + 9 * 64, second = page + 30 * 64;
+  uint64_t poisoned = page + 10 * 64, failed = page + 11 * 64;
+  fill_lines(tb, page, 16, key);
+  to_minor_63(tb, first, key, 1);
+  to_minor_63(tb, second, key, 0);
+  bench.score.set_read_fault(poisoned, sme_ref::ReadFault::Poison);
+  bench.score.set_read_fault(failed, sme_ref::ReadFault::Error);
+  uint32_t before = read_rekeys(bench);
+
+  tb.dram.config.aw_stall = 1.0;
+  tb.dram.config.w_stall = 1.0;
+  BurstPtr write_first = write_line(tb, 1, first, key);
+  BurstPtr write_second = write_line(tb, 2, second, key);
+  tb.run_until([&] { return write_first->w_cycles.size() == 1 && write_second->w_cycles.size() == 1; }, 2000,
+               "the W beats of both overflowing writes");
+  tb.tick(int(tb.rand(50, 200)));
+  tb.dram.config.aw_stall = 0.0;
+  tb.dram.config.w_stall = 0.0;
+  tb.drain();
+  tb.note("W beats at %llu and %llu, B at %llu and %llu", (unsigned long long)write_first->w_cycles[0],
+          (unsigned long long)write_second->w_cycles[0], (unsigned long long)write_first->b_cycle,
+          (unsigned long long)write_second->b_cycle);
+
+  uint32_t rekeys = read_rekeys(bench) - before;
+  tb.check(rekeys == 1, "SME_STAT_REKEYS rose by %u for two overflows of one page, expected 1", rekeys);
+  bench.score.check_log();
+  bench.score.set_read_fault(poisoned, sme_ref::ReadFault::None);
+  bench.score.set_read_fault(failed, sme_ref::ReadFault::None);
+
+  std::map<uint64_t, uint8_t> lines;
+  for (unsigned i = 0; i < 16; ++i)
+    if (page + i * 64 != poisoned && page + i * 64 != failed) lines[page + i * 64] = key;
+  lines[second] = key;
+  read_lines(tb, lines);
+  check_page_metadata(bench, key, page_index);
+  sme_ref::CounterLine counters = bench.model.gcm().counter_line(page_index);
+  tb.check(counters.minor[9] + counters.minor[30] == 1, "model minors %u and %u, expected 0 and 1 in W order",
+           counters.minor[9], counters.minor[30]);
+  bench.score.check_log();
+
+  check_stats(bench);
+  finish(bench);
+}
