@@ -500,6 +500,8 @@ class Model {
   // Directed metadata failure: the next accepted line of this address fails with this class,
   // logged at the metadata line (the test knows the engine must fetch it)
   void expect_meta_failure(uint64_t line_addr, LogClass log_class, uint64_t meta_line_addr);
+  // The next re-encryption that fetches this MAC line gets it poisoned
+  void expect_rekey_mac_poison(uint64_t mac_line_addr);
   // Changes a stored line behind the engine and keeps its counter and slot
   void tamper(uint64_t line_addr, const Line& data);
 
@@ -611,6 +613,7 @@ class Model {
   std::multiset<Registers::LogEntry> log_expected_;
   std::map<uint64_t, std::deque<DataWrite>> data_writes_;
   std::map<uint64_t, MetaFailure> meta_failures_;
+  std::set<uint64_t> rekey_mac_poison_;
   std::map<uint64_t, FloatLine> floating_;
   std::map<uint64_t, const WriteBurst*> holds_;  // page -> overflowing burst still without its B
   std::vector<std::pair<uint64_t, uint64_t>> meta_ranges_;  // carve-outs of the builds so far

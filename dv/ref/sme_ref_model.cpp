@@ -46,6 +46,7 @@ void Model::reset() {
   log_expected_.clear();
   data_writes_.clear();
   meta_failures_.clear();
+  rekey_mac_poison_.clear();
   floating_.clear();
   holds_.clear();
   for (auto& [line, history] : lines_) {
@@ -193,6 +194,10 @@ size_t Model::data_writes_owed() const {
 
 void Model::expect_meta_failure(uint64_t line_addr, LogClass log_class, uint64_t meta_line_addr) {
   meta_failures_[line_addr & ~uint64_t{63}] = MetaFailure{log_class, meta_line_addr & ~uint64_t{63}};
+}
+
+void Model::expect_rekey_mac_poison(uint64_t mac_line_addr) {
+  rekey_mac_poison_.insert(mac_line_addr & ~uint64_t{63});
 }
 
 Model::MetaFailure Model::take_meta_failure(uint64_t line_addr) {
@@ -647,6 +652,7 @@ void Model::rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, 
   // have taken their counters before the hand-over or be held until the release.
   uint64_t old_major = gcm_.counter(page_base).major;
   uint64_t new_major = old_major + 1;
+  std::set<uint64_t> poisoned_macs;
   for (unsigned i = 0; i < kPageLines; i++) {
     uint64_t addr = page_base + i * kLineBytes;
     if (addr == line_addr) continue;
@@ -679,7 +685,12 @@ void Model::rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, 
 
     // the base content, opened under the key ID in its slot
     GcmState::Counter counter{line.base.major, line.base.minor};
-    if (!line.base.gcm || counter.zero()) {
+    uint64_t mac_line = region.mac_line_addr(addr);
+    if (rekey_mac_poison_.count(mac_line)) {
+      line.base_fail = LogClass::MetaPoison;
+      line.base_keyid = 0;
+      poisoned_macs.insert(mac_line);
+    } else if (!line.base.gcm || counter.zero()) {
       line.base_keyid = keyid;
       line.base_key = key.data;
     } else {
@@ -698,6 +709,12 @@ void Model::rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, 
         line.base_fail = LogClass::RekeyTag;
     }
     floating_[addr] = line;
+  }
+
+  // A poisoned MAC line is logged once, and its lines take key ID 0 with no entry of their own
+  for (uint64_t mac_line : poisoned_macs) {
+    log(LogClass::MetaPoison, mac_line, 0);
+    rekey_mac_poison_.erase(mac_line);
   }
 
   gcm_.bump_major(page);
@@ -821,7 +838,8 @@ void Model::settle_line(uint64_t line_addr, size_t ahead) {
   GcmState::Counter counter{line.new_major, 0};
   Rekeyed rekeyed = rekey_outcome(line_addr, line);
   DramLine last = rekeyed.line;
-  if (rekeyed.fail != LogClass::None) log(rekeyed.fail, line_addr, rekeyed.keyid);
+  if (rekeyed.fail != LogClass::None && rekeyed.fail != LogClass::MetaPoison)
+    log(rekeyed.fail, line_addr, rekeyed.keyid);
   owe_data_write(line_addr, last.data, rekeyed.keyid, rekeyed.key, counter, rekeyed.fail == LogClass::None, false,
                  rekeyed.plain);
   data_writes_[line_addr].back().rekey = true;

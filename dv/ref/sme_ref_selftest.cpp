@@ -906,6 +906,30 @@ void test_model_rekey(std::mt19937_64& rng) {
                model.apb_read(reg::kStatCtrl).rdata == 0,
            "SME_STAT_CTRL clears every counter");
   }
+
+  // a poisoned MAC line during re-encryption
+  {
+    Model model = built_model({8});
+    const RegionMap region = model.regs().region();
+    uint64_t line = region.prot_base + 0xC000;
+    uint64_t mac_line = region.mac_line_addr(line + 64 * 8);
+    Model::DataWrite owed;
+    for (int i = 8; i < 16; i++) {
+      write_line(model, line + 64 * i, 8, random_line(rng));
+      while (model.take_data_write(line + 64 * i, owed)) {
+      }
+    }
+    model.expect_rekey_mac_poison(mac_line);
+    for (int k = 0; k < 64; k++) write_line(model, line, 8, random_line(rng));
+    model.dram_quiet();
+    std::vector<Registers::LogEntry> log = model.log_expected();
+    expect(log.size() == 1 && log[0].log_class == LogClass::MetaPoison && log[0].addr == mac_line && log[0].keyid == 0,
+           "a poisoned MAC line is logged once, as META_POISON with key ID 0");
+    Model::DramLine failed = model.dram_line(line + 64 * 9);
+    expect(failed.data == Line{} && failed.slot.tag == 0 && failed.slot.keyid == 0,
+           "its lines are rewritten as zeros with a zero tag under key ID 0");
+    expect(model.dram_line(line + 64 * 16).slot.keyid == 8, "lines of other MAC lines keep the writer's key ID");
+  }
 }
 
 // Region build through SME_REGION_CTRL.BUILD, the metadata map and the owed GCM writes
