@@ -494,6 +494,9 @@ class Model {
   // line had nothing unsettled or the data matches neither side; take_data_write then settles
   // the line in the order of the W beats.
   bool settle_data_write(uint64_t line_addr, const Line& cipher);
+  // For a failed match: which plaintext of the page, under which counter, the data decrypts to
+  bool floating(uint64_t line_addr) const { return floating_.count(line_addr) != 0; }
+  std::string explain_float_write(uint64_t line_addr, const Line& cipher) const;
   size_t lines_unsettled() const { return floating_.size(); }
   uint64_t rekeys() const { return stats_.rekeys(); }
 

@@ -781,6 +781,38 @@ bool Model::settle_data_write(uint64_t line_addr, const Line& cipher) {
   return true;
 }
 
+std::string Model::explain_float_write(uint64_t line_addr, const Line& cipher) const {
+  auto found = floating_.find(line_addr);
+  if (found == floating_.end()) return "line not under re-encryption";
+  const FloatLine& line = found->second;
+  uint32_t index = gcm_.region().line_index(line_addr);
+
+  // known plaintexts of the page
+  std::vector<std::pair<std::string, Line>> plains{{"zeros", Line{}}};
+  for (auto& [addr, other] : floating_) {
+    if (gcm_.region().line_index(addr) / kPageLines != index / kPageLines) continue;
+    plains.push_back({format("base of 0x%010llx", addr), other.base_plain});
+    for (size_t k = 0; k < other.writes.size(); k++)
+      plains.push_back({format("write %llu of 0x%010llx", uint64_t{k}, addr), other.writes[k].plain});
+  }
+
+  std::vector<Key> keys{line.base_key};
+  for (auto& write : line.writes) keys.push_back(write.key);
+  std::string text = format("base major %llu minor %llu, %llu writes, %llu ahead:", line.base.major,
+                            uint64_t{line.base.minor}, uint64_t{line.writes.size()}, uint64_t{line.ahead});
+  for (size_t k = 0; k < keys.size(); k++)
+    for (uint64_t major : {line.old_major, line.new_major})
+      for (unsigned minor = 0; minor < 64; minor++) {
+        Iv iv = gcm_data_iv(index, major, minor);
+        Line plain;
+        gcm_encrypt(keys[k], iv, nullptr, 0, &cipher, &plain);
+        for (auto& [name, candidate] : plains)
+          if (candidate == plain)
+            text += " [" + name + format(" under key %llu at major %llu minor %llu]", uint64_t{k}, major, uint64_t{minor});
+      }
+  return text;
+}
+
 // A poisoned or failed fetch is logged with the class a read would get, not REKEY_TAG
 LogClass Model::fetch_fail(ReadFault fault) {
   if (fault == ReadFault::Poison) return LogClass::DataPoison;

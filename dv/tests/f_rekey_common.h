@@ -22,7 +22,10 @@ struct RekeyBench : GcmBench {
     auto monitor_hook = tb.dram.on_write;
     tb.dram.on_write = [this, monitor_hook](uint64_t addr, uint16_t id, const Line& data, uint64_t strb, bool poison,
                                             uint8_t resp) {
-      if (model.gcm().region().in_region(addr)) model.settle_data_write(line_of(addr), data);
+      if (model.gcm().region().in_region(addr) && !model.settle_data_write(line_of(addr), data))
+        if (model.floating(line_of(addr)))
+          tb.note("DRAM write of 0x%010llx matches no side of its re-encryption: %s", (unsigned long long)addr,
+                  model.explain_float_write(line_of(addr), data).c_str());
       if (monitor_hook) monitor_hook(addr, id, data, strb, poison, resp);
     };
   }
