@@ -101,10 +101,21 @@ inline std::string page_metadata_mismatch(GcmBench& bench, uint64_t page_index) 
                   stored.minor[i], expected.minor[i]);
     sme_ref::MacSlot slot = sme_ref::get_mac_slot(bench.tb.dram.peek(region.mac_line_addr(line)), region.mac_slot(line));
     sme_ref::MacSlot want = bench.model.gcm().slot(line);
-    if (slot.tag != want.tag || slot.keyid != want.keyid || slot.reserved)
-      return strf("MAC slot of line 0x%010llx: tag 0x%014llx key ID %u reserved %d, expected tag 0x%014llx key ID %u",
+    if (slot.tag != want.tag || slot.keyid != want.keyid || slot.reserved) {
+      unsigned wrong = 0;
+      for (unsigned k = 0; k < 8; ++k) {
+        uint64_t other = region.mac_data_line(region.mac_line_addr(line), k);
+        sme_ref::MacSlot seen = sme_ref::get_mac_slot(bench.tb.dram.peek(region.mac_line_addr(line)), k);
+        sme_ref::MacSlot model_slot = bench.model.gcm().slot(other);
+        if (seen.tag != model_slot.tag || seen.keyid != model_slot.keyid || seen.reserved) ++wrong;
+      }
+      return strf("MAC slot of line 0x%010llx: tag 0x%014llx key ID %u reserved %d, expected tag 0x%014llx key ID %u "
+                  "(%u of 8 slots of MAC line 0x%010llx differ, its last DRAM write at cycle %llu)",
                   (unsigned long long)line, (unsigned long long)slot.tag, slot.keyid, slot.reserved,
-                  (unsigned long long)want.tag, want.keyid);
+                  (unsigned long long)want.tag, want.keyid, wrong,
+                  (unsigned long long)region.mac_line_addr(line),
+                  (unsigned long long)bench.tb.dram.last_write(region.mac_line_addr(line)));
+    }
   }
   return "";
 }
