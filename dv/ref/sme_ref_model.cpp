@@ -717,8 +717,10 @@ void Model::rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, 
     rekey_mac_poison_.erase(mac_line);
   }
 
+  // the overflowing write asks for its counter again after the release, without an increment
   gcm_.bump_major(page);
   stats_.rekey();
+  stats_.meta_lookup();
 
   // keep each line's version from before the re-encryption until the release
   if (!holds_.count(page))
