@@ -494,12 +494,17 @@ class Model {
   // line had nothing unsettled or the data matches neither side; take_data_write then settles
   // the line in the order of the W beats.
   bool settle_data_write(uint64_t line_addr, const Line& cipher);
+  // For a failed match: which plaintext of the page, under which counter, the data decrypts to
+  bool floating(uint64_t line_addr) const { return floating_.count(line_addr) != 0; }
+  std::string explain_float_write(uint64_t line_addr, const Line& cipher) const;
   size_t lines_unsettled() const { return floating_.size(); }
   uint64_t rekeys() const { return stats_.rekeys(); }
 
   // Directed metadata failure: the next accepted line of this address fails with this class,
   // logged at the metadata line (the test knows the engine must fetch it)
   void expect_meta_failure(uint64_t line_addr, LogClass log_class, uint64_t meta_line_addr);
+  // The next re-encryption that fetches this MAC line gets it poisoned
+  void expect_rekey_mac_poison(uint64_t mac_line_addr);
   // Changes a stored line behind the engine and keeps its counter and slot
   void tamper(uint64_t line_addr, const Line& data);
 
@@ -575,6 +580,7 @@ class Model {
     Line plain{};
   };
   Rekeyed rekey_outcome(uint64_t line_addr, const FloatLine& line) const;
+  static LogClass fetch_fail(ReadFault fault);
   void float_ahead(uint64_t line_addr, FloatLine& line);
   void settle_line(uint64_t line_addr, size_t ahead);
   bool start_build();
@@ -610,6 +616,7 @@ class Model {
   std::multiset<Registers::LogEntry> log_expected_;
   std::map<uint64_t, std::deque<DataWrite>> data_writes_;
   std::map<uint64_t, MetaFailure> meta_failures_;
+  std::set<uint64_t> rekey_mac_poison_;
   std::map<uint64_t, FloatLine> floating_;
   std::map<uint64_t, const WriteBurst*> holds_;  // page -> overflowing burst still without its B
   std::vector<std::pair<uint64_t, uint64_t>> meta_ranges_;  // carve-outs of the builds so far

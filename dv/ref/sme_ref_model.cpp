@@ -46,6 +46,7 @@ void Model::reset() {
   log_expected_.clear();
   data_writes_.clear();
   meta_failures_.clear();
+  rekey_mac_poison_.clear();
   floating_.clear();
   holds_.clear();
   for (auto& [line, history] : lines_) {
@@ -193,6 +194,10 @@ size_t Model::data_writes_owed() const {
 
 void Model::expect_meta_failure(uint64_t line_addr, LogClass log_class, uint64_t meta_line_addr) {
   meta_failures_[line_addr & ~uint64_t{63}] = MetaFailure{log_class, meta_line_addr & ~uint64_t{63}};
+}
+
+void Model::expect_rekey_mac_poison(uint64_t mac_line_addr) {
+  rekey_mac_poison_.insert(mac_line_addr & ~uint64_t{63});
 }
 
 Model::MetaFailure Model::take_meta_failure(uint64_t line_addr) {
@@ -647,6 +652,7 @@ void Model::rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, 
   // have taken their counters before the hand-over or be held until the release.
   uint64_t old_major = gcm_.counter(page_base).major;
   uint64_t new_major = old_major + 1;
+  std::set<uint64_t> poisoned_macs;
   for (unsigned i = 0; i < kPageLines; i++) {
     uint64_t addr = page_base + i * kLineBytes;
     if (addr == line_addr) continue;
@@ -679,7 +685,12 @@ void Model::rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, 
 
     // the base content, opened under the key ID in its slot
     GcmState::Counter counter{line.base.major, line.base.minor};
-    if (!line.base.gcm || counter.zero()) {
+    uint64_t mac_line = region.mac_line_addr(addr);
+    if (rekey_mac_poison_.count(mac_line)) {
+      line.base_fail = LogClass::MetaPoison;
+      line.base_keyid = 0;
+      poisoned_macs.insert(mac_line);
+    } else if (!line.base.gcm || counter.zero()) {
       line.base_keyid = keyid;
       line.base_key = key.data;
     } else {
@@ -688,18 +699,28 @@ void Model::rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, 
       bool own = slot.keyid == keyid;
       KeyEntry owner = own ? key : keys_.entry(slot.keyid);
       line.base_key = owner.data;
+      ReadFault fault = read_fault(addr, line.base);
       if (owner.mode != Mode::Gcm)
         line.base_fail = LogClass::RekeyKey;
-      else if (read_fault(addr, line.base) != ReadFault::None ||
-               gcm_open(region, addr, slot.keyid, owner.data, counter, slot, line.base.data, line.base_plain) !=
-                   LogClass::None)
+      else if (fault != ReadFault::None)
+        line.base_fail = fetch_fail(fault);
+      else if (gcm_open(region, addr, slot.keyid, owner.data, counter, slot, line.base.data, line.base_plain) !=
+               LogClass::None)
         line.base_fail = LogClass::RekeyTag;
     }
     floating_[addr] = line;
   }
 
+  // A poisoned MAC line is logged once, and its lines take key ID 0 with no entry of their own
+  for (uint64_t mac_line : poisoned_macs) {
+    log(LogClass::MetaPoison, mac_line, 0);
+    rekey_mac_poison_.erase(mac_line);
+  }
+
+  // the overflowing write asks for its counter again after the release, without an increment
   gcm_.bump_major(page);
   stats_.rekey();
+  stats_.meta_lookup();
 
   // keep each line's version from before the re-encryption until the release
   if (!holds_.count(page))
@@ -762,6 +783,45 @@ bool Model::settle_data_write(uint64_t line_addr, const Line& cipher) {
   return true;
 }
 
+std::string Model::explain_float_write(uint64_t line_addr, const Line& cipher) const {
+  auto found = floating_.find(line_addr);
+  if (found == floating_.end()) return "line not under re-encryption";
+  const FloatLine& line = found->second;
+  uint32_t index = gcm_.region().line_index(line_addr);
+
+  // known plaintexts of the page
+  std::vector<std::pair<std::string, Line>> plains{{"zeros", Line{}}};
+  for (auto& [addr, other] : floating_) {
+    if (gcm_.region().line_index(addr) / kPageLines != index / kPageLines) continue;
+    plains.push_back({format("base of 0x%010llx", addr), other.base_plain});
+    for (size_t k = 0; k < other.writes.size(); k++)
+      plains.push_back({format("write %llu of 0x%010llx", uint64_t{k}, addr), other.writes[k].plain});
+  }
+
+  std::vector<Key> keys{line.base_key};
+  for (auto& write : line.writes) keys.push_back(write.key);
+  std::string text = format("base major %llu minor %llu, %llu writes, %llu ahead:", line.base.major,
+                            uint64_t{line.base.minor}, uint64_t{line.writes.size()}, uint64_t{line.ahead});
+  for (size_t k = 0; k < keys.size(); k++)
+    for (uint64_t major : {line.old_major, line.new_major})
+      for (unsigned minor = 0; minor < 64; minor++) {
+        Iv iv = gcm_data_iv(index, major, minor);
+        Line plain;
+        gcm_encrypt(keys[k], iv, nullptr, 0, &cipher, &plain);
+        for (auto& [name, candidate] : plains)
+          if (candidate == plain)
+            text += " [" + name + format(" under key %llu at major %llu minor %llu]", uint64_t{k}, major, uint64_t{minor});
+      }
+  return text;
+}
+
+// A poisoned or failed fetch is logged with the class a read would get, not REKEY_TAG
+LogClass Model::fetch_fail(ReadFault fault) {
+  if (fault == ReadFault::Poison) return LogClass::DataPoison;
+  if (fault == ReadFault::Error) return LogClass::DramRdErr;
+  return LogClass::None;
+}
+
 Model::Rekeyed Model::rekey_outcome(uint64_t line_addr, const FloatLine& line) const {
   Rekeyed out;
   GcmState::Counter zero{line.new_major, 0};
@@ -775,8 +835,9 @@ Model::Rekeyed Model::rekey_outcome(uint64_t line_addr, const FloatLine& line) c
     out.keyid = write.keyid;
     out.key = write.key;
     out.plain = write.plain;
-    bool fault = read_faults_.count(line_addr) || (write.poison && stored_poison_fails_);
-    out.fail = fault ? LogClass::RekeyTag : LogClass::None;
+    DramLine written;
+    written.poison = write.poison;
+    out.fail = fetch_fail(read_fault(line_addr, written));
   }
   if (out.fail == LogClass::None) {
     out.line = seal_line(line_addr, out.keyid, out.key, zero, out.plain, false);
@@ -811,7 +872,8 @@ void Model::settle_line(uint64_t line_addr, size_t ahead) {
   GcmState::Counter counter{line.new_major, 0};
   Rekeyed rekeyed = rekey_outcome(line_addr, line);
   DramLine last = rekeyed.line;
-  if (rekeyed.fail != LogClass::None) log(rekeyed.fail, line_addr, rekeyed.keyid);
+  if (rekeyed.fail != LogClass::None && rekeyed.fail != LogClass::MetaPoison)
+    log(rekeyed.fail, line_addr, rekeyed.keyid);
   owe_data_write(line_addr, last.data, rekeyed.keyid, rekeyed.key, counter, rekeyed.fail == LogClass::None, false,
                  rekeyed.plain);
   data_writes_[line_addr].back().rekey = true;
