@@ -691,6 +691,8 @@ module sme_mcache
   // A tracker request hits when its first lookup answers it with the line. That answer
   // leaves bank C four clocks and bank M three clocks after the request is taken, so each
   // request's entry is delayed by as much and compared with the response of that clock.
+  // The top entry bit marks the rekey unit's requests (sme_mcache_port), which are not
+  // counted.
   localparam int unsigned CTR_FIRST_RSP = 4;
   localparam int unsigned MAC_FIRST_RSP = 3;
 
@@ -707,11 +709,13 @@ module sme_mcache
       mac_first_valid <= '0;
     end else begin
       ctr_first_valid <= {
-        ctr_first_valid[CTR_FIRST_RSP-2:0], meta.ctr_req_valid && meta.ctr_req_ready
+        ctr_first_valid[CTR_FIRST_RSP-2:0],
+        meta.ctr_req_valid && meta.ctr_req_ready && !meta.ctr_req_entry[ENTRY_W-1]
       };
       mac_first_valid <= {
         mac_first_valid[MAC_FIRST_RSP-2:0],
         meta.mac_req_valid && meta.mac_req_ready && !meta.mac_req_write
+            && !meta.mac_req_entry[ENTRY_W-1]
       };
     end
   end
