@@ -57,9 +57,12 @@ Working and tested at the top level:
   with eight demand walks and one eviction walk under an on-chip top of 64
   versions. Metadata tags are checked and written under the internal key.
 - Page re-encryption on minor overflow: the page's requests that have not
-  started are held, every line is checked and re-encrypted under major + 1
-  with its own key ID, failed lines are rewritten as zeros with a zero tag and
-  logged, and the overflowing write takes minor 0 after the release.
+  taken a counter are held, every other line is checked and re-encrypted
+  under major + 1 with the key ID in its slot, failed lines are rewritten as
+  zeros with a zero tag and logged, and the overflowing write then takes
+  minor 0. It runs at the top level (`d_gcm_hammer`, `f_rekey_inflight`,
+  `f_rekey_two_keys`, `f_rekey_reset`, `f_rekey_key_update` pass), but has
+  known faults (see below).
 - Region build through `SME_REGION_CTRL.BUILD`: every counter line and tree
   node written with its tag, one line per clock, after the cache has been
   drained and dropped.
@@ -88,7 +91,7 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | Bypass read stream, 60 cycles latency | 1 line per clock | 1.00 | `a_perf_bypass_lat60` |
 | Bypass read stream, 100 cycles latency | 1 line per clock | 0.94 (missed) | `a_perf_bypass_lat100` |
 | Bypass write stream, 60 and 100 cycles | 1 line per clock | 1.00 | `a_perf_bypass_lat60`, `_lat100` |
-| XTS random 2:1 read:write mix, % of bypass, latency 60 | at least 95 % | 96.8 % | `a_perf_xts_mix_lat60` |
+| XTS random 2:1 read:write mix, % of bypass, latency 60 | at least 95 % | 97.5 % | `a_perf_xts_mix_lat60` |
 | Same, random latency 60 to 100 with reordering | at least 95 % | 96.5 % | `a_perf_xts_mix_lat60_100` |
 | XTS read latency over bypass | at most 18 cycles | 16 | `a_perf_xts_latency` |
 | GCM read latency over bypass, metadata hit, latency 100 | at most 8 cycles | 4 | `d_gcm_perf` |
@@ -102,16 +105,27 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
 | Whole design before integrity mode, slow corner, 1667 ps | no negative slack | -729 ps in `sme_trk` (missed), before placement | `make synth` |
+| Re-encryption: hammer stream of writes to one line against a sequential write stream, latency 100 | none given | 0.020 against 0.674 lines per clock (3.0 %), 434 cycles of B gap at each overflow against 44 | `f_rekey_perf` |
 
-The cold-read and campaign figures are from the final design. The other GCM
-figures were taken before the last change to the tree walker and were not
-repeated after it. Only seeds 1 and 2 of the campaign's twenty have been run
-on the final design, so the 20,000-fault target (`make long`) is not yet
-shown. The synthesis figures come from a run on the design as it stood before
-the integrity units were wired in: 885,172 cells and 113,695 um² of logic plus
+The XTS mix figure was measured after the tracker change that keeps the AES
+and GHASH grants off its picks. The cold GCM figures were taken before a
+cold read sent its counter and MAC slot requests together and were not
+measured again. Only seeds 1 and 2 of the campaign's twenty have been run, so
+the 20,000-fault target (`make long`) is not yet shown.
+
+The synthesis figure comes from a run on the design as it stood before the
+integrity units were wired in: 885,172 cells and 113,695 um² of logic plus
 110 register-file macros (20,825 um²), of which `sme_aes` has 555,711 cells
-and `sme_trk` 272,955. Yosys took 80 minutes and 3.3 GB. The integrity units
-have not been synthesized yet.
+and `sme_trk` 272,955. Yosys took 80 minutes and 3.3 GB. A `make synth` of
+the whole integrated design was started on a machine shared with the test
+runs and stopped after three and a half hours in Yosys' second coarse
+synthesis step (ABC took about 55 minutes on `sme_mcache` alone), so there is
+no whole-design figure for it yet. Since then the tracker no longer lets the
+AES and GHASH grants reach its line picks. A synthesis of `sme_trk` on its
+own, outside the make targets, put its worst slack at -478 ps after that
+change (-443 ps before it, with the ports unconstrained), now on the pad
+buffer read address, which drives ten register-file macros through one
+unbuffered net before placement.
 
 ## Known issues
 
@@ -132,10 +146,21 @@ still run in `make test`, and their failures are reported but do not fail it.
 - Several directed integrity tests were not run to the end after their
   test slips were fixed: `e_mac_partial_writeback` (longer than its old
   watchdog) and the two rebuild tests.
-- `make synth` fails its timing in `sme_trk` (-729 ps from the cipher queue
-  count through the AES scheduler's combinational ready and the line pick to
-  the pad buffer address). The APB outputs, which were combinational from the
-  port inputs, now come from flops. The AxREADY path from AxUSER is gone.
+- Timing: the last whole-design `make synth` figure is -729 ps in `sme_trk`
+  on the design before integrity mode. The grant path behind it is gone, and
+  the tracker's next path (-478 ps in a run of `sme_trk` alone) is the fan-out
+  of the pad buffer read address to its macros, which needs a duplicated or
+  registered address. The integrated design has no whole-design figure yet.
+- Re-encryption has faults that its tests found. A MAC line rewritten by a
+  re-encryption can stay unwritten in DRAM after the cache has let it go
+  (`f_rekey_hammer_count`, `f_rekey_flipped`, `f_rekey_double`). A partial
+  write accepted just before another line of its page overflows, with the
+  counter line out of the cache, was written under the minor it already had,
+  so one (key, IV) pair was used twice (`f_rekey_ctr_miss`). A re-encryption
+  write under read backpressure carried data that matches no plaintext of the
+  line (`f_rekey_read_burst`). A poisoned MAC line during a re-encryption is
+  not analysed yet (`f_rekey_mac_poison`). Until these are fixed, integrity
+  mode must not be trusted with pages that overflow.
 - One eviction walk runs at a time.
 - `make test` runs the first seed of each integrity test, the campaign's
   included (1,000 of its 20,000 faults), because each builds a 1 GiB region
