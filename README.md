@@ -97,10 +97,10 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | GCM read latency over bypass, metadata hit, latency 100 | at most 8 cycles | 4 | `d_gcm_perf` |
 | GCM sequential 4 KiB reads, warm metadata, latency 100 | at least 75 % of bypass | 100 % | `d_gcm_perf` |
 | GCM sequential 4 KiB writes, warm | at least 75 % | 100 % | `d_gcm_perf` |
-| GCM sequential 2:1 mix, warm | at least 75 % | 95.2 % | `d_gcm_perf` |
-| GCM sequential reads, cold metadata | at least 75 % | 44.6 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, warm | at least 75 % | 96.5 % | `d_gcm_perf` |
+| GCM sequential reads, cold metadata | at least 75 % | 39.5 % (missed) | `d_gcm_perf` |
 | GCM sequential writes, cold | at least 75 % | 32.5 % (missed) | `d_gcm_perf` |
-| GCM sequential 2:1 mix, cold | at least 75 % | 47.0 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, cold | at least 75 % | 46.8 % (missed) | `d_gcm_perf` |
 | Fault campaign, seeds 1 and 2 of 20 (2,000 faults in six classes) | at least 99.99 % of 20,000 detected | 100 % of 2,000 (0 missed) | `e_attack_campaign` (`make long` for all seeds) |
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
@@ -108,9 +108,10 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | Re-encryption: hammer stream of writes to one line against a sequential write stream, latency 100 | none given | 0.020 against 0.674 lines per clock (3.0 %), 434 cycles of B gap at each overflow against 44 | `f_rekey_perf` |
 
 The XTS mix figure was measured after the tracker change that keeps the AES
-and GHASH grants off its picks. The cold GCM figures were taken before a
-cold read sent its counter and MAC slot requests together and were not
-measured again. Only seeds 1 and 2 of the campaign's twenty have been run, so
+and GHASH grants off its picks. The GCM figures are from the current design, in which a
+read sends its counter and MAC slot requests together. With the MAC slot
+request sent once the counter was known, cold reads reached 44.6 % and the
+warm mix 95.2 %. Only seeds 1 and 2 of the campaign's twenty have been run, so
 the 20,000-fault target (`make long`) is not yet shown.
 
 The synthesis figure comes from a run on the design as it stood before the
@@ -135,10 +136,11 @@ still run in `make test`, and their failures are reported but do not fail it.
 - `a_perf_bypass_lat100`: 96 read slots over a round trip of about 102
   cycles give 0.94 lines per clock at 100 cycles of latency. While a key ID
   is in GCM mode, 8 slots are kept for metadata and the figure is 0.86.
-- Cold GCM streams miss 75 %: cold writes wait for dirty counter-line
-  evictions, which run one eviction walk at a time. A cold read now asks for
-  its counter and MAC slot together, and the cold figures were not measured
-  again after that change.
+- Cold GCM streams miss 75 % (reads 39.5 %, writes 32.5 %, mix 46.8 %,
+  `d_gcm_perf`). Cold writes wait for dirty counter-line evictions, which run
+  one eviction walk at a time. Sending a read's MAC slot request with its
+  counter request, the second attempt at the read figure, lowered it from
+  44.6 % to 39.5 %.
 - The fault campaign has run two seeds of twenty on the final design (2,000
   faults, all detected). Before the last walker fix the same seed detected
   89.9 %, because a failing walk also failed the verified levels above its
