@@ -145,9 +145,9 @@ still run in `make test`, and their failures are reported but do not fail it.
   faults, all detected). Before the last walker fix the same seed detected
   89.9 %, because a failing walk also failed the verified levels above its
   failing line and walks anchored on them failed without a log entry.
-- Several directed integrity tests were not run to the end after their
-  test slips were fixed: `e_mac_partial_writeback` (longer than its old
-  watchdog) and the two rebuild tests.
+- `e_mac_partial_writeback` (longer than its old watchdog) and
+  `e_rebuild_dirty_cache` were not run to the end after their test slips were
+  fixed.
 - Timing: the last whole-design `make synth` figure is -729 ps in `sme_trk`
   on the design before integrity mode. The grant path behind it is gone, and
   the tracker's next path (-478 ps in a run of `sme_trk` alone) is the fan-out
