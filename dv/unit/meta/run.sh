@@ -72,7 +72,8 @@ build_one() {
     "$root/dv/ref/sme_ref_crypto.cpp" \
     "$root/dv/ref/sme_ref_layout.cpp" \
     "$root/dv/ref/sme_ref_state.cpp" \
-    "$root/dv/ref/sme_ref_model.cpp" >"$build/$name.build.log" 2>&1 ||
+    "$root/dv/ref/sme_ref_model.cpp" \
+    "$root/dv/ref/sme_ref_stats.cpp" >"$build/$name.build.log" 2>&1 ||
     { tail -30 "$build/$name.build.log"; echo "0 passed, 1 failed"; exit 1; }
 }
 
