@@ -372,7 +372,6 @@ void Model::accept_read(const AxReq& req) {
         stats_.meta_lookup();
       }
 
-
       // until the page is released, a read may still be served under the old counters
       bool held = state.mode == Mode::Gcm && gcm_.region().in_region(lines[i]) &&
                   holds_.count(gcm_.region().line_index(lines[i]) / kPageLines);

@@ -226,6 +226,17 @@ package sme_pkg;
     return SME_REGION_LOG2_MIN + int'(size_sel);
   endfunction
 
+  // GCM counter block IV || count in bus byte order
+  function automatic sme_block_t sme_ctr_block(logic [SME_IV_W-1:0] iv, logic [31:0] count);
+    logic [SME_BLOCK_W-1:0] value;
+    sme_block_t block;
+    value = {iv, count};
+    for (int unsigned k = 0; k < SME_BLOCK_W / 8; k++) begin
+      block[8*k+:8] = value[SME_BLOCK_W-8-8*k+:8];
+    end
+    return block;
+  endfunction
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

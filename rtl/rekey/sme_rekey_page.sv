@@ -88,17 +88,6 @@ module sme_rekey_page
     GRANT_NEW  = 2'd2
   } sme_grant_e;
 
-  // Counter block IV || count in bus byte order
-  function automatic sme_block_t ctr_block(logic [SME_IV_W-1:0] iv, logic [31:0] count);
-    logic [SME_BLOCK_W-1:0] value;
-    sme_block_t block;
-    value = {iv, count};
-    for (int unsigned k = 0; k < SME_BLOCK_W / 8; k++) begin
-      block[8*k+:8] = value[SME_BLOCK_W-8-8*k+:8];
-    end
-    return block;
-  endfunction
-
   sme_rekey_page_e                      state;
   logic            [        PAGE_W-1:0] page_q;
   logic            [    LINE_IDX_W-1:0] ovf_line_q;
@@ -531,17 +520,17 @@ module sme_rekey_page
     aes.req_data = '0;
     unique case (grant_q)
       GRANT_MASK: begin
-        aes.req_data[0+:SME_BLOCK_W] = ctr_block(info_iv_old_q, 32'd1);
-        aes.req_data[SME_BLOCK_W+:SME_BLOCK_W] = ctr_block(info_iv_new_q, 32'd1);
+        aes.req_data[0+:SME_BLOCK_W] = sme_ctr_block(info_iv_old_q, 32'd1);
+        aes.req_data[SME_BLOCK_W+:SME_BLOCK_W] = sme_ctr_block(info_iv_new_q, 32'd1);
       end
       GRANT_OLD: begin
         for (int unsigned k = 0; k < SME_LINE_BLOCKS; k++) begin
-          aes.req_data[k*SME_BLOCK_W+:SME_BLOCK_W] = ctr_block(info_iv_old_q, 32'(k + 2));
+          aes.req_data[k*SME_BLOCK_W+:SME_BLOCK_W] = sme_ctr_block(info_iv_old_q, 32'(k + 2));
         end
       end
       default: begin
         for (int unsigned k = 0; k < SME_LINE_BLOCKS; k++) begin
-          aes.req_data[k*SME_BLOCK_W+:SME_BLOCK_W] = ctr_block(info_iv_new_q, 32'(k + 2));
+          aes.req_data[k*SME_BLOCK_W+:SME_BLOCK_W] = sme_ctr_block(info_iv_new_q, 32'(k + 2));
         end
       end
     endcase

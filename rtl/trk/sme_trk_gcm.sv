@@ -82,17 +82,6 @@ module sme_trk_gcm
   localparam int unsigned TAG_W = aes_rd.TAG_W;
   localparam int unsigned META_ENTRY_W = meta.ENTRY_W;
 
-  // Counter block IV || count in bus byte order
-  function automatic sme_block_t ctr_block(logic [SME_IV_W-1:0] iv, logic [31:0] count);
-    logic [SME_BLOCK_W-1:0] value;
-    sme_block_t block;
-    value = {iv, count};
-    for (int unsigned k = 0; k < SME_BLOCK_W / 8; k++) begin
-      block[8*k+:8] = value[SME_BLOCK_W-8-8*k+:8];
-    end
-    return block;
-  endfunction
-
   // Per-entry flags
   logic [NUM_TRK-1:0] need_q;
   logic [NUM_TRK-1:0] inc_q;
@@ -404,10 +393,10 @@ module sme_trk_gcm
   assign pwr_pop = aes_wr.req_valid && aes_wr.req_ready;
 
   for (genvar k = 0; k < SME_LINE_BLOCKS; k++) begin : g_pad_block
-    assign aes_rd.req_data[k*SME_BLOCK_W+:SME_BLOCK_W] = ctr_block(
+    assign aes_rd.req_data[k*SME_BLOCK_W+:SME_BLOCK_W] = sme_ctr_block(
         prd_head[SME_IV_W-1:0], 32'(k + 2)
     );
-    assign aes_wr.req_data[k*SME_BLOCK_W+:SME_BLOCK_W] = ctr_block(
+    assign aes_wr.req_data[k*SME_BLOCK_W+:SME_BLOCK_W] = sme_ctr_block(
         pwr_head[SME_IV_W-1:0], 32'(k + 2)
     );
   end
@@ -417,7 +406,7 @@ module sme_trk_gcm
   assign aes_mask.req_keyid = msk_head[SME_IV_W+:SME_KEYID_W];
   assign aes_mask.req_internal = 1'b0;
   assign aes_mask.req_key_sel = SME_KSEL_ENC;
-  assign aes_mask.req_data = ctr_block(msk_head[SME_IV_W-1:0], 32'd1);
+  assign aes_mask.req_data = sme_ctr_block(msk_head[SME_IV_W-1:0], 32'd1);
   assign aes_mask.req_tag = TAG_W'(msk_head[PQ_W-1-:IDX_W]);
   assign msk_pop = aes_mask.req_valid && aes_mask.req_ready;
 
