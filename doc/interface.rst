@@ -672,6 +672,9 @@ that disagrees with WLAST to the end of the burst. A read-modify-write counts on
 line. SME_STAT_META_HIT and SME_STAT_META_MISS count the tracker's counter
 requests and MAC slot reads (not MAC slot writes), so their sum equals the
 number of those requests, while the split between them depends on timing.
+A GCM read line asks for its counter and its MAC slot together, a full-line
+GCM write asks for its counter once, and a partial GCM write asks for both in
+its read half and for its counter again once that half has passed.
 SME_STAT_WALKS and SME_STAT_EVICTIONS also depend on timing and on the
 cache's size. SME_STAT_REKEYS counts pages, one per minor overflow.
 SME_STAT_POISON and SME_STAT_SLVERR count responses at the slave port, beat

@@ -367,9 +367,10 @@ void Model::accept_read(const AxReq& req) {
       history.readers++;
       line.seq_at_accept = history.base_seq + history.versions.size() - 1;
       stats_.line(false, state.mode);
+      // a GCM read asks for its counter and its MAC slot together
       if (state.mode == Mode::Gcm) {
         line.meta = take_meta_failure(lines[i]);
-        stats_.meta_lookup();
+        stats_.meta_lookup(2);
       }
 
       // until the page is released, a read may still be served under the old counters
@@ -453,7 +454,6 @@ std::string Model::check_read_beat(uint16_t id, const Line& data, Resp resp, boo
   size_t first = line.seq_at_accept >= history.base_seq ? line.seq_at_accept - history.base_seq : 0;
   std::string expected;
   bool matched = unknown;
-  bool mac_read = false;
   LogClass matched_fail = LogClass::None;
   for (size_t v = first; v < history.versions.size() && !matched; v++) {
     LogClass fail;
@@ -463,7 +463,6 @@ std::string Model::check_read_beat(uint16_t id, const Line& data, Resp resp, boo
     if (resp == want_resp && poison == want_poison && data == plain) {
       matched = true;
       matched_fail = fail;
-      mac_read = history.versions[v].gcm && (history.versions[v].major != 0 || history.versions[v].minor != 0);
     } else if (expected.empty()) {
       expected = std::string(resp_name(want_resp)) + " poison " + (want_poison ? "1" : "0") + " data " + hex(plain);
     }
@@ -479,7 +478,6 @@ std::string Model::check_read_beat(uint16_t id, const Line& data, Resp resp, boo
            ", expected " + expected +
            (history.versions.size() > 1 ? " (or a later write)" : "");
   if (matched_fail != LogClass::None) log(matched_fail, line.line_addr, line.keyid);
-  if (line.state.mode == Mode::Gcm && !unknown && mac_read) stats_.meta_lookup();
   return "";
 }
 
@@ -532,14 +530,13 @@ void Model::apply_write_line(WriteBurst& burst, unsigned beat, const Line& data,
   // A GCM write asks for its counter once, and a partial one first looks up the old counter and
   // MAC slot for its read half
   if (burst.state.mode == Mode::Gcm) {
-    stats_.meta_lookup();
+    stats_.meta_lookup(partial ? 2 : 1);
     MetaFailure meta = take_meta_failure(line_addr);
     if (meta.log_class != LogClass::None) {
       burst.failed = true;
       log(meta.log_class, meta.meta_line_addr, 0);
       return;
     }
-    if (partial && old_line.gcm && (old_line.major != 0 || old_line.minor != 0)) stats_.meta_lookup();
   }
 
   // read half of a read-modify-write

@@ -1143,8 +1143,8 @@ void test_stats(std::mt19937_64& rng) {
   expect(stat(reg::kStatRdBypass) == 0 && stat(reg::kStatSlvErr) == 0 && stat(reg::stat_err(5)) == 0,
          "clear under CFG_LOCK");
 
-  // GCM: a read of a never-written line asks for its counter only, a write for its counter,
-  // and a read of a written line for its counter and MAC slot
+  // GCM: every read asks for its counter and MAC slot, a full write for its counter, and a
+  // partial write for both in its read half and for its counter again
   Model gcm;
   gcm.apb_write(reg::kProtBaseHi, 1, 0xF);
   gcm.apb_write(reg::kMetaBaseLo, 0x40000000, 0xF);
@@ -1168,7 +1168,7 @@ void test_stats(std::mt19937_64& rng) {
   gcm.accept_write(line);
   gcm.write_beat(data, 0xFF, true, false);
   gcm.check_b(4, Resp::Okay);
-  expect(gcm.stats().meta_lookups() == 1 + 1 + 2 + 3, "metadata lookups of GCM reads and writes");
+  expect(gcm.stats().meta_lookups() == 2 + 1 + 2 + 3, "metadata lookups of GCM reads and writes");
   expect(!gcm.apb_read(reg::kStatMetaHit).exact && !gcm.apb_read(reg::kStatEvictions).exact &&
              gcm.apb_read(reg::kStatRdGcm).rdata == 2 && gcm.apb_read(reg::kStatWrGcm).rdata == 2,
          "GCM line counts exact, metadata counters not");
