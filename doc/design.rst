@@ -327,6 +327,15 @@ a 16-entry pending table for requests that must wait. Every part is its own
 module under ``rtl/mcache``, and ``sme_mcache`` only holds the geometry, the
 invalidation of a region build and the wiring.
 
+The set of a metadata line is the low bits of its line number, with one set
+per KiB of cache in each bank (64 sets at 64 KiB). A page has eight
+consecutive MAC lines, so writes that each touch the same line offset of a
+different page reach only one set in eight of bank M, and the other MAC lines
+stay where they are. For example, a stream that writes line 0 of 1024 fresh
+pages pushes older counter lines out of bank C but leaves the MAC line of
+lines 8 to 15 of an older page dirty in its way. A test that wants a page's
+MAC lines back in DRAM has to spread its writes over the line offsets as well.
+
 A bank C operation is a tracker request, a waiting request, an install from
 the walker or an eviction walk's parent bump. It takes one pass through six
 stages:
