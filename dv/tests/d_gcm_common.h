@@ -155,12 +155,14 @@ struct GcmTraffic {
 };
 
 // One full-line write to each of count pages from first_page on, so every counter line and MAC
-// line it touches is new and older metadata is pushed out of the cache
+// line it touches is new and older metadata is pushed out of the cache. The line offset walks
+// all 64 lines of a page, because a MAC line's cache set is its line number's low bits and one
+// offset per page would reach only one bank M set in eight.
 inline void sweep_metadata(GcmBench& bench, uint8_t keyid, uint64_t first_page, int count) {
   Tb& tb = bench.tb;
   for (int n = 0; n < count; ++n) {
     while (tb.cache.pending() >= 32) tb.tick();
-    tb.cache.write(uint16_t(n % 16), page_addr(first_page + uint64_t(n)) + uint64_t(n % 8) * 64, 0, keyid,
+    tb.cache.write(uint16_t(n % 16), page_addr(first_page + uint64_t(n)) + uint64_t(n % 64) * 64, 0, keyid,
                    {tb.random_line()});
   }
   tb.drain();
