@@ -321,6 +321,8 @@ class GcmState {
   void set_line(uint64_t addr, const Counter& counter, const MacSlot& slot);
   // Sets one line's minor without touching its slot
   void set_minor(uint64_t addr, unsigned minor);
+  // A slot value the engine may also write for a line, recorded in its history only
+  void allow_slot(uint64_t addr, const MacSlot& slot);
   // Every slot value a line has held since the build, oldest first
   const std::vector<MacSlot>& slot_history(uint64_t addr) const;
 
@@ -505,6 +507,14 @@ class Model {
   void expect_meta_failure(uint64_t line_addr, LogClass log_class, uint64_t meta_line_addr);
   // The next re-encryption that fetches this MAC line gets it poisoned
   void expect_rekey_mac_poison(uint64_t mac_line_addr);
+  // The next re-encryption write of this line gets an error response, and DRAM keeps the old line
+  void expect_rekey_write_error(uint64_t line_addr);
+  // The controller answered a write-back of this counter or MAC line with an error response. What
+  // the data lines under it read from then on is left open, so a read of one may also fail.
+  void meta_write_error(uint64_t meta_line_addr);
+  // A tag failure at a data line under such a metadata line, or at the metadata line itself, is
+  // counted and accepted as the log entry of such a read
+  bool accept_open_entry(const Registers::LogEntry& entry);
   // Changes a stored line behind the engine and keeps its counter and slot
   void tamper(uint64_t line_addr, const Line& data);
 
@@ -565,6 +575,7 @@ class Model {
     LogClass base_fail = LogClass::None;
     std::vector<FloatWrite> writes;
     size_t ahead = 0;  // writes already seen at DRAM ahead of the re-encryption
+    bool write_error = false;  // the re-encryption write of the line gets an error response
   };
 
   void apply_write_line(WriteBurst& burst, unsigned beat, const Line& data, Strobe strobes, bool poison);
@@ -580,6 +591,7 @@ class Model {
     Line plain{};
   };
   Rekeyed rekey_outcome(uint64_t line_addr, const FloatLine& line) const;
+  DramLine kept_after_write_error(uint64_t line_addr, const FloatLine& line, const DramLine& written) const;
   static LogClass fetch_fail(ReadFault fault);
   void float_ahead(uint64_t line_addr, FloatLine& line);
   void settle_line(uint64_t line_addr, size_t ahead);
@@ -617,6 +629,9 @@ class Model {
   std::map<uint64_t, std::deque<DataWrite>> data_writes_;
   std::map<uint64_t, MetaFailure> meta_failures_;
   std::set<uint64_t> rekey_mac_poison_;
+  std::set<uint64_t> rekey_write_errors_;
+  std::set<uint64_t> meta_write_errors_;  // counter and MAC lines whose write-back failed
+  std::set<uint64_t> open_lines_;         // data lines under them
   std::map<uint64_t, FloatLine> floating_;
   std::map<uint64_t, const WriteBurst*> holds_;  // page -> overflowing burst still without its B
   std::vector<std::pair<uint64_t, uint64_t>> meta_ranges_;  // carve-outs of the builds so far

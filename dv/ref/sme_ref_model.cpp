@@ -47,6 +47,9 @@ void Model::reset() {
   data_writes_.clear();
   meta_failures_.clear();
   rekey_mac_poison_.clear();
+  rekey_write_errors_.clear();
+  meta_write_errors_.clear();
+  open_lines_.clear();
   floating_.clear();
   holds_.clear();
   for (auto& [line, history] : lines_) {
@@ -198,6 +201,30 @@ void Model::expect_meta_failure(uint64_t line_addr, LogClass log_class, uint64_t
 
 void Model::expect_rekey_mac_poison(uint64_t mac_line_addr) {
   rekey_mac_poison_.insert(mac_line_addr & ~uint64_t{63});
+}
+
+void Model::expect_rekey_write_error(uint64_t line_addr) { rekey_write_errors_.insert(line_addr & ~uint64_t{63}); }
+
+void Model::meta_write_error(uint64_t meta_line_addr) {
+  const RegionMap& region = gcm_.region();
+  uint64_t addr = meta_line_addr & ~uint64_t{63};
+  log(LogClass::DramWrErr, addr, 0);
+  meta_write_errors_.insert(addr);
+  if (region.meta_kind(addr) == MetaKind::Mac)
+    for (unsigned slot = 0; slot < 8; slot++) open_lines_.insert(region.mac_data_line(addr, slot));
+  if (region.meta_kind(addr) == MetaKind::Counter) {
+    uint64_t page_base = region.prot_base + region.counter_page(addr) * kPageLines * kLineBytes;
+    for (unsigned i = 0; i < kPageLines; i++) open_lines_.insert(page_base + i * kLineBytes);
+  }
+}
+
+bool Model::accept_open_entry(const Registers::LogEntry& entry) {
+  bool data_line = entry.log_class == LogClass::DataTag && open_lines_.count(entry.addr);
+  bool meta_line = (entry.log_class == LogClass::CtrTag || entry.log_class == LogClass::DataTag) &&
+                   meta_write_errors_.count(entry.addr);
+  if (!data_line && !meta_line) return false;
+  stats_.failure(entry.log_class);
+  return true;
 }
 
 Model::MetaFailure Model::take_meta_failure(uint64_t line_addr) {
@@ -474,6 +501,8 @@ std::string Model::check_read_beat(uint16_t id, const Line& data, Resp resp, boo
     history.versions.erase(history.versions.begin(), history.versions.end() - 1);
   }
 
+  // under a counter or MAC line whose write-back failed, a read may fail however it was written
+  if (!matched && open_lines_.count(line.line_addr) && resp == Resp::SlvErr && poison && data == Line{}) return "";
   if (!matched)
     return where + ": seen " + resp_name(resp) + " poison " + (poison ? "1" : "0") + " data " + hex(data) +
            ", expected " + expected +
@@ -658,6 +687,7 @@ void Model::rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, 
     FloatLine line;
     line.old_major = old_major;
     line.new_major = new_major;
+    line.write_error = rekey_write_errors_.erase(addr) != 0;
     auto owed = data_writes_.find(addr);
     size_t first = 0;
     if (owed != data_writes_.end())
@@ -754,6 +784,7 @@ void Model::rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, 
     } else {
       shown = seal_line(addr, line.base_keyid, line.base_key, zero, line.base_plain, false);
     }
+    if (line.writes.empty() && line.write_error) shown = kept_after_write_error(addr, line, shown);
     shown.rekey = true;
     store(addr, shown);
   }
@@ -850,6 +881,23 @@ Model::Rekeyed Model::rekey_outcome(uint64_t line_addr, const FloatLine& line) c
   return out;
 }
 
+// What DRAM holds after a re-encryption write that got an error response: the line as it was,
+// now checked under the new major, minor 0 and the re-encryption's slot
+Model::DramLine Model::kept_after_write_error(uint64_t line_addr, const FloatLine& line, const DramLine& written) const {
+  DramLine kept = written;
+  kept.data = line.base.data;
+  kept.poison = line.base.poison;
+  if (line.ahead > 0) {
+    const FloatWrite& write = line.writes[line.ahead - 1];
+    unsigned base_minor = line.base.gcm ? line.base.minor : 0;
+    GcmState::Counter counter{line.old_major, base_minor + static_cast<unsigned>(line.ahead)};
+    DramLine before = seal_line(line_addr, write.keyid, write.key, counter, write.plain, write.poison);
+    kept.data = before.data;
+    kept.poison = before.poison;
+  }
+  return kept;
+}
+
 void Model::float_ahead(uint64_t line_addr, FloatLine& line) {
   const FloatWrite& write = line.writes[line.ahead];
   unsigned base_minor = line.base.gcm ? line.base.minor : 0;
@@ -877,6 +925,16 @@ void Model::settle_line(uint64_t line_addr, size_t ahead) {
                  rekeyed.plain);
   data_writes_[line_addr].back().rekey = true;
   gcm_.set_line(line_addr, counter, last.slot);
+
+  // The write error is logged after the line's own entry. The slot may keep the new tag or be
+  // failed like a line that failed its check, and both leave the line failing.
+  if (line.write_error) {
+    log(LogClass::DramWrErr, line_addr, rekeyed.keyid);
+    last = kept_after_write_error(line_addr, line, last);
+    MacSlot failed;
+    failed.keyid = rekeyed.keyid;
+    if (rekeyed.fail == LogClass::None) gcm_.allow_slot(line_addr, failed);
+  }
 
   // the held writes, under the new major
   for (size_t k = line.ahead; k < line.writes.size(); k++) {

@@ -932,6 +932,108 @@ void test_model_rekey(std::mt19937_64& rng) {
   }
 }
 
+// One single-line read of a line, checked against the given beat
+std::string read_line(Model& model, uint64_t addr, unsigned keyid, const Line& data, Resp resp, bool poison) {
+  AxReq read;
+  read.id = 9;
+  read.addr = addr;
+  read.keyid = static_cast<uint8_t>(keyid);
+  model.accept_read(read);
+  return model.check_read_beat(9, data, resp, poison, true);
+}
+
+bool logged(const Model& model, LogClass log_class, uint64_t addr, unsigned keyid) {
+  for (auto& entry : model.log_expected())
+    if (entry.log_class == log_class && entry.addr == addr && entry.keyid == keyid) return true;
+  return false;
+}
+
+// Error responses to a re-encryption's line writes and to its metadata write-backs
+void test_model_rekey_write_error(std::mt19937_64& rng) {
+  const Key key8 = key_bytes(8);
+
+  // lines of two key IDs and a never-written line get an error on their re-encryption write
+  {
+    Model model = built_model({8, 9});
+    const RegionMap region = model.regs().region();
+    uint64_t line0 = region.prot_base + 0xE000, line2 = line0 + 2 * 64, line3 = line0 + 3 * 64;
+    uint64_t line40 = line0 + 40 * 64;
+    Line plain2 = random_line(rng), plain3 = random_line(rng);
+    write_line(model, line2, 8, plain2);
+    write_line(model, line3, 9, plain3, 2);
+    owed_counters(model, line2, nullptr);
+    owed_counters(model, line3, nullptr);
+    Line old2 = model.dram_line(line2).data;
+    model.expect_rekey_write_error(line2);
+    model.expect_rekey_write_error(line3);
+    model.expect_rekey_write_error(line40);
+    for (int k = 0; k < 64; k++) write_line(model, line0, 8, random_line(rng));
+    expect(model.rekeys() == 1, "write errors: one re-encryption");
+
+    // the engine still owes the re-encrypted ciphertext
+    expect(model.settle_data_write(line2, evp_line(region, line2, 8, key8, 1, 0, plain2)),
+           "write errors: the failing write carries the re-encryption");
+    model.dram_quiet();
+    std::vector<Registers::LogEntry> log = model.log_expected();
+    expect(log.size() == 3 && logged(model, LogClass::DramWrErr, line2, 8) &&
+               logged(model, LogClass::DramWrErr, line3, 9) && logged(model, LogClass::DramWrErr, line40, 8),
+           "write errors: one DRAM_WRERR per failed line, under the line's key ID");
+    Model::DramLine kept = model.dram_line(line2);
+    expect(kept.data == old2 && kept.major == 1 && kept.minor == 0 && kept.slot.keyid == 8 &&
+               kept.slot.tag == model.gcm().slot(line2).tag && kept.slot.tag != 0,
+           "write errors: DRAM keeps the old line, the slot takes the new tag");
+    const std::vector<MacSlot>& history = model.gcm().slot_history(line2);
+    expect(history.size() >= 2 && history.back().tag == 0 && history.back().keyid == 8,
+           "write errors: a zero tag is also allowed in the slot");
+
+    expect(read_line(model, line2, 8, Line{}, Resp::SlvErr, true).empty() &&
+               read_line(model, line3, 9, Line{}, Resp::SlvErr, true).empty() &&
+               read_line(model, line40, 8, Line{}, Resp::SlvErr, true).empty(),
+           "write errors: every failed line then fails its check");
+    expect(!read_line(model, line2, 8, plain2, Resp::Okay, false).empty(), "write errors: no old data");
+    expect(logged(model, LogClass::DataTag, line3, 9) &&
+               model.apb_read(reg::stat_err(LogClass::DramWrErr)).rdata == 3 &&
+               model.apb_read(reg::stat_err(LogClass::DataTag)).rdata == 3,
+           "write errors: later reads are DATA_TAG, counted with the write errors");
+
+    Line again = random_line(rng);
+    write_line(model, line2, 8, again);
+    expect(read_line(model, line2, 8, again, Resp::Okay, false).empty(), "write errors: a new write restores the line");
+  }
+
+  // write-backs of a MAC line and a counter line that get an error response
+  {
+    Model model = built_model({8});
+    const RegionMap region = model.regs().region();
+    uint64_t line0 = region.prot_base + 0x10000;
+    std::vector<Line> plains;
+    for (int i = 0; i < 10; i++) {
+      plains.push_back(random_line(rng));
+      write_line(model, line0 + i * 64, 8, plains.back());
+    }
+    uint64_t mac_line = region.mac_line_addr(line0 + 8 * 64);
+    uint64_t counter_line = region.counter_line_addr(line0);
+    model.meta_write_error(mac_line);
+    expect(model.log_expected().size() == 1 && logged(model, LogClass::DramWrErr, mac_line, 0),
+           "write-back error: DRAM_WRERR at the MAC line with key ID 0");
+    expect(read_line(model, line0 + 9 * 64, 8, Line{}, Resp::SlvErr, true).empty() &&
+               read_line(model, line0 + 9 * 64, 8, plains[9], Resp::Okay, false).empty(),
+           "write-back error: a line under the MAC line may fail or read back");
+    expect(!read_line(model, line0 + 64, 8, Line{}, Resp::SlvErr, true).empty(),
+           "write-back error: a line under another MAC line may not fail");
+    Registers::LogEntry data_tag{LogClass::DataTag, line0 + 9 * 64, 8};
+    Registers::LogEntry other{LogClass::DataTag, line0 + 64, 8};
+    Registers::LogEntry ctr_tag{LogClass::CtrTag, counter_line, 0};
+    expect(model.accept_open_entry(data_tag) && !model.accept_open_entry(other) && !model.accept_open_entry(ctr_tag) &&
+               model.apb_read(reg::stat_err(LogClass::DataTag)).rdata == 1,
+           "write-back error: only a tag failure under the MAC line is accepted and counted");
+    model.meta_write_error(counter_line);
+    expect(model.accept_open_entry(ctr_tag) && read_line(model, line0 + 64, 8, Line{}, Resp::SlvErr, true).empty() &&
+               model.apb_read(reg::stat_err(LogClass::DramWrErr)).rdata == 2,
+           "write-back error: after the counter line's, every line of the page may fail");
+  }
+}
+
 // Region build through SME_REGION_CTRL.BUILD, the metadata map and the owed GCM writes
 void test_model_build(std::mt19937_64& rng) {
   Model model;
@@ -1190,6 +1292,7 @@ int main() {
   test_model(rng);
   test_model_gcm(rng);
   test_model_rekey(rng);
+  test_model_rekey_write_error(rng);
   test_model_build(rng);
   test_stats(rng);
   std::printf("%d passed, %d failed\n", passed, failed);

@@ -340,6 +340,8 @@ void GcmState::set_line(uint64_t addr, const Counter& counter, const MacSlot& sl
   slot_history_[line_addr].push_back(slot);
 }
 
+void GcmState::allow_slot(uint64_t addr, const MacSlot& slot) { slot_history_[addr & ~uint64_t{63}].push_back(slot); }
+
 void GcmState::set_minor(uint64_t addr, unsigned minor) { minor_[addr & ~uint64_t{63}] = static_cast<uint8_t>(minor); }
 
 const std::vector<MacSlot>& GcmState::slot_history(uint64_t addr) const {
