@@ -272,50 +272,61 @@ plaintext, so reads are checked the same way in either case.
 overflows the test caused, and every statistics counter that does not depend
 on timing is compared with the model at the end.
 
-=========================  ==================================================================
-Test                       What it checks
-=========================  ==================================================================
-``f_rekey_hammer_count``   Three blocks of 64 writes to one line (every seventh partial) and
-                           five more, with neighbours of two key IDs and never-written lines
-                           on the page: SME_STAT_REKEYS and the line's counter after each
-                           block, the page's counter line and MAC slots in DRAM after a
-                           metadata sweep, one data write per line of the page per
-                           re-encryption, and a fresh (key, IV) pair for every data write
-``f_rekey_inflight``       Counterexample 1 (a full write one clock ahead of the overflowing
-                           one, with the controller's write channels stalled), a read whose
-                           fetch is out at the overflow, then random reads and full and
-                           partial writes of two key IDs on the page around three overflows,
-                           with backpressure and gaps on every port
-``f_rekey_read_burst``     Same-ID read bursts across the page, one of them waiting on an
-                           older write to one of its lines, while another line overflows,
-                           with RREADY low half of the time (review row 4)
-``f_rekey_ctr_miss``       Counterexample 2: after a metadata sweep, a read ahead of an
-                           overflow of its page, a partial write ahead of one, and both, at
-                           100 cycles of latency; the case is tried on fresh pages if a
-                           counter line was not fetched again (review row 6)
-``f_rekey_two_keys``       Two key IDs on one page. The second overflows a line the first
-                           wrote last after its partial write to that line failed, and the
-                           first overflows a line of its own. Each key ID reads its lines and
-                           gets SLVERR with DATA_TAG on the other's (review rows 5 and R2)
-``f_rekey_flipped``        A flipped line found by the re-encryption: REKEY_TAG without
-                           lockdown although LOCKDOWN_EN is set, zeros and a zero tag in DRAM,
-                           then reads that fail after the attacker complements the stored tag,
-                           writes other data and replays the line's last valid ciphertext
-                           and tag, until a full write restores it (review row R1)
-``f_rekey_reset``          Reset once the re-encryption has rewritten part of the page, with a
-                           GCM read and write, LOAD_DATA and a SME_STATUS read in the first
-                           cycle after it, statistics zero, then a new build and another
-                           overflow of the page
-``f_rekey_key_update``     COMMIT of the overflowing key ID right after the overflowing W
-                           beat: the page is re-encrypted under the old key, whose lines then
-                           fail under the new one. ZEROIZE of the overflowing key ID the same
-                           way, then an overflow by the other key ID that rewrites the zeroized
-                           key ID's lines with REKEY_KEY and no lockdown
-``f_rekey_perf``           At 100 cycles of latency, write throughput of a hammer stream of
-                           ten overflows against a warm sequential stream, and the B gap at
-                           each overflow against the median gap, printed as ``MEASURE`` lines.
-                           No target is specified for it, and data is still checked.
-=========================  ==================================================================
+==============================  ==================================================================
+Test                            What it checks
+==============================  ==================================================================
+``f_rekey_hammer_count``        Three blocks of 64 writes to one line (every seventh partial) and
+                                five more, with neighbours of two key IDs and never-written lines
+                                on the page: SME_STAT_REKEYS and the line's counter after each
+                                block, the page's counter line and MAC slots in DRAM after a
+                                metadata sweep, one data write per line of the page per
+                                re-encryption, and a fresh (key, IV) pair for every data write
+``f_rekey_inflight``            Counterexample 1 (a full write one clock ahead of the overflowing
+                                one, with the controller's write channels stalled), a read whose
+                                fetch is out at the overflow, then random reads and full and
+                                partial writes of two key IDs on the page around three overflows,
+                                with backpressure and gaps on every port
+``f_rekey_read_burst``          Same-ID read bursts across the page, one of them waiting on an
+                                older write to one of its lines, while another line overflows,
+                                with RREADY low half of the time (review row 4)
+``f_rekey_ctr_miss``            Counterexample 2: after a metadata sweep, a read ahead of an
+                                overflow of its page, a partial write ahead of one, and both, at
+                                100 cycles of latency; the case is tried on fresh pages if a
+                                counter line was not fetched again (review row 6)
+``f_rekey_two_keys``            Two key IDs on one page. The second overflows a line the first
+                                wrote last after its partial write to that line failed, and the
+                                first overflows a line of its own. Each key ID reads its lines and
+                                gets SLVERR with DATA_TAG on the other's (review rows 5 and R2)
+``f_rekey_flipped``             A flipped line found by the re-encryption: REKEY_TAG without
+                                lockdown although LOCKDOWN_EN is set, zeros and a zero tag in DRAM,
+                                then reads that fail after the attacker complements the stored tag,
+                                writes other data and replays the line's last valid ciphertext
+                                and tag, until a full write restores it (review row R1)
+``f_rekey_reset``               Reset once the re-encryption has rewritten part of the page, with a
+                                GCM read and write, LOAD_DATA and a SME_STATUS read in the first
+                                cycle after it, statistics zero, then a new build and another
+                                overflow of the page
+``f_rekey_key_update``          COMMIT of the overflowing key ID right after the overflowing W
+                                beat: the page is re-encrypted under the old key, whose lines then
+                                fail under the new one. ZEROIZE of the overflowing key ID the same
+                                way, then an overflow by the other key ID that rewrites the zeroized
+                                key ID's lines with REKEY_KEY and no lockdown
+``f_rekey_write_error``         SLVERR from the controller on three line writes of a
+                                re-encryption (a line of the writer's key ID, one of another key
+                                ID, a never-written line) beside two flipped lines: REKEY_TAG
+                                entries in line order, then one DRAM_WRERR per failed write, and
+                                every read of those lines fails with DATA_TAG until the line is
+                                written again
+``f_rekey_meta_write_error``    SLVERR on the write-back of a re-encrypted page's counter line,
+                                and on a second page of a MAC line: one DRAM_WRERR at the
+                                metadata line with key ID 0, then each read of the lines under it
+                                returns its data or fails with a log entry, since the outcome is
+                                not specified
+``f_rekey_perf``                At 100 cycles of latency, write throughput of a hammer stream of
+                                ten overflows against a warm sequential stream, and the B gap at
+                                each overflow against the median gap, printed as ``MEASURE`` lines.
+                                No target is specified for it, and data is still checked.
+==============================  ==================================================================
 
 Each test runs on the seeds it lists (``dv/tb/run_tests.sh f_rekey_inflight``
 runs all three). Until re-encryption is in the engine, each fails on the

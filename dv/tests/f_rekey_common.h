@@ -101,7 +101,12 @@ inline std::string page_metadata_mismatch(GcmBench& bench, uint64_t page_index) 
                   stored.minor[i], expected.minor[i]);
     sme_ref::MacSlot slot = sme_ref::get_mac_slot(bench.tb.dram.peek(region.mac_line_addr(line)), region.mac_slot(line));
     sme_ref::MacSlot want = bench.model.gcm().slot(line);
-    if (slot.tag != want.tag || slot.keyid != want.keyid || slot.reserved) {
+
+    // a slot value the model allows beside its own, as after a failed re-encryption write
+    const std::vector<sme_ref::MacSlot>& history = bench.model.gcm().slot_history(line);
+    bool allowed = !history.empty() && slot.tag == history.back().tag && slot.keyid == history.back().keyid &&
+                   !slot.reserved;
+    if ((slot.tag != want.tag || slot.keyid != want.keyid || slot.reserved) && !allowed) {
       unsigned wrong = 0;
       for (unsigned k = 0; k < 8; ++k) {
         uint64_t other = region.mac_data_line(region.mac_line_addr(line), k);
