@@ -10,6 +10,9 @@ using Entry = sme_ref::Registers::LogEntry;
 
 // Bench that tells the model about every metadata write the controller answers with an error
 struct WriteErrorBench : RekeyBench {
+  // Log entries found missing, reported at the end so that the reads after them are still checked
+  std::vector<std::string> missing;
+
   explicit WriteErrorBench(Tb& bench_tb) : RekeyBench(bench_tb) {
     auto previous = tb.dram.on_write;
     tb.dram.on_write = [this, previous](uint64_t addr, uint16_t id, const Line& data, uint64_t strb, bool poison,
@@ -31,7 +34,7 @@ struct WriteErrorBench : RekeyBench {
 // DRAM_WRERR at a data line is only noted, because the specification does not say which key ID a
 // re-encryption write carries. Failures of reads that the model leaves open are accepted through
 // the model.
-std::vector<Entry> pop_log(WriteErrorBench& bench, size_t* open_entries = nullptr) {
+std::vector<Entry> pop_log(WriteErrorBench& bench, size_t* open_entries = nullptr, bool defer_missing = false) {
   Tb& tb = bench.tb;
   tb.drain();
   uint32_t status = tb.apb_read(REG_LOG_STATUS).data;
@@ -84,6 +87,15 @@ std::vector<Entry> pop_log(WriteErrorBench& bench, size_t* open_entries = nullpt
     tb.check(bench.model.accept_open_entry(entry), "log entry class %s addr 0x%010llx key ID %u not expected%s",
              sme_ref::name(entry.log_class), (unsigned long long)entry.addr, entry.keyid, listing().c_str());
     ++open;
+  }
+  if (defer_missing && !left.empty()) {
+    for (const Entry& entry : left) {
+      bench.missing.push_back(strf("class %s addr 0x%010llx key ID %u (cycle %llu)", sme_ref::name(entry.log_class),
+                                   (unsigned long long)entry.addr, entry.keyid, (unsigned long long)tb.cycle()));
+      tb.note("log entry missing: %s", bench.missing.back().c_str());
+      bench.model.log_popped(entry);
+    }
+    left.clear();
   }
   tb.check(left.empty(), "%zu expected log entries missing%s", left.size(), listing().c_str());
   if (open_entries) *open_entries = open;
@@ -236,7 +248,7 @@ SME_TEST(f_rekey_meta_write_error, 1, 2) {
   uint64_t counter_line = region.counter_line_addr(page);
   tb.dram.error_next_write(counter_line);
   sweep_until_error(bench, key, counter_line, "counter line");
-  pop_log(bench);
+  pop_log(bench, nullptr, true);
   read_open_lines(bench, owners, "counter line");
 
   // MAC line of lines 8 to 15 of the second page, which holds the hammered line's slot
@@ -251,9 +263,13 @@ SME_TEST(f_rekey_meta_write_error, 1, 2) {
   uint64_t mac_line = region.mac_line_addr(second + 8 * 64);
   tb.dram.error_next_write(mac_line);
   sweep_until_error(bench, key, mac_line, "MAC line");
-  pop_log(bench);
+  pop_log(bench, nullptr, true);
   read_open_lines(bench, second_owners, "MAC line");
 
+  std::string missing;
+  for (auto& text : bench.missing) missing += "\n  " + text;
+  tb.check(bench.missing.empty(), "%zu log entries of write-back errors missing:%s", bench.missing.size(),
+           missing.c_str());
   check_stats(bench);
   finish(bench);
 }
