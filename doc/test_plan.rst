@@ -329,9 +329,8 @@ Test                            What it checks
 ==============================  ==================================================================
 
 Each test runs on the seeds it lists (``dv/tb/run_tests.sh f_rekey_inflight``
-runs all three). Until re-encryption is in the engine, each fails on the
-SLVERR of the first overflowing write, and they stand in
-``dv/known_issues.txt``.
+runs all three). The ones that fail stand in ``dv/known_issues.txt`` with
+the seed, cycle and symptom.
 
 Tests still to write
 --------------------
