@@ -5,6 +5,7 @@
 #include <string>
 #include <vector>
 
+#include "d_gcm_common.h"
 #include "sme_ref.h"
 #include "sme_tb.h"
 #include "sme_tb_gcm.h"
@@ -20,18 +21,16 @@ constexpr uint8_t kBypassKey = 1;
 constexpr uint8_t kXtsKey = 2;
 constexpr uint8_t kGcmKey = 5;
 
-// Harness, model, scoreboard and integrity monitor of one test
-struct Bench {
-  Tb& tb;
-  sme_ref::Model model;
-  Scoreboard score;
-  GcmMonitor monitor;
+using d_tests::noisy_ports;
+using d_tests::random_lines;
+
+// Integrity bench with the statistics disagreements held back
+struct Bench : d_tests::GcmBench {
   // Statistics disagreements wait for the end of the test, so that a counter fault does not hide
   // the checks that come after it
   std::vector<std::string> stat_errors;
 
-  explicit Bench(Tb& bench_tb)
-      : tb(bench_tb), model(bench_tb.num_keys()), score(bench_tb, model), monitor(bench_tb, model, score) {}
+  using GcmBench::GcmBench;
 };
 
 inline sme_ref::Key make_key(uint64_t seed) {
@@ -143,20 +142,6 @@ struct Traffic {
 
   BurstPtr issue() { return tb.cache.push(make(tb.chance(write_share))); }
 };
-
-inline void noisy_ports(Tb& tb, double level) {
-  tb.cache.ar_gap = level;
-  tb.cache.aw_gap = level;
-  tb.cache.w_gap = level;
-  tb.cache.r_stall = level;
-  tb.cache.b_stall = level;
-  tb.dram.config.read_lat_min = 60;
-  tb.dram.config.read_lat_max = 100;
-  tb.dram.config.reorder = true;
-  tb.dram.config.ar_stall = level / 2;
-  tb.dram.config.aw_stall = level / 2;
-  tb.dram.config.w_stall = level / 2;
-}
 
 // What a test knows about the timing-dependent counters
 struct MetaActivity {

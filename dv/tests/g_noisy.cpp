@@ -61,12 +61,6 @@ struct Noisy {
   void report() { report_stats(bench); }
 };
 
-std::vector<Line> lines(Tb& tb, int count) {
-  std::vector<Line> data;
-  for (int n = 0; n < count; n++) data.push_back(tb.random_line());
-  return data;
-}
-
 BurstPtr shaped(Tb& tb, bool write, uint64_t addr, uint8_t len, uint8_t keyid, uint8_t burst_type = BURST_INCR,
                 uint8_t size = 6, uint8_t lock = 0) {
   auto burst = std::make_shared<Burst>();
@@ -79,7 +73,7 @@ BurstPtr shaped(Tb& tb, bool write, uint64_t addr, uint8_t len, uint8_t keyid, u
   burst->size = size;
   burst->lock = lock;
   if (write) {
-    burst->data = lines(tb, len + 1);
+    burst->data = random_lines(tb, len + 1);
     burst->strb.assign(size_t(len) + 1, kAllStrobes);
   }
   return burst;
@@ -279,7 +273,7 @@ SME_TEST(g_noisy_poison, 1) {
 
   // every line written first, so no GCM line reads as never written
   for (auto& [keyid, pages] : noisy.traffic.pages)
-    for (uint64_t page : pages) tb.cache.write(uint16_t(keyid), page, 63, keyid, lines(tb, 64));
+    for (uint64_t page : pages) tb.cache.write(uint16_t(keyid), page, 63, keyid, random_lines(tb, 64));
   noisy.bench.score.finish(800000);
   clear_stats(noisy.bench);
 
@@ -386,7 +380,7 @@ SME_TEST(g_noisy_hammer, 1) {
   Noisy noisy(tb);
   uint64_t page = noisy.region.page(100);
   uint64_t hammered = page + 0x5C0;
-  tb.cache.write(1, page, 15, kGcmKey, lines(tb, 16));
+  tb.cache.write(1, page, 15, kGcmKey, random_lines(tb, 16));
   tb.drain();
 
   for (int write = 0; write < 200; write++) {
@@ -439,7 +433,7 @@ SME_TEST(g_noisy_reset_rekey, 1, 2) {
   uint64_t page = noisy.region.page(200);
   uint64_t hammered = page + 0x80;
   // the burst takes minor 1 of the hammered line and 62 more writes take it to 63
-  tb.cache.write(1, page, 31, kGcmKey, lines(tb, 32));
+  tb.cache.write(1, page, 31, kGcmKey, random_lines(tb, 32));
   for (int write = 0; write < 62; write++) {
     tb.cache.write(uint16_t(2 + write % 4), hammered, 0, kGcmKey, {tb.random_line()});
     if (tb.chance(0.3)) noisy.traffic.issue();
