@@ -76,8 +76,8 @@ SME_TEST(g_size_region, 1, 2, 3) {
   tb.check(bench.monitor.counter_writes() > 0, "no counter line was written back, so nothing was evicted");
   tb.check(bench.monitor.ivs_used() > 2048, "only %llu (key, IV) pairs were used",
            static_cast<unsigned long long>(bench.monitor.ivs_used()));
-  tb.note("%llu GiB region: %llu counter-line and %llu node write-backs, %llu cycles in all",
-          static_cast<unsigned long long>(region.size() >> 30),
+  tb.note("%llu GiB region, %d key IDs and %d trackers: %llu counter-line and %llu node write-backs, %llu cycles in all",
+          static_cast<unsigned long long>(region.size() >> 30), tb.num_keys(), tb.num_trk(),
           static_cast<unsigned long long>(bench.monitor.counter_writes()),
           static_cast<unsigned long long>(bench.monitor.node_writes()), static_cast<unsigned long long>(tb.cycle()));
 }
