@@ -65,7 +65,8 @@ run_top() {
   mkdir -p "$out"
   [ "${1:-}" = --no-build ] && log=$out/run_rest.log
   dv/tb/run_tests.sh --config "$config" --build "$out" --jobs "$jobs" --timeout "${TEST_TIMEOUT:-2400}" "$@" >"$log" 2>&1
-  grep -E '^MEASURE ' "$log" | sort -u
+  # min figures carry the same names, and the targets apply to the default build only
+  [ "$config" = default ] && grep -E '^MEASURE ' "$log" | sort -u
   while read -r verdict test seed rest; do
     [ -n "$test" ] || continue
     if [ "$verdict" = PASS ]; then
@@ -106,8 +107,17 @@ while read -r test seed; do
 done < <("$build/top_default/sme_tb" +list)
 default_list=("${heavy_list[@]}" "${light_list[@]}")
 run_top default --no-build "${default_list[@]}"
-run_top min a_bypass_random a_xts_random a_mixed_random a_inflight a_reset_traffic b_key_status \
-  b_key_unprogrammed b_key_commit_traffic d_gcm_traffic:1 e_evict_node_behind_b:1
+
+# The min build runs every light test except two that need the default sizes. r_reenc_owners
+# uses key IDs 21 to 23, and e_key_hold waits for 32 reads at DRAM beside 32 write lines.
+min_list=(a_smoke)
+for entry in "${light_list[@]}"; do
+  case ${entry%%:*} in
+    e_key_hold | r_reenc_owners) ;;
+    *) min_list+=("$entry") ;;
+  esac
+done
+run_top min "${min_list[@]}" d_gcm_traffic:1 e_evict_node_behind_b:1
 
 wait
 for k in "${!side_names[@]}"; do
