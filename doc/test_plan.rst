@@ -11,6 +11,11 @@ tests (``d_gcm_*`` and the ``e_*`` tests that build a region) only the first
 seed, and of the fault campaign only seed 1, because each builds a
 1 GiB region first and the simulation runs at about 1,500 cycles per second.
 ``make long`` runs every seed of them, the campaign's 20,000 faults included.
+In ``make test`` the min build (16 key IDs, 32 tracker entries, 16 KiB
+metadata cache) runs every test that runs there on all its seeds, except
+``e_key_hold`` and ``r_reenc_owners``, which need more tracker entries and key
+IDs than it has. It also runs seed 1 of ``d_gcm_traffic`` and
+``e_evict_node_behind_b``.
 
 Top-level tests in place
 ------------------------
@@ -242,6 +247,11 @@ Test                       What it checks
                            GCM COMMIT answering NOT_BUILT, and plain traffic with failures
 ``g_noisy_reset_rekey``    The same with the reset while a page is re-encrypted (after the
                            first re-encryption read on the master port)
+``g_stat_rekey``           One line written to overflow seven times on quiet ports, with
+                           META_HIT + META_MISS compared after every step: one line or all
+                           lines of the page written, partial writes, the page read right
+                           behind the overflowing write, writes of the same line queued
+                           across it, and full and partial writes of other lines behind it
 ``g_size_region``          A 2 GiB (seed 1), 4 GiB (seed 2) or 16 GiB (seed 3, or
                            ``+region_gib=N``) region build, then two GCM key IDs on 2,048
                            pages spread over the whole region: one write per page to push

@@ -87,7 +87,7 @@ run_top() {
 # Integrity tests build a 1 GiB region first (300,000 cycles) and run for minutes each.
 # The suite runs the first HEAVY_SEEDS seeds of each and the first CAMPAIGN_SEEDS of the
 # fault campaign's twenty, and starts them first; `make long` runs every seed of them.
-heavy='^(d_gcm_|e_attack_campaign|e_node_|e_mac_|e_evict_|e_rebuild_|e_reset_mid_|g_noisy_|f_rekey_)'
+heavy='^(d_gcm_|e_attack_campaign|e_node_|e_mac_|e_evict_|e_rebuild_|e_reset_mid_|g_noisy_|g_stat_|f_rekey_)'
 heavy_seeds=${HEAVY_SEEDS:-1}
 campaign_seeds=${CAMPAIGN_SEEDS:-1}
 run_top default a_smoke
