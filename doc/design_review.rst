@@ -27,8 +27,9 @@ covers it. Where the covering test does not exist yet, the row says so.
        get their whole chain of MSHRs at once, and 7 MSHRs are kept for walks.
      - Metadata protocol model (``make model``). The metadata unit
        testbench runs a 16 GiB region with a 16 KiB cache under a cycle
-       watchdog (``dv/unit/meta``, in ``make test``). No top-level 16 GiB
-       stress test yet.
+       watchdog (``dv/unit/meta``, in ``make test``). At the top level,
+       ``g_size_region`` seed 3 runs a 16 GiB region on the min build under
+       a cycle watchdog (``make long``).
    * - 2
      - A partly valid MAC line in the write-back buffer is read for a slot it
        never held.

@@ -259,11 +259,29 @@ Test                       What it checks
                            checked by the model and the integrity monitor
 =========================  ==================================================================
 
-``make test`` runs the first seed of each ``g_noisy_*`` test, and ``make long``
-runs every seed of them and all three seeds of ``g_size_region``. The 2 GiB seed
-was still running after 30 minutes of wall time on a loaded machine (12 minutes
-of CPU time), past the ten minutes that ``make test`` allows, so no region size
-runs in ``make test``. No seed of it has run to the end yet. A 16 GiB build alone is about 4.8 million cycles.
+``make test`` runs the first seed of each ``g_noisy_*`` test and of
+``g_stat_rekey``. ``make long`` runs every seed of them and all three seeds of
+``g_size_region``, and then the 16 GiB seed again on the min build. That run
+is the top-level stress of the eviction deadlock case (design review, row 1).
+With a 16 KiB cache, the write to each of the 2,048 pages pushes out dirty
+counter lines whose parents are mostly not cached, and the test's cycle
+watchdog (twice the build's line count plus 3 million cycles) turns a deadlock
+into a failure. No region size runs in ``make test``, because a 16 GiB build
+alone is about 4.8 million cycles.
+
+The ``g_size_region`` runs below were made with ``dv/tb/run_tests.sh``, the
+script behind ``make long``, one at a time on a machine shared with other
+runs. Write-backs are the counter lines and nodes that the integrity monitor
+saw written to DRAM.
+
+====  =======  ======  ============  =========  ==========================  =========
+Seed  Build    Region  Result        Cycles     Write-backs                 Wall time
+====  =======  ======  ============  =========  ==========================  =========
+1     default  2 GiB   pass          1,325,416  2,781 counter, 11,726 node  15 min
+2     default  4 GiB   pass          1,972,260  2,809 counter, 12,452 node  21 min
+3     min      16 GiB  pass          5,680,903  2,797 counter, 14,753 node  62 min
+3     default  16 GiB  not finished
+====  =======  ======  ============  =========  ==========================  =========
 
 Re-encryption tests
 -------------------
@@ -342,7 +360,5 @@ review finding (``design_review.rst``) or the metadata protocol model.
   verified ancestor chain). It is not visible at the ports, so it needs a
   bound checker inside the design.
 * A dirty node evicted while a walk beneath it is pending.
-* Eviction deadlock: 16 GiB region, smallest cache, random integrity writes
-  forcing dirty evictions with uncached parents, to the cycle watchdog.
 * The IV monitor beside the retried eviction walk of ``e_evict_parent_*``.
 * Counterexamples 7 to 9 of the metadata protocol model.

@@ -78,7 +78,8 @@ Working and tested at the top level:
   16 KiB metadata cache), both linted and run by `make test`.
 
 Top-level integrity tests use 1 GiB regions, and 16 GiB regions run in the
-metadata unit testbench and in `make long` (`g_size_region`).
+metadata unit testbench and in `make long` (`g_size_region`, on the default
+and the min build).
 
 ## Measured results
 
