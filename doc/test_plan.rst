@@ -252,6 +252,10 @@ Test                       What it checks
                            lines of the page written, partial writes, the page read right
                            behind the overflowing write, writes of the same line queued
                            across it, and full and partial writes of other lines behind it
+``g_stat_zero``            GCM reads and partial writes of lines never written since the
+                           build, beside a full write, a read and a partial write of a
+                           written line, on quiet ports with META_HIT + META_MISS compared
+                           after every step
 ``g_size_region``          A 2 GiB (seed 1), 4 GiB (seed 2) or 16 GiB (seed 3, or
                            ``+region_gib=N``) region build, then two GCM key IDs on 2,048
                            pages spread over the whole region: one write per page to push
@@ -259,8 +263,8 @@ Test                       What it checks
                            checked by the model and the integrity monitor
 =========================  ==================================================================
 
-``make test`` runs the first seed of each ``g_noisy_*`` test and of
-``g_stat_rekey``. ``make long`` runs every seed of them and all three seeds of
+``make test`` runs the first seed of each ``g_noisy_*`` and ``g_stat_*``
+test. ``make long`` runs every seed of them and all three seeds of
 ``g_size_region``, and then the 16 GiB seed again on the min build. That run
 is the top-level stress of the eviction deadlock case (design review, row 1).
 With a 16 KiB cache, the write to each of the 2,048 pages pushes out dirty

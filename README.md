@@ -164,6 +164,12 @@ still run in `make test`, and their failures are reported but do not fail it.
   line (`f_rekey_read_burst`). A poisoned MAC line during a re-encryption is
   not analysed yet (`f_rekey_mac_poison`). Until these are fixed, integrity
   mode must not be trusted with pages that overflow.
+- SME_STAT_META_HIT + SME_STAT_META_MISS counts a MAC slot lookup for a GCM
+  read of a line never written since the build, which the model leaves out,
+  so the lookup checks of `g_stat_zero`, `g_noisy_refusals`, `g_noisy_poison`
+  and `g_noisy_hammer` fail. A full write of another line of the page sent
+  right behind an overflowing write is written with a ciphertext that the
+  model does not expect (`g_stat_rekey`).
 - One eviction walk runs at a time.
 - `make test` runs the first seed of each integrity test, the campaign's
   included (1,000 of its 20,000 faults), because each builds a 1 GiB region
