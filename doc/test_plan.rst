@@ -11,6 +11,11 @@ tests (``d_gcm_*`` and the ``e_*`` tests that build a region) only the first
 seed, and of the fault campaign only seed 1, because each builds a
 1 GiB region first and the simulation runs at about 1,500 cycles per second.
 ``make long`` runs every seed of them, the campaign's 20,000 faults included.
+In ``make test`` the min build (16 key IDs, 32 tracker entries, 16 KiB
+metadata cache) runs every test that runs there on all its seeds, except
+``e_key_hold`` and ``r_reenc_owners``, which need more tracker entries and key
+IDs than it has. It also runs seed 1 of ``d_gcm_traffic`` and
+``e_evict_node_behind_b``.
 
 Top-level tests in place
 ------------------------
@@ -242,6 +247,15 @@ Test                       What it checks
                            GCM COMMIT answering NOT_BUILT, and plain traffic with failures
 ``g_noisy_reset_rekey``    The same with the reset while a page is re-encrypted (after the
                            first re-encryption read on the master port)
+``g_stat_rekey``           One line written to overflow seven times on quiet ports, with
+                           META_HIT + META_MISS compared after every step: one line or all
+                           lines of the page written, partial writes, the page read right
+                           behind the overflowing write, writes of the same line queued
+                           across it, and full and partial writes of other lines behind it
+``g_stat_zero``            GCM reads and partial writes of lines never written since the
+                           build, beside a full write, a read and a partial write of a
+                           written line, on quiet ports with META_HIT + META_MISS compared
+                           after every step
 ``g_size_region``          A 2 GiB (seed 1), 4 GiB (seed 2) or 16 GiB (seed 3, or
                            ``+region_gib=N``) region build, then two GCM key IDs on 2,048
                            pages spread over the whole region: one write per page to push
@@ -249,11 +263,29 @@ Test                       What it checks
                            checked by the model and the integrity monitor
 =========================  ==================================================================
 
-``make test`` runs the first seed of each ``g_noisy_*`` test, and ``make long``
-runs every seed of them and all three seeds of ``g_size_region``. The 2 GiB seed
-was still running after 30 minutes of wall time on a loaded machine (12 minutes
-of CPU time), past the ten minutes that ``make test`` allows, so no region size
-runs in ``make test``. No seed of it has run to the end yet. A 16 GiB build alone is about 4.8 million cycles.
+``make test`` runs the first seed of each ``g_noisy_*`` and ``g_stat_*``
+test. ``make long`` runs every seed of them and all three seeds of
+``g_size_region``, and then the 16 GiB seed again on the min build. That run
+is the top-level stress of the eviction deadlock case (design review, row 1).
+With a 16 KiB cache, the write to each of the 2,048 pages pushes out dirty
+counter lines whose parents are mostly not cached, and the test's cycle
+watchdog (twice the build's line count plus 3 million cycles) turns a deadlock
+into a failure. No region size runs in ``make test``, because a 16 GiB build
+alone is about 4.8 million cycles.
+
+The ``g_size_region`` runs below were made with ``dv/tb/run_tests.sh``, the
+script behind ``make long``, one at a time on a machine shared with other
+runs. Write-backs are the counter lines and nodes that the integrity monitor
+saw written to DRAM.
+
+====  =======  ======  ============  =========  ==========================  =========
+Seed  Build    Region  Result        Cycles     Write-backs                 Wall time
+====  =======  ======  ============  =========  ==========================  =========
+1     default  2 GiB   pass          1,325,416  2,781 counter, 11,726 node  15 min
+2     default  4 GiB   pass          1,972,260  2,809 counter, 12,452 node  21 min
+3     min      16 GiB  pass          5,680,903  2,797 counter, 14,753 node  62 min
+3     default  16 GiB  not finished
+====  =======  ======  ============  =========  ==========================  =========
 
 Re-encryption tests
 -------------------
@@ -342,7 +374,5 @@ review finding (``design_review.rst``) or the metadata protocol model.
   verified ancestor chain). It is not visible at the ports, so it needs a
   bound checker inside the design.
 * A dirty node evicted while a walk beneath it is pending.
-* Eviction deadlock: 16 GiB region, smallest cache, random integrity writes
-  forcing dirty evictions with uncached parents, to the cycle watchdog.
 * The IV monitor beside the retried eviction walk of ``e_evict_parent_*``.
 * Counterexamples 7 to 9 of the metadata protocol model.

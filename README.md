@@ -78,7 +78,8 @@ Working and tested at the top level:
   16 KiB metadata cache), both linted and run by `make test`.
 
 Top-level integrity tests use 1 GiB regions, and 16 GiB regions run in the
-metadata unit testbench and in `make long` (`g_size_region`).
+metadata unit testbench and in `make long` (`g_size_region`, on the default
+and the min build).
 
 ## Measured results
 
@@ -168,6 +169,9 @@ still run in `make test`, and their failures are reported but do not fail it.
   around an overflow). A poisoned MAC line during a re-encryption is
   not analysed yet (`f_rekey_mac_poison`). Until these are fixed, integrity
   mode must not be trusted with pages that overflow.
+- A full write of another line of the page sent right behind an overflowing
+  write is written with a ciphertext that the model does not expect
+  (`g_stat_rekey`).
 - One eviction walk runs at a time.
 - `make test` runs the first seed of each integrity test, the campaign's
   included (1,000 of its 20,000 faults), because each builds a 1 GiB region
