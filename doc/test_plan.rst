@@ -181,6 +181,12 @@ Test                                  Checks
                                       LOCKDOWN_EN set, and the lines read back once the poison is gone.
 ``e_mac_partial_writeback``           A MAC line made partly valid by one write is pushed out while a
                                       sibling's read needs another slot; the sibling reads its data.
+``e_mac_read_behind_write``           A GCM write, then reads of its line and of the seven lines that
+                                      share its MAC line, 0 to 20 cycles after the write's W beat,
+                                      while dirty MAC lines and B responses of 40 to 300 cycles keep
+                                      bank M short of write-back room. Gaps, B latencies and read
+                                      shapes (single lines, INCR, WRAP) are crossed in 189 rounds,
+                                      and every read must return the new data with OKAY.
 ``e_evict_parent_poison_once``,       A dirty counter line whose eviction walk finds its parent
 ``e_evict_parent_tamper_once``        poisoned or flipped once: the walk is retried, nothing locks
                                       down, and the line reads back (counterexample 5).
