@@ -19,6 +19,12 @@ constexpr int kRounds = kGaps * kLatencies * kShapes;
 // B latency ranges of the write-back path, each slower than the default 2 to 10 cycles
 constexpr int kWriteLatency[kLatencies][2] = {{40, 80}, {100, 200}, {200, 300}};
 
+struct MacWrite {
+  uint64_t cycle = 0;
+  Line data{};
+  uint64_t strb = 0;
+};
+
 struct PendingRead {
   BurstPtr burst;
   int round = 0;
@@ -49,6 +55,23 @@ class MacReadBehindWrite {
     uint64_t first_page = tb_.rand(131072, 262143 - kPressurePages);
     for (uint64_t mac = 0; mac < kPressurePages * 8; mac++)
       pressure_.push_back(page_addr(first_page) + mac * 512 + tb_.rand(0, 7) * 64);
+
+    // a failing read is described before the scoreboard stops the test
+    auto score_beat = tb_.cache.on_r;
+    tb_.cache.on_r = [this, score_beat](Burst& burst, int beat) {
+      const ReadBeat& seen = burst.beats[static_cast<size_t>(beat)];
+      uint64_t line = burst.line_addrs()[static_cast<size_t>(beat)];
+      if ((seen.resp != RESP_OKAY || seen.data != plain_[line]) && described_++ < 4) describe(line);
+      if (score_beat) score_beat(burst, beat);
+    };
+
+    auto monitor_write = tb_.dram.on_write;
+    tb_.dram.on_write = [this, monitor_write](uint64_t addr, uint16_t id, const Line& data, uint64_t strb,
+                                              bool poison, uint8_t resp) {
+      if (bench_.monitor.region().meta_kind(addr) == sme_ref::MetaKind::Mac)
+        mac_writes_[addr].push_back({tb_.cycle(), data, strb});
+      if (monitor_write) monitor_write(addr, id, data, strb, poison, resp);
+    };
 
     for (uint64_t group : groups_)
       for (unsigned slot = 0; slot < 8; slot++) write(group + slot * 64);
@@ -109,7 +132,51 @@ class MacReadBehindWrite {
     while (tb_.cache.pending() >= 48) tb_.tick();
     BurstPtr burst = tb_.cache.write(uint16_t(tb_.rand(0, 15)), line, 0, kKey, {tb_.random_line()});
     plain_[line] = burst->data[0];
+    history_[line].push_back(burst);
     return burst;
+  }
+
+  // Which of the line's writes the stored data line and MAC slot hold. Write n of a line takes
+  // major 0 and minor n, because no line here is written often enough to overflow.
+  void describe(uint64_t line) {
+    const sme_ref::RegionMap& region = bench_.monitor.region();
+    uint64_t mac = region.mac_line_addr(line);
+    sme_ref::MacSlot slot = sme_ref::get_mac_slot(tb_.dram.peek(mac), region.mac_slot(line));
+    sme_ref::Aad aad = sme_ref::gcm_data_aad(line, kKey);
+    int data_match = 0;
+    int tag_match = 0;
+    std::vector<uint64_t> tags;
+    const std::vector<BurstPtr>& writes = history_[line];
+    for (size_t n = 0; n < writes.size(); n++) {
+      Line cipher{};
+      sme_ref::Iv iv = sme_ref::gcm_data_iv(region.line_index(line), 0, unsigned(n + 1));
+      tags.push_back(sme_ref::gcm_encrypt(make_key(500 + tb_.seed()), iv, aad.data(), aad.size(),
+                                          &writes[n]->data[0], &cipher));
+      if (tb_.dram.peek(line) == cipher) data_match = int(n + 1);
+      if (slot.tag == tags.back()) tag_match = int(n + 1);
+      tb_.note("line 0x%010llx write %zu: AW at %llu, W at %llu, B at %llu", static_cast<unsigned long long>(line),
+               n + 1, static_cast<unsigned long long>(writes[n]->addr_cycle),
+               static_cast<unsigned long long>(writes[n]->w_cycles.empty() ? 0 : writes[n]->w_cycles[0]),
+               static_cast<unsigned long long>(writes[n]->b_cycle));
+    }
+    for (const MacWrite& mac_write : mac_writes_[mac]) {
+      uint64_t tag = sme_ref::get_mac_slot(mac_write.data, region.mac_slot(line)).tag;
+      int holds = int(std::find(tags.begin(), tags.end(), tag) - tags.begin()) + 1;
+      tb_.note("MAC line 0x%010llx written at %llu with strobes 0x%016llx, slot %u holding write %d (0 is none)",
+               static_cast<unsigned long long>(mac), static_cast<unsigned long long>(mac_write.cycle),
+               static_cast<unsigned long long>(mac_write.strb), region.mac_slot(line),
+               holds > int(tags.size()) ? 0 : holds);
+    }
+    sme_ref::CounterLine counter = sme_ref::unpack_counter(tb_.dram.peek(region.counter_line_addr(line)));
+    tb_.note("line 0x%010llx failed at cycle %llu: DRAM data holds write %d of %zu (0 is none), last written at "
+             "%llu; MAC line 0x%010llx slot %u holds tag 0x%014llx key ID %u, the tag of write %d, last written at "
+             "%llu and read at %llu; DRAM counter line has major %llu minor %u",
+             static_cast<unsigned long long>(line), static_cast<unsigned long long>(tb_.cycle()), data_match,
+             writes.size(), static_cast<unsigned long long>(tb_.dram.last_write(line)),
+             static_cast<unsigned long long>(mac), region.mac_slot(line), static_cast<unsigned long long>(slot.tag),
+             slot.keyid, tag_match, static_cast<unsigned long long>(tb_.dram.last_write(mac)),
+             static_cast<unsigned long long>(tb_.dram.last_read(mac)), static_cast<unsigned long long>(counter.major),
+             counter.minor[region.line_index(line) % 64]);
   }
 
   // Target line first: as single lines, as one INCR burst of the group, or as a WRAP burst from it
@@ -163,6 +230,9 @@ class MacReadBehindWrite {
   std::vector<uint64_t> groups_;
   std::vector<uint64_t> pressure_;
   std::map<uint64_t, Line> plain_;
+  std::map<uint64_t, std::vector<BurstPtr>> history_;
+  std::map<uint64_t, std::vector<MacWrite>> mac_writes_;
+  int described_ = 0;
   std::vector<PendingRead> reads_;
   uint64_t reads_checked_ = 0;
   int backed_up_ = 0;
