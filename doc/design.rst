@@ -221,7 +221,10 @@ entry's page against the queued pages and registers the result. A line of a
 queued page that would now take its counter or send its read (a link result or
 a wake-up, or a partial write whose read has passed) is caught instead. It
 keeps its state (``AR`` for a read or a partial write's read, ``META`` for a
-write) and a held flag, so it has neither a counter nor a DRAM access. Lines
+write) and a held flag, so it has neither a counter nor a DRAM access. A held
+write does not leave ``META`` before its retry has asked for a new counter,
+because its entry still shows the answer to the last request made from it (the
+read of a partial write, or the line that used the entry before). Lines
 that had already started before the hold took effect go on. Once its page has
 left the queue, a held line starts again: reads through the read picker, every
 GCM line with a new counter request. For example, take a page whose line 5 is

@@ -391,12 +391,14 @@ module sme_trk_ent
                 end
               end
             end
+            // A held write still shows the counter result of its last request, which is a
+            // partial write's read or the entry's previous line, so it waits for its retry.
             SME_TST_META: begin
               if (rrb_valid && (rrb_idx == IDX_W'(i))) begin
                 e_llive[i] <= 1'b0;
                 e_err[i]   <= 1'b1;
                 state_q[i] <= SME_TST_FREE;
-              end else if (g_ready[i]) begin
+              end else if (g_ready[i] && !hold_held[i]) begin
                 state_q[i] <= SME_TST_WSEL;
               end
             end
