@@ -82,7 +82,10 @@ module sme_trk_chk
     input logic                           bq_open,
     input logic                           drop_valid,
     input logic                           drop_take,
-    input logic                           drop_force
+    input logic                           drop_force,
+    input logic                           release_valid,
+    input logic [      SME_TRK_IDX_W-1:0] release_entry,
+    input logic [            NUM_TRK-1:0] hold_held
 );
 
   logic        [NUM_TRK-1:0] entry_valid;
@@ -111,6 +114,14 @@ module sme_trk_chk
   assign wr_rsp_entry  = IDX_W'(xts.wr_rsp_entry);
   assign dram_b_slot   = PWT_W'(dram.b_idx);
   assign held_count    = $countones(log_rd_held);
+
+  logic [NUM_TRK-1:0] held_waiting;
+
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      held_waiting[i] = (e_state[i] == SME_TST_AR) || (e_state[i] == SME_TST_META);
+    end
+  end
 
   // What the metadata and hash ports said about each GCM entry since its counter and
   // slot requests, which may be answered in either order
@@ -198,6 +209,40 @@ module sme_trk_chk
     for (int k = 0; k < IV_WINDOW; k++) begin
       if (iv_window_valid_q[k] && (iv_window_q[k] == iv_new)) begin
         iv_repeat = 1'b1;
+      end
+    end
+  end
+
+  // A GCM write must use the answer to its own incrementing counter request. The one
+  // exception is the write released after its page's re-encryption, which asks without an
+  // increment and gets minor 0 under the new major.
+  logic [NUM_TRK-1:0] chk_released_q;
+  logic [NUM_TRK-1:0] chk_fresh_req_q;
+  logic [NUM_TRK-1:0] chk_fresh_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chk_released_q  <= '0;
+      chk_fresh_req_q <= '0;
+      chk_fresh_q     <= '0;
+    end else begin
+      for (int i = 0; i < NUM_TRK; i++) begin
+        if (e_state[i] == SME_TST_LINK) begin
+          chk_released_q[i] <= 1'b0;
+          chk_fresh_q[i]    <= 1'b0;
+        end
+      end
+      if (release_valid) begin
+        chk_released_q[IDX_W'(release_entry)] <= 1'b1;
+      end
+      if (meta.ctr_req_valid && meta.ctr_req_ready) begin
+        chk_fresh_req_q[ctr_req_entry] <= meta.ctr_req_inc || chk_released_q[ctr_req_entry];
+        chk_released_q[ctr_req_entry]  <= 1'b0;
+        chk_fresh_q[ctr_req_entry]     <= 1'b0;
+      end
+      if (meta.ctr_rsp_valid) begin
+        chk_fresh_q[ctr_rsp_entry] <= chk_fresh_req_q[ctr_rsp_entry] && !meta.ctr_rsp_fail &&
+            !(chk_inc_q[ctr_rsp_entry] && meta.ctr_rsp_overflow);
       end
     end
   end
@@ -376,6 +421,12 @@ module sme_trk_chk
 
   a_gcm_iv_once :
   assert property (dram.w_valid && dram.w_ready && e_gcm[woq_head_idx] |-> !iv_repeat);
+  a_gcm_iv_fresh :
+  assert property (dram.w_valid && dram.w_ready && e_gcm[woq_head_idx] |-> chk_fresh_q[woq_head_idx]);
+
+  // A held line waits for its DRAM read or its counter until the release
+  a_held_waits :
+  assert property ((hold_held & ~held_waiting) == '0);
 
   // Key drain is never late
   a_busy_entries :
@@ -499,5 +550,8 @@ bind sme_trk sme_trk_chk #(
     .bq_open(u_bq.open_q),
     .drop_valid(drop_valid),
     .drop_take(drop_take),
-    .drop_force(u_rdp.drop_force)
+    .drop_force(u_rdp.drop_force),
+    .release_valid(rekey.release_valid),
+    .release_entry(rekey.release_entry),
+    .hold_held(hold_held)
 );
