@@ -195,6 +195,115 @@ module sme_rekey_chk
   a_page_iv_major :
   assert property (iv_grant_new |-> iv_now[4+SME_MINOR_W+:SME_MAJOR_W] == major_old_last + 1'b1);
 
+
+  // Shadow of the page's fetch buffer and of both pad sets, each line found by the IV of
+  // its counter blocks. A page line write must be the fetched ciphertext with the line's
+  // own old and new pads, the new pads alone for a line that was never fetched, or zeros.
+  localparam int unsigned LINES = SME_PAGE_LINES;
+  localparam int unsigned LINE_IDX_W = SME_PAGE_LINES_LOG2;
+  localparam int unsigned IV_LINE_LSB = SME_IV_W - SME_LINE_INDEX_W;
+  localparam logic [1:0] GRANT_OLD = 2'd1;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [1:0]            grant;
+    logic [LINE_IDX_W-1:0] line;
+  } pad_use_t;
+
+  pad_use_t                   pad_pipe       [AES_LAT];
+  pad_use_t                   pad_rsp;
+  sme_data_t                  fetched        [  LINES];
+  sme_data_t                  pads_old       [  LINES];
+  sme_data_t                  pads_new       [  LINES];
+  logic      [     LINES-1:0] fetched_valid;
+  logic      [     LINES-1:0] pads_old_valid;
+  logic      [     LINES-1:0] pads_new_valid;
+  logic      [LINE_IDX_W-1:0] r_line;
+  logic      [LINE_IDX_W-1:0] w_line;
+  logic                       page_write;
+  logic                       write_known;
+
+  assign r_line = dram.r_idx[LINE_IDX_W-1:0];
+  assign w_line = dram.w_line[LINE_IDX_W-1:0];
+  assign pad_rsp = pad_pipe[AES_LAT-1];
+  assign page_write = dram.w_valid && dram.w_ready && dram.w_idx[SME_DRAM_IDX_W-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < AES_LAT; k++) begin
+        pad_pipe[k].valid <= 1'b0;
+      end
+    end else begin
+      pad_pipe[0].valid <= aes.req_valid && aes.req_ready && page_active &&
+          (aes.req_tag[TAG_TOP-1-:2] != '0);
+      for (int k = 1; k < AES_LAT; k++) begin
+        pad_pipe[k].valid <= pad_pipe[k-1].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pad_pipe[0].grant <= aes.req_tag[TAG_TOP-1-:2];
+    pad_pipe[0].line  <= iv_now[IV_LINE_LSB+:LINE_IDX_W];
+    for (int k = 1; k < AES_LAT; k++) begin
+      pad_pipe[k].grant <= pad_pipe[k-1].grant;
+      pad_pipe[k].line  <= pad_pipe[k-1].line;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetched_valid  <= '0;
+      pads_old_valid <= '0;
+      pads_new_valid <= '0;
+    end else if (page_start) begin
+      fetched_valid  <= '0;
+      pads_old_valid <= '0;
+      pads_new_valid <= '0;
+    end else begin
+      if (dram.r_valid) begin
+        fetched_valid[r_line] <= 1'b1;
+      end
+      if (pad_rsp.valid && aes.rsp_valid) begin
+        if (pad_rsp.grant == GRANT_OLD) begin
+          pads_old_valid[pad_rsp.line] <= 1'b1;
+        end else begin
+          pads_new_valid[pad_rsp.line] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dram.r_valid) begin
+      fetched[r_line] <= dram.r_data;
+    end
+    if (pad_rsp.valid && aes.rsp_valid) begin
+      if (pad_rsp.grant == GRANT_OLD) begin
+        pads_old[pad_rsp.line] <= aes.rsp_data;
+      end else begin
+        pads_new[pad_rsp.line] <= aes.rsp_data;
+      end
+    end
+  end
+
+  always_comb begin
+    write_known = (dram.w_data == '0);
+    if (pads_new_valid[w_line]) begin
+      if (!fetched_valid[w_line]) begin
+        write_known = write_known || (dram.w_data == pads_new[w_line]);
+      end else if (pads_old_valid[w_line]) begin
+        write_known = write_known ||
+            (dram.w_data == (fetched[w_line] ^ pads_old[w_line] ^ pads_new[w_line]));
+      end
+    end
+  end
+
+  a_page_write_line :
+  assert property (page_write |-> page_active && dram.w_idx[LINE_IDX_W-1:0] == w_line);
+  a_page_write_data :
+  assert property (page_write |-> write_known);
+
 endmodule
 
 bind sme_rekey sme_rekey_chk u_rekey_chk (
