@@ -23,7 +23,10 @@ module sme_rekey_chk
   localparam int unsigned GROUPS = 8;
   localparam int unsigned IV_WINDOW = 64;
   localparam int unsigned TAG_TOP = aes.TAG_W - 1;
+  localparam logic [1:0] GRANT_OLD = 2'd1;
   localparam logic [1:0] GRANT_NEW = 2'd2;
+  // A page grant's tag holds its kind right above its ring slot (one of eight)
+  localparam int unsigned GRANT_LSB = 3;
 
   // IV of a counter block in bus byte order, the first twelve bytes
   function automatic logic [SME_IV_W-1:0] block_iv(logic [SME_BLOCK_W-1:0] block);
@@ -157,7 +160,7 @@ module sme_rekey_chk
 
   assign iv_now = block_iv(aes.req_data[SME_BLOCK_W-1:0]);
   assign iv_grant_new = aes.req_valid && aes.req_ready && page_active &&
-      (aes.req_tag[TAG_TOP-1-:2] == GRANT_NEW);
+      (aes.req_tag[GRANT_LSB+:2] == GRANT_NEW);
 
   always_comb begin
     iv_repeat = 1'b0;
@@ -183,7 +186,7 @@ module sme_rekey_chk
         iv_window[k] <= iv_window[k-1];
       end
     end
-    if (aes.req_valid && aes.req_ready && page_active && (aes.req_tag[TAG_TOP-1-:2] == 2'd1)) begin
+    if (aes.req_valid && aes.req_ready && page_active && (aes.req_tag[GRANT_LSB+:2] == GRANT_OLD)) begin
       major_old_last <= iv_now[4+SME_MINOR_W+:SME_MAJOR_W];
     end
   end
@@ -202,7 +205,6 @@ module sme_rekey_chk
   localparam int unsigned LINES = SME_PAGE_LINES;
   localparam int unsigned LINE_IDX_W = SME_PAGE_LINES_LOG2;
   localparam int unsigned IV_LINE_LSB = SME_IV_W - SME_LINE_INDEX_W;
-  localparam logic [1:0] GRANT_OLD = 2'd1;
 
   typedef struct packed {
     logic                  valid;
@@ -235,7 +237,7 @@ module sme_rekey_chk
       end
     end else begin
       pad_pipe[0].valid <= aes.req_valid && aes.req_ready && page_active &&
-          (aes.req_tag[TAG_TOP-1-:2] != '0);
+          (aes.req_tag[GRANT_LSB+:2] != '0);
       for (int k = 1; k < AES_LAT; k++) begin
         pad_pipe[k].valid <= pad_pipe[k-1].valid;
       end
@@ -243,7 +245,7 @@ module sme_rekey_chk
   end
 
   always_ff @(posedge clk) begin
-    pad_pipe[0].grant <= aes.req_tag[TAG_TOP-1-:2];
+    pad_pipe[0].grant <= aes.req_tag[GRANT_LSB+:2];
     pad_pipe[0].line  <= iv_now[IV_LINE_LSB+:LINE_IDX_W];
     for (int k = 1; k < AES_LAT; k++) begin
       pad_pipe[k].grant <= pad_pipe[k-1].grant;
