@@ -290,7 +290,10 @@ one.
 The unit testbench of ``sme_rekey`` runs builds only. Re-encryption is tested
 at the top level by ``d_gcm_hammer`` (two overflows of one page, lines of two
 key IDs) and ``r_reenc_owners`` (three key IDs, a tampered line and a
-zeroized owner), which pass on seed 1. Poison and error responses on the
+zeroized owner), which pass on seed 1. So do ``f_rekey_ctr_miss`` (a read
+and a partial write whose counter lines miss, each right ahead of an overflow
+of its page) and ``f_rekey_read_burst`` (same-ID read bursts across an
+overflowing page under R backpressure). Poison and error responses on the
 fetches, write errors, a lost MAC slot and reset during a re-encryption have
 not been run.
 
