@@ -221,7 +221,10 @@ entry's page against the queued pages and registers the result. A line of a
 queued page that would now take its counter or send its read (a link result or
 a wake-up, or a partial write whose read has passed) is caught instead. It
 keeps its state (``AR`` for a read or a partial write's read, ``META`` for a
-write) and a held flag, so it has neither a counter nor a DRAM access. Lines
+write) and a held flag, so it has neither a counter nor a DRAM access. A held
+write does not leave ``META`` before its retry has asked for a new counter,
+because its entry still shows the answer to the last request made from it (the
+read of a partial write, or the line that used the entry before). Lines
 that had already started before the hold took effect go on. Once its page has
 left the queue, a held line starts again: reads through the read picker, every
 GCM line with a new counter request. For example, take a page whose line 5 is
@@ -287,7 +290,10 @@ one.
 The unit testbench of ``sme_rekey`` runs builds only. Re-encryption is tested
 at the top level by ``d_gcm_hammer`` (two overflows of one page, lines of two
 key IDs) and ``r_reenc_owners`` (three key IDs, a tampered line and a
-zeroized owner), which pass on seed 1. Poison and error responses on the
+zeroized owner), which pass on seed 1. So do ``f_rekey_ctr_miss`` (a read
+and a partial write whose counter lines miss, each right ahead of an overflow
+of its page) and ``f_rekey_read_burst`` (same-ID read bursts across an
+overflowing page under R backpressure). Poison and error responses on the
 fetches, write errors, a lost MAC slot and reset during a re-encryption have
 not been run.
 
