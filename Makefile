@@ -24,7 +24,7 @@ CONFIGS := default min
 PARAMS_default :=
 PARAMS_min     := -GNUM_KEYS=16 -GNUM_TRK=32 -GMETA_KB=16
 
-.PHONY: all lint format elab test long unit model round synth mutants clean
+.PHONY: all lint format elab test long unit model round synth synth_unit mutants clean
 
 all: lint elab test
 
@@ -68,6 +68,11 @@ round:
 
 synth:
 	syn/synth/run.sh $(BUILD)/synth
+
+# One unit of sme_top on its own, for example make synth_unit UNIT=sme_trk
+UNIT ?= sme_trk
+synth_unit:
+	syn/synth/unit.sh $(BUILD)/synth_unit $(UNIT)
 
 model:
 	dv/murphi/run.sh $(BUILD)/model

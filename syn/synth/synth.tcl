@@ -17,6 +17,28 @@ set top $::env(SME_TOP)
 read_slang --keep-hierarchy -f $::env(SME_FILES) --top $top
 hierarchy -top $top
 
+# A unit run makes one unit instance of the top, interfaces flattened to ports,
+# the new top
+if {[info exists ::env(SME_UNIT)] && $::env(SME_UNIT) ne ""} {
+  set unit $::env(SME_UNIT)
+  tee -q -o $build/modules_$unit.txt ls
+  set listing [open $build/modules_$unit.txt]
+  set unit_module ""
+  foreach line [split [read $listing] "\n"] {
+    set name [string trim $line]
+    if {[string match "$unit\$$top.*" $name]} {
+      set unit_module $name
+    }
+  }
+  close $listing
+  if {$unit_module eq ""} {
+    error "no instance of $unit in $top"
+  }
+  hierarchy -top $unit_module
+  yosys rename -top $unit
+  set top $unit
+}
+
 # Keep the units and the AES round stages as modules, flatten the rest into
 # them. ABC then runs per module, which bounds its memory.
 foreach unit $::env(SME_UNITS) {
