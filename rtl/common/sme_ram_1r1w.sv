@@ -86,19 +86,46 @@ module sme_ram_1r1w #(
       for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
         logic [MACRO_WIDTH-1:0] slice_wr_data;
         logic [MACRO_WIDTH-1:0] slice_rd_data;
+        logic [MACRO_ADDR_W-1:0] slice_wr_addr;
+        logic [MACRO_ADDR_W-1:0] slice_rd_addr;
+        logic slice_wr_en;
+        logic slice_rd_en;
 
         assign slice_wr_data = wr_data_pad[slice*MACRO_WIDTH+:MACRO_WIDTH];
         assign rd_data_bank[bank][slice*MACRO_WIDTH+:MACRO_WIDTH] = slice_rd_data;
+
+        // Every macro gets its own address and enable drivers. Synthesis does not see
+        // the macro pin load, so otherwise one gate sized for a single pin drives all
+        // macros of the array.
+        for (genvar bit_index = 0; bit_index < MACRO_ADDR_W; bit_index++) begin : g_addr_buf
+          BUFx4f_ASAP7_75t_R u_wr_buf (
+              .A(macro_wr_addr[bit_index]),
+              .Y(slice_wr_addr[bit_index])
+          );
+          BUFx4f_ASAP7_75t_R u_rd_buf (
+              .A(macro_rd_addr[bit_index]),
+              .Y(slice_rd_addr[bit_index])
+          );
+        end
+
+        BUFx4f_ASAP7_75t_R u_wr_en_buf (
+            .A(bank_wr_en),
+            .Y(slice_wr_en)
+        );
+        BUFx4f_ASAP7_75t_R u_rd_en_buf (
+            .A(bank_rd_en),
+            .Y(slice_rd_en)
+        );
 
         if (MACRO_DEPTH == 32) begin : g_rf32
           fakeregfile_32x46 u_macro (
               .rclk     (clk),
               .wclk     (clk),
-              .ren_in   (bank_rd_en),
-              .raddr_in (macro_rd_addr),
+              .ren_in   (slice_rd_en),
+              .raddr_in (slice_rd_addr),
               .rdata_out(slice_rd_data),
-              .wen_in   (bank_wr_en),
-              .waddr_in (macro_wr_addr),
+              .wen_in   (slice_wr_en),
+              .waddr_in (slice_wr_addr),
               .wdata_in (slice_wr_data),
               .wmask_in ('1)
           );
@@ -106,11 +133,11 @@ module sme_ram_1r1w #(
           fakeregfile_64x64 u_macro (
               .rclk     (clk),
               .wclk     (clk),
-              .ren_in   (bank_rd_en),
-              .raddr_in (macro_rd_addr),
+              .ren_in   (slice_rd_en),
+              .raddr_in (slice_rd_addr),
               .rdata_out(slice_rd_data),
-              .wen_in   (bank_wr_en),
-              .waddr_in (macro_wr_addr),
+              .wen_in   (slice_wr_en),
+              .waddr_in (slice_wr_addr),
               .wdata_in (slice_wr_data),
               .wmask_in ('1)
           );
@@ -118,11 +145,11 @@ module sme_ram_1r1w #(
           fakeregfile_128x64 u_macro (
               .rclk     (clk),
               .wclk     (clk),
-              .ren_in   (bank_rd_en),
-              .raddr_in (macro_rd_addr),
+              .ren_in   (slice_rd_en),
+              .raddr_in (slice_rd_addr),
               .rdata_out(slice_rd_data),
-              .wen_in   (bank_wr_en),
-              .waddr_in (macro_wr_addr),
+              .wen_in   (slice_wr_en),
+              .waddr_in (slice_wr_addr),
               .wdata_in (slice_wr_data),
               .wmask_in ('1)
           );

@@ -6,10 +6,12 @@ set libs $::env(SME_LIBS)
 set macro_libs $::env(SME_MACRO_LIBS)
 set seq_lib [lsearch -inline $libs *SEQ*]
 
-# Register file macros stay black boxes
+# Register file macros stay black boxes, and so do the buffers that the RAM
+# wrapper places in front of their address and enable pins
 foreach lib $macro_libs {
   read_liberty -lib $lib
 }
+read_liberty -lib [lsearch -inline $libs *INVBUF*]
 
 # read_slang defines SYNTHESIS, which selects the macro branch of the RAM wrapper
 cd $root
