@@ -82,7 +82,15 @@ module sme_trk_chk
     input logic                           bq_open,
     input logic                           drop_valid,
     input logic                           drop_take,
-    input logic                           drop_force
+    input logic                           drop_force,
+
+    input logic                          ptb_rd_en_rd,
+    input logic                          ptb_rd_en_wr,
+    input logic                          ptb_free_wr,
+    input logic                          drop_urgent,
+    input logic [                   4:0] drop_urgent_wait,
+    input logic                          room_any,
+    input logic [$clog2(LQ_DEPTH+1)-1:0] room
 );
 
   logic        [NUM_TRK-1:0] entry_valid;
@@ -427,6 +435,18 @@ module sme_trk_chk
   c_drop_forced :
   cover property (drop_force);
 
+  // The pad buffer address is chosen by the write side's grant, so a read side
+  // read must hold that grant back
+  a_ptb_read_side :
+  assert property (ptb_rd_en_rd |-> !ptb_free_wr);
+
+  // Flags that the read side keeps beside their counters. A dropped write turns
+  // urgent after 16 cycles, as in sme_trk_rdp.
+  a_drop_urgent_flag :
+  assert property (drop_urgent == (drop_valid && (drop_urgent_wait == 5'd16)));
+  a_room_flag :
+  assert property (room_any == (room != '0));
+
 endmodule
 
 bind sme_trk sme_trk_chk #(
@@ -499,5 +519,11 @@ bind sme_trk sme_trk_chk #(
     .bq_open(u_bq.open_q),
     .drop_valid(drop_valid),
     .drop_take(drop_take),
-    .drop_force(u_rdp.drop_force)
+    .drop_force(u_rdp.drop_force),
+    .ptb_rd_en_rd(ptb_rd_en_rd),
+    .ptb_free_wr(ptb_free_wr),
+    .drop_urgent(u_rdp.drop_urgent),
+    .drop_urgent_wait(u_rdp.drop_wait_q),
+    .room_any(u_rdp.room_any_q),
+    .room(u_rdp.room_q)
 );

@@ -689,9 +689,11 @@ module sme_trk
   assign xts.tw_keyid = e_keyid[tw_idx];
   assign xts.tw_line = e_line[tw_idx];
 
-  // Pad and tweak buffer, read side first on the read port
+  // Pad and tweak buffer, read side first on the read port. The address is selected by
+  // the port grant, which comes from flops, and not by the read side's pick, which
+  // comes late out of its picker.
   assign buf_rd_en = ptb_rd_en_rd || ptb_rd_en_wr;
-  assign buf_rd_addr = ptb_rd_en_rd ? ptb_rd_addr_rd : ptb_rd_addr_wr;
+  assign buf_rd_addr = ptb_free_wr ? ptb_rd_addr_wr : ptb_rd_addr_rd;
 
   sme_ram_1r1w #(
       .DEPTH(NUM_TRK),

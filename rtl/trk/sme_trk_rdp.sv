@@ -171,7 +171,9 @@ module sme_trk_rdp
   logic                           cir_head_valid;
   logic          [    CIRQ_W-1:0] cir_head;
   logic          [     IDX_W-1:0] cir_head_idx;
+  logic          [  LQ_CNT_W-1:0] room_d;
   logic          [  LQ_CNT_W-1:0] room_q;
+  logic                           room_any_q;
   logic                           credit_ok;
 
   // GCM check input
@@ -226,6 +228,7 @@ module sme_trk_rdp
 
   // Dropped writes that have waited too long
   logic          [    WAIT_W-1:0] drop_wait_q;
+  logic                           drop_urgent_q;
   logic                           drop_urgent;
   logic                           drop_force;
 
@@ -272,26 +275,32 @@ module sme_trk_rdp
     r0_gready <= g_ready[IDX_W'(dram_r_idx)];
   end
 
-  assign fail_valid  = r0_valid && r0_err;
-  assign fail_idx    = r0_idx;
+  assign fail_valid = r0_valid && r0_err;
+  assign fail_idx = r0_idx;
   assign fail_poison = r0_poison;
 
-  assign derr_valid  = r0_valid && r0_gcm && r0_err;
-  assign derr_idx    = r0_idx;
+  assign derr_valid = r0_valid && r0_gcm && r0_err;
+  assign derr_idx = r0_idx;
 
   // Decryption credits. The landing queue plus the decryptions in flight never
   // exceed its depth, so a result that takes the buffer port can always push the
   // landing line it displaces.
+  assign room_d = room_q - LQ_CNT_W'(cir_load) - LQ_CNT_W'(gir_load) + LQ_CNT_W'(xts_rd_rsp_valid) +
+      LQ_CNT_W'(gres_valid) - LQ_CNT_W'(lq_push) + LQ_CNT_W'(lq_pop);
+
+  // The credit check is kept as a flop of its own, because it gates the pad buffer
+  // grant and, through it, the write side's pick
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      room_q <= LQ_CNT_W'(LQ_DEPTH);
+      room_q     <= LQ_CNT_W'(LQ_DEPTH);
+      room_any_q <= 1'b1;
     end else begin
-      room_q <= room_q - LQ_CNT_W'(cir_load) - LQ_CNT_W'(gir_load) + LQ_CNT_W'(xts_rd_rsp_valid) +
-          LQ_CNT_W'(gres_valid) - LQ_CNT_W'(lq_push) + LQ_CNT_W'(lq_pop);
+      room_q     <= room_d;
+      room_any_q <= (room_d != '0);
     end
   end
 
-  assign credit_ok = (room_q != '0) && !drop_urgent;
+  assign credit_ok = room_any_q && !drop_urgent;
 
   // A pass starts only while the queue behind its input register has a place for
   // the line now in the register and the new one. The lane and hash grants are
@@ -534,20 +543,24 @@ module sme_trk_rdp
   // DROP_WAIT cycles it stops new passes, and takes the first cycle without a pass
   // result, pushing that cycle's landing line into the queue. If the queue is full, new
   // DRAM reads are held too, so the landing stream ends and the queue drains.
+  // The wait count only reaches DROP_WAIT while the dropped write is still there, since
+  // nothing else takes it out of its queue, so the urgent flag needs no look at the queue.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      drop_wait_q <= '0;
+      drop_wait_q   <= '0;
+      drop_urgent_q <= 1'b0;
     end else if (!drop_valid || drop_take) begin
-      drop_wait_q <= '0;
+      drop_wait_q   <= '0;
+      drop_urgent_q <= 1'b0;
     end else if (!drop_urgent) begin
-      drop_wait_q <= drop_wait_q + 1'b1;
+      drop_wait_q   <= drop_wait_q + 1'b1;
+      drop_urgent_q <= (drop_wait_q == WAIT_W'(DROP_WAIT - 1));
     end
   end
 
-  assign drop_urgent = drop_valid && (drop_wait_q == WAIT_W'(DROP_WAIT));
-  assign drop_force = drop_urgent && !xts_rd_rsp_valid && !gres_valid &&
-      ((room_q != '0) || !r1_valid);
-  assign drop_hold = drop_urgent && (room_q == '0);
+  assign drop_urgent = drop_urgent_q;
+  assign drop_force = drop_urgent && !xts_rd_rsp_valid && !gres_valid && (room_any_q || !r1_valid);
+  assign drop_hold = drop_urgent && !room_any_q;
 
   // Buffer write port, decrypted data first
   assign lq_pop = !xts_rd_rsp_valid && !gres_valid && lq_head_valid && !drop_force;
