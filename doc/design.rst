@@ -153,6 +153,11 @@ most of the clock. The tracker decides from flops instead:
   queue behind its register, with everything it read. A new pass starts only
   while that queue has room for the line in the register and the new one, and
   none of these buffers is held for a waiting pass.
+- The read side gives the pad buffer's read port to the write side with one
+  grant, made from flops. The landing queue's credit and a dropped write's
+  16-cycle wait each keep a flag of their own beside their counter for it,
+  and the buffer address is selected by this grant, not by the read side's
+  pick.
 
 When the lanes grant every cycle, each XTS path still carries one line per
 clock and no line waits in a queue, so the read latency is unchanged. The
@@ -481,7 +486,11 @@ is picked by depth (``fakeregfile_32x46``, ``64x64`` or ``128x64``) and the
 array is built from width slices and, above 128 words, depth banks. The
 128-entry line buffers take 8 or 9 macros each, a key RAM 4, the H-power RAM
 12, and the 32-deep tracker queues and 16-deep tweak delay lines 12 or 13.
-Simulation and ``make elab`` keep the behavioural array.
+Simulation and ``make elab`` keep the behavioural array. The wrapper also
+places a buffer (``BUFx4f_ASAP7_75t_R``) on every address and enable pin of
+every macro. Yosys hands ABC the logic in front of the macros with the load of
+one pin per net, so without these buffers a single small gate drove the read
+address of all ten macros behind the tracker's pad buffer port.
 
 OpenSTA times the netlist at 1667 ps. Both AXI partners, the key port and
 the APB host are assumed to launch from and capture into their own flops, so
@@ -490,6 +499,13 @@ excluded because before placement it is a single unbuffered net to every
 flop. Every combinational path from an input to an output port is listed and
 fails the run, except the reset gates that hold the output valids and readies
 low during reset. The report is ``build/synth/report.txt``.
+
+``make synth_unit UNIT=sme_trk`` synthesizes one unit on its own, which takes
+far less time than the whole design. It elaborates ``sme_top`` so that the
+unit's interfaces come out as flat ports, makes that unit instance the top
+and times it with every port launched from and captured by a flop at zero
+delay (``syn/synth/sta_unit.tcl``). The report is
+``build/synth_unit/sta_<unit>.log``.
 
 Testbench
 ---------

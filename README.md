@@ -105,6 +105,7 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
 | Whole design before integrity mode, slow corner, 1667 ps | no negative slack | -729 ps in `sme_trk` (missed), before placement | `make synth` |
+| `sme_trk` alone, slow corner, 1667 ps, ports flop to flop | no negative slack | -4.8 ps (missed) on one endpoint, before placement | `make synth_unit UNIT=sme_trk` |
 | Re-encryption: hammer stream of writes to one line against a sequential write stream, latency 100 | none given | 0.020 against 0.674 lines per clock (3.0 %), 434 cycles of B gap at each overflow against 44 | `f_rekey_perf` |
 
 The XTS mix figure was measured after the tracker change that keeps the AES
@@ -122,11 +123,12 @@ the whole integrated design was started on a machine shared with the test
 runs and stopped after three and a half hours in Yosys' second coarse
 synthesis step (ABC took about 55 minutes on `sme_mcache` alone), so there is
 no whole-design figure for it yet. Since then the tracker no longer lets the
-AES and GHASH grants reach its line picks. A synthesis of `sme_trk` on its
-own, outside the make targets, put its worst slack at -478 ps after that
-change (-443 ps before it, with the ports unconstrained), now on the pad
-buffer read address, which drives ten register-file macros through one
-unbuffered net before placement.
+AES and GHASH grants reach its line picks. `make synth_unit UNIT=sme_trk`
+then gave -601.7 ps on the pad buffer read address, which drove ten
+register-file macros through one unbuffered net. With a buffer on every macro
+address and enable pin and the read side's port grant made from flops, the
+same run gives -4.8 ps on a single endpoint (the read side's credit flag) and
+at least +30.1 ps everywhere else. It took 52 minutes and 1.9 GB.
 
 ## Known issues
 
@@ -150,9 +152,9 @@ still run in `make test`, and their failures are reported but do not fail it.
   fixed.
 - Timing: the last whole-design `make synth` figure is -729 ps in `sme_trk`
   on the design before integrity mode. The grant path behind it is gone, and
-  the tracker's next path (-478 ps in a run of `sme_trk` alone) is the fan-out
-  of the pad buffer read address to its macros, which needs a duplicated or
-  registered address. The integrated design has no whole-design figure yet.
+  `sme_trk` alone now misses by 4.8 ps on the read side's credit flag
+  (`make synth_unit UNIT=sme_trk`). The integrated design has no
+  whole-design figure yet.
 - Re-encryption has faults that its tests found. A MAC line rewritten by a
   re-encryption can stay unwritten in DRAM after the cache has let it go
   (`f_rekey_hammer_count`, `f_rekey_flipped`, `f_rekey_double`). A partial
@@ -185,6 +187,7 @@ make long      # every seed of the integrity tests, the fault campaign's 20,000 
 make mutants   # one-line RTL faults from dv/mutants.tsv, each against its test, rows side by side
 make round     # one AES round stage synthesized and timed at the ASAP7 slow corner
 make synth     # whole design synthesized and timed at the ASAP7 slow corner, report in build/synth
+make synth_unit UNIT=sme_trk  # one unit synthesized alone and timed flop to flop, report in build/synth_unit
 make model     # Murphi model of the metadata protocol (needs the rumur package)
 ```
 
