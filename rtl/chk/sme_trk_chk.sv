@@ -85,7 +85,14 @@ module sme_trk_chk
     input logic                           drop_force,
     input logic                           release_valid,
     input logic [      SME_TRK_IDX_W-1:0] release_entry,
-    input logic [            NUM_TRK-1:0] hold_held
+    input logic [            NUM_TRK-1:0] hold_held,
+    input logic                          ptb_rd_en_rd,
+    input logic                          ptb_rd_en_wr,
+    input logic                          ptb_free_wr,
+    input logic                          drop_urgent,
+    input logic [                   4:0] drop_urgent_wait,
+    input logic                          room_any,
+    input logic [$clog2(LQ_DEPTH+1)-1:0] room
 );
 
   logic        [NUM_TRK-1:0] entry_valid;
@@ -478,6 +485,18 @@ module sme_trk_chk
   c_drop_forced :
   cover property (drop_force);
 
+  // The pad buffer address is chosen by the write side's grant, so a read side
+  // read must hold that grant back
+  a_ptb_read_side :
+  assert property (ptb_rd_en_rd |-> !ptb_free_wr);
+
+  // Flags that the read side keeps beside their counters. A dropped write turns
+  // urgent after 16 cycles, as in sme_trk_rdp.
+  a_drop_urgent_flag :
+  assert property (drop_urgent == (drop_valid && (drop_urgent_wait == 5'd16)));
+  a_room_flag :
+  assert property (room_any == (room != '0));
+
 endmodule
 
 bind sme_trk sme_trk_chk #(
@@ -553,5 +572,11 @@ bind sme_trk sme_trk_chk #(
     .drop_force(u_rdp.drop_force),
     .release_valid(rekey.release_valid),
     .release_entry(rekey.release_entry),
-    .hold_held(hold_held)
+    .hold_held(hold_held),
+    .ptb_rd_en_rd(ptb_rd_en_rd),
+    .ptb_free_wr(ptb_free_wr),
+    .drop_urgent(u_rdp.drop_urgent),
+    .drop_urgent_wait(u_rdp.drop_wait_q),
+    .room_any(u_rdp.room_any_q),
+    .room(u_rdp.room_q)
 );
