@@ -86,13 +86,12 @@ module sme_trk_chk
     input logic                           release_valid,
     input logic [      SME_TRK_IDX_W-1:0] release_entry,
     input logic [            NUM_TRK-1:0] hold_held,
-    input logic                          ptb_rd_en_rd,
-    input logic                          ptb_rd_en_wr,
-    input logic                          ptb_free_wr,
-    input logic                          drop_urgent,
-    input logic [                   4:0] drop_urgent_wait,
-    input logic                          room_any,
-    input logic [$clog2(LQ_DEPTH+1)-1:0] room
+    input logic                           ptb_rd_en_rd,
+    input logic                           ptb_free_wr,
+    input logic                           drop_urgent,
+    input logic [                    4:0] drop_urgent_wait,
+    input logic                           room_any,
+    input logic [ $clog2(LQ_DEPTH+1)-1:0] room
 );
 
   logic        [NUM_TRK-1:0] entry_valid;
@@ -226,6 +225,10 @@ module sme_trk_chk
   logic [NUM_TRK-1:0] chk_released_q;
   logic [NUM_TRK-1:0] chk_fresh_req_q;
   logic [NUM_TRK-1:0] chk_fresh_q;
+
+  // Small builds use only the low bits of the interface's entry field
+  logic release_entry_unused;
+  assign release_entry_unused = ^release_entry;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -173,6 +173,8 @@ module sme_trk_rdp
   logic          [     IDX_W-1:0] cir_head_idx;
   logic          [  LQ_CNT_W-1:0] room_d;
   logic          [  LQ_CNT_W-1:0] room_q;
+  logic          [  LQ_CNT_W-1:0] room_early;
+  logic          [  LQ_CNT_W-1:0] room_load;
   logic                           room_any_q;
   logic                           credit_ok;
 
@@ -285,18 +287,21 @@ module sme_trk_rdp
   // Decryption credits. The landing queue plus the decryptions in flight never
   // exceed its depth, so a result that takes the buffer port can always push the
   // landing line it displaces.
-  assign room_d = room_q - LQ_CNT_W'(cir_load) - LQ_CNT_W'(gir_load) + LQ_CNT_W'(xts_rd_rsp_valid) +
-      LQ_CNT_W'(gres_valid) - LQ_CNT_W'(lq_push) + LQ_CNT_W'(lq_pop);
+  assign room_early = room_q + LQ_CNT_W'(xts_rd_rsp_valid) + LQ_CNT_W'(gres_valid) -
+      LQ_CNT_W'(lq_push) + LQ_CNT_W'(lq_pop);
+  assign room_load = LQ_CNT_W'(cir_load) + LQ_CNT_W'(gir_load);
+  assign room_d = room_early - room_load;
 
   // The credit check is kept as a flop of its own, because it gates the pad buffer
-  // grant and, through it, the write side's pick
+  // grant and, through it, the write side's pick. It compares the early terms with
+  // the late loads instead of testing the sum, which keeps the loads a compare deep.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       room_q     <= LQ_CNT_W'(LQ_DEPTH);
       room_any_q <= 1'b1;
     end else begin
       room_q     <= room_d;
-      room_any_q <= (room_d != '0);
+      room_any_q <= (room_early != room_load);
     end
   end
 
