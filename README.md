@@ -61,8 +61,10 @@ Working and tested at the top level:
   under major + 1 with the key ID in its slot, failed lines are rewritten as
   zeros with a zero tag and logged, and the overflowing write then takes
   minor 0. It runs at the top level (`d_gcm_hammer`, `f_rekey_two_keys`,
-  `f_rekey_reset`, `f_rekey_key_update` pass on seeds 1 and 2), but has
-  known faults (see below).
+  `f_rekey_reset`, `f_rekey_key_update` pass on seeds 1 and 2, and
+  `f_rekey_inflight`, `f_rekey_read_burst`, `f_rekey_ctr_miss`,
+  `f_rekey_hammer_count`, `f_rekey_flipped`, `f_rekey_double` and
+  `f_rekey_mac_poison` on seed 1), but has open faults (see below).
 - Region build through `SME_REGION_CTRL.BUILD`: every counter line and tree
   node written with its tag, one line per clock, after the cache has been
   drained and dropped.
@@ -98,10 +100,10 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | GCM read latency over bypass, metadata hit, latency 100 | at most 8 cycles | 4 | `d_gcm_perf` |
 | GCM sequential 4 KiB reads, warm metadata, latency 100 | at least 75 % of bypass | 100 % | `d_gcm_perf` |
 | GCM sequential 4 KiB writes, warm | at least 75 % | 100 % | `d_gcm_perf` |
-| GCM sequential 2:1 mix, warm | at least 75 % | 96.5 % | `d_gcm_perf` |
-| GCM sequential reads, cold metadata | at least 75 % | 39.5 % (missed) | `d_gcm_perf` |
-| GCM sequential writes, cold | at least 75 % | 32.5 % (missed) | `d_gcm_perf` |
-| GCM sequential 2:1 mix, cold | at least 75 % | 46.8 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, warm | at least 75 % | 93.9 % | `d_gcm_perf` |
+| GCM sequential reads, cold metadata | at least 75 % | 15.8 % (missed) | `d_gcm_perf` |
+| GCM sequential writes, cold | at least 75 % | 35.5 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, cold | at least 75 % | 23.9 % (missed) | `d_gcm_perf` |
 | Fault campaign, seeds 1 and 2 of 20 (2,000 faults in six classes) | at least 99.99 % of 20,000 detected | 100 % of 2,000 (0 missed) | `e_attack_campaign` (`make long` for all seeds) |
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
@@ -111,9 +113,12 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 
 The XTS mix figure was measured after the tracker change that keeps the AES
 and GHASH grants off its picks. The GCM figures are from the current design, in which a
-read sends its counter and MAC slot requests together. With the MAC slot
-request sent once the counter was known, cold reads reached 44.6 % and the
-warm mix 95.2 %. Only seeds 1 and 2 of the campaign's twenty have been run, so
+read sends its counter and MAC slot requests together, and from a cold phase
+whose metadata sweep now writes every line offset of its pages. The earlier
+sweep wrote one offset per page, so it reached one bank M set in eight and
+left most MAC lines cached, and under it the cold figures were 39.5 %, 32.5 %
+and 46.8 % (44.6 % for reads with the MAC slot request sent once the counter
+was known). Only seeds 1 and 2 of the campaign's twenty have been run, so
 the 20,000-fault target (`make long`) is not yet shown.
 
 The synthesis figure comes from a run on the design as it stood before the
@@ -139,42 +144,41 @@ still run in `make test`, and their failures are reported but do not fail it.
 - `a_perf_bypass_lat100`: 96 read slots over a round trip of about 102
   cycles give 0.94 lines per clock at 100 cycles of latency. While a key ID
   is in GCM mode, 8 slots are kept for metadata and the figure is 0.86.
-- Cold GCM streams miss 75 % (reads 39.5 %, writes 32.5 %, mix 46.8 %,
-  `d_gcm_perf`). Cold writes wait for dirty counter-line evictions, which run
-  one eviction walk at a time. Sending a read's MAC slot request with its
-  counter request, the second attempt at the read figure, lowered it from
-  44.6 % to 39.5 %.
-- The fault campaign has run two seeds of twenty on the final design (2,000
-  faults, all detected). Before the last walker fix the same seed detected
-  89.9 %, because a failing walk also failed the verified levels above its
-  failing line and walks anchored on them failed without a log entry.
-- `e_mac_partial_writeback` (longer than its old watchdog) and
-  `e_rebuild_dirty_cache` were not run to the end after their test slips were
-  fixed.
+- Cold GCM streams miss 75 % (reads 15.8 %, writes 35.5 %, mix 23.9 %,
+  `d_gcm_perf`). Cold streams wait for metadata fills and for dirty-line
+  evictions, which run one eviction walk at a time, and a cold read also
+  fetches the MAC lines of lines never written, because it asks for its MAC
+  slot together with its counter. Two attempts at the read figure were made.
+- The fault campaign has run two seeds of twenty (2,000
+  faults, all detected), so the 20,000-fault target is not shown.
+- `e_mac_read_behind_write` seed 1: a MAC slot written while bank M was short
+  of write-back room was lost. The MAC line's last write-back, 8,000 cycles
+  after the line's third write, carried the second write's tag, so the next
+  read of the line failed its check (SLVERR with poison). Seed 2 and every
+  read right behind a write pass. A MAC write that meets an older write of
+  its slot parked in bank M's pending table is not ordered behind it, which
+  is the likely cause (found by reading, not yet confirmed).
+- `e_mac_partial_writeback` has no result: its runs were stopped by the
+  run-time limit on the shared machine before the end.
+- An error response to the write-back of a counter or MAC line is not logged
+  (`f_rekey_meta_write_error`), and every read of the lines under it fails
+  from then on. The specification does not yet say what those reads return.
+- `f_rekey_inflight` seed 2 (random traffic around an overflow) and
+  `g_stat_rekey` (a full write of another line sent right behind an
+  overflowing write) each saw a page line written with a ciphertext that
+  matches no plaintext of the page. Both failed before the tracker fix that
+  keeps a held write from using the pads of its entry's last counter answer
+  and have not been run since. `f_rekey_write_error` failed only its final
+  check of the page's MAC lines in DRAM, with the sweep that left MAC lines
+  cached, and has not been run with the new sweep.
 - Timing: the last whole-design `make synth` figure is -729 ps in `sme_trk`
-  on the design before integrity mode. The grant path behind it is gone, and
-  `sme_trk` alone now misses by 4.8 ps on the read side's credit flag
-  (`make synth_unit UNIT=sme_trk`). The integrated design has no
-  whole-design figure yet.
-- Re-encryption has faults that its tests found. A MAC line rewritten by a
-  re-encryption can stay unwritten in DRAM after the cache has let it go
-  (`f_rekey_hammer_count`, `f_rekey_flipped`, `f_rekey_double`,
-  `f_rekey_write_error`, `f_rekey_meta_write_error`). An error response to the
-  write-back of a counter line is not logged (`f_rekey_meta_write_error`), and
-  every read of its page fails from then on, an outcome the specification
-  leaves open. A partial write accepted just before another line of its page
-  overflows, with the counter line out of the cache, was written under the
-  minor it already had,
-  so one (key, IV) pair was used twice (`f_rekey_ctr_miss`). A re-encryption
-  write under read backpressure carried data that matches no plaintext of the
-  line (`f_rekey_read_burst`, and `f_rekey_inflight` seed 2 in random traffic
-  around an overflow). A poisoned MAC line during a re-encryption is
-  not analysed yet (`f_rekey_mac_poison`). Until these are fixed, integrity
-  mode must not be trusted with pages that overflow.
-- A full write of another line of the page sent right behind an overflowing
-  write is written with a ciphertext that the model does not expect
-  (`g_stat_rekey`).
+  on the design before integrity mode. `sme_trk` alone misses by 4.8 ps on
+  the read side's credit flag (`make synth_unit UNIT=sme_trk`), before the
+  change that compares the credit's early terms with its late loads, which
+  has not been timed. The integrated design has no whole-design figure.
 - One eviction walk runs at a time.
+- On the min build, `e_key_hold`, `r_reenc_owners` and `d_gcm_hammer` do not
+  run, because they need 128 tracker entries or key IDs above 15.
 - `make test` runs the first seed of each integrity test, the campaign's
   included (1,000 of its 20,000 faults), because each builds a 1 GiB region
   (300,000 cycles) and the simulation runs at about 1,500 cycles per second. `make long` runs
