@@ -155,9 +155,14 @@ still run in `make test`, and their failures are reported but do not fail it.
   of write-back room was lost. The MAC line's last write-back, 8,000 cycles
   after the line's third write, carried the second write's tag, so the next
   read of the line failed its check (SLVERR with poison). Seed 2 and every
-  read right behind a write pass. A MAC write that meets an older write of
-  its slot parked in bank M's pending table is not ordered behind it, which
-  is the likely cause (found by reading, not yet confirmed).
+  read right behind a write pass. The likely cause was found by reading: the
+  tracker releases the next write of a line at the DRAM B of the one before,
+  while that write's MAC slot update can still be parked in bank M's pending
+  table, and bank M does not order a later MAC write of the slot behind it.
+  No fix is in this tree.
+- `sme_walk_log` does not look at the ready of its three small queues, so a
+  burst of walk failures longer than a queue would drop log entries without
+  counting them as lost (found by reading, not reproduced).
 - `e_mac_partial_writeback` has no result: its runs were stopped by the
   run-time limit on the shared machine before the end.
 - An error response to the write-back of a counter or MAC line is not logged
