@@ -290,7 +290,7 @@ Seed  Build    Region  Result        Cycles     Write-backs                 Wall
 1     default  2 GiB   pass          1,325,416  2,781 counter, 11,726 node  15 min
 2     default  4 GiB   pass          1,972,260  2,809 counter, 12,452 node  21 min
 3     min      16 GiB  pass          5,680,903  2,797 counter, 14,753 node  62 min
-3     default  16 GiB  not finished
+3     default  16 GiB  pass          5,632,910  2,804 counter, 14,780 node  59 min
 ====  =======  ======  ============  =========  ==========================  =========
 
 Re-encryption tests

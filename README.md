@@ -81,7 +81,9 @@ Working and tested at the top level:
 
 Top-level integrity tests use 1 GiB regions, and 16 GiB regions run in the
 metadata unit testbench and in `make long` (`g_size_region`, on the default
-and the min build).
+and the min build). Its 2, 4 and 16 GiB cases pass on the default build and
+its 16 GiB case on the min build, with the 16 KiB cache under the test's
+cycle watchdog (5,632,910 and 5,680,903 cycles for the 16 GiB runs).
 
 ## Measured results
 
