@@ -9,29 +9,13 @@ build=${1:?build directory}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
-: "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow scripts}"
-libdir=$FLOW_HOME/platforms/asap7/lib/NLDM
-export TMPDIR=/tmp
-export TERM=${TERM:-xterm}
-[ "$TERM" = dumb ] && export TERM=xterm
+fail() {
+  echo "round: FAIL: $*" >&2
+  exit 1
+}
 
-# Slow-corner RVT libraries, unpacked into the build folder
-libs=""
-for group in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
-  SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123; do
-  src=$libdir/asap7sc7p5t_$group.lib
-  dst=$build/asap7sc7p5t_$group.lib
-  if [ -f "$src.gz" ]; then
-    gzip -dc "$src.gz" >"$dst"
-  else
-    cp "$src" "$dst"
-  fi
-  libs="$libs $dst"
-done
+. "$root/syn/synth/libs.sh"
 
-export SME_ROOT=$root
-export SME_BUILD=$build
-export SME_LIBS=$libs
 export SME_ROUND=${2:-1}
 export SME_BLOCKS=${3:-4}
 

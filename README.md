@@ -170,14 +170,13 @@ still run in `make test`, and their failures are reported but do not fail it.
 - An error response to the write-back of a counter or MAC line is not logged
   (`f_rekey_meta_write_error`), and every read of the lines under it fails
   from then on. The specification does not yet say what those reads return.
-- `f_rekey_inflight` seed 2 (random traffic around an overflow) and
-  `g_stat_rekey` (a full write of another line sent right behind an
-  overflowing write) each saw a page line written with a ciphertext that
-  matches no plaintext of the page. Both failed before the tracker fix that
-  keeps a held write from using the pads of its entry's last counter answer
-  and have not been run since. `f_rekey_write_error` failed only its final
-  check of the page's MAC lines in DRAM, with the sweep that left MAC lines
-  cached, and has not been run with the new sweep.
+- `g_stat_rekey` (a full write of another line of the page sent right behind
+  an overflowing write) sees line 0x0040064000 written with a ciphertext that
+  the model does not expect (seed 1, cycle 364404), also after the tracker
+  fix that keeps a held write from using the pads of its entry's last counter
+  answer. `f_rekey_inflight` seed 2 (random traffic around an overflow) saw a
+  page line that matches no plaintext of the page before that fix and has
+  not been run since.
 - Timing: the last whole-design `make synth` figure is -729 ps in `sme_trk`
   on the design before integrity mode. `sme_trk` alone misses by 4.8 ps on
   the read side's credit flag (`make synth_unit UNIT=sme_trk`), before the
