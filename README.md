@@ -110,7 +110,7 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
 | Whole design before integrity mode, slow corner, 1667 ps | no negative slack | -729 ps in `sme_trk` (missed), before placement | `make synth` |
-| `sme_trk` alone, slow corner, 1667 ps, ports flop to flop | no negative slack | -4.8 ps (missed) on one endpoint, before placement | `make synth_unit UNIT=sme_trk` |
+| `sme_trk` alone, slow corner, 1667 ps, ports flop to flop | no negative slack | -3.6 ps (missed) on one endpoint, before placement | `make synth_unit UNIT=sme_trk` |
 | Re-encryption: hammer stream of writes to one line against a sequential write stream, latency 100 | none given | 0.020 against 0.674 lines per clock (3.0 %), 434 cycles of B gap at each overflow against 44 | `f_rekey_perf` |
 
 The XTS mix figure was measured after the tracker change that keeps the AES
@@ -135,8 +135,11 @@ AES and GHASH grants reach its line picks. `make synth_unit UNIT=sme_trk`
 then gave -601.7 ps on the pad buffer read address, which drove ten
 register-file macros through one unbuffered net. With a buffer on every macro
 address and enable pin and the read side's port grant made from flops, the
-same run gives -4.8 ps on a single endpoint (the read side's credit flag) and
-at least +30.1 ps everywhere else. It took 52 minutes and 1.9 GB.
+same run gave -4.8 ps on a single endpoint (the read side's credit flag) and
+at least +30.1 ps everywhere else. With the credit's early terms compared
+against its late loads it gives -3.6 ps on one endpoint, from the read side's
+GHASH input valid to the write side's pad buffer read address, and at least
++20.5 ps everywhere else (47 minutes).
 
 ## Known issues
 
@@ -178,10 +181,10 @@ still run in `make test`, and their failures are reported but do not fail it.
   page line that matches no plaintext of the page before that fix and has
   not been run since.
 - Timing: the last whole-design `make synth` figure is -729 ps in `sme_trk`
-  on the design before integrity mode. `sme_trk` alone misses by 4.8 ps on
-  the read side's credit flag (`make synth_unit UNIT=sme_trk`), before the
-  change that compares the credit's early terms with its late loads, which
-  has not been timed. The integrated design has no whole-design figure.
+  on the design before integrity mode. `sme_trk` alone misses by 3.6 ps on
+  one endpoint, the write side's pad buffer read address
+  (`make synth_unit UNIT=sme_trk`). The integrated design has no
+  whole-design figure.
 - One eviction walk runs at a time.
 - On the min build, `e_key_hold`, `r_reenc_owners` and `d_gcm_hammer` do not
   run, because they need 128 tracker entries or key IDs above 15.
