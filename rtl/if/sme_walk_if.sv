@@ -69,9 +69,13 @@ interface sme_walk_if;
   logic                           wb_b_valid;
   sme_wb_idx_t                    wb_b_idx;
 
-  // MAC line poison to the log, invalidation of the on-chip top, walker busy
+  // MAC line poison and failed write-backs to the log, invalidation of the on-chip top,
+  // walker busy
   logic                           log_valid;
   sme_line_t                      log_line;
+  logic                           wrerr_valid;
+  logic                           wrerr_ready;
+  sme_line_t                      wrerr_line;
   logic                           clear_top;
   logic                           busy;
 
@@ -127,6 +131,9 @@ interface sme_walk_if;
       output wb_b_idx,
       output log_valid,
       output log_line,
+      output wrerr_valid,
+      input wrerr_ready,
+      output wrerr_line,
       output clear_top,
       input busy
   );
@@ -183,6 +190,9 @@ interface sme_walk_if;
       input wb_b_idx,
       input log_valid,
       input log_line,
+      input wrerr_valid,
+      output wrerr_ready,
+      input wrerr_line,
       input clear_top,
       output busy
   );

@@ -199,6 +199,9 @@ module sme_mcache
   logic                                                 send_take;
   logic                                                 b_valid;
   sme_wb_idx_t                                          b_wb;
+  logic                                                 b_error;
+  logic                                                 w_error_valid;
+  sme_wb_idx_t                                          w_error_pick;
   logic                                                 dram_busy;
 
   // Something was freed in the last two clocks
@@ -581,6 +584,10 @@ module sme_mcache
       .send_idx     (w_send_pick),
       .b_valid      (b_valid),
       .b_idx        (b_wb),
+      .b_error      (b_error),
+      .error_valid  (w_error_valid),
+      .error_pick   (w_error_pick),
+      .error_take   (w_error_valid && walk.wrerr_ready),
       .state        (w_state),
       .line         (w_line),
       .level        (w_level),
@@ -623,6 +630,7 @@ module sme_mcache
       .send_take (send_take),
       .b_valid   (b_valid),
       .b_idx     (b_wb),
+      .b_error   (b_error),
       .busy      (dram_busy)
   );
 
@@ -643,6 +651,8 @@ module sme_mcache
 
   assign walk.log_valid = r_valid && m_mac[r_mshr] && r_bad;
   assign walk.log_line = m_line[r_mshr];
+  assign walk.wrerr_valid = w_error_valid;
+  assign walk.wrerr_line = w_line[w_error_pick];
   assign walk.wb_b_valid = b_valid && (b_wb < sme_wb_idx_t'(SME_WB_BANK));
   assign walk.wb_b_idx = b_wb;
 

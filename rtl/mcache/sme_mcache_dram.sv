@@ -29,6 +29,7 @@ module sme_mcache_dram
     output logic              send_take,
     output logic              b_valid,
     output sme_wb_idx_t       b_idx,
+    output logic              b_error,
 
     output logic busy
 );
@@ -99,6 +100,7 @@ module sme_mcache_dram
   assign r_bad = dram.r_poison || (dram.r_resp != SME_RESP_OKAY);
   assign b_valid = dram.b_valid;
   assign b_idx = sme_wb_idx_t'(dram.b_idx);
+  assign b_error = (dram.b_resp != SME_RESP_OKAY);
 
   assign busy = ar_busy || wr_busy;
 

@@ -62,6 +62,12 @@ module sme_mcache_wb
     input sme_wb_idx_t send_idx,
     input logic        b_valid,
     input sme_wb_idx_t b_idx,
+    input logic        b_error,
+
+    // Failed write-backs waiting for their log entry
+    output logic        error_valid,
+    output sme_wb_idx_t error_pick,
+    input  logic        error_take,
 
     output sme_wb_state_e              state      [SME_WB],
     output sme_line_t                  line       [SME_WB],
@@ -80,6 +86,7 @@ module sme_mcache_wb
 
   logic      [SME_CHAIN-1:0] e_valid;
   sme_line_t                 e_line  [SME_CHAIN];
+  logic      [   SME_WB-1:0] failed;
 
   always_comb begin
     c_room = 1'b0;
@@ -91,13 +98,15 @@ module sme_mcache_wb
     send_valid = 1'b0;
     send_pick = '0;
     any_sent = 1'b0;
+    error_valid = 1'b0;
+    error_pick = '0;
     for (int e = SME_WB - 1; e >= 0; e--) begin
       free[e] = (state[e] == SME_WB_FREE);
-      if (free[e] && e < int'(SME_WB_BANK)) begin
+      if (free[e] && !failed[e] && e < int'(SME_WB_BANK)) begin
         c_room = 1'b1;
         c_new  = sme_wb_idx_t'(e);
       end
-      if (free[e] && e >= int'(SME_WB_BANK)) begin
+      if (free[e] && !failed[e] && e >= int'(SME_WB_BANK)) begin
         m_room = 1'b1;
         m_new  = sme_wb_idx_t'(e);
       end
@@ -110,6 +119,10 @@ module sme_mcache_wb
         send_pick  = sme_wb_idx_t'(e);
       end
       if (state[e] == SME_WB_SENT) any_sent = 1'b1;
+      if (failed[e]) begin
+        error_valid = 1'b1;
+        error_pick  = sme_wb_idx_t'(e);
+      end
     end
   end
 
@@ -171,6 +184,19 @@ module sme_mcache_wb
       for (int unsigned j = 1; j < SME_CHAIN; j++) begin
         if (evb_alloc[j]) e_valid[j] <= 1'b1;
       end
+    end
+  end
+
+  // Failed write-backs
+  // An entry whose B came back with an error keeps its line and is not given out again
+  // until its log entry is taken, so no error is lost however long the log is busy. The
+  // flags outlive an invalidation, which does not touch the lines.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      failed <= '0;
+    end else begin
+      if (error_take) failed[error_pick] <= 1'b0;
+      if (b_valid && b_error) failed[b_idx] <= 1'b1;
     end
   end
 

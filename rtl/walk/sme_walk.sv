@@ -241,6 +241,9 @@ module sme_walk
       .mac_line   (walk.log_line),
       .evict_valid(ev_log_valid),
       .evict_line (ev_log_line),
+      .wrerr_valid(walk.wrerr_valid),
+      .wrerr_ready(walk.wrerr_ready),
+      .wrerr_line (walk.wrerr_line),
       .log        (log)
   );
 

@@ -1,5 +1,6 @@
-// Error log of the walker: failing demand walks, poisoned MAC fills and eviction walks
-// that failed twice, one entry per clock with eviction failures first
+// Error log of the walker: failing demand walks, poisoned MAC fills, eviction walks that
+// failed twice and failed metadata write-backs, one entry per clock with eviction failures
+// first and write-backs last
 module sme_walk_log
   import sme_pkg::*;
   import sme_meta_pkg::*;
@@ -7,13 +8,16 @@ module sme_walk_log
     input logic clk,
     input logic rst_n,
 
-    input logic           walk_valid,
-    input sme_log_class_e walk_class,
-    input sme_line_t      walk_line,
-    input logic           mac_valid,
-    input sme_line_t      mac_line,
-    input logic           evict_valid,
-    input sme_line_t      evict_line,
+    input  logic           walk_valid,
+    input  sme_log_class_e walk_class,
+    input  sme_line_t      walk_line,
+    input  logic           mac_valid,
+    input  sme_line_t      mac_line,
+    input  logic           evict_valid,
+    input  sme_line_t      evict_line,
+    input  logic           wrerr_valid,
+    output logic           wrerr_ready,
+    input  sme_line_t      wrerr_line,
 
     sme_log_if.src log
 );
@@ -81,9 +85,17 @@ module sme_walk_log
   assign lq_walk_pop = lq_walk_valid && !lq_ev_valid;
   assign lq_mac_pop  = lq_mac_valid && !lq_ev_valid && !lq_walk_valid;
 
+  // Failed write-backs wait in the cache, which holds their lines until taken
+  assign wrerr_ready = !lq_ev_valid && !lq_walk_valid && !lq_mac_valid;
+
   logic [LOG_W-1:0] log_data;
-  assign log_data = lq_ev_valid ? lq_ev_data : lq_walk_valid ? lq_walk_data : lq_mac_data;
-  assign log.valid = lq_ev_pop || lq_walk_pop || lq_mac_pop;
+  always_comb begin
+    if (lq_ev_valid) log_data = lq_ev_data;
+    else if (lq_walk_valid) log_data = lq_walk_data;
+    else if (lq_mac_valid) log_data = lq_mac_data;
+    else log_data = {SME_LOG_DRAM_WRERR, wrerr_line};
+  end
+  assign log.valid = lq_ev_pop || lq_walk_pop || lq_mac_pop || (wrerr_valid && wrerr_ready);
   assign log.log_class = sme_log_class_e'(log_data[SME_LINE_W+:4]);
   assign log.line = log_data[SME_LINE_W-1:0];
   assign log.keyid = '0;
