@@ -385,6 +385,18 @@ tag. So bank M compares a read in L against the lines of the writes in its
 pending table, and D also checks the write that the previous decision parked.
 A read that matches waits in the table until that entry is gone.
 
+A later write to the same data line can arrive in the same way, because the
+tracker only holds it until the DRAM B of the first one. If the later write
+reached the slot first (for example by write-validating a fresh way once the
+write-back the first one waits for is done), the first write would then
+overwrite it with the older tag, and the next read would fail with a false
+DATA_TAG. So a MAC write makes the same comparison and waits
+behind a parked write of its data line that is older than itself. Age is kept
+as a small matrix beside the pending table, with one row per entry that is
+filled when a request from the tracker parks (every valid entry is older than
+it). The row stays as the entry re-parks, so two writes that wake together
+still land in arrival order and not in the order of their pending slots.
+
 An increment that overflows changes nothing, so M clears the dirty bit that D
 set for it, unless the line was dirty before or a younger write or install
 of the same way is in R.
@@ -408,6 +420,12 @@ between the two kinds of walk (the eviction walk first) and keeps the queue
 of lane results and a registered stage in front of GHASH. The parent
 version of a demand check is registered too, so no MSHR read reaches the
 lane or GHASH request in the same clock.
+
+A write-back that comes back with an error response is logged by
+``sme_walk_log`` as DRAM_WRERR at its line, after the other queues. The
+write-back entry keeps its line and is not handed out again until its log
+entry is taken, so a burst of failed write-backs can wait there for as long
+as the log is busy and none of them is lost before it reaches the log queue.
 
 The unit testbench (``dv/unit/meta``) runs both units with the real
 ``sme_ghash``, whose other three clients are kept busy in spells, against

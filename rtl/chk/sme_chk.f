@@ -5,6 +5,7 @@ rtl/chk/sme_csr_chk.sv
 rtl/chk/sme_ghash_chk.sv
 rtl/chk/sme_keys_chk.sv
 rtl/chk/sme_mcache_chk.sv
+rtl/chk/sme_mcache_bankm_chk.sv
 rtl/chk/sme_trk_chk.sv
 rtl/chk/sme_walk_chk.sv
 rtl/chk/sme_xts_chk.sv

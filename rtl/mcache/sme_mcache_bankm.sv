@@ -252,12 +252,18 @@ module sme_mcache_bankm
     end
   end
 
-  // MAC writes of the same data line parked in the pending table
+  // Pending entries older than each entry. A request parked from the tracker is younger
+  // than every entry already in the table, and a re-parked one keeps its row.
+  logic [SME_PEND-1:0] older  [SME_PEND];
+
+  // MAC writes of the same data line parked in the pending table. A read waits for any of
+  // them, a write only for older ones, so that writes of one line reach the slot in age order.
   logic [SME_PEND-1:0] l_held;
   always_comb begin
     for (int unsigned p = 0; p < SME_PEND; p++) begin
       l_held[p] = pend_valid[p] && pend_held[p][REQ_W-1] &&
           pend_held[p][REQ_W-2-:SME_LINE_W] == l_req.line;
+      if (l_req.write && l_pend && !older[l_pend_idx][p]) l_held[p] = 1'b0;
     end
   end
 
@@ -331,7 +337,8 @@ module sme_mcache_bankm
   always_comb begin
     held = d_held && pend_valid[d_held_slot];
     held_slot = d_held_slot;
-    if (parked_valid && parked_line == d_req.line) begin
+    if (parked_valid && parked_line == d_req.line &&
+        !(d_req.write && d_pend && !older[d_pend_idx][parked_slot])) begin
       held = 1'b1;
       held_slot = parked_slot;
     end
@@ -433,7 +440,12 @@ module sme_mcache_bankm
               pend_write_go = progress;
             end
           end else begin
-            if (d_way_hit) begin
+            if (held) begin
+              // An older write of this slot is parked, and it must not land after us
+              pend_write = 1'b1;
+              pend_write_kind = SME_WAIT_PEND;
+              pend_write_idx = sme_mshr_idx_t'(held_slot);
+            end else if (d_way_hit) begin
               wr[slot]  = 1'b1;
               way_write = 1'b1;
               way_mask  = tag_mask[set][d_way] | (8'd1 << slot);
@@ -520,6 +532,19 @@ module sme_mcache_bankm
     victim_line <= vic_line;
     parked_line <= d_req.line;
     parked_slot <= pend_write_slot;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int unsigned p = 0; p < SME_PEND; p++) begin
+        older[p] <= '0;
+      end
+    end else if (pend_write && !d_pend) begin
+      for (int unsigned p = 0; p < SME_PEND; p++) begin
+        older[p][pend_write_slot] <= 1'b0;
+      end
+      older[pend_write_slot] <= pend_valid & ~(SME_PEND'(1) << pend_write_slot);
+    end
   end
 
   // Data array, every access in D

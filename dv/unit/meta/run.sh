@@ -66,6 +66,7 @@ build_one() {
     "$root/rtl/common/sme_grant.sv" \
     "$root/rtl/ghash/sme_ghash.sv" \
     "$root/rtl/chk/sme_mcache_chk.sv" \
+    "$root/rtl/chk/sme_mcache_bankm_chk.sv" \
     "$root/rtl/chk/sme_walk_chk.sv" \
     "$here/sme_meta_tb.sv" \
     "$here/sme_meta_tb.cpp" \

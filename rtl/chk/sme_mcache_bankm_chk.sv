@@ -1,0 +1,93 @@
+// Assertions bound into sme_mcache_bankm
+module sme_mcache_bankm_chk
+  import sme_pkg::*;
+  import sme_meta_pkg::*;
+#(
+    parameter int unsigned REQ_W = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    input logic                  sel_trk,
+    input logic                  sel_pend,
+    input logic [SME_PEND_W-1:0] pend_pick,
+    input logic                  d_valid,
+    input logic [           1:0] d_in,
+    input logic [     REQ_W-1:0] d_req,
+    input logic                  d_pend,
+    input logic [SME_PEND_W-1:0] d_pend_idx,
+    input logic [  SME_COLS-1:0] wr,
+    input logic                  mshr_write,
+    input logic                  pend_write,
+    input logic [SME_PEND_W-1:0] pend_write_slot,
+    input logic [  SME_PEND-1:0] pend_valid,
+    input logic [     REQ_W-1:0] pend_held      [SME_PEND]
+);
+
+  localparam int unsigned STAMP_W = 40;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Arrival stamps of tracker requests, carried through L, D and the pending table
+  logic [STAMP_W-1:0] arrivals;
+  logic [STAMP_W-1:0] l_stamp;
+  logic [STAMP_W-1:0] d_stamp;
+  logic [STAMP_W-1:0] slot_stamp[SME_PEND];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      arrivals <= '0;
+    end else begin
+      arrivals <= arrivals + STAMP_W'(sel_trk);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    l_stamp <= sel_pend ? slot_stamp[pend_pick] : arrivals;
+    d_stamp <= l_stamp;
+    if (pend_write) slot_stamp[pend_write_slot] <= d_stamp;
+  end
+
+  // A MAC write reaches a way or an MSHR only when no older write of its data line is
+  // parked, so the slot ends with the youngest tag
+  logic                d_write;
+  logic [SME_PEND-1:0] older_held;
+  assign d_write = d_valid && d_in == 2'd0 && d_req[REQ_W-1] && (wr != '0 || mshr_write);
+  always_comb begin
+    for (int unsigned p = 0; p < SME_PEND; p++) begin
+      older_held[p] = pend_valid[p] && pend_held[p][REQ_W-1] &&
+          pend_held[p][REQ_W-2-:SME_LINE_W] == d_req[REQ_W-2-:SME_LINE_W] &&
+          !(d_pend && d_pend_idx == SME_PEND_W'(p)) && slot_stamp[p] < d_stamp;
+    end
+  end
+
+  a_mac_write_order :
+  assert property (d_write |-> older_held == '0);
+
+endmodule
+
+bind sme_mcache_bankm sme_mcache_bankm_chk #(
+    .REQ_W(REQ_W)
+) u_bankm_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .clear          (clear),
+    .sel_trk        (sel_trk),
+    .sel_pend       (sel_pend),
+    .pend_pick      (pend_pick),
+    .d_valid        (d_valid),
+    .d_in           (d_in),
+    .d_req          (d_req),
+    .d_pend         (d_pend),
+    .d_pend_idx     (d_pend_idx),
+    .wr             (wr),
+    .mshr_write     (mshr_write),
+    .pend_write     (pend_write),
+    .pend_write_slot(pend_write_slot),
+    .pend_valid     (pend_valid),
+    .pend_held      (pend_held)
+);
