@@ -522,6 +522,7 @@ Controller error response on a data line's read        SLVERR, poison 1, data ze
 Read-modify-write read fails                           write dropped, SLVERR on B, logged with the
                                                        read's class
 Controller error response on a write                   log DRAM_WRERR
+Controller error response on a metadata write-back     log DRAM_WRERR at the metadata line, key ID 0
 Controller error response on a region build write      the build still writes every line, then
                                                        ``BUILDING`` clears and ``BUILT`` stays 0 with
                                                        no log entry. A new internal key and a new
@@ -548,6 +549,9 @@ line's address and key ID 0, however many requests were waiting on it. A
 metadata line belongs to no key ID, and one walk can serve requests of
 several. A MAC line that holds only some valid slots
 is written to DRAM with strobes on those slots' bytes only.
+After a failed write-back, DRAM still holds the older metadata line while its
+parent on chip has moved on, so the reads under that line fail their checks
+once it is fetched again (SLVERR, poison 1, logged as a tag mismatch).
 A data line's read that returns both controller poison and an error response
 is logged once, as DATA_POISON. A DRAM write error may come back after the
 burst's B, which is then OKAY, or before it, which makes it SLVERR.

@@ -187,7 +187,6 @@ module sme_mcache_wb
     end
   end
 
-  // Failed write-backs
   // An entry whose B came back with an error keeps its line and is not given out again
   // until its log entry is taken, so no error is lost however long the log is busy. The
   // flags outlive an invalidation, which does not touch the lines.
