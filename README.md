@@ -61,7 +61,8 @@ Working and tested at the top level:
   under major + 1 with the key ID in its slot, failed lines are rewritten as
   zeros with a zero tag and logged, and the overflowing write then takes
   minor 0. It runs at the top level (`d_gcm_hammer`, `f_rekey_two_keys`,
-  `f_rekey_reset`, `f_rekey_key_update` pass on seeds 1 and 2), but has
+  `f_rekey_reset`, `f_rekey_key_update`, `f_rekey_meta_write_error` pass on
+  seeds 1 and 2), but has
   known faults (see below).
 - Region build through `SME_REGION_CTRL.BUILD`: every counter line and tree
   node written with its tag, one line per clock, after the cache has been
@@ -156,10 +157,7 @@ still run in `make test`, and their failures are reported but do not fail it.
 - Re-encryption has faults that its tests found. A MAC line rewritten by a
   re-encryption can stay unwritten in DRAM after the cache has let it go
   (`f_rekey_hammer_count`, `f_rekey_flipped`, `f_rekey_double`,
-  `f_rekey_write_error`, `f_rekey_meta_write_error`). An error response to the
-  write-back of a counter line is not logged (`f_rekey_meta_write_error`), and
-  every read of its page fails from then on, an outcome the specification
-  leaves open. A partial write accepted just before another line of its page
+  `f_rekey_write_error`). A partial write accepted just before another line of its page
   overflows, with the counter line out of the cache, was written under the
   minor it already had,
   so one (key, IV) pair was used twice (`f_rekey_ctr_miss`). A re-encryption
