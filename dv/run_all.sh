@@ -56,15 +56,20 @@ for unit in aes ghash rekey meta; do
     echo $? >"$build/unit_$unit.status") &
 done
 
-# Top level, default build and the smallest corner of the range
+# Top level, default build and the smallest corner of the range. A run writes its log, and
+# tally_top reads its verdicts once it has ended, so that two runs can go side by side.
 run_top() {
-  local config=$1
-  shift
+  local config=$1 jobs_here=$2
+  shift 2
   local out=$build/top_$config
   local log=$out/run.log
   mkdir -p "$out"
   [ "${1:-}" = --no-build ] && log=$out/run_rest.log
-  dv/tb/run_tests.sh --config "$config" --build "$out" --jobs "$jobs" --timeout "${TEST_TIMEOUT:-2400}" "$@" >"$log" 2>&1
+  dv/tb/run_tests.sh --config "$config" --build "$out" --jobs "$jobs_here" --timeout "${TEST_TIMEOUT:-2400}" "$@" >"$log" 2>&1
+}
+
+tally_top() {
+  local config=$1 log=$2
   # min figures carry the same names, and the targets apply to the default build only
   [ "$config" = default ] && grep -E '^MEASURE ' "$log" | sort -u
   while read -r verdict test seed rest; do
@@ -90,7 +95,8 @@ run_top() {
 heavy='^(d_gcm_|e_attack_campaign|e_node_|e_mac_|e_evict_|e_rebuild_|e_reset_mid_|g_noisy_|g_stat_|f_rekey_)'
 heavy_seeds=${HEAVY_SEEDS:-1}
 campaign_seeds=${CAMPAIGN_SEEDS:-1}
-run_top default a_smoke
+run_top default "$jobs" a_smoke
+tally_top default "$build/top_default/run.log"
 heavy_list=()
 light_list=()
 while read -r test seed; do
@@ -106,7 +112,6 @@ while read -r test seed; do
   fi
 done < <("$build/top_default/sme_tb" +list)
 default_list=("${heavy_list[@]}" "${light_list[@]}")
-run_top default --no-build "${default_list[@]}"
 
 # The min build runs every light test except two that need the default sizes. r_reenc_owners
 # uses key IDs 21 to 23, and e_key_hold waits for 32 reads at DRAM beside 32 write lines.
@@ -117,7 +122,15 @@ for entry in "${light_list[@]}"; do
     *) min_list+=("$entry") ;;
   esac
 done
-run_top min "${min_list[@]}" d_gcm_traffic:1 e_evict_node_behind_b:1
+# The min build and its tests run beside the default suite on a quarter of the jobs, because
+# the default suite's last heavy tests would otherwise leave most cores idle at its end
+min_jobs=$(((jobs + 3) / 4))
+run_top min "$min_jobs" d_gcm_traffic:1 e_evict_node_behind_b:1 "${min_list[@]}" &
+min_pid=$!
+run_top default "$jobs" --no-build "${default_list[@]}"
+wait "$min_pid"
+tally_top default "$build/top_default/run_rest.log"
+tally_top min "$build/top_min/run.log"
 
 wait
 for k in "${!side_names[@]}"; do
