@@ -53,7 +53,8 @@ Working and tested at the top level:
   flight, and no data leaves before its tag checks. Lines never written read
   as zeros. Partial writes are read-modify-write.
 - Metadata cache of 64 KiB in two 8-way banks (counter lines and nodes, MAC
-  lines), 32 MSHRs, write-back buffer, MAC write-validate, and a tree walker
+  lines), 32 MSHRs, write-back buffer, MAC write-validate (MAC writes of one
+  line land in age order), and a tree walker
   with eight demand walks and one eviction walk under an on-chip top of 64
   versions. Metadata tags are checked and written under the internal key.
 - Page re-encryption on minor overflow: the page's requests that have not
@@ -61,7 +62,8 @@ Working and tested at the top level:
   under major + 1 with the key ID in its slot, failed lines are rewritten as
   zeros with a zero tag and logged, and the overflowing write then takes
   minor 0. It runs at the top level (`d_gcm_hammer`, `f_rekey_two_keys`,
-  `f_rekey_reset`, `f_rekey_key_update` pass on seeds 1 and 2, and
+  `f_rekey_reset`, `f_rekey_key_update`, `f_rekey_meta_write_error` pass on
+  seeds 1 and 2, and
   `f_rekey_inflight`, `f_rekey_read_burst`, `f_rekey_ctr_miss`,
   `f_rekey_hammer_count`, `f_rekey_flipped`, `f_rekey_double` and
   `f_rekey_mac_poison` on seed 1), but has open faults (see below).
@@ -156,23 +158,11 @@ still run in `make test`, and their failures are reported but do not fail it.
   slot together with its counter. Two attempts at the read figure were made.
 - The fault campaign has run two seeds of twenty (2,000
   faults, all detected), so the 20,000-fault target is not shown.
-- `e_mac_read_behind_write` seed 1: a MAC slot written while bank M was short
-  of write-back room was lost. The MAC line's last write-back, 8,000 cycles
-  after the line's third write, carried the second write's tag, so the next
-  read of the line failed its check (SLVERR with poison). Seed 2 and every
-  read right behind a write pass. The likely cause was found by reading: the
-  tracker releases the next write of a line at the DRAM B of the one before,
-  while that write's MAC slot update can still be parked in bank M's pending
-  table, and bank M does not order a later MAC write of the slot behind it.
-  No fix is in this tree.
 - `sme_walk_log` does not look at the ready of its three small queues, so a
   burst of walk failures longer than a queue would drop log entries without
   counting them as lost (found by reading, not reproduced).
 - `e_mac_partial_writeback` has no result: its runs were stopped by the
   run-time limit on the shared machine before the end.
-- An error response to the write-back of a counter or MAC line is not logged
-  (`f_rekey_meta_write_error`), and every read of the lines under it fails
-  from then on. The specification does not yet say what those reads return.
 - `g_stat_rekey` (a full write of another line of the page sent right behind
   an overflowing write) sees line 0x0040064000 written with a ciphertext that
   the model does not expect (seed 1, cycle 364404), also after the tracker
