@@ -32,6 +32,21 @@ struct GcmBench {
 
   explicit GcmBench(Tb& bench_tb)
       : tb(bench_tb), model(bench_tb.num_keys()), score(bench_tb, model), monitor(bench_tb, model, score) {}
+
+  // Lets the model learn from each DRAM write of a data line which side of a re-encryption the
+  // writes in flight fell on, before the monitor checks that write. Tests with writes to a page
+  // while it overflows need this, because the page hold may take them either way.
+  void settle_rekey_writes() {
+    auto monitor_hook = tb.dram.on_write;
+    tb.dram.on_write = [this, monitor_hook](uint64_t addr, uint16_t id, const Line& data, uint64_t strb, bool poison,
+                                            uint8_t resp) {
+      if (model.gcm().region().in_region(addr) && !model.settle_data_write(line_of(addr), data))
+        if (model.floating(line_of(addr)))
+          tb.note("DRAM write of 0x%010llx matches no side of its re-encryption: %s", (unsigned long long)addr,
+                  model.explain_float_write(line_of(addr), data).c_str());
+      if (monitor_hook) monitor_hook(addr, id, data, strb, poison, resp);
+    };
+  }
 };
 
 inline sme_ref::Key make_key(uint64_t seed) {

@@ -15,20 +15,9 @@ using namespace d_tests;
 constexpr uint64_t kSweepPage = 140000;
 constexpr int kSweepPages = 1024;
 
-// Integrity bench whose model learns from each DRAM write of a data line which side of a
-// re-encryption the writes in flight fell on, before the monitor checks that write
+// Integrity bench that settles the writes in flight at each re-encryption
 struct RekeyBench : GcmBench {
-  explicit RekeyBench(Tb& bench_tb) : GcmBench(bench_tb) {
-    auto monitor_hook = tb.dram.on_write;
-    tb.dram.on_write = [this, monitor_hook](uint64_t addr, uint16_t id, const Line& data, uint64_t strb, bool poison,
-                                            uint8_t resp) {
-      if (model.gcm().region().in_region(addr) && !model.settle_data_write(line_of(addr), data))
-        if (model.floating(line_of(addr)))
-          tb.note("DRAM write of 0x%010llx matches no side of its re-encryption: %s", (unsigned long long)addr,
-                  model.explain_float_write(line_of(addr), data).c_str());
-      if (monitor_hook) monitor_hook(addr, id, data, strb, poison, resp);
-    };
-  }
+  explicit RekeyBench(Tb& bench_tb) : GcmBench(bench_tb) { settle_rekey_writes(); }
 
   uint64_t sweep_page = kSweepPage;
 };

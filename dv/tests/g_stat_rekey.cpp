@@ -8,6 +8,7 @@ using namespace g_tests;
 // neighbourhood, and META_HIT + META_MISS is compared with the model after every step
 SME_TEST(g_stat_rekey, 1) {
   Bench bench(tb);
+  bench.settle_rekey_writes();
   Region region;
   tb.set_watchdog(tb.cycle() + 3000000);
   build_region(bench, region, tb.seed());
