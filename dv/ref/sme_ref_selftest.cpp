@@ -867,6 +867,32 @@ void test_model_rekey(std::mt19937_64& rng) {
     expect(model.gcm().slot(line1).keyid == 8 && model.dram_line(line1).major == 1, "line 1 re-encrypted");
   }
 
+  // A write of line 0 whose W beat follows the overflowing one of line 23 can still take its
+  // counter before the hold catches it. Its first DRAM write tells which, and without that
+  // write the model falls back to W order, which holds it.
+  for (int settled = 0; settled < 2; settled++) {
+    Model model = built_model({8});
+    const RegionMap region = model.regs().region();
+    uint64_t line0 = region.prot_base + 0xB000, line23 = line0 + 23 * 64;
+    write_line(model, line0, 8, random_line(rng));
+    for (int k = 0; k < 63; k++) write_line(model, line23, 8, random_line(rng));
+    owed_counters(model, line0, nullptr);
+    owed_counters(model, line23, nullptr);
+    Line plain0 = random_line(rng);
+    write_line(model, line23, 8, random_line(rng), 2);
+    write_line(model, line0, 8, plain0, 3);
+    if (settled)
+      expect(model.settle_data_write(line0, evp_line(region, line0, 8, key8, 0, 2, plain0)),
+             "a later write that took minor 2 under the old major settles ahead");
+    std::vector<Line> ciphers;
+    Counters seen = owed_counters(model, line0, &ciphers);
+    Counters want = settled ? Counters{{0, 2}, {1, 0}} : Counters{{1, 0}, {1, 1}};
+    expect(seen == want, settled ? "line 0 writes: minor 2, then its re-encryption at minor 0"
+                                 : "line 0 writes: re-encryption, then minor 1");
+    Line last = evp_line(region, line0, 8, key8, 1, settled ? 0 : 1, plain0);
+    expect(!ciphers.empty() && ciphers.back() == last, "line 0 ends with the write's data under major 1");
+  }
+
   // statistics: lines per mode, pages re-encrypted, responses, failures per class, clear
   {
     Model model = built_model({8});
