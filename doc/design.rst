@@ -238,6 +238,14 @@ next clock a write to line 6 overflows. The write to line 5 has its counter,
 so it goes on to DRAM. A read of line 9 that arrives a few clocks later is
 caught and waits for the release.
 
+Note that the hold takes effect two clocks after the page enters the rekey
+queue, and the page enters it only after the overflowing write's counter
+answer. A write to another line sent right behind the overflowing write
+therefore usually takes its counter under the old major and is then
+re-encrypted with the page, while a later one is caught and takes minor 1
+after the release. The ports cannot tell the two apart, and the testbench
+learns which one happened from the line's first DRAM write.
+
 The unit takes the page at the head of its queue and waits four clocks for
 the hold to settle. Then it waits for the tracker's quiet signal, which is
 high when no unheld entry of the page is between its start and its finish and
@@ -297,8 +305,11 @@ at the top level by ``d_gcm_hammer`` (two overflows of one page, lines of two
 key IDs) and ``r_reenc_owners`` (three key IDs, a tampered line and a
 zeroized owner), which pass on seed 1. So do ``f_rekey_ctr_miss`` (a read
 and a partial write whose counter lines miss, each right ahead of an overflow
-of its page) and ``f_rekey_read_burst`` (same-ID read bursts across an
-overflowing page under R backpressure). Poison and error responses on the
+of its page), ``f_rekey_read_burst`` (same-ID read bursts across an
+overflowing page under R backpressure) and ``g_stat_rekey`` (full writes of
+eight other lines sent right behind an overflowing write).
+``f_rekey_inflight`` (random reads and writes of the page around three
+overflows) passes on seeds 1 and 2. Poison and error responses on the
 fetches, write errors, a lost MAC slot and reset during a re-encryption have
 not been run.
 

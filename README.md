@@ -61,10 +61,11 @@ Working and tested at the top level:
   under major + 1 with the key ID in its slot, failed lines are rewritten as
   zeros with a zero tag and logged, and the overflowing write then takes
   minor 0. It runs at the top level (`d_gcm_hammer`, `f_rekey_two_keys`,
-  `f_rekey_reset`, `f_rekey_key_update` pass on seeds 1 and 2, and
-  `f_rekey_inflight`, `f_rekey_read_burst`, `f_rekey_ctr_miss`,
-  `f_rekey_hammer_count`, `f_rekey_flipped`, `f_rekey_double` and
-  `f_rekey_mac_poison` on seed 1), but has open faults (see below).
+  `f_rekey_reset`, `f_rekey_key_update` and `f_rekey_inflight` pass on
+  seeds 1 and 2, and `g_stat_rekey`, `f_rekey_read_burst`,
+  `f_rekey_ctr_miss`, `f_rekey_hammer_count`, `f_rekey_flipped`,
+  `f_rekey_double` and `f_rekey_mac_poison` on seed 1), but has open faults
+  (see below).
 - Region build through `SME_REGION_CTRL.BUILD`: every counter line and tree
   node written with its tag, one line per clock, after the cache has been
   drained and dropped.
@@ -173,13 +174,6 @@ still run in `make test`, and their failures are reported but do not fail it.
 - An error response to the write-back of a counter or MAC line is not logged
   (`f_rekey_meta_write_error`), and every read of the lines under it fails
   from then on. The specification does not yet say what those reads return.
-- `g_stat_rekey` (a full write of another line of the page sent right behind
-  an overflowing write) sees line 0x0040064000 written with a ciphertext that
-  the model does not expect (seed 1, cycle 364404), also after the tracker
-  fix that keeps a held write from using the pads of its entry's last counter
-  answer. `f_rekey_inflight` seed 2 (random traffic around an overflow) saw a
-  page line that matches no plaintext of the page before that fix and has
-  not been run since.
 - Timing: the last whole-design `make synth` figure is -729 ps in `sme_trk`
   on the design before integrity mode. `sme_trk` alone misses by 3.6 ps on
   one endpoint, the write side's pad buffer read address
