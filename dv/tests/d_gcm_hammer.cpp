@@ -10,7 +10,9 @@ SME_TEST(d_gcm_hammer, 1) {
   GcmBench bench(tb);
   tb.set_watchdog(tb.cycle() + 3000000);
   build_region(bench, tb.seed());
-  const uint8_t key = 33, neighbour_key = 34;
+  // 33 and 34 on the default build, 1 and 2 with 16 key IDs
+  const uint8_t key = uint8_t(33 % tb.num_keys());
+  const uint8_t neighbour_key = uint8_t(34 % tb.num_keys());
   commit_gcm(bench, key, 330);
   commit_gcm(bench, neighbour_key, 340);
 

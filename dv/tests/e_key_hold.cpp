@@ -78,6 +78,9 @@ void key_hold(Tb& tb) {
   for (int k = 0; k < 2; k++) write_lines(tb, 4, other_windows[k], 64, others[k]);
   tb.drain();
 
+  // A quarter of the tracker, so that the writes of K and the other key IDs still find entries
+  const int reads_in_dram = tb.num_trk() / 4;
+
   unsigned waited = 0;
   unsigned other_during = 0;
   uint64_t key_seed = 1000 * seed;
@@ -110,7 +113,8 @@ void key_hold(Tb& tb) {
     for (int n = 0; n < 4; n++) read_lines(tb, static_cast<uint16_t>(n), read_window + n * 0x400, 16, held);
     write_lines(tb, 5, write_window, 16, held);
     write_lines(tb, 6, write_window + 0x800, 16, held);
-    tb.run_until([&] { return tb.dram.reads_outstanding() >= 32; }, 20000, "reads of the held key ID to reach DRAM");
+    tb.run_until([&] { return tb.dram.reads_outstanding() >= reads_in_dram; }, 20000,
+                 "reads of the held key ID to reach DRAM");
 
     KeyCommandPtr cmd = tb.keys.issue(command, static_cast<uint8_t>(held), next_mode);
     tb.tick(static_cast<int>(tb.rand(0, 6)));

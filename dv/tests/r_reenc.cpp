@@ -12,7 +12,10 @@ SME_TEST(r_reenc_owners, 1) {
   GcmBench bench(tb);
   tb.set_watchdog(tb.cycle() + 3000000);
   build_region(bench, tb.seed());
-  const uint8_t key_a = 21, key_b = 22, key_c = 23;
+  // 21 to 23 on the default build, 5 to 7 with 16 key IDs
+  const uint8_t key_a = uint8_t(21 % tb.num_keys());
+  const uint8_t key_b = uint8_t(22 % tb.num_keys());
+  const uint8_t key_c = uint8_t(23 % tb.num_keys());
   commit_gcm(bench, key_a, 210);
   commit_gcm(bench, key_b, 220);
   commit_gcm(bench, key_c, 230);
