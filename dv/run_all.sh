@@ -108,16 +108,9 @@ done < <("$build/top_default/sme_tb" +list)
 default_list=("${heavy_list[@]}" "${light_list[@]}")
 run_top default --no-build "${default_list[@]}"
 
-# The min build runs every light test except two that need the default sizes. r_reenc_owners
-# uses key IDs 21 to 23, and e_key_hold waits for 32 reads at DRAM beside 32 write lines.
-min_list=(a_smoke)
-for entry in "${light_list[@]}"; do
-  case ${entry%%:*} in
-    e_key_hold | r_reenc_owners) ;;
-    *) min_list+=("$entry") ;;
-  esac
-done
-run_top min "${min_list[@]}" d_gcm_traffic:1 e_evict_node_behind_b:1
+# The min build runs every light test and the first seed of a few integrity tests
+min_list=(a_smoke "${light_list[@]}")
+run_top min "${min_list[@]}" d_gcm_traffic:1 d_gcm_hammer:1 e_evict_node_behind_b:1
 
 wait
 for k in "${!side_names[@]}"; do

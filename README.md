@@ -186,8 +186,6 @@ still run in `make test`, and their failures are reported but do not fail it.
   (`make synth_unit UNIT=sme_trk`). The integrated design has no
   whole-design figure.
 - One eviction walk runs at a time.
-- On the min build, `e_key_hold`, `r_reenc_owners` and `d_gcm_hammer` do not
-  run, because they need 128 tracker entries or key IDs above 15.
 - `make test` runs the first seed of each integrity test, the campaign's
   included (1,000 of its 20,000 faults), because each builds a 1 GiB region
   (300,000 cycles) and the simulation runs at about 1,500 cycles per second. `make long` runs
