@@ -17,9 +17,15 @@ struct NodeWalkWatch {
   std::map<uint16_t, std::deque<uint64_t>> reads;   // outstanding counter-line reads by DRAM ID
   std::map<uint16_t, std::deque<uint64_t>> writes;  // outstanding node writes by DRAM ID
   std::map<uint64_t, int> nodes_written;            // node address and its writes outstanding
+  std::map<uint64_t, uint64_t> node_read;           // node address and the clock of its last AR
   uint64_t write_over_walk = 0;                     // node write issued with a walk beneath pending
+  uint64_t cached_over_walk = 0;                    // the same, for a node not fetched just before
   uint64_t walk_under_write = 0;                    // walk started beneath a node write in flight
   uint64_t node_writes = 0;
+
+  // An eviction walk writes an uncached ancestor back soon after fetching it. A node written
+  // with no fetch in this many clocks before was a cached dirty line.
+  static constexpr uint64_t kFetchWindow = 2000;
 
   explicit NodeWalkWatch(const sme_ref::RegionMap& map) : region(map) {}
 
@@ -50,7 +56,10 @@ struct NodeWalkWatch {
     }
 
     unsigned level = 0;
-    if (snap.m.ar.fire() && region.meta_kind(snap.m.ar.addr, &level) == sme_ref::MetaKind::Counter) {
+    sme_ref::MetaKind read_kind = sme_ref::MetaKind::None;
+    if (snap.m.ar.fire()) read_kind = region.meta_kind(snap.m.ar.addr, &level);
+    if (read_kind == sme_ref::MetaKind::Node) node_read[snap.m.ar.addr] = snap.cycle;
+    if (read_kind == sme_ref::MetaKind::Counter) {
       uint64_t line = snap.m.ar.addr;
       reads[snap.m.ar.id].push_back(line);
       for (auto& [node, count] : nodes_written)
@@ -61,9 +70,14 @@ struct NodeWalkWatch {
       node_writes++;
       writes[snap.m.aw.id].push_back(node);
       nodes_written[node]++;
+      auto fetched = node_read.find(node);
+      bool cached = fetched == node_read.end() || snap.cycle - fetched->second > kFetchWindow;
       for (auto& [id, lines] : reads)
         for (uint64_t line : lines)
-          if (beneath(line, node)) write_over_walk++;
+          if (beneath(line, node)) {
+            write_over_walk++;
+            if (cached) cached_over_walk++;
+          }
     }
   }
 };
@@ -74,7 +88,8 @@ struct NodeWalkWatch {
 // are cached and the counter lines dirty. A sweep of fresh pages then pushes them out, which
 // bumps the cached nodes and later evicts them dirty, while reads of the written lines start
 // demand walks beneath those nodes. Reads return the last data, every metadata write carries a
-// new version (integrity monitor), and the collision must be seen on the master port.
+// new version (integrity monitor), and a cached node's write-back over a pending walk must be
+// seen on the master port.
 SME_TEST(e_node_evict_under_walk, 1, 2) {
   GcmBench bench(tb);
   tb.set_watchdog(tb.cycle() + 4000000);
@@ -91,9 +106,8 @@ SME_TEST(e_node_evict_under_walk, 1, 2) {
 
   std::map<uint64_t, uint8_t> written;
   uint64_t sweep_page = 100000;
-  const int target_hits = 20;
   int round = 0;
-  for (; round < 6 && watch->write_over_walk + watch->walk_under_write < target_hits; ++round) {
+  for (; round < 3 && watch->cached_over_walk < 10; ++round) {
     // one line in every page under 32 level-1 nodes
     std::vector<uint64_t> lines;
     std::set<uint64_t> nodes;
@@ -115,18 +129,21 @@ SME_TEST(e_node_evict_under_walk, 1, 2) {
       if (n % 4 == 3) tb.cache.read(uint16_t(16 + n % 8), lines[tb.rand(0, lines.size() - 1)], 0, key);
     }
     tb.drain();
-    tb.note("round %d: %llu node writes, %llu issued over a pending walk, %llu walks started under a node write",
+    tb.note("round %d: %llu node writes, %llu issued over a pending walk (%llu of cached nodes), %llu walks started "
+            "under a node write",
             round, (unsigned long long)watch->node_writes, (unsigned long long)watch->write_over_walk,
-            (unsigned long long)watch->walk_under_write);
+            (unsigned long long)watch->cached_over_walk, (unsigned long long)watch->walk_under_write);
   }
 
   read_back(bench, written);
   bench.score.check_log();
   finish(bench);
 
-  tb.check(watch->write_over_walk > 0,
-           "no node write-back was issued while a demand walk beneath it was pending, in %d rounds", round);
-  tb.note("node writes %llu, over a pending walk %llu, walks under a node write %llu",
+  tb.check(watch->cached_over_walk > 0,
+           "no cached dirty node was written back while a demand walk beneath it was pending, in %d rounds "
+           "(%llu node writes over a pending walk, all right after a fetch of the node)",
+           round, (unsigned long long)watch->write_over_walk);
+  tb.note("node writes %llu, over a pending walk %llu (%llu of cached nodes), walks under a node write %llu",
           (unsigned long long)watch->node_writes, (unsigned long long)watch->write_over_walk,
-          (unsigned long long)watch->walk_under_write);
+          (unsigned long long)watch->cached_over_walk, (unsigned long long)watch->walk_under_write);
 }
