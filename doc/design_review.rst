@@ -47,7 +47,9 @@ covers it. Where the covering test does not exist yet, the row says so.
      - Mode, key and region are checked once per burst. A key update lets a
        begun burst finish and stalls that key ID's next burst at the slave
        port until the update is applied.
-     - Key-under-traffic tests (``make test``).
+     - Key-under-traffic tests (``make test``). ``d_gcm_mode_switch``
+       commits a key ID from GCM to XTS or bypass and back in the middle of
+       its bursts (passes on seed 1).
    * - 4
      - A same-ID read burst spans a page, and the page's overflow waits for
        lines that wait for their AXI turn. Deadlock.

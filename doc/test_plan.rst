@@ -12,10 +12,13 @@ seed, and of the fault campaign only seed 1, because each builds a
 1 GiB region first and the simulation runs at about 1,500 cycles per second.
 ``make long`` runs every seed of them, the campaign's 20,000 faults included.
 In ``make test`` the min build (16 key IDs, 32 tracker entries, 16 KiB
-metadata cache) runs every test that runs there on all its seeds, except
-``e_key_hold`` and ``r_reenc_owners``, which need more tracker entries and key
-IDs than it has. It also runs seed 1 of ``d_gcm_traffic`` and
-``e_evict_node_behind_b``.
+metadata cache) runs every test that the default build runs on all its seeds,
+and seed 1 of ``d_gcm_traffic``, ``d_gcm_hammer`` and ``e_evict_node_behind_b``.
+Tests that name key IDs or wait for tracker occupancy take them from the
+build's sizes (``SME_TB_NUM_KEYS`` and ``SME_TB_NUM_TRK``). For example,
+``r_reenc_owners`` uses key IDs 21 to 23 on the default build and 5 to 7 on
+the min build, and ``e_key_hold`` waits for a quarter of the tracker's entries
+to read at DRAM.
 
 Top-level tests in place
 ------------------------
@@ -96,32 +99,45 @@ every DRAM write as it happens:
 * Each MAC slot written must hold the tag and key ID of a write its data line
   has had, never an older one than DRAM already holds.
 
-=========================  ==================================================================
-Test                       What it checks
-=========================  ==================================================================
-``d_gcm_build``            BUILD refused with ENABLE 0, without a fresh internal key, during a
-                           build and with a GCM key ID; COMMIT_INTERNAL answering IN_USE during
-                           the build; BUILDING and BUILT; bypass traffic beside the build;
-                           the built image; clearing ENABLE clears BUILT
-``d_gcm_traffic``          INCR and WRAP bursts, unaligned starts and partial strobes on three
-                           key IDs; lines never written read as zeros; two key IDs on one
-                           line; a sweep of 2,048 pages that pushes metadata out, then a
-                           read-back of every line
-``d_gcm_poison``           DATA_POISON and DRAM_RDERR on a data line; META_POISON on a
-                           counter line and on a level-1 node fails the waiting read or
-                           write, and a retry succeeds
-``d_gcm_rmw_fail``         Partial writes whose read fails its tag, returns poison or an
-                           error response: write dropped, SLVERR on B, counter unchanged
-``d_gcm_key_update``       COMMIT and ZEROIZE of a GCM key ID with its reads pending
-``d_gcm_hammer``           130 writes to one line: two re-encryptions of its page, neighbours
-                           of another key ID keep their data
-``r_reenc_owners``         One page with lines of three key IDs, one of them zeroized and one
-                           line tampered, overflowed while reads of the page run: REKEY_TAG
-                           and REKEY_KEY logged, every line reads back as the model predicts
-``d_gcm_perf``             Sequential 4 KiB reads, writes and a 2:1 mix at 100 cycles of
-                           latency, cold and warm, against 75 % of bypass; read latency with
-                           a metadata hit against 8 cycles over bypass
-=========================  ==================================================================
+============================  ==================================================================
+Test                          What it checks
+============================  ==================================================================
+``d_gcm_build``               BUILD refused with ENABLE 0, without a fresh internal key, during a
+                              build and with a GCM key ID; COMMIT_INTERNAL answering IN_USE during
+                              the build; BUILDING and BUILT; bypass traffic beside the build;
+                              the built image; clearing ENABLE clears BUILT
+``d_gcm_traffic``             INCR and WRAP bursts, unaligned starts and partial strobes on three
+                              key IDs; lines never written read as zeros; two key IDs on one
+                              line; a sweep of 2,048 pages that pushes metadata out, then a
+                              read-back of every line
+``d_gcm_poison``              DATA_POISON and DRAM_RDERR on a data line; META_POISON on a
+                              counter line and on a level-1 node fails the waiting read or
+                              write, and a retry succeeds
+``d_gcm_rmw_fail``            Partial writes whose read fails its tag, returns poison or an
+                              error response: write dropped, SLVERR on B, counter unchanged
+``d_gcm_key_update``          COMMIT and ZEROIZE of a GCM key ID with its reads pending
+``d_gcm_mode_switch``         A key ID committed from GCM to XTS or bypass and back while one of
+                              its 64-beat bursts is half split (design review, row 3). Bursts of
+                              it queued behind the command address the region and plain memory,
+                              so the new mode refuses one of them. At least one burst must
+                              straddle a command and at least one must wait behind one
+``e_node_evict_under_walk``   One line in each page under 32 level-1 nodes, then a sweep of
+                              2,048 fresh pages with a read of those lines every fourth write, so
+                              dirty nodes are written back while demand walks beneath them are
+                              pending (a corner case of the requirements). A watcher on the
+                              master port counts node writes issued while a counter-line read
+                              beneath the node is outstanding. Writes within 2,000 cycles of a
+                              fetch of the node are an eviction walk's write-through, and the
+                              test fails unless it sees at least one of the others
+``d_gcm_hammer``              130 writes to one line: two re-encryptions of its page, neighbours
+                              of another key ID keep their data
+``r_reenc_owners``            One page with lines of three key IDs, one of them zeroized and one
+                              line tampered, overflowed while reads of the page run: REKEY_TAG
+                              and REKEY_KEY logged, every line reads back as the model predicts
+``d_gcm_perf``                Sequential 4 KiB reads, writes and a 2:1 mix at 100 cycles of
+                              latency, cold and warm, against 75 % of bypass; read latency with
+                              a metadata hit against 8 cycles over bypass
+============================  ==================================================================
 
 A metadata failure in a directed test is predicted by the test, not the
 model, because only the test knows that the line cannot be cached yet (the
@@ -130,7 +146,10 @@ metadata failure names the metadata line, with key ID 0.
 
 These tests run on the engine. ``d_gcm_build``, ``d_gcm_traffic``,
 ``d_gcm_poison``, ``d_gcm_rmw_fail``, ``d_gcm_key_update``, ``d_gcm_hammer``
-and ``r_reenc_owners`` pass. ``d_gcm_perf`` misses its cold-stream targets
+and ``r_reenc_owners`` pass, and so do ``d_gcm_mode_switch`` (seeds 1 and 2)
+and ``e_node_evict_under_walk`` (seed 1, 1,161,110 cycles, with 10 write-backs
+of cached dirty nodes over a pending walk in its two rounds) on the default
+build. ``d_gcm_perf`` misses its cold-stream targets
 and stands in ``dv/known_issues.txt``.
 
 Integrity tests with the bus attacker
@@ -379,6 +398,10 @@ review finding (``design_review.rst``) or the metadata protocol model.
 * A monitor of the third invariant (every cached metadata line with a
   verified ancestor chain). It is not visible at the ports, so it needs a
   bound checker inside the design.
-* A dirty node evicted while a walk beneath it is pending.
+* A dirty counter line evicted while its parent sits unverified in a demand
+  walk's MSHR (design review, row R4). ``e_node_evict_under_walk`` covers the
+  converse, a dirty node written back over a walk beneath it.
+* A partial GCM write whose read half fails on its counter line or node
+  (CTR_TAG, NODE_TAG), where ``d_gcm_rmw_fail`` fails only the data tag.
 * The IV monitor beside the retried eviction walk of ``e_evict_parent_*``.
 * Counterexamples 7 to 9 of the metadata protocol model.
