@@ -149,7 +149,9 @@ These tests run on the engine. ``d_gcm_build``, ``d_gcm_traffic``,
 and ``r_reenc_owners`` pass, and so do ``d_gcm_mode_switch`` (seeds 1 and 2)
 and ``e_node_evict_under_walk`` (seed 1, 1,161,110 cycles, with 10 write-backs
 of cached dirty nodes over a pending walk in its two rounds) on the default
-build. ``d_gcm_perf`` misses its cold-stream targets
+build. Seed 1 of each also passes on the min build, where one round of
+``e_node_evict_under_walk`` gives 18 such write-backs. Neither is in the min
+list of ``make test``. ``d_gcm_perf`` misses its cold-stream targets
 and stands in ``dv/known_issues.txt``.
 
 Integrity tests with the bus attacker
