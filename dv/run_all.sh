@@ -113,19 +113,12 @@ while read -r test seed; do
 done < <("$build/top_default/sme_tb" +list)
 default_list=("${heavy_list[@]}" "${light_list[@]}")
 
-# The min build runs every light test except two that need the default sizes. r_reenc_owners
-# uses key IDs 21 to 23, and e_key_hold waits for 32 reads at DRAM beside 32 write lines.
-min_list=(a_smoke)
-for entry in "${light_list[@]}"; do
-  case ${entry%%:*} in
-    e_key_hold | r_reenc_owners) ;;
-    *) min_list+=("$entry") ;;
-  esac
-done
-# The min build and its tests run beside the default suite on a quarter of the jobs, because
-# the default suite's last heavy tests would otherwise leave most cores idle at its end
+# The min build runs every light test and the first seed of a few integrity tests, beside the
+# default suite on a quarter of the jobs, because the default suite's last heavy tests would
+# otherwise leave most cores idle at its end
+min_list=(a_smoke "${light_list[@]}")
 min_jobs=$(((jobs + 3) / 4))
-run_top min "$min_jobs" d_gcm_traffic:1 e_evict_node_behind_b:1 "${min_list[@]}" &
+run_top min "$min_jobs" d_gcm_traffic:1 d_gcm_hammer:1 e_evict_node_behind_b:1 "${min_list[@]}" &
 min_pid=$!
 run_top default "$jobs" --no-build "${default_list[@]}"
 wait "$min_pid"
