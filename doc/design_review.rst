@@ -74,8 +74,8 @@ covers it. Where the covering test does not exist yet, the row says so.
      - The page hold covers requests not yet sent to DRAM. Those already sent
        finish under the current counters first.
      - ``d_gcm_hammer`` and ``r_reenc_owners`` overflow a page with its reads
-       in flight (pass). The directed test with a counter-line miss is not
-       written yet.
+       in flight (pass). ``f_rekey_ctr_miss`` sends a read whose counter
+       line misses right ahead of an overflow of its page (passes).
    * - 7
      - A dirty counter line whose parent walk fails is dropped and later
        refetched with an older minor, so a line replays and an IV repeats.
@@ -130,15 +130,17 @@ covers it. Where the covering test does not exist yet, the row says so.
      - A failed line is rewritten as zero ciphertext with an all-zero tag, so
        no value derived from a valid tag ever leaves the chip.
      - ``r_reenc_owners`` tampers a line before the overflow and reads it
-       back failed (passes). The test that complements the stored tag is not
-       written yet.
+       back failed (passes). ``f_rekey_flipped`` complements the stored zero
+       tag, writes other data under it and replays the line's last valid
+       ciphertext, and every read fails (passes).
    * - R2
      - The overflowing write was encrypted under the key ID recorded for its
        line, which is its previous owner's.
      - high
      - The overflowing line is encrypted under the write's own key ID, which
        is recorded in its slot. Its old content is not decrypted.
-     - Built. The directed test is not written yet.
+     - ``f_rekey_two_keys`` overflows a line that the other key ID wrote
+       last, and each key ID reads its own lines (passes).
    * - R3
      - The page hold caught a write that had already taken its minor, so the
        re-encryption checked stale ciphertext against the new minor.
@@ -164,8 +166,8 @@ covers it. Where the covering test does not exist yet, the row says so.
        invalidates the metadata cache and write-back buffer without writing
        them back.
      - ``e_rebuild_dirty_cache`` and ``e_rebuild_write_back_in_flight``
-       (listed as known issues until they run to the end), and the
-       invalidation case of the metadata unit testbench.
+       (pass on seed 1), and the invalidation case of the metadata unit
+       testbench.
    * - R6
      - Reset of the engine alone leaves the controller holding a write
        address without its data, so every later write lands one line late.
