@@ -15,6 +15,9 @@ TABLE = "dv/mutants.tsv"
 # A top-level testbench build takes about 1.5 GB; a row gets its build and tests in 30 minutes
 ROW_GIB = 2.0
 ROW_TIMEOUT = 1800
+# An eqy proof of one row runs on one core and finishes in a few minutes
+PROOF_TIMEOUT = 900
+PROVED = re.compile(r"^proved: eqy (\S+)")
 
 FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "active", "note"]
 
@@ -206,6 +209,10 @@ def run_one(row, build, per_row):
     if lint.returncode != 0:
         return row, "ERROR does not build"
 
+    proof = PROVED.match(row["note"])
+    if proof:
+        return row, prove(row, work, build, proof.group(1))
+
     # The row's test builds into the copy's own build folder with its share of the cores
     env = dict(os.environ, BUILD_JOBS=str(per_row), RUN_JOBS=str(per_row), CCACHE_BASEDIR=work)
     test = subprocess.Popen(
@@ -245,6 +252,70 @@ def run_one(row, build, per_row):
     return row, "survived"
 
 
+def gate_reads(config, path):
+    """True when the config's gate side reads the mutated file."""
+    section = None
+    with open(config) as handle:
+        for text in handle:
+            header = re.match(r"^\s*\[(\w+)", text)
+            if header:
+                section = header.group(1)
+            elif section == "gate" and f"gate/{path}" in text.split():
+                return True
+    return False
+
+
+def prove(row, work, build, config):
+    """Run the row's eqy proof, the original sources against the mutated copy."""
+    if shutil.which("eqy") is None:
+        return "ERROR eqy missing (no proof)"
+    if not os.path.exists(config):
+        return f"ERROR proof config {config} missing"
+    config = os.path.abspath(config)
+    if not gate_reads(config, row["file"]):
+        return f"ERROR proof config does not read {row['file']} on its gate side"
+
+    # The config reads gold/ and gate/, which are the project and the mutated copy
+    os.symlink(os.path.abspath("."), os.path.join(work, "gold"))
+    os.symlink(".", os.path.join(work, "gate"))
+
+    env = dict(os.environ, TMPDIR="/tmp")
+    proof = subprocess.Popen(
+        ["eqy", "-j", "1", "-f", "-d", "eqy", config],
+        cwd=work,
+        env=env,
+        stdout=subprocess.PIPE,
+        stderr=subprocess.STDOUT,
+        text=True,
+        start_new_session=True,
+    )
+    try:
+        output, _ = proof.communicate(timeout=PROOF_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        os.killpg(proof.pid, signal.SIGKILL)
+        proof.communicate()
+        return "ERROR proof time-out (no result)"
+    with open(os.path.join(build, f"m{row['id']}.log"), "w") as handle:
+        handle.write(output)
+
+    # Every partition must be proved, and eqy must say so for the whole design
+    try:
+        with open(os.path.join(work, "eqy", "partition.list")) as handle:
+            partitions = len([text for text in handle if text.strip()])
+    except OSError:
+        partitions = 0
+    lines = output.splitlines()
+    proved = len([text for text in lines if "Successfully proved equivalence of partition" in text])
+    finished = any(text.endswith("DONE (PASS, rc=0)") for text in lines)
+    whole = any(text.endswith("Successfully proved designs equivalent") for text in lines)
+    if proof.returncode == 0 and finished and whole and partitions and proved == partitions:
+        shutil.rmtree(work, ignore_errors=True)
+        return "proved equivalent"
+    if any("DONE (FAIL" in text for text in lines):
+        return "ERROR proof failed (not equivalent, unknown or timed out)"
+    return f"ERROR proof gave no result (exit code {proof.returncode})"
+
+
 def run(args):
     rows = [row for row in read_table() if row["active"] == "yes"]
     only = os.environ.get("MUTANT_IDS")
@@ -255,22 +326,27 @@ def run(args):
     os.makedirs(args.build, exist_ok=True)
     jobs, per_row = plan_jobs()
     print(f"{len(rows)} rows, {jobs} side by side, {per_row} threads each", flush=True)
-    failed = 0
+    counts = {"killed": 0, "proved": 0, "waived": 0, "failed": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = [pool.submit(run_one, row, args.build, per_row) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, state = future.result()
-            waived = row["note"].startswith("waived:")
-            known = row["note"].startswith("known issue:")
-            if state == "survived" and waived:
+
+            # A survivor passes only under a waiver; a known issue is still a failure
+            if state == "killed":
+                counts["killed"] += 1
+            elif state == "proved equivalent":
+                counts["proved"] += 1
+            elif state == "survived" and row["note"].startswith("waived:"):
                 state = "survived (waived)"
-            elif state == "survived" and known:
-                state = "survived (known issue)"
-            elif state != "killed":
-                failed += 1
+                counts["waived"] += 1
+            else:
+                if state == "survived" and row["note"].startswith("known issue:"):
+                    state = "survived (known issue)"
+                counts["failed"] += 1
             print(f"mutant {row['id']} {row['unit']} {row['kind']} {row['operator']} {row['file']}:{row['line']} {state}", flush=True)
-    print(f"{len(rows) - failed} passed, {failed} failed")
-    sys.exit(1 if failed else 0)
+    print(", ".join(f"{count} {name}" for name, count in counts.items()))
+    sys.exit(1 if counts["failed"] else 0)
 
 
 def main():
