@@ -370,6 +370,64 @@ Each test runs on the seeds it lists (``dv/tb/run_tests.sh f_rekey_inflight``
 runs all three). The ones that fail stand in ``dv/known_issues.txt`` with
 the seed, cycle and symptom.
 
+Mutants
+-------
+
+``dv/mutants.tsv`` holds the one-line RTL faults, one row each: the file and
+line, the operator, the old and new text, the test that should catch the
+fault, and a note. ``make mutants`` (``scripts/mutants.py run``) applies
+each active row to its own copy of the RTL, checks that the copy still
+builds, and then runs the row's test. The row is killed when that test
+reports a failing check or a bound checker's assertion fires. A time-out,
+a testbench that does not build or an exit code without a failing check is
+an error, never a kill.
+
+A survivor that cannot change behaviour is settled in one of two ways, and
+its note says which:
+
+* ``proved: eqy <config>``. The runner skips the test and runs eqy with
+  that config on the unit that holds the line, reading the project as gold
+  and the mutated copy as gate. Only a finished proof in which every
+  partition passed counts. A failed partition, a time-out, a missing tool
+  or output the runner does not recognise is a failure.
+* ``waived:`` with the reason. At most two rows may be waived.
+
+The closing line counts the rows killed, proved, waived and failed, and
+``make mutants`` fails when any row failed. ``MUTANT_IDS=17,29`` runs only
+the listed rows.
+
+The proofs live in ``dv/formal/mutants``. Each config turns every flop into a
+matched pair of ports (``expose -evert-dff``), so the check is
+combinational, and merges the partitions into one miter, because eqy would
+otherwise start the solver once per bit. ``sme_ghash`` is read through a
+flat-port wrapper (``sme_ghash_flat``), since its ports are interfaces, and
+its six multipliers are boxed. Their file is never mutated, and their XOR
+trees would dominate the run.
+
+==========  =============================  ====================================================
+Row         Unit and line                  Settled by
+==========  =============================  ====================================================
+5           ``sme_keys``, settle count     waived, equal drain cycle as built, because the
+                                           tracker holds ``trk_busy`` two cycles after a hold
+                                           change
+6           ``sme_keys``, reset value of   waived, every accepted command overwrites it before
+            ``cmd_commit``                 the done state reads it
+17          ``sme_ghash``, stage 1 loop    ``dv/formal/mutants/sme_ghash.eqy``
+29          ``sme_mcache_wb``, eviction    ``dv/formal/mutants/sme_mcache_wb.eqy``
+            buffer loop
+==========  =============================  ====================================================
+
+Rows 5 and 6 depend on the tracker or on the order of commands, so a proof
+on ``sme_keys`` alone, with its registers matched one to one, cannot settle
+them. They have not been tried with eqy.
+
+Both proofs pass in under two minutes of eqy each on one core
+(``MUTANT_IDS=17,29 scripts/mutants.py run build/mutants_proof``). To show
+that they can fail, each config was also run by hand against a copy with a
+fault that changes behaviour. With row 16's inverted reset in ``sme_ghash``,
+and with the ``sme_mcache_wb`` loop of row 29 started at 0 instead of 1, eqy
+ended in FAIL both times.
+
 Tests still to write
 --------------------
 

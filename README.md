@@ -141,6 +141,20 @@ against its late loads it gives -3.6 ps on one endpoint, from the read side's
 GHASH input valid to the write side's pad buffer read address, and at least
 +20.5 ps everywhere else (47 minutes).
 
+The mutant table (`dv/mutants.tsv`) has 30 rows, and `make mutants` runs each
+against its test. Rows 17 and 29 are loop bounds that run one pass past the
+end of an array, and eqy proves each mutated unit equivalent to the original
+(`dv/formal/mutants`), so `make mutants` runs those proofs instead of their
+tests. Rows 5 and 6 are waived as equivalent, which uses the two waivers
+allowed. The test plan describes how rows are settled. The last runs covered
+rows 2, 17 and 29 only (`MUTANT_IDS=2` and `MUTANT_IDS=17,29`), and the
+whole table has not been rerun since.
+
+| Rows run | Result | Time per row | Command |
+|---|---|---|---|
+| 17, 29 | 2 proved, 0 failed | about 2 minutes of eqy on one core, after the copy's build check | `MUTANT_IDS=17,29 scripts/mutants.py run build/mutants_proof` |
+| 2 | 1 killed, 0 failed | about 19 minutes, mostly the top-level testbench build on two cores | `MUTANT_IDS=2 scripts/mutants.py run build/mutants` |
+
 ## Known issues
 
 The list with one line per item is `dv/known_issues.txt`. Tests named there
@@ -194,10 +208,6 @@ still run in `make test`, and their failures are reported but do not fail it.
   every seed. `make model` (the Murphi models of the metadata protocol) is
   not part of CI either.
 - `make pnr`, `make coverage` and `make formal` do not exist yet.
-- Mutants: the table has 30 rows. Rows 5 and 6 of `dv/mutants.tsv` are
-  waived as equivalent, and rows 17 and 29 survive as known issues. Both are
-  loop bounds that are equivalent by reading, but neither is proved, and the
-  limit of two waivers is already used.
 
 ## Using it
 
@@ -206,7 +216,7 @@ make lint      # Verilator -Wall and slang on the default and min builds, Veribl
 make elab      # Yosys reads the whole design: no latch, loop, undriven or multiply driven net
 make test      # model self-test, unit testbenches, top-level suites (prints their checks, then "N passed, N failed" over tests)
 make long      # every seed of the integrity tests, the fault campaign's 20,000 faults included
-make mutants   # one-line RTL faults from dv/mutants.tsv, each against its test, rows side by side
+make mutants   # one-line RTL faults from dv/mutants.tsv, each against its test or its eqy proof, rows side by side
 make round     # one AES round stage synthesized and timed at the ASAP7 slow corner
 make synth     # whole design synthesized and timed at the ASAP7 slow corner, report in build/synth
 make synth_unit UNIT=sme_trk  # one unit synthesized alone and timed flop to flop, report in build/synth_unit
@@ -223,7 +233,7 @@ response and the DRAM image are compared against the reference model in
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, one module per file; `rtl/sme.f` lists the design, `rtl/chk/sme_chk.f` the bound checkers |
-| `dv/` | Testbench (`tb`), reference model (`ref`), top-level tests (`tests`), unit testbenches (`unit`), Murphi models (`murphi`), mutant table |
+| `dv/` | Testbench (`tb`), reference model (`ref`), top-level tests (`tests`), unit testbenches (`unit`), Murphi models (`murphi`), mutant table and the eqy proofs of its equivalent rows (`formal/mutants`) |
 | `doc/` | Interface specification, microarchitecture, design review, metadata protocol, test plan |
 | `syn/` | Elaboration check, the round-stage timing run and the whole-design synthesis |
 | `include/` | Register header |
