@@ -439,8 +439,8 @@ Row         Unit and line                  Settled by
 ==========  =============================  ====================================================
 
 The table's history was read back to its first commit. Rows 14, 15 and 23
-left it when their lines were gone, and all three had been killed, so no
-survivor was dropped. Row 25 was drawn and left out in the commit that drew
+left it when their lines were gone, and none of the three was a survivor
+then, so no survivor was dropped. Row 25 was drawn and left out in the commit that drew
 it, with no reason recorded. Its line (a loop bound in ``sme_rekey``) no
 longer exists, so the row was not added back. Row 1's old text was rewritten
 once to follow its line when the slave port's address register changed. No
