@@ -28,6 +28,8 @@ using Block = std::array<uint8_t, 16>;
 constexpr int kAesLatency = 16;
 constexpr int kEntries = 128;
 constexpr uint64_t kWatchdog = 20000;
+constexpr unsigned kBurstRounds = 6;
+constexpr unsigned kBurstMacs = 24;
 
 int passed = 0;
 int failed = 0;
@@ -135,6 +137,7 @@ class Bench {
   void run() {
     reset();
     directed_faults();
+    log_burst();
     traffic(requests_, true);
     drain("after traffic");
     invalidate();
@@ -275,6 +278,12 @@ class Bench {
   }
 
   int due_index(const std::vector<Event>& events) {
+    if (burst_hold_) {
+      for (size_t i = 0; i < events.size(); i++) {
+        if (events[i].due <= cycle_) return static_cast<int>(i);
+      }
+      return -1;
+    }
     std::vector<int> due;
     for (size_t i = 0; i < events.size(); i++) {
       if (events[i].due <= cycle_) due.push_back(static_cast<int>(i));
@@ -319,7 +328,9 @@ class Bench {
         uint64_t addr = line << 6;
         check(region_.in_meta(addr), "metadata read inside the carve-out", cycle_);
         check(read_idx_[port].insert(idx).second, "read index reused while outstanding", cycle_);
-        reads_[port].push_back({cycle_ + 60 + rng_() % 41, idx, addr});
+        uint64_t due = cycle_ + 60 + rng_() % 41;
+        if (burst_hold_) due = burst_release_ + (is_tree_line(addr) ? 0 : burst_lag_);
+        reads_[port].push_back({due, idx, addr});
         dram_reads_++;
       }
       if (((top_->w_valid >> port) & 1) && ((top_->w_ready >> port) & 1)) {
@@ -708,6 +719,76 @@ class Bench {
     one_request(page_e, Op::MacRead, false, line_e + 64);
   }
 
+  // Failing walks and poisoned MAC fills at once. DRAM holds every read of a round and
+  // then returns the counter lines in order, and the MAC lines one per clock from a lag
+  // later, so that the MAC fills arrive while the walks decide. Every failure must come
+  // out of the walker's log.
+  void log_burst() {
+    uint64_t pages = region_.pages();
+    uint64_t walk_first = (pages / 4) & ~uint64_t{63};
+    uint64_t mac_first = walk_first + 4096;
+    std::set<std::pair<unsigned, uint64_t>> burst;
+    size_t logs_before = logs_.size();
+    unsigned mac_index = 0;
+
+    for (unsigned round = 0; round < kBurstRounds; round++) {
+      // The group's eighth page verifies its node, so each walk fetches one counter line
+      uint64_t group = walk_first + 8 * round;
+      one_request(group + 7, Op::CtrRead, false);
+
+      std::vector<uint64_t> walk_lines;
+      for (unsigned i = 0; i < 7; i++) {
+        uint64_t page = group + i;
+        dram(ctr_addr(page))[11] ^= 0x08;
+        failed_pages_.insert(page);
+        burst.insert({3, ctr_addr(page)});
+        walk_lines.push_back(region_.prot_base + page * 4096);
+      }
+      std::vector<uint64_t> mac_lines;
+      for (unsigned i = 0; i < kBurstMacs; i++, mac_index++) {
+        uint64_t line = region_.prot_base + mac_first * 4096 + uint64_t{512} * mac_index;
+        mac_lines.push_back(line);
+        poison_.insert(region_.mac_line_addr(line));
+        burst.insert({6, region_.mac_line_addr(line)});
+      }
+
+      burst_hold_ = true;
+      burst_release_ = cycle_ + 80;
+      burst_lag_ = 8 + 6 * round;
+      size_t walks_sent = 0;
+      size_t macs_queued = 0;
+      while (walks_sent < walk_lines.size() || macs_queued < mac_lines.size() || ctr_hold_) {
+        if (!ctr_hold_ && walks_sent < walk_lines.size()) {
+          int e = free_entry();
+          entries_[e] = Entry{true, Op::CtrRead, walk_lines[walks_sent++], true, cycle_};
+          ctr_req_ = entries_[e];
+          ctr_entry_ = static_cast<unsigned>(e);
+          ctr_hold_ = true;
+        }
+        if (macs_queued < mac_lines.size()) {
+          int e = free_entry();
+          entries_[e] = Entry{true, Op::MacRead, mac_lines[macs_queued++], true, cycle_};
+          mac_queue_.push_back(static_cast<unsigned>(e));
+        }
+        issue(false);
+        tick();
+      }
+      while (cycle_ < burst_release_ + burst_lag_ + kBurstMacs + 20) {
+        issue(false);
+        tick();
+      }
+      burst_hold_ = false;
+      drain("after a burst of failures");
+      for (uint64_t line : mac_lines) poison_.erase(region_.mac_line_addr(line));
+    }
+    expected_logs_.insert(burst.begin(), burst.end());
+
+    unsigned logged = 0;
+    for (size_t i = logs_before; i < logs_.size(); i++) logged += burst.count(logs_[i]);
+    check(logged == burst.size(), "every failure of the burst logged", cycle_);
+    std::printf("log burst: %zu failures, %u log entries\n", burst.size(), logged);
+  }
+
   void invalidate() {
     inval_req_ = true;
     inval_done_ = false;
@@ -808,6 +889,9 @@ class Bench {
   bool inval_done_ = false;
   bool writes_closed_ = false;
   bool replay_ = false;
+  bool burst_hold_ = false;
+  uint64_t burst_release_ = 0;
+  uint64_t burst_lag_ = 0;
   bool verbose_ = std::getenv("META_VERBOSE") != nullptr;
   unsigned replays_ = 0;
 
