@@ -432,6 +432,18 @@ of lane results and a registered stage in front of GHASH. The parent
 version of a demand check is registered too, so no MSHR read reaches the
 lane or GHASH request in the same clock.
 
+``sme_walk_log`` hands one entry per clock to the metadata source of the
+registers and drops none, so the register queue's lost count is the only
+place where a walker failure can go missing. A poisoned MAC fill comes
+straight from a DRAM response and cannot wait, so its queue is served first.
+It takes at most one entry per clock and is emptied every clock, so it never
+holds more than one. Eviction failures come next and demand walk failures
+after them, and both wait for room. A demand decision is held while the walk
+queue is full, and passing chains wait as well, which keeps the queue's ready
+out of the chain check path. An eviction walk that failed twice stays in its
+check state until its entry is taken. ``sme_walk_chk`` asserts that no entry
+is ever pushed into a full queue.
+
 A write-back that comes back with an error response is logged by
 ``sme_walk_log`` as DRAM_WRERR at its line, after the other queues. The
 write-back entry keeps its line and is not handed out again until its log
@@ -443,8 +455,14 @@ The unit testbench (``dv/unit/meta``) runs both units with the real
 OpenSSL tags and a model of the counters and MAC slots. It injects tampered,
 poisoned and replayed lines and checks every response, every metadata write
 (a new version and the modelled contents) and that each faulty line is logged
-exactly once. A watchdog fails the run when no response arrives for 20,000
-cycles. The default run, which CI uses, takes two 16 GiB seeds with a
+exactly once. A burst case runs six rounds of seven failing walks and 24
+poisoned MAC fills. DRAM holds the reads of a round and then returns the
+counter lines, and from a lag later the MAC lines one per clock, so that the
+MAC fills arrive while the walks decide. It requires one log entry per
+failure (186 in all). Before the walks waited for room in the log, it lost
+3 to 7 entries on each of seeds 1 to 3 at 1 GiB and 16 GiB with a 64 KiB
+cache. A watchdog fails
+the run when no response arrives for 20,000 cycles. The default run, which CI uses, takes two 16 GiB seeds with a
 16 KiB cache and one 1 GiB seed with a 64 KiB cache, and its simulations
 take under 3 minutes on one core. ``run.sh --stress`` runs far more
 requests on six 16 GiB seeds for use outside CI.

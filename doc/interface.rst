@@ -647,8 +647,10 @@ the queue at most 16 cycles after the response that reports its failure, or
 after the DRAM B for a write error, while no other failure waits for the log.
 Failures of data lines reach the queue one per clock, and a failed line keeps
 its tracker entry (for a posted write, its write slot) until its entry has
-been passed on. A burst of failures can slow the acceptance of new requests,
-but every failure ends either in the queue or in the lost count. Three units
+been passed on. A failing tree walk likewise holds the requests waiting on
+it until its entry has been passed on. A burst of failures can slow the
+acceptance of new requests, but every failure ends either in the queue or in
+the lost count. Three units
 log, each at most one entry per cycle: the slave port, the tracker and the
 metadata side (the metadata cache with its walks, and the re-encryption,
 which gives way to the walks). Entries of one cycle go into the queue in that

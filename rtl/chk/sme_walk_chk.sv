@@ -14,7 +14,14 @@ module sme_walk_chk
     input logic [5:0] aes_inflight,
     input logic [5:0] mq_count,
     input logic       aes_rsp_valid,
-    input logic       ev_busy
+    input logic       ev_busy,
+
+    input logic mac_log_push,
+    input logic mac_log_room,
+    input logic evict_log_push,
+    input logic evict_log_room,
+    input logic walk_log_push,
+    input logic walk_log_room
 );
 
   default clocking @(posedge clk);
@@ -69,6 +76,14 @@ module sme_walk_chk
   a_log_known :
   assert property (!$isunknown(log.valid));
 
+  // No failure is pushed into a full log queue, because the walker has no lost count
+  a_log_mac_room :
+  assert property (mac_log_push |-> mac_log_room);
+  a_log_evict_room :
+  assert property (evict_log_push |-> evict_log_room);
+  a_log_walk_room :
+  assert property (walk_log_push |-> walk_log_room);
+
   // A taken write-back error is the entry of that clock
   a_wrerr_last :
   assert property (walk.wrerr_valid && walk.wrerr_ready |-> log.valid &&
@@ -86,5 +101,12 @@ bind sme_walk sme_walk_chk u_walk_chk (
     .aes_inflight (aes_inflight),
     .mq_count     (mq_count),
     .aes_rsp_valid(aes.rsp_valid),
-    .ev_busy      (walk.busy)
+    .ev_busy      (walk.busy),
+
+    .mac_log_push  (u_log.u_log_mac.in_valid),
+    .mac_log_room  (u_log.u_log_mac.in_ready),
+    .evict_log_push(u_log.u_log_ev.in_valid),
+    .evict_log_room(u_log.u_log_ev.in_ready),
+    .walk_log_push (u_log.u_log_walk.in_valid),
+    .walk_log_room (u_log.u_log_walk.in_ready)
 );

@@ -173,9 +173,11 @@ module sme_walk
   // Walks and the log
 
   logic           dw_log_valid;
+  logic           dw_log_ready;
   sme_log_class_e dw_log_class;
   sme_line_t      dw_log_line;
   logic           ev_log_valid;
+  logic           ev_log_ready;
   sme_line_t      ev_log_line;
 
   sme_walk_demand u_demand (
@@ -199,6 +201,7 @@ module sme_walk
       .rsp_level  (gr_id[2:0]),
       .rsp_match  (ghash.rsp_match),
       .log_valid  (dw_log_valid),
+      .log_ready  (dw_log_ready),
       .log_class  (dw_log_class),
       .log_line   (dw_log_line)
   );
@@ -228,6 +231,7 @@ module sme_walk
       .rsp_match  (ghash.rsp_match),
       .rsp_tag    (ghash.rsp_tag),
       .log_valid  (ev_log_valid),
+      .log_ready  (ev_log_ready),
       .log_line   (ev_log_line)
   );
 
@@ -235,11 +239,13 @@ module sme_walk
       .clk        (clk),
       .rst_n      (rst_n),
       .walk_valid (dw_log_valid),
+      .walk_ready (dw_log_ready),
       .walk_class (dw_log_class),
       .walk_line  (dw_log_line),
       .mac_valid  (walk.log_valid),
       .mac_line   (walk.log_line),
       .evict_valid(ev_log_valid),
+      .evict_ready(ev_log_ready),
       .evict_line (ev_log_line),
       .wrerr_valid(walk.wrerr_valid),
       .wrerr_ready(walk.wrerr_ready),

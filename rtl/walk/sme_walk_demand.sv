@@ -38,6 +38,7 @@ module sme_walk_demand
 
     // Failing chain to the log
     output logic           log_valid,
+    input  logic           log_ready,
     output sme_log_class_e log_class,
     output sme_line_t      log_line
 );
@@ -160,6 +161,7 @@ module sme_walk_demand
   // ---------------------------------------------------------------------------------
   // Decisions and installs, one walk per clock each
 
+  logic                  dc_pick;
   logic                  dc_valid;
   logic [SME_WALK_W-1:0] dc_walk;
   logic                  in_valid;
@@ -170,14 +172,14 @@ module sme_walk_demand
   logic [           3:0] in_delay;
 
   always_comb begin
-    dc_valid = 1'b0;
+    dc_pick  = 1'b0;
     dc_walk  = '0;
     in_valid = 1'b0;
     in_walk  = '0;
     for (int w = SME_WALKS - 1; w >= 0; w--) begin
       if (dw_state[w] == DW_DECIDE) begin
-        dc_valid = 1'b1;
-        dc_walk  = SME_WALK_W'(w);
+        dc_pick = 1'b1;
+        dc_walk = SME_WALK_W'(w);
       end
       if (dw_state[w] == DW_INSTALL) begin
         in_valid = 1'b1;
@@ -185,6 +187,11 @@ module sme_walk_demand
       end
     end
   end
+
+  // Decisions wait while the log queue is full, so that a failing chain never releases
+  // its MSHRs without its entry. Passing chains wait too, which keeps the log's ready
+  // off the path through the chain check.
+  assign dc_valid = dc_pick && log_ready;
 
   // The highest failing level and everything below it fail. The levels above it passed
   // against a trusted parent, so they are verified and installed.

@@ -42,6 +42,7 @@ module sme_walk_evict
 
     // Second failure to the log
     output logic      log_valid,
+    input  logic      log_ready,
     output sme_line_t log_line
 );
 
@@ -199,7 +200,11 @@ module sme_walk_evict
   assign walk.wb_tag_valid = rsp_valid && rsp_newtag && rsp_level == ev_level;
   assign walk.wb_tag_idx = ev_wb;
   assign walk.wb_tag = rsp_tag;
-  assign walk.wb_stuck_valid = ev_fail_now && ev_attempt;
+  // A second failure holds the walk until the log has room for its entry
+  logic ev_log_wait;
+  assign ev_log_wait = ev_fail_now && ev_attempt && !log_ready;
+
+  assign walk.wb_stuck_valid = ev_fail_now && ev_attempt && log_ready;
   assign walk.wb_stuck_idx = ev_wb;
   assign walk.evbuf_release = ((ev_state == EV_BWAIT) && ev_all_b) || walk.wb_stuck_valid;
 
@@ -289,7 +294,7 @@ module sme_walk_evict
           end
         end
         EV_CHECKW: begin
-          if (ev_checks_done) begin
+          if (ev_checks_done && !ev_log_wait) begin
             ev_done <= '0;
             if (ev_fail_now) begin
               if (!ev_attempt) begin

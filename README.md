@@ -165,9 +165,6 @@ still run in `make test`, and their failures are reported but do not fail it.
   while that write's MAC slot update can still be parked in bank M's pending
   table, and bank M does not order a later MAC write of the slot behind it.
   No fix is in this tree.
-- `sme_walk_log` does not look at the ready of its three small queues, so a
-  burst of walk failures longer than a queue would drop log entries without
-  counting them as lost (found by reading, not reproduced).
 - `e_mac_partial_writeback` has no result: its runs were stopped by the
   run-time limit on the shared machine before the end.
 - An error response to the write-back of a counter or MAC line is not logged
