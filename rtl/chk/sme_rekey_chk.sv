@@ -12,6 +12,7 @@ module sme_rekey_chk
     sme_aes_if.client   aes,
     sme_ghash_if.client ghash,
     sme_dram_if.client  dram,
+    sme_meta_if.trk     meta,
 
     input logic page_start,
     input logic page_active,
@@ -201,7 +202,8 @@ module sme_rekey_chk
 
   // Shadow of the page's fetch buffer and of both pad sets, each line found by the IV of
   // its counter blocks. A page line write must be the fetched ciphertext with the line's
-  // own old and new pads, the new pads alone for a line that was never fetched, or zeros.
+  // own old and new pads, or the new pads alone for a line that was never fetched. A line
+  // that failed must be zeros instead.
   localparam int unsigned LINES = SME_PAGE_LINES;
   localparam int unsigned LINE_IDX_W = SME_PAGE_LINES_LOG2;
   localparam int unsigned IV_LINE_LSB = SME_IV_W - SME_LINE_INDEX_W;
@@ -224,6 +226,7 @@ module sme_rekey_chk
   logic      [LINE_IDX_W-1:0] w_line;
   logic                       page_write;
   logic                       write_known;
+  logic      [     LINES-1:0] line_written;
 
   assign r_line = dram.r_idx[LINE_IDX_W-1:0];
   assign w_line = dram.w_line[LINE_IDX_W-1:0];
@@ -289,20 +292,106 @@ module sme_rekey_chk
     end
   end
 
+  // Failed lines, from what the page engine was told. Once the counter line fails, every
+  // line does. A fetched line fails on controller poison or error, on a poisoned MAC fill,
+  // a reserved slot bit, a key ID out of GCM mode or a failed tag check. A line that was
+  // never fetched is fresh and can only fail with its counter line.
+  localparam int unsigned NUM_KEYS = keyctl.NUM_KEYS;
+  localparam int unsigned HASH_ENTRY_TOP = ghash.ENTRY_W - 1;
+  // A page GHASH entry holds its pass (0 check, 1 new tag) right above its ring slot
+  localparam int unsigned HASH_PASS_BIT = 3;
+
+  logic                           ctr_failed;
+  logic       [        LINES-1:0] fetch_bad;
+  logic       [        LINES-1:0] slot_bad;
+  logic       [        LINES-1:0] check_bad;
+  sme_keyid_t                     slot_key       [           LINES];
+  logic       [   LINE_IDX_W-1:0] check_line     [1<<HASH_PASS_BIT];
+  logic       [HASH_PASS_BIT-1:0] check_slot_req;
+  logic       [HASH_PASS_BIT-1:0] check_slot_rsp;
+  logic       [   LINE_IDX_W-1:0] mac_line;
+  logic                           check_grant;
+  logic                           check_result;
+  logic       [ SME_MAX_KEYS-1:0] keys_gcm;
+  logic                           key_gcm;
+  logic                           line_failed;
+
+  assign check_slot_req = ghash.req_entry[HASH_PASS_BIT-1:0];
+  assign check_slot_rsp = ghash.rsp_entry[HASH_PASS_BIT-1:0];
+  assign check_grant = ghash.req_valid && ghash.req_ready && page_active &&
+      ghash.req_entry[HASH_ENTRY_TOP] && !ghash.req_entry[HASH_PASS_BIT];
+  assign check_result = ghash.rsp_valid && ghash.rsp_entry[HASH_ENTRY_TOP] &&
+      !ghash.rsp_entry[HASH_PASS_BIT];
+  assign mac_line = meta.mac_rsp_entry[LINE_IDX_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctr_failed   <= 1'b0;
+      fetch_bad    <= '0;
+      slot_bad     <= '0;
+      check_bad    <= '0;
+      line_written <= '0;
+    end else if (page_start) begin
+      ctr_failed   <= 1'b0;
+      fetch_bad    <= '0;
+      slot_bad     <= '0;
+      check_bad    <= '0;
+      line_written <= '0;
+    end else begin
+      if (meta.ctr_rsp_valid && !meta.ctr_rsp_entry[0] && meta.ctr_rsp_fail) begin
+        ctr_failed <= 1'b1;
+      end
+      if (dram.r_valid) begin
+        fetch_bad[r_line] <= dram.r_poison || (dram.r_resp != SME_RESP_OKAY);
+      end
+      if (meta.mac_rsp_valid) begin
+        slot_bad[mac_line] <= meta.mac_rsp_fail || meta.mac_rsp_slot[SME_MAC_RSVD_BIT];
+      end
+      if (check_result) begin
+        check_bad[check_line[check_slot_rsp]] <= !ghash.rsp_match;
+      end
+      if (page_write) begin
+        line_written[w_line] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (meta.mac_rsp_valid) begin
+      slot_key[mac_line] <= meta.mac_rsp_slot[SME_MAC_KEYID_LSB+:SME_KEYID_W];
+    end
+    if (check_grant) begin
+      check_line[check_slot_req] <= ghash.req_line[LINE_IDX_W-1:0];
+    end
+  end
+
+  for (genvar key = 0; key < SME_MAX_KEYS; key++) begin : g_key_gcm
+    if (key < NUM_KEYS) begin : g_key
+      assign keys_gcm[key] = (keyctl.mode[key] == SME_MODE_GCM);
+    end else begin : g_none
+      assign keys_gcm[key] = 1'b0;
+    end
+  end
+  assign key_gcm = keys_gcm[slot_key[w_line]];
+  assign line_failed = ctr_failed || (fetched_valid[w_line] &&
+      (fetch_bad[w_line] || slot_bad[w_line] || !key_gcm || check_bad[w_line]));
+
   always_comb begin
-    write_known = (dram.w_data == '0);
-    if (pads_new_valid[w_line]) begin
+    write_known = 1'b0;
+    if (line_failed) begin
+      write_known = (dram.w_data == '0);
+    end else if (pads_new_valid[w_line]) begin
       if (!fetched_valid[w_line]) begin
-        write_known = write_known || (dram.w_data == pads_new[w_line]);
+        write_known = (dram.w_data == pads_new[w_line]);
       end else if (pads_old_valid[w_line]) begin
-        write_known = write_known ||
-            (dram.w_data == (fetched[w_line] ^ pads_old[w_line] ^ pads_new[w_line]));
+        write_known = (dram.w_data == (fetched[w_line] ^ pads_old[w_line] ^ pads_new[w_line]));
       end
     end
   end
 
   a_page_write_line :
-  assert property (page_write |-> page_active && dram.w_idx[LINE_IDX_W-1:0] == w_line);
+  assert property (page_write |-> page_active && dram.w_idx[LINE_IDX_W-1:0] == w_line &&
+      !line_written[w_line]);
   a_page_write_data :
   assert property (page_write |-> write_known);
 
@@ -318,6 +407,7 @@ bind sme_rekey sme_rekey_chk u_rekey_chk (
     .aes        (aes),
     .ghash      (ghash),
     .dram       (dram),
+    .meta       (meta),
     .page_start (page_start),
     .page_active(page_active),
     .page_finish(page_finish),
