@@ -171,9 +171,6 @@ still run in `make test`, and their failures are reported but do not fail it.
   slot together with its counter. Two attempts at the read figure were made.
 - The fault campaign has run two seeds of twenty (2,000
   faults, all detected), so the 20,000-fault target is not shown.
-- `sme_walk_log` does not look at the ready of its three small queues, so a
-  burst of walk failures longer than a queue would drop log entries without
-  counting them as lost (found by reading, not reproduced).
 - `e_mac_partial_writeback` has no result: its runs were stopped by the
   run-time limit on the shared machine before the end.
 - Timing: the last whole-design `make synth` figure is -729 ps in `sme_trk`
