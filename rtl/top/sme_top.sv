@@ -415,7 +415,7 @@ module sme_top
       .log  (log_walk_bus)
   );
 
-  // Page re-encryption is not built, so no page ever finishes
+  // Re-encryption count
   assign stat_bus.rekey_done = rekey_page_done;
 
 endmodule
