@@ -143,67 +143,72 @@ void Scoreboard::check_dram() {
   }
 }
 
-void Scoreboard::check_log() {
-  using Entry = sme_ref::Registers::LogEntry;
-
+Scoreboard::LogContents Scoreboard::pop_log() {
   tb_.drain();
 
+  LogContents log;
   uint32_t status = tb_.apb_read(REG_LOG_STATUS).data;
-  unsigned waiting = status & 0x1F;
-  uint32_t lost = status >> 16;
-  std::vector<Entry> seen;
-  for (unsigned n = 0; n < waiting; ++n) {
+  log.waiting = status & 0x1F;
+  log.lost = status >> 16;
+  for (unsigned n = 0; n < log.waiting; ++n) {
     uint32_t addr_lo = tb_.apb_read(REG_LOG_ADDR_LO).data;
     uint32_t addr_hi = tb_.apb_read(REG_LOG_ADDR_HI).data;
     uint32_t info = tb_.apb_read(REG_LOG_INFO).data;
-    Entry entry;
+    tb_.check(info >> 31, "log entry %u of %u: VALID clear", n, log.waiting);
+    LogEntry entry;
     entry.log_class = sme_ref::LogClass(info & 0xF);
     entry.keyid = (info >> 8) & 0x7F;
     entry.addr = uint64_t(addr_hi & 0xFF) << 32 | addr_lo;
-    tb_.check(info >> 31, "log entry %u: VALID clear while %u entries wait", n, waiting);
-    seen.push_back(entry);
+    log.entries.push_back(entry);
     tb_.apb_write(REG_LOG_POP, 1);
   }
+  return log;
+}
 
-  std::vector<Entry> expected = model_.log_expected();
-  auto listing = [&] {
-    std::string text;
-    for (auto& e : seen)
-      text += strf("\n  seen     class %s addr 0x%010llx key ID %u", sme_ref::name(e.log_class),
-                   (unsigned long long)e.addr, e.keyid);
-    for (auto& e : expected)
-      text += strf("\n  expected class %s addr 0x%010llx key ID %u", sme_ref::name(e.log_class),
-                   (unsigned long long)e.addr, e.keyid);
-    return text;
-  };
-  tb_.check(lost == std::min<uint32_t>(model_.regs().log_lost(), 0xFFFF),
-            "error log lost %u entries, expected %u%s", lost, model_.regs().log_lost(),
+std::string Scoreboard::log_listing(const std::vector<LogEntry>& seen,
+                                    const std::vector<LogEntry>& expected) {
+  std::string text;
+  for (auto& e : seen)
+    text += strf("\n  seen     class %s addr 0x%010llx key ID %u", sme_ref::name(e.log_class),
+                 (unsigned long long)e.addr, e.keyid);
+  for (auto& e : expected)
+    text += strf("\n  expected class %s addr 0x%010llx key ID %u", sme_ref::name(e.log_class),
+                 (unsigned long long)e.addr, e.keyid);
+  return text;
+}
+
+void Scoreboard::check_log() {
+  LogContents log = pop_log();
+  std::vector<LogEntry> expected = model_.log_expected();
+  auto listing = [&] { return log_listing(log.entries, expected); };
+  tb_.check(log.lost == std::min<uint32_t>(model_.regs().log_lost(), 0xFFFF),
+            "error log lost %u entries, expected %u%s", log.lost, model_.regs().log_lost(),
             listing().c_str());
-  tb_.check(waiting == std::min<size_t>(expected.size(), sme_ref::kLogDepth),
-            "error log holds %u entries, expected %zu%s", waiting, expected.size(),
+  tb_.check(log.waiting == std::min<size_t>(expected.size(), sme_ref::kLogDepth),
+            "error log holds %u entries, expected %zu%s", log.waiting, expected.size(),
             listing().c_str());
 
   // After an overflow, which entries were kept depends on the order of concurrent events, so
   // only the class and key ID of each entry are compared then
-  bool overflowed = lost > lost_seen_;
-  lost_seen_ = lost;
-  std::multiset<Entry> left(expected.begin(), expected.end());
-  for (const Entry& entry : seen) {
+  bool overflowed = log.lost > lost_seen_;
+  lost_seen_ = log.lost;
+  std::multiset<LogEntry> left(expected.begin(), expected.end());
+  for (const LogEntry& entry : log.entries) {
     auto it = left.find(entry);
     if (it == left.end() && overflowed)
-      it = std::find_if(left.begin(), left.end(), [&](const Entry& e) {
+      it = std::find_if(left.begin(), left.end(), [&](const LogEntry& e) {
         return e.log_class == entry.log_class && e.keyid == entry.keyid;
       });
     tb_.check(it != left.end(), "log entry class %s addr 0x%010llx key ID %u not expected%s",
               sme_ref::name(entry.log_class), (unsigned long long)entry.addr, entry.keyid,
               listing().c_str());
-    Entry matched = *it;
+    LogEntry matched = *it;
     left.erase(it);
     model_.log_popped(matched);
   }
 
   uint32_t after = tb_.apb_read(REG_LOG_STATUS).data;
-  tb_.check((after & 0x1F) == 0, "error log not empty after popping %u entries", waiting);
+  tb_.check((after & 0x1F) == 0, "error log not empty after popping %u entries", log.waiting);
 }
 
 }  // namespace sme_tb

@@ -3,6 +3,8 @@
 
 #include <algorithm>
 #include <map>
+#include <string>
+#include <vector>
 
 #include "sme_ref.h"
 #include "sme_tb.h"
@@ -45,6 +47,18 @@ class Scoreboard {
   void check_dram();
   // Pops the whole error log and compares it with the expected entries, in any order
   void check_log();
+
+  // Error log as the engine held it, popped past the model
+  using LogEntry = sme_ref::Registers::LogEntry;
+  struct LogContents {
+    unsigned waiting = 0;
+    uint32_t lost = 0;
+    std::vector<LogEntry> entries;  // queue order
+  };
+  // Drains the engine, then pops every waiting entry
+  LogContents pop_log();
+  // Seen and expected entries, one line each, for a failure message
+  static std::string log_listing(const std::vector<LogEntry>& seen, const std::vector<LogEntry>& expected);
 
   uint64_t beats_checked() const { return beats_; }
   uint64_t bursts_checked() const { return bursts_; }

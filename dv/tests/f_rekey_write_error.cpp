@@ -36,36 +36,11 @@ struct WriteErrorBench : RekeyBench {
 // the model.
 std::vector<Entry> pop_log(WriteErrorBench& bench, size_t* open_entries = nullptr, bool defer_missing = false) {
   Tb& tb = bench.tb;
-  tb.drain();
-  uint32_t status = tb.apb_read(REG_LOG_STATUS).data;
-  unsigned waiting = status & 0x1F;
-  tb.check(status >> 16 == 0, "error log lost %u entries", status >> 16);
-
-  std::vector<Entry> seen;
-  for (unsigned n = 0; n < waiting; ++n) {
-    uint32_t addr_lo = tb.apb_read(REG_LOG_ADDR_LO).data;
-    uint32_t addr_hi = tb.apb_read(REG_LOG_ADDR_HI).data;
-    uint32_t info = tb.apb_read(REG_LOG_INFO).data;
-    tb.check(info >> 31, "log entry %u of %u: VALID clear", n, waiting);
-    Entry entry;
-    entry.log_class = sme_ref::LogClass(info & 0xF);
-    entry.keyid = (info >> 8) & 0x7F;
-    entry.addr = uint64_t(addr_hi & 0xFF) << 32 | addr_lo;
-    seen.push_back(entry);
-    tb.apb_write(REG_LOG_POP, 1);
-  }
-
+  Scoreboard::LogContents log = bench.score.pop_log();
+  tb.check(log.lost == 0, "error log lost %u entries", log.lost);
+  const std::vector<Entry>& seen = log.entries;
   std::vector<Entry> expected = bench.model.log_expected();
-  auto listing = [&] {
-    std::string text;
-    for (auto& e : seen)
-      text += strf("\n  seen     class %s addr 0x%010llx key ID %u", sme_ref::name(e.log_class),
-                   (unsigned long long)e.addr, e.keyid);
-    for (auto& e : expected)
-      text += strf("\n  expected class %s addr 0x%010llx key ID %u", sme_ref::name(e.log_class),
-                   (unsigned long long)e.addr, e.keyid);
-    return text;
-  };
+  auto listing = [&] { return Scoreboard::log_listing(seen, expected); };
 
   std::multiset<Entry> left(expected.begin(), expected.end());
   size_t open = 0;
@@ -99,7 +74,7 @@ std::vector<Entry> pop_log(WriteErrorBench& bench, size_t* open_entries = nullpt
   }
   tb.check(left.empty(), "%zu expected log entries missing%s", left.size(), listing().c_str());
   if (open_entries) *open_entries = open;
-  return seen;
+  return log.entries;
 }
 
 // The entries of one re-encryption: its other entries in line order, then its DRAM_WRERR entries
@@ -158,6 +133,28 @@ void read_open_lines(WriteErrorBench& bench, const std::map<uint64_t, uint8_t>& 
     tb.check(failed == 0 || open > 0, "%u reads failed after the %s write-back error without a log entry", failed,
              what);
   }
+}
+
+// Overflows a page and reads it back, then fails the next write-back of its counter line, or of
+// the MAC line that holds the hammered line's slot, and reads the page twice more
+void fail_meta_write_back(WriteErrorBench& bench, uint64_t page, unsigned hammered_index, uint8_t keyid,
+                          uint32_t rekeys, bool mac) {
+  Tb& tb = bench.tb;
+  std::map<uint64_t, uint8_t> owners;
+  for (unsigned i = 0; i < 64; ++i) owners[page + i * 64] = keyid;
+  overflow_page(bench, page, hammered_index, keyid);
+  uint32_t seen = read_rekeys(bench);
+  tb.check(seen == rekeys, "SME_STAT_REKEYS %u after overflow %u", seen, rekeys);
+  read_lines(tb, owners);
+  bench.score.check_log();
+
+  const sme_ref::RegionMap& region = bench.monitor.region();
+  uint64_t meta_line = mac ? region.mac_line_addr(page + hammered_index * 64) : region.counter_line_addr(page);
+  const char* what = mac ? "MAC line" : "counter line";
+  tb.dram.error_next_write(meta_line);
+  sweep_until_error(bench, keyid, meta_line, what);
+  pop_log(bench, nullptr, true);
+  read_open_lines(bench, owners, what);
 }
 
 }  // namespace
@@ -234,37 +231,9 @@ SME_TEST(f_rekey_meta_write_error, 1, 2) {
   build_region(bench, tb.seed());
   const uint8_t key = 62;
   commit_gcm(bench, key, 620 + tb.seed());
-  const sme_ref::RegionMap& region = bench.monitor.region();
 
-  // counter line of the first page
-  uint64_t page = page_addr(1600 + tb.seed());
-  std::map<uint64_t, uint8_t> owners;
-  for (unsigned i = 0; i < 64; ++i) owners[page + i * 64] = key;
-  overflow_page(bench, page, 6, key);
-  tb.check(read_rekeys(bench) == 1, "SME_STAT_REKEYS after the first overflow");
-  read_lines(tb, owners);
-  bench.score.check_log();
-
-  uint64_t counter_line = region.counter_line_addr(page);
-  tb.dram.error_next_write(counter_line);
-  sweep_until_error(bench, key, counter_line, "counter line");
-  pop_log(bench, nullptr, true);
-  read_open_lines(bench, owners, "counter line");
-
-  // MAC line of lines 8 to 15 of the second page, which holds the hammered line's slot
-  uint64_t second = page_addr(1700 + tb.seed());
-  std::map<uint64_t, uint8_t> second_owners;
-  for (unsigned i = 0; i < 64; ++i) second_owners[second + i * 64] = key;
-  overflow_page(bench, second, 9, key);
-  tb.check(read_rekeys(bench) == 2, "SME_STAT_REKEYS after the second overflow");
-  read_lines(tb, second_owners);
-  bench.score.check_log();
-
-  uint64_t mac_line = region.mac_line_addr(second + 8 * 64);
-  tb.dram.error_next_write(mac_line);
-  sweep_until_error(bench, key, mac_line, "MAC line");
-  pop_log(bench, nullptr, true);
-  read_open_lines(bench, second_owners, "MAC line");
+  fail_meta_write_back(bench, page_addr(1600 + tb.seed()), 6, key, 1, false);
+  fail_meta_write_back(bench, page_addr(1700 + tb.seed()), 9, key, 2, true);
 
   std::string missing;
   for (auto& text : bench.missing) missing += "\n  " + text;
