@@ -149,6 +149,18 @@ struct MetaActivity {
   bool evictions = false;  // dirty metadata was forced out since the last clear
 };
 
+// Region build and GCM key of the statistics tests. Counter lines are fetched from the first
+// lookup on, so walks are expected.
+inline MetaActivity start_gcm_region(Bench& bench, const Region& region) {
+  Tb& tb = bench.tb;
+  tb.set_watchdog(tb.cycle() + 3000000);
+  build_region(bench, region, tb.seed());
+  commit_gcm(bench, kGcmKey, 500 + tb.seed());
+  MetaActivity activity;
+  activity.walks = true;
+  return activity;
+}
+
 // Reads every statistics counter straight from the engine and compares it with the model. The
 // exact counters must match. META_HIT plus META_MISS must equal the model's lookups, and WALKS and
 // EVICTIONS are checked for plausibility only.

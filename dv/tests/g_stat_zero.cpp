@@ -9,11 +9,7 @@ using namespace g_tests;
 SME_TEST(g_stat_zero, 1) {
   Bench bench(tb);
   Region region;
-  tb.set_watchdog(tb.cycle() + 3000000);
-  build_region(bench, region, tb.seed());
-  commit_gcm(bench, kGcmKey, 500 + tb.seed());
-  MetaActivity activity;
-  activity.walks = true;
+  MetaActivity activity = start_gcm_region(bench, region);
   uint64_t page = region.page(100);
   constexpr uint64_t kHalfStrobes = 0x00FF00FF00FF00FFull;
 
