@@ -134,6 +134,26 @@ void Tb::clear_outputs() {
   t.kp_valid = 0;
 }
 
+// W, R and B are named alike on both AXI ports apart from their prefix
+#define SME_SAMPLE_DATA_CHANNELS(port, prefix)                                    \
+  do {                                                                            \
+    port.w.valid = t.prefix##_wvalid;                                             \
+    port.w.ready = t.prefix##_wready;                                             \
+    port.w.data = wide_to_line(t.prefix##_wdata);                                 \
+    port.w.strb = t.prefix##_wstrb;                                               \
+    port.w.last = t.prefix##_wlast;                                               \
+    port.w.user = t.prefix##_wuser;                                               \
+    port.r.valid = t.prefix##_rvalid;                                             \
+    port.r.ready = t.prefix##_rready;                                             \
+    port.r.id = t.prefix##_rid;                                                   \
+    port.r.data = wide_to_line(t.prefix##_rdata);                                 \
+    port.r.resp = t.prefix##_rresp;                                               \
+    port.r.last = t.prefix##_rlast;                                               \
+    port.r.user = t.prefix##_ruser;                                               \
+    port.b = {bool(t.prefix##_bvalid), bool(t.prefix##_bready),                   \
+              uint16_t(t.prefix##_bid), uint8_t(t.prefix##_bresp)};               \
+  } while (0)
+
 void Tb::sample(Snapshot& snap) {
   Vsme_top& t = *top_;
   snap.cycle = cycle_ + 1;
@@ -146,21 +166,7 @@ void Tb::sample(Snapshot& snap) {
   s.aw = {bool(t.s_axi_awvalid), bool(t.s_axi_awready), uint16_t(t.s_axi_awid),
           uint64_t(t.s_axi_awaddr), uint8_t(t.s_axi_awlen), uint8_t(t.s_axi_awsize),
           uint8_t(t.s_axi_awburst), uint8_t(t.s_axi_awlock), uint8_t(t.s_axi_awuser)};
-  s.w.valid = t.s_axi_wvalid;
-  s.w.ready = t.s_axi_wready;
-  s.w.data = wide_to_line(t.s_axi_wdata);
-  s.w.strb = t.s_axi_wstrb;
-  s.w.last = t.s_axi_wlast;
-  s.w.user = t.s_axi_wuser;
-  s.r.valid = t.s_axi_rvalid;
-  s.r.ready = t.s_axi_rready;
-  s.r.id = t.s_axi_rid;
-  s.r.data = wide_to_line(t.s_axi_rdata);
-  s.r.resp = t.s_axi_rresp;
-  s.r.last = t.s_axi_rlast;
-  s.r.user = t.s_axi_ruser;
-  s.b = {bool(t.s_axi_bvalid), bool(t.s_axi_bready), uint16_t(t.s_axi_bid),
-         uint8_t(t.s_axi_bresp)};
+  SME_SAMPLE_DATA_CHANNELS(s, s_axi);
 
   AxiPort& m = snap.m;
   m.ar = {bool(t.m_axi_arvalid), bool(t.m_axi_arready), uint16_t(t.m_axi_arid),
@@ -169,21 +175,7 @@ void Tb::sample(Snapshot& snap) {
   m.aw = {bool(t.m_axi_awvalid), bool(t.m_axi_awready), uint16_t(t.m_axi_awid),
           uint64_t(t.m_axi_awaddr), uint8_t(t.m_axi_awlen), uint8_t(t.m_axi_awsize),
           uint8_t(t.m_axi_awburst), 0, 0};
-  m.w.valid = t.m_axi_wvalid;
-  m.w.ready = t.m_axi_wready;
-  m.w.data = wide_to_line(t.m_axi_wdata);
-  m.w.strb = t.m_axi_wstrb;
-  m.w.last = t.m_axi_wlast;
-  m.w.user = t.m_axi_wuser;
-  m.r.valid = t.m_axi_rvalid;
-  m.r.ready = t.m_axi_rready;
-  m.r.id = t.m_axi_rid;
-  m.r.data = wide_to_line(t.m_axi_rdata);
-  m.r.resp = t.m_axi_rresp;
-  m.r.last = t.m_axi_rlast;
-  m.r.user = t.m_axi_ruser;
-  m.b = {bool(t.m_axi_bvalid), bool(t.m_axi_bready), uint16_t(t.m_axi_bid),
-         uint8_t(t.m_axi_bresp)};
+  SME_SAMPLE_DATA_CHANNELS(m, m_axi);
 
   snap.paddr = t.apb_paddr;
   snap.psel = t.apb_psel;

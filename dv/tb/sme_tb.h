@@ -408,6 +408,7 @@ class DramModel {
   DramStats stats_;
   Injection& record(Attack kind, uint64_t addr, uint64_t victim, uint64_t seed);
   void save_before(Injection& injection, uint64_t addr);
+  Injection& flip_stored(Attack kind, uint64_t addr, uint64_t victim, int bit, uint64_t seed);
   MetaLayout layout_;
   std::vector<Injection> injections_;
   std::map<uint64_t, uint64_t> last_read_;

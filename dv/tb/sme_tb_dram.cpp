@@ -341,39 +341,30 @@ void DramModel::save_before(Injection& injection, uint64_t addr) {
   injection.before.push_back({line_of(addr), peek(addr)});
 }
 
-const Injection& DramModel::flip_data(uint64_t victim, int bit, uint64_t seed) {
-  Injection& injection = record(Attack::DataFlip, victim, victim, seed);
-  injection.bit = bit & 511;
-  save_before(injection, victim);
-  flip_bit(victim, injection.bit);
+Injection& DramModel::flip_stored(Attack kind, uint64_t addr, uint64_t victim, int bit, uint64_t seed) {
+  Injection& injection = record(kind, addr, victim, seed);
+  injection.bit = bit;
+  save_before(injection, addr);
+  flip_bit(addr, bit);
   return injection;
+}
+
+const Injection& DramModel::flip_data(uint64_t victim, int bit, uint64_t seed) {
+  return flip_stored(Attack::DataFlip, victim, victim, bit & 511, seed);
 }
 
 const Injection& DramModel::flip_mac(uint64_t victim, int slot_bit, uint64_t seed) {
-  uint64_t mac = layout_.mac_line(victim);
-  Injection& injection = record(Attack::MacFlip, mac, victim, seed);
-  injection.bit = layout_.mac_slot(victim) * 64 + (slot_bit & 63);
-  save_before(injection, mac);
-  flip_bit(mac, injection.bit);
-  return injection;
+  int bit = layout_.mac_slot(victim) * 64 + (slot_bit & 63);
+  return flip_stored(Attack::MacFlip, layout_.mac_line(victim), victim, bit, seed);
 }
 
 const Injection& DramModel::flip_counter(uint64_t victim, int bit, uint64_t seed) {
-  uint64_t counter = layout_.counter_line(victim);
-  Injection& injection = record(Attack::CounterFlip, counter, victim, seed);
-  injection.bit = bit & 511;
-  save_before(injection, counter);
-  flip_bit(counter, injection.bit);
-  return injection;
+  return flip_stored(Attack::CounterFlip, layout_.counter_line(victim), victim, bit & 511, seed);
 }
 
 const Injection& DramModel::flip_node(uint64_t victim, int level, int bit, uint64_t seed) {
-  uint64_t node = layout_.node_line(victim, level);
-  Injection& injection = record(Attack::NodeFlip, node, victim, seed);
+  Injection& injection = flip_stored(Attack::NodeFlip, layout_.node_line(victim, level), victim, bit & 511, seed);
   injection.level = level;
-  injection.bit = bit & 511;
-  save_before(injection, node);
-  flip_bit(node, injection.bit);
   return injection;
 }
 

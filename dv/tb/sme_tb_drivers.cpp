@@ -83,13 +83,13 @@ size_t CacheDriver::pending_reads() const {
 }
 
 size_t CacheDriver::pending_writes() const {
-  // A burst sits in the AW queue or W queue, then in the outstanding list
-  std::set<uint64_t> serials;
-  for (auto& b : aw_queue_) serials.insert(b->serial);
-  for (auto& b : w_queue_) serials.insert(b->serial);
-  for (auto& kv : writes_out_)
-    for (auto& b : kv.second) serials.insert(b->serial);
-  return serials.size();
+  // A burst waits in the AW queue until accepted and is outstanding from then until its B. Its
+  // W beats can still be queued after both, if the B came early.
+  size_t n = aw_queue_.size();
+  for (auto& kv : writes_out_) n += kv.second.size();
+  for (auto& b : w_queue_)
+    if (b->done) ++n;
+  return n;
 }
 
 size_t CacheDriver::pending() const { return pending_reads() + pending_writes(); }
@@ -102,6 +102,18 @@ void CacheDriver::drop_all() {
   reads_out_.clear();
   writes_out_.clear();
   ar_valid_ = aw_valid_ = w_valid_ = false;
+}
+
+// Moves the head of an address queue to the bursts outstanding on its ID
+static BurstPtr accept_address(std::deque<BurstPtr>& queue,
+                               std::map<uint16_t, std::deque<BurstPtr>>& outstanding,
+                               uint64_t cycle) {
+  BurstPtr b = queue.front();
+  queue.pop_front();
+  b->accepted = true;
+  b->addr_cycle = cycle;
+  outstanding[b->id].push_back(b);
+  return b;
 }
 
 void CacheDriver::edge(const Snapshot& snap) {
@@ -148,22 +160,14 @@ void CacheDriver::edge(const Snapshot& snap) {
   }
 
   if (s.ar.fire() && ar_valid_) {
-    BurstPtr b = ar_queue_.front();
-    ar_queue_.pop_front();
-    b->accepted = true;
-    b->addr_cycle = snap.cycle;
-    reads_out_[b->id].push_back(b);
     ar_valid_ = false;
+    BurstPtr b = accept_address(ar_queue_, reads_out_, snap.cycle);
     if (on_ar) on_ar(*b);
   }
 
   if (s.aw.fire() && aw_valid_) {
-    BurstPtr b = aw_queue_.front();
-    aw_queue_.pop_front();
-    b->accepted = true;
-    b->addr_cycle = snap.cycle;
-    writes_out_[b->id].push_back(b);
     aw_valid_ = false;
+    BurstPtr b = accept_address(aw_queue_, writes_out_, snap.cycle);
     if (on_aw) on_aw(*b);
   }
 

@@ -29,27 +29,17 @@ void AxiMonitor::set_meta_reads(bool on) {
 
 void AxiMonitor::check_stable(const AxiPort& p) {
   if (!have_prev_) return;
-  const AxiPort& q = prev_;
-  if (q.ar.valid && !q.ar.ready) {
-    if (!p.ar.valid) error("ARVALID dropped before ARREADY");
-    if (!p.ar.same_payload(q.ar)) error("AR payload changed while waiting for ARREADY");
-  }
-  if (q.aw.valid && !q.aw.ready) {
-    if (!p.aw.valid) error("AWVALID dropped before AWREADY");
-    if (!p.aw.same_payload(q.aw)) error("AW payload changed while waiting for AWREADY");
-  }
-  if (q.w.valid && !q.w.ready) {
-    if (!p.w.valid) error("WVALID dropped before WREADY");
-    if (!p.w.same_payload(q.w)) error("W payload changed while waiting for WREADY");
-  }
-  if (q.r.valid && !q.r.ready) {
-    if (!p.r.valid) error("RVALID dropped before RREADY");
-    if (!p.r.same_payload(q.r)) error("R payload changed while waiting for RREADY");
-  }
-  if (q.b.valid && !q.b.ready) {
-    if (!p.b.valid) error("BVALID dropped before BREADY");
-    if (!p.b.same_payload(q.b)) error("B payload changed while waiting for BREADY");
-  }
+  auto stable = [this](const auto& now, const auto& before, const char* channel) {
+    if (!before.valid || before.ready) return;
+    if (!now.valid) error(strf("%sVALID dropped before %sREADY", channel, channel));
+    if (!now.same_payload(before))
+      error(strf("%s payload changed while waiting for %sREADY", channel, channel));
+  };
+  stable(p.ar, prev_.ar, "AR");
+  stable(p.aw, prev_.aw, "AW");
+  stable(p.w, prev_.w, "W");
+  stable(p.r, prev_.r, "R");
+  stable(p.b, prev_.b, "B");
 }
 
 void AxiMonitor::check_master_shape(const AxiPort& p) {
