@@ -244,12 +244,7 @@ void Tb::tick(int cycles) {
       clear_outputs();
       top_->rst_n = 0;
     } else {
-      top_->rst_n = 1;
-      cache.drive(*top_);
-      apb.drive(*top_);
-      keys.drive(*top_);
-      top_->eval();
-      dram.drive(*top_);
+      drive_inputs();
     }
     top_->eval();
 
@@ -306,13 +301,18 @@ void Tb::assert_reset() {
 void Tb::release_reset() {
   in_reset_ = false;
   reset_release_cycle_ = cycle_ + 1;
+  drive_inputs();
+  top_->eval();
+}
+
+// The controller model looks at WVALID, so it drives after the cache side has settled
+void Tb::drive_inputs() {
   top_->rst_n = 1;
   cache.drive(*top_);
   apb.drive(*top_);
   keys.drive(*top_);
   top_->eval();
   dram.drive(*top_);
-  top_->eval();
 }
 
 void Tb::reset(int cycles) {

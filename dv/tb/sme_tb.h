@@ -570,6 +570,7 @@ class Tb {
 
   void sample(Snapshot& snap);
   void clear_outputs();
+  void drive_inputs();
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vsme_top> top_;
