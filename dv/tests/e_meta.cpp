@@ -138,8 +138,8 @@ SME_TEST(e_node_poison, 1, 2) {
 // needs another slot of it. The sibling must read its own data, sweeping the read across the eviction.
 SME_TEST(e_mac_partial_writeback, 1, 2) {
   IntegrityBench bench(tb);
-  // 24 rounds of two cold sweeps take about 85,000 cycles each, so the test runs to about
-  // 2.5 million cycles in all and needs a longer watchdog than the other tests here
+  // 24 rounds of two cold sweeps take about 150,000 cycles each, so the test runs to about
+  // 4 million cycles in all and needs a longer watchdog than the other tests here
   tb.set_watchdog(tb.cycle() + 5000000);
   bench.pressure.setup(tb, bench.poller, 2048);
 
