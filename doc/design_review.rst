@@ -38,8 +38,9 @@ covers it. Where the covering test does not exist yet, the row says so.
        slots, and a miss that finds its line in the write-back buffer waits
        for the DRAM B and fetches it.
      - Metadata unit testbench (partly valid lines evicted and refetched).
-       The top-level test ``e_mac_partial_writeback`` is longer than its old
-       watchdog and has not yet run to the end (known issue).
+       The top-level test ``e_mac_partial_writeback`` passes all 24 rounds
+       on seed 1 (3,978,158 cycles, ``make long``), and ``make test`` runs
+       4 of them.
    * - 3
      - A key ID changes mode while one of its bursts is half split, so the
        burst runs under two states.

@@ -120,7 +120,9 @@ min_list=(a_smoke "${light_list[@]}")
 min_jobs=$(((jobs + 3) / 4))
 run_top min "$min_jobs" d_gcm_traffic:1 d_gcm_hammer:1 e_evict_node_behind_b:1 "${min_list[@]}" &
 min_pid=$!
-run_top default "$jobs" --no-build "${default_list[@]}"
+# e_mac_partial_writeback runs 4 of its 24 rounds here (about 40 CPU minutes for all 24) and
+# every round in make long
+run_top default "$jobs" --no-build --plusarg +mac_rounds=4 "${default_list[@]}"
 wait "$min_pid"
 tally_top default "$build/top_default/run_rest.log"
 tally_top min "$build/top_min/run.log"

@@ -2,7 +2,8 @@
 # Builds the top-level testbench and runs its tests
 #
 #   dv/tb/run_tests.sh [--config default|min] [--build DIR] [--jobs N]
-#                      [--timeout SECONDS] [--rtl FILELIST] [--no-build] [TEST[:SEED] ...]
+#                      [--timeout SECONDS] [--rtl FILELIST] [--no-build] [--plusarg +NAME=VALUE]
+#                      [TEST[:SEED] ...]
 #
 # Without TEST arguments every registered test runs on each of its seeds. BUILD_JOBS and
 # RUN_JOBS, when set, give the build threads and the default for --jobs.
@@ -17,6 +18,7 @@ timeout=900
 rtl_list=""
 rebuild=1
 selected=()
+plusargs=()
 
 while [ $# -gt 0 ]; do
   case "$1" in
@@ -26,7 +28,8 @@ while [ $# -gt 0 ]; do
     --timeout) timeout=$2; shift 2 ;;
     --rtl) rtl_list=$2; shift 2 ;;
     --no-build) rebuild=0; shift ;;
-    -h|--help) sed -n '2,8p' "$0"; exit 0 ;;
+    --plusarg) plusargs+=("$2"); shift 2 ;;
+    -h|--help) sed -n '2,9p' "$0"; exit 0 ;;
     *) selected+=("$1"); shift ;;
   esac
 done
@@ -113,7 +116,7 @@ run_one() {
   local name=$1 seed=$2
   local log=$build/logs/${name}_${seed}.log
   timeout "$timeout" "$build/sme_tb" +test="$name" +seed="$seed" +verilator+rand+reset+2 \
-    >"$log" 2>&1
+    "${plusargs[@]}" >"$log" 2>&1
   local rc=$?
   local result
   result=$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)

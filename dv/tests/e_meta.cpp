@@ -1,5 +1,7 @@
 // Directed integrity cases that need the bus attacker or the metadata layout
 #include <algorithm>
+#include <cstdlib>
+#include <string>
 
 #include "e_integrity.h"
 
@@ -136,14 +138,19 @@ SME_TEST(e_node_poison, 1, 2) {
 
 // A MAC line that only the newest write made partly valid is pushed out while a sibling's read
 // needs another slot of it. The sibling must read its own data, sweeping the read across the eviction.
+// +mac_rounds=N runs N of the 24 rounds, as make test does.
 SME_TEST(e_mac_partial_writeback, 1, 2) {
   IntegrityBench bench(tb);
+  std::string arg = tb.top().contextp()->commandArgsPlusMatch("mac_rounds=");
+  int rounds = 24;
+  if (!arg.empty()) rounds = int(std::strtol(arg.c_str() + arg.find('=') + 1, nullptr, 0));
+  if (rounds < 1 || rounds > 24) tb.fail("+mac_rounds=%d is not 1 to 24", rounds);
   // 24 rounds of two cold sweeps take about 150,000 cycles each, so the test runs to about
   // 4 million cycles in all and needs a longer watchdog than the other tests here
   tb.set_watchdog(tb.cycle() + 5000000);
   bench.pressure.setup(tb, bench.poller, 2048);
 
-  for (int round = 0; round < 24; round++) {
+  for (int round = 0; round < rounds; round++) {
     uint64_t page = tb.rand(0, 131071);
     unsigned group = static_cast<unsigned>(tb.rand(0, 7));
     uint64_t first = data_line(page, 8 * group);

@@ -171,8 +171,6 @@ still run in `make test`, and their failures are reported but do not fail it.
   slot together with its counter. Two attempts at the read figure were made.
 - The fault campaign has run two seeds of twenty (2,000
   faults, all detected), so the 20,000-fault target is not shown.
-- `e_mac_partial_writeback` has no result: its runs were stopped by the
-  run-time limit on the shared machine before the end.
 - Timing: the last whole-design `make synth` figure is -729 ps in `sme_trk`
   on the design before integrity mode. `sme_trk` alone misses by 3.6 ps on
   one endpoint, the write side's pad buffer read address
