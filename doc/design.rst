@@ -432,6 +432,15 @@ of lane results and a registered stage in front of GHASH. The parent
 version of a demand check is registered too, so no MSHR read reaches the
 lane or GHASH request in the same clock.
 
+The eviction walk registers the old and the new version of every level of its
+chain before it asks the lane for checks and tags, because each of them comes
+out of a 56-bit increment or decrement. The anchor version is set at least
+two clocks before the first check, and the decrement that gives the anchor's
+old version is split into two halves over those two clocks. A failing demand
+walk hands its log entry to ``sme_walk_log`` one clock after its decision,
+and the chain line of the failing level is added up from registered values in
+that clock.
+
 A write-back that comes back with an error response is logged by
 ``sme_walk_log`` as DRAM_WRERR at its line, after the other queues. The
 write-back entry keeps its line and is not handed out again until its log

@@ -8,5 +8,6 @@ rtl/chk/sme_mcache_chk.sv
 rtl/chk/sme_mcache_bankm_chk.sv
 rtl/chk/sme_trk_chk.sv
 rtl/chk/sme_walk_chk.sv
+rtl/chk/sme_walk_evict_chk.sv
 rtl/chk/sme_xts_chk.sv
 rtl/chk/sme_rekey_chk.sv

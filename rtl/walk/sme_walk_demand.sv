@@ -229,12 +229,33 @@ module sme_walk_demand
     end
   end
   assign walk.release_valid = dc_valid && dw_anchor[dc_walk] == SME_ANCHOR_MSHR;
-  assign walk.release_mshr = dw_amshr[dc_walk];
+  assign walk.release_mshr  = dw_amshr[dc_walk];
 
-  assign log_valid = dc_valid && !dc_ok && !dc_anchor_failed;
-  assign log_class = dw_poison[dc_walk][dc_log_level] ? SME_LOG_META_POISON :
-      (dc_log_level == '0) ? SME_LOG_CTR_TAG : SME_LOG_NODE_TAG;
-  assign log_line = sme_chain_line(geom, dw_page[dc_walk], int'(dc_log_level));
+  // Log of a failing chain. Its level and page are registered and the chain line is added
+  // up a clock later, to keep the walk and level picks off the line adder.
+  logic           fail_valid;
+  sme_log_class_e fail_class;
+  sme_level_t     fail_level;
+  sme_page_t      fail_page;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fail_valid <= 1'b0;
+    end else begin
+      fail_valid <= dc_valid && !dc_ok && !dc_anchor_failed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fail_class <= dw_poison[dc_walk][dc_log_level] ? SME_LOG_META_POISON :
+        (dc_log_level == '0) ? SME_LOG_CTR_TAG : SME_LOG_NODE_TAG;
+    fail_level <= dc_log_level;
+    fail_page <= dw_page[dc_walk];
+  end
+
+  assign log_valid = fail_valid;
+  assign log_class = fail_class;
+  assign log_line = sme_chain_line(geom, fail_page, int'(fail_level));
 
   assign walk.install_valid = in_busy && !in_wait && in_delay == '0;
   assign walk.install_mshr = dw_mshr[in_cur][dw_ptr[in_cur]];

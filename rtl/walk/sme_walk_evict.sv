@@ -91,23 +91,53 @@ module sme_walk_evict
     end
   end
 
-  function automatic sme_version_t ev_old(int unsigned j, sme_level_t anchor, sme_version_t av,
+  function automatic sme_version_t ev_old(int unsigned j, sme_level_t anchor, sme_version_t av_prev,
                                           sme_data_t parent, sme_page_t page);
-    if (sme_level_t'(j) == anchor - 1'b1) return av - 1'b1;
+    if (sme_level_t'(j) == anchor - 1'b1) return av_prev;
     return sme_node_version(parent, sme_child_slot(page, j));
   endfunction
 
-  sme_version_t ev_old_v[SME_CHAIN];
-  sme_data_t    ev_bumped[SME_CHAIN];
-  sme_version_t ev_victim_v;
+  function automatic sme_version_t ev_new(int unsigned j, sme_level_t anchor, sme_version_t av,
+                                          sme_data_t parent, sme_page_t page);
+    if (sme_level_t'(j) == anchor - 1'b1) return av;
+    return sme_node_version(parent, sme_child_slot(page, j)) + 1'b1;
+  endfunction
+
+  sme_data_t ev_bumped[SME_CHAIN];
   always_comb begin
     for (int unsigned j = 0; j < SME_CHAIN; j++) begin
-      ev_old_v[j] = ev_old(j, ev_anchor, ev_av, ev_orig[(j+1)%SME_CHAIN], ev_page);
       ev_bumped[j] = (j == 0) ? ev_orig[j] :
           sme_node_bump(ev_orig[j], sme_child_slot(ev_page, j - 1));
     end
-    ev_victim_v = (ev_anchor == ev_level + 1'b1) ? ev_av :
-        sme_node_version(ev_orig[ev_level+1'b1], sme_child_slot(ev_page, int'(ev_level))) + 1'b1;
+  end
+
+  // Anchor version before its bump. The decrement is split over two clocks, because a
+  // full-width borrow chain does not fit one. A check starts at least one DRAM round trip
+  // after the anchor version is set.
+  localparam int unsigned HALF_W = SME_VERSION_W / 2;
+
+  logic         [HALF_W-1:0] ev_av_low_prev;
+  logic                      ev_av_low_borrow;
+  sme_version_t              ev_av_prev;
+
+  always_ff @(posedge clk) begin
+    ev_av_low_prev   <= ev_av[HALF_W-1:0] - 1'b1;
+    ev_av_low_borrow <= ev_av[HALF_W-1:0] == '0;
+  end
+
+  assign ev_av_prev = {ev_av[SME_VERSION_W-1:HALF_W] - HALF_W'(ev_av_low_borrow), ev_av_low_prev};
+
+  // Check and tag versions per level, victim included. They are registered to keep the
+  // version arithmetic off the lane request. This is safe because the anchor and the
+  // fetched lines settle at least one clock before EV_CHECK or EV_TAG reads them, and the
+  // anchor version at least two.
+  sme_version_t ev_check_v[SME_CHAIN];
+  sme_version_t ev_tag_v  [SME_CHAIN];
+  always_ff @(posedge clk) begin
+    for (int unsigned j = 0; j < SME_CHAIN; j++) begin
+      ev_check_v[j] <= ev_old(j, ev_anchor, ev_av_prev, ev_orig[(j+1)%SME_CHAIN], ev_page);
+      ev_tag_v[j]   <= ev_new(j, ev_anchor, ev_av, ev_orig[(j+1)%SME_CHAIN], ev_page);
+    end
   end
 
   assign top_idx = SME_TOP_W'(ev_page >> (3 * geom.levels));
@@ -164,14 +194,14 @@ module sme_walk_evict
   sme_version_t aes_version;
   always_comb begin
     aes_valid = 1'b0;
-    aes_version = ev_old_v[ev_ptr];
+    aes_version = ev_check_v[ev_ptr];
     aes_id = {2'b10, 3'd0, ev_ptr};
     if (ev_state == EV_CHECK) begin
       aes_valid = 1'b1;
     end else if (ev_state == EV_TAG) begin
       aes_valid = 1'b1;
       aes_id = {2'b11, 3'd0, ev_ptr};
-      aes_version = (ev_ptr == ev_level) ? ev_victim_v : ev_old_v[ev_ptr] + 1'b1;
+      aes_version = ev_tag_v[ev_ptr];
     end
   end
   assign aes_j0 = sme_meta_j0(sme_chain_line(geom, ev_page, int'(ev_ptr)), aes_version);
