@@ -111,6 +111,7 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
 | Whole design before integrity mode, slow corner, 1667 ps | no negative slack | -729 ps in `sme_trk` (missed), before placement | `make synth` |
 | `sme_trk` alone, slow corner, 1667 ps, ports flop to flop | no negative slack | -3.6 ps (missed) on one endpoint, before placement | `make synth_unit UNIT=sme_trk` |
+| `sme_walk` alone, slow corner, 1667 ps, ports flop to flop | no negative slack | +151.4 ps, before placement | `make synth_unit UNIT=sme_walk` |
 | Re-encryption: hammer stream of writes to one line against a sequential write stream, latency 100 | none given | 0.020 against 0.674 lines per clock (3.0 %), 434 cycles of B gap at each overflow against 44 | `f_rekey_perf` |
 
 The XTS mix figure was measured after the tracker change that keeps the AES
@@ -140,6 +141,12 @@ at least +30.1 ps everywhere else. With the credit's early terms compared
 against its late loads it gives -3.6 ps on one endpoint, from the read side's
 GHASH input valid to the write side's pad buffer read address, and at least
 +20.5 ps everywhere else (47 minutes).
+
+The walker alone meets the clock with +151.4 ps (`make synth_unit
+UNIT=sme_walk`, 5 minutes). Its eviction walk registers the check and
+tag versions of every level before they reach the mask lane request, and a
+failing demand walk forms the line of its log entry a clock after its
+decision.
 
 ## Known issues
 
