@@ -112,6 +112,7 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
 | Whole design before integrity mode, slow corner, 1667 ps | no negative slack | -729 ps in `sme_trk` (missed), before placement | `make synth` |
 | `sme_trk` alone, slow corner, 1667 ps, ports flop to flop | no negative slack | -3.6 ps (missed) on one endpoint, before placement | `make synth_unit UNIT=sme_trk` |
+| `sme_walk` alone, slow corner, 1667 ps, ports flop to flop | no negative slack | +151.4 ps, before placement | `make synth_unit UNIT=sme_walk` |
 | Re-encryption: hammer stream of writes to one line against a sequential write stream, latency 100 | none given | 0.020 against 0.674 lines per clock (3.0 %), 434 cycles of B gap at each overflow against 44 | `f_rekey_perf` |
 
 The XTS mix figure was measured after the tracker change that keeps the AES
@@ -155,6 +156,12 @@ whole table has not been rerun since.
 |---|---|---|---|
 | 17, 29 | 2 proved, 0 failed | about 2 minutes of eqy on one core, after the copy's build check | `MUTANT_IDS=17,29 scripts/mutants.py run build/mutants_proof` |
 | 2 | 1 killed, 0 failed | about 19 minutes, mostly the top-level testbench build on two cores | `MUTANT_IDS=2 scripts/mutants.py run build/mutants` |
+
+The walker alone meets the clock with +151.4 ps (`make synth_unit
+UNIT=sme_walk`, 5 minutes). Its eviction walk registers the check and
+tag versions of every level before they reach the mask lane request, and a
+failing demand walk forms the line of its log entry a clock after its
+decision.
 
 ## Known issues
 
