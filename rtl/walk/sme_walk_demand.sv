@@ -163,6 +163,7 @@ module sme_walk_demand
 
   logic                  dc_pick;
   logic                  dc_valid;
+  logic                  fail_valid;
   logic [SME_WALK_W-1:0] dc_walk;
   logic                  in_valid;
   logic [SME_WALK_W-1:0] in_walk;
@@ -190,8 +191,10 @@ module sme_walk_demand
 
   // Decisions wait while the log queue is full, so that a failing chain never releases
   // its MSHRs without its entry. Passing chains wait too, which keeps the log's ready
-  // off the path through the chain check.
-  assign dc_valid = dc_pick && log_ready;
+  // off the path through the chain check. A failing chain's entry reaches the queue a
+  // clock after its decision, so the next decision also waits for that clock, because
+  // the queue's ready does not count the entry yet.
+  assign dc_valid = dc_pick && log_ready && !fail_valid;
 
   // The highest failing level and everything below it fail. The levels above it passed
   // against a trusted parent, so they are verified and installed.
@@ -240,7 +243,6 @@ module sme_walk_demand
 
   // Log of a failing chain. Its level and page are registered and the chain line is added
   // up a clock later, to keep the walk and level picks off the line adder.
-  logic           fail_valid;
   sme_log_class_e fail_class;
   sme_level_t     fail_level;
   sme_page_t      fail_page;
