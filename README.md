@@ -111,8 +111,7 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
 | Whole design before integrity mode, slow corner, 1667 ps | no negative slack | -729 ps in `sme_trk` (missed), before placement | `make synth` |
-| `sme_trk` alone, slow corner, 1667 ps, ports flop to flop | no negative slack | -3.6 ps (missed) on one endpoint, before placement | `make synth_unit UNIT=sme_trk` |
-| `sme_walk` alone, slow corner, 1667 ps, ports flop to flop | no negative slack | +151.4 ps, before placement | `make synth_unit UNIT=sme_walk` |
+| Every unit of the integrated design alone, slow corner, 1667 ps | no negative slack | see the unit table below | `make synth_unit UNIT=<unit>` |
 | Re-encryption: hammer stream of writes to one line against a sequential write stream, latency 100 | none given | 0.020 against 0.674 lines per clock (3.0 %), 434 cycles of B gap at each overflow against 44 | `f_rekey_perf` |
 
 The XTS mix figure was measured after the tracker change that keeps the AES
@@ -125,23 +124,52 @@ and 46.8 % (44.6 % for reads with the MAC slot request sent once the counter
 was known). Only seeds 1 and 2 of the campaign's twenty have been run, so
 the 20,000-fault target (`make long`) is not yet shown.
 
-The synthesis figure comes from a run on the design as it stood before the
-integrity units were wired in: 885,172 cells and 113,695 um² of logic plus
-110 register-file macros (20,825 um²), of which `sme_aes` has 555,711 cells
-and `sme_trk` 272,955. Yosys took 80 minutes and 3.3 GB. A `make synth` of
-the whole integrated design was started on a machine shared with the test
-runs and stopped after three and a half hours in Yosys' second coarse
-synthesis step (ABC took about 55 minutes on `sme_mcache` alone), so there is
-no whole-design figure for it yet. Since then the tracker no longer lets the
-AES and GHASH grants reach its line picks. `make synth_unit UNIT=sme_trk`
-then gave -601.7 ps on the pad buffer read address, which drove ten
-register-file macros through one unbuffered net. With a buffer on every macro
-address and enable pin and the read side's port grant made from flops, the
-same run gave -4.8 ps on a single endpoint (the read side's credit flag) and
-at least +30.1 ps everywhere else. With the credit's early terms compared
-against its late loads it gives -3.6 ps on one endpoint, from the read side's
-GHASH input valid to the write side's pad buffer read address, and at least
-+20.5 ps everywhere else (47 minutes).
+### Timing
+
+`make synth` of the whole integrated design does not finish on this machine.
+Two runs were stopped, one after three and a half hours in Yosys' second
+coarse synthesis step and one after about four hours in the generic ABC
+pass, both on a machine shared with the test runs. The last whole-design
+figure is from the design before the integrity units were wired in: -729 ps
+in `sme_trk`, 885,172 cells and 113,695 um² of logic plus 110 register-file
+macros (20,825 um²), of which `sme_aes` had 555,711 cells. Yosys took 80
+minutes and 3.3 GB for it.
+
+The same synthesis script therefore runs each unit of `sme_top` on its own
+at full size (`make synth_unit UNIT=<unit>`). A unit alone has its ports
+timed flop to flop, with a flop's drive on every input and zero delay
+budget beyond it, at the slow corner and 1667 ps, before placement.
+
+| Unit | Worst setup slack | Design measured |
+|---|---|---|
+| `sme_axi_in` | +828.9 ps | current |
+| `sme_trk` | -3.6 ps (missed), one endpoint | current |
+| `sme_keys` | +419.6 ps | current |
+| `sme_aes` | no figure, run not finished | |
+| `sme_xts` | +1195.3 ps | current |
+| `sme_ghash` | +1065.8 ps | current |
+| `sme_mcache` | no figure, run not finished | |
+| `sme_mcache_port` | +1457.5 ps | current |
+| `sme_walk` | +235.7 ps | current |
+| `sme_rekey` | +455.6 ps | current |
+| `sme_axi_out` | +1000.5 ps | current |
+| `sme_csr` | +765.4 ps | current |
+
+The tracker's miss is one endpoint, from the read side's GHASH input valid
+to the write side's pad buffer read address, and every other endpoint has at
+least +20.5 ps. It was -601.7 ps before every register-file macro got its
+own address and enable buffers and the read side's port grant was made from
+flops, and -4.8 ps before the credit check compared early terms against the
+late loads. A version with the read side's pass queue room check registered
+gave -87.6 ps, because ABC mapped the write side's pick and the counter
+request paths differently, and it was taken back. A closing change needs
+about 100 ps of margin on that path, for example a write side pick that
+computes both outcomes of the pad buffer grant and selects at its end.
+
+The walker met the clock only after its eviction walk registered the check
+and tag versions of every level (it had -48.1 ps on the mask lane request
+data) and a failing demand walk formed its log entry a clock after its
+decision (-10.6 ps).
 
 The mutant table (`dv/mutants.tsv`) has 30 rows, and `make mutants` runs each
 against its test. Rows 17 and 29 are loop bounds that run one pass past the
@@ -156,12 +184,6 @@ whole table has not been rerun since.
 |---|---|---|---|
 | 17, 29 | 2 proved, 0 failed | about 2 minutes of eqy on one core, after the copy's build check | `MUTANT_IDS=17,29 scripts/mutants.py run build/mutants_proof` |
 | 2 | 1 killed, 0 failed | about 19 minutes, mostly the top-level testbench build on two cores | `MUTANT_IDS=2 scripts/mutants.py run build/mutants` |
-
-The walker alone meets the clock with +151.4 ps (`make synth_unit
-UNIT=sme_walk`, 5 minutes). Its eviction walk registers the check and
-tag versions of every level before they reach the mask lane request, and a
-failing demand walk forms the line of its log entry a clock after its
-decision.
 
 ## Known issues
 
@@ -178,11 +200,11 @@ still run in `make test`, and their failures are reported but do not fail it.
   slot together with its counter. Two attempts at the read figure were made.
 - The fault campaign has run two seeds of twenty (2,000
   faults, all detected), so the 20,000-fault target is not shown.
-- Timing: the last whole-design `make synth` figure is -729 ps in `sme_trk`
-  on the design before integrity mode. `sme_trk` alone misses by 3.6 ps on
-  one endpoint, the write side's pad buffer read address
-  (`make synth_unit UNIT=sme_trk`). The integrated design has no
-  whole-design figure.
+- Timing: `make synth` of the integrated design does not finish here, so it
+  has no whole-design figure (the last is -729 ps in `sme_trk`, on the design
+  before integrity mode). Of the units synthesized alone, `sme_trk` misses by
+  3.6 ps on one endpoint (`make synth_unit UNIT=sme_trk`), and `sme_aes` and
+  `sme_mcache` have no figure because their runs did not finish.
 - One eviction walk runs at a time.
 - `make test` runs the first seed of each integrity test, the campaign's
   included (1,000 of its 20,000 faults), because each builds a 1 GiB region
