@@ -422,10 +422,10 @@ the listed rows.
 The proofs live in ``dv/formal/mutants``. Each config turns every flop into a
 matched pair of ports (``expose -evert-dff``), so the check is
 combinational, and merges the partitions into one miter, because eqy would
-otherwise start the solver once per bit. ``sme_ghash`` is read through a
-flat-port wrapper (``sme_ghash_flat``), since its ports are interfaces, and
-its six multipliers are boxed. Their file is never mutated, and their XOR
-trees would dominate the run.
+otherwise start the solver once per bit. ``sme_ghash`` is read through the
+flat-port harness of its unit testbench (``sme_ghash_tb``), since its ports
+are interfaces, and its six multipliers are boxed. Their file is never
+mutated, and their XOR trees would dominate the run.
 
 ==========  =============================  ====================================================
 Row         Unit and line                  Settled by

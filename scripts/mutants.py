@@ -182,6 +182,29 @@ def plan_jobs():
     return rows, per_row
 
 
+def run_logged(command, work, env, timeout, log):
+    """Run a row's command in its own process group and keep its output. On a time-out the
+    whole group (builds and testbench runs included) is killed and the result is None."""
+    child = subprocess.Popen(
+        command,
+        cwd=work,
+        env=env,
+        stdout=subprocess.PIPE,
+        stderr=subprocess.STDOUT,
+        text=True,
+        start_new_session=True,
+    )
+    try:
+        output, _ = child.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(child.pid, signal.SIGKILL)
+        child.communicate()
+        return None, ""
+    with open(log, "w") as handle:
+        handle.write(output)
+    return child, output
+
+
 def run_one(row, build, per_row):
     work = os.path.abspath(os.path.join(build, f"m{row['id']}"))
     shutil.rmtree(work, ignore_errors=True)
@@ -215,24 +238,10 @@ def run_one(row, build, per_row):
 
     # The row's test builds into the copy's own build folder with its share of the cores
     env = dict(os.environ, BUILD_JOBS=str(per_row), RUN_JOBS=str(per_row), CCACHE_BASEDIR=work)
-    test = subprocess.Popen(
-        ["bash", "-c", row["test"]],
-        cwd=work,
-        env=env,
-        stdout=subprocess.PIPE,
-        stderr=subprocess.STDOUT,
-        text=True,
-        start_new_session=True,
-    )
-    try:
-        output, _ = test.communicate(timeout=ROW_TIMEOUT)
-    except subprocess.TimeoutExpired:
-        # The row's own process group: its build and testbench runs
-        os.killpg(test.pid, signal.SIGKILL)
-        test.communicate()
+    test, output = run_logged(["bash", "-c", row["test"]], work, env, ROW_TIMEOUT,
+                              os.path.join(build, f"m{row['id']}.log"))
+    if test is None:
         return row, "ERROR wall-clock time-out (no kill)"
-    with open(os.path.join(build, f"m{row['id']}.log"), "w") as handle:
-        handle.write(output)
 
     # Only a test that fails on its own, a check or the cycle watchdog, kills the mutant
     failures = [text for text in output.splitlines() if text.startswith("FAIL ")]
@@ -280,23 +289,10 @@ def prove(row, work, build, config):
     os.symlink(".", os.path.join(work, "gate"))
 
     env = dict(os.environ, TMPDIR="/tmp")
-    proof = subprocess.Popen(
-        ["eqy", "-j", "1", "-f", "-d", "eqy", config],
-        cwd=work,
-        env=env,
-        stdout=subprocess.PIPE,
-        stderr=subprocess.STDOUT,
-        text=True,
-        start_new_session=True,
-    )
-    try:
-        output, _ = proof.communicate(timeout=PROOF_TIMEOUT)
-    except subprocess.TimeoutExpired:
-        os.killpg(proof.pid, signal.SIGKILL)
-        proof.communicate()
+    proof, output = run_logged(["eqy", "-j", "1", "-f", "-d", "eqy", config], work, env,
+                               PROOF_TIMEOUT, os.path.join(build, f"m{row['id']}.log"))
+    if proof is None:
         return "ERROR proof time-out (no result)"
-    with open(os.path.join(build, f"m{row['id']}.log"), "w") as handle:
-        handle.write(output)
 
     # Every partition must be proved, and eqy must say so for the whole design
     try:
