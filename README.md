@@ -145,7 +145,7 @@ budget beyond it, at the slow corner and 1667 ps, before placement.
 | `sme_axi_in` | +828.9 ps | current |
 | `sme_trk` | -3.6 ps (missed), one endpoint | current |
 | `sme_keys` | +419.6 ps | current |
-| `sme_aes` | no figure, run not finished | |
+| `sme_aes` | +54.6 ps | current |
 | `sme_xts` | +1195.3 ps | current |
 | `sme_ghash` | +1065.8 ps | current |
 | `sme_mcache` | no figure, run not finished | |
@@ -203,8 +203,8 @@ still run in `make test`, and their failures are reported but do not fail it.
 - Timing: `make synth` of the integrated design does not finish here, so it
   has no whole-design figure (the last is -729 ps in `sme_trk`, on the design
   before integrity mode). Of the units synthesized alone, `sme_trk` misses by
-  3.6 ps on one endpoint (`make synth_unit UNIT=sme_trk`), and `sme_aes` and
-  `sme_mcache` have no figure because their runs did not finish.
+  3.6 ps on one endpoint (`make synth_unit UNIT=sme_trk`), and `sme_mcache`
+  has no figure because its run did not finish.
 - One eviction walk runs at a time.
 - `make test` runs the first seed of each integrity test, the campaign's
   included (1,000 of its 20,000 faults), because each builds a 1 GiB region
