@@ -3,7 +3,9 @@
 #include <cstdlib>
 #include <string>
 
+#include "Vsme_top.h"
 #include "e_integrity.h"
+#include "verilated.h"
 
 using namespace sme_tb;
 using namespace b_tests;
