@@ -206,6 +206,10 @@ still run in `make test`, and their failures are reported but do not fail it.
   3.6 ps on one endpoint (`make synth_unit UNIT=sme_trk`), and `sme_mcache`
   has no figure because its run did not finish.
 - One eviction walk runs at a time.
+- The `g_noisy` tests do not settle writes in flight at an overflow from
+  their DRAM writes as the other integrity tests do, so a test among them
+  that wrote another line of a page right behind an overflowing write could
+  fail falsely (found by reading, none does so today).
 - `make test` runs the first seed of each integrity test, the campaign's
   included (1,000 of its 20,000 faults), because each builds a 1 GiB region
   (300,000 cycles) and the simulation runs at about 1,500 cycles per second. `make long` runs
