@@ -1,15 +1,16 @@
 #!/usr/bin/env bash
 # Build and run the metadata cache and walker unit testbench.
-# Usage: run.sh [--stress] <build folder>
+# Usage: run.sh [--stress | --quick] <build folder>
 set -euo pipefail
 
 stress=0
-if [ "${1:-}" = --stress ]; then
-  stress=1
-  shift
-fi
+quick=0
+case "${1:-}" in
+  --stress) stress=1; shift ;;
+  --quick) quick=1; shift ;;
+esac
 if [ $# -ne 1 ]; then
-  echo "usage: $0 [--stress] <build folder>" >&2
+  echo "usage: $0 [--stress | --quick] <build folder>" >&2
   exit 2
 fi
 
@@ -78,6 +79,14 @@ build_one() {
     "$root/dv/ref/sme_ref_stats.cpp" >"$build/$name.build.log" 2>&1 ||
     { tail -30 "$build/$name.build.log"; echo "0 passed, 1 failed"; exit 1; }
 }
+
+# The quick run is the mutant table's: the smallest cache and one 16 GiB seed, which has
+# the most evictions per request
+if [ $quick -eq 1 ]; then
+  build_one kb16 16
+  echo "16 GiB, 16 KiB cache, seed 1"
+  exec "$build/kb16/Vsme_meta_tb" +seed=1 +size=4 +requests="$requests" +verilator+rand+reset+2
+fi
 
 # 16 GiB region with the smallest cache, then 1 GiB with the default cache
 build_one kb16 16
