@@ -24,7 +24,7 @@ CONFIGS := default min
 PARAMS_default :=
 PARAMS_min     := -GNUM_KEYS=16 -GNUM_TRK=32 -GMETA_KB=16
 
-.PHONY: all lint format elab test long unit model round synth synth_unit mutants clean
+.PHONY: all lint format elab test long unit model round synth synth_unit mutants formal clean
 
 all: lint elab test
 
@@ -85,6 +85,10 @@ model:
 
 mutants:
 	scripts/mutants.py run $(BUILD)/mutants
+
+# SymbiYosys proofs of the unit harnesses in dv/formal/proofs, JOBS at a time
+formal:
+	dv/formal/proofs/run.py $(BUILD)/formal --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,26 @@
+# Occupancy and order of sme_fifo at the depths the design uses (2 and 3) and at 4
+[tasks]
+d2
+d3
+d4
+
+[options]
+mode prove
+timeout 300
+
+[engines]
+abc pdr
+
+[script]
+d2: read_slang sme_fifo.sv sme_fifo_formal.sv --top sme_fifo_formal -G DEPTH=2
+d3: read_slang sme_fifo.sv sme_fifo_formal.sv --top sme_fifo_formal -G DEPTH=3
+d4: read_slang sme_fifo.sv sme_fifo_formal.sv --top sme_fifo_formal -G DEPTH=4
+prep -top sme_fifo_formal
+
+# A three-entry memory crashes the conversion of a pdr counterexample to a witness (seen
+# with the deliberate test bug of d3), so memories become flops first
+memory_map
+
+[files]
+../../../rtl/common/sme_fifo.sv
+sme_fifo_formal.sv
