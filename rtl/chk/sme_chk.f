@@ -11,3 +11,9 @@ rtl/chk/sme_walk_chk.sv
 rtl/chk/sme_walk_evict_chk.sv
 rtl/chk/sme_xts_chk.sv
 rtl/chk/sme_rekey_chk.sv
+rtl/chk/sme_fifo_chk.sv
+rtl/chk/sme_axi_in_skid_chk.sv
+rtl/chk/sme_axi_in_split_chk.sv
+rtl/chk/sme_grant_chk.sv
+rtl/chk/sme_csr_log_chk.sv
+rtl/chk/sme_mcache_pend_chk.sv

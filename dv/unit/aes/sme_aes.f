@@ -8,4 +8,5 @@ rtl/common/sme_grant.sv
 rtl/aes/sme_aes_sched.sv
 rtl/aes/sme_aes.sv
 rtl/chk/sme_aes_chk.sv
+rtl/chk/sme_grant_chk.sv
 dv/unit/aes/sme_aes_tb.sv

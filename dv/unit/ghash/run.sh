@@ -23,6 +23,7 @@ verilator --cc --exe --build -j 2 --assert \
   "$root/rtl/common/sme_grant.sv" \
   "$root/rtl/ghash/sme_ghash.sv" \
   "$root/rtl/chk/sme_ghash_chk.sv" \
+  "$root/rtl/chk/sme_grant_chk.sv" \
   "$here/sme_ghash_tb.sv" \
   "$here/sme_ghash_tb.cpp"
 

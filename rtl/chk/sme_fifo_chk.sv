@@ -1,0 +1,72 @@
+// Assertions bound into every sme_fifo
+module sme_fifo_chk #(
+    parameter  int unsigned WIDTH = 8,
+    parameter  int unsigned DEPTH = 4,
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             in_valid,
+    input logic             in_ready,
+    input logic [WIDTH-1:0] in_data,
+    input logic             out_valid,
+    input logic             out_ready,
+    input logic [WIDTH-1:0] out_data,
+    input logic [CNT_W-1:0] count
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic                    push;
+  logic                    pop;
+  logic        [WIDTH-1:0] entries[$];
+  logic        [WIDTH-1:0] head;
+  int unsigned             held;
+
+  assign push = in_valid && in_ready;
+  assign pop  = out_valid && out_ready;
+
+  always_comb begin
+    held = entries.size();
+    head = (held != 0) ? entries[0] : '0;
+  end
+
+  // Reference queue of the entries inside
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entries.delete();
+    end else begin
+      if (pop && held != 0) void'(entries.pop_front());
+      if (push) entries.push_back(in_data);
+    end
+  end
+
+  // No overflow or underflow
+  a_fifo_no_overflow :
+  assert property (int'(count) == held && held <= DEPTH && in_ready == (held != DEPTH));
+  a_fifo_no_underflow :
+  assert property (out_valid == (held != 0));
+
+  // Entries leave in order, each exactly once
+  a_fifo_order :
+  assert property (out_valid |-> out_data == head);
+
+endmodule
+
+bind sme_fifo sme_fifo_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_fifo_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (count)
+);
