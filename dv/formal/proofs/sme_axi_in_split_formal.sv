@@ -75,6 +75,7 @@ module sme_axi_in_split_formal
 
   always_comb begin
     if (started && rst_n && cur_valid) begin
+      // Induction helper
       if (taken.wrap_mask != '0) begin
         assert (taken.wrap_mask inside {4'd1, 4'd3, 4'd7, 4'd15});
         assert (taken.len == SME_LEN_W'(taken.wrap_mask));

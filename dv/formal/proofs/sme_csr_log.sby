@@ -1,8 +1,8 @@
-# Error log accounting: entries waiting, entries popped and the lost count against the pushes
+# Error log accounting and order: entries waiting, popped and lost against the pushes
 
 [options]
 mode prove
-depth 16
+depth 8
 timeout 300
 
 [engines]

@@ -8,12 +8,15 @@ module sme_csr_log_formal
     input sme_log_class_e [2:0] log_class,
     input sme_line_t      [2:0] line,
     input sme_keyid_t     [2:0] keyid,
-    input logic                 pop
+    input logic                 pop,
+    input logic                 pick,
+    input logic           [1:0] pick_source
 );
 
   localparam int unsigned DEPTH = 16;
   localparam int unsigned LOST_W = 16;
   localparam int unsigned OWED_W = LOST_W + 2;
+  localparam int unsigned TOKEN_W = $bits(sme_log_class_e) + SME_LINE_W + SME_KEYID_W;
 
   sme_log_if log_in ();
   sme_log_if log_trk ();
@@ -58,15 +61,24 @@ module sme_csr_log_formal
       .lost      (lost)
   );
 
-  logic              started = 1'b0;
-  logic [OWED_W-1:0] owed;
-  logic [       1:0] pushes;
-  logic              popped;
-  logic              was_lost;
-  logic              was_popped;
+  logic               started = 1'b0;
+  logic [ OWED_W-1:0] owed;
+  logic [        1:0] pushes;
+  logic               popped;
+  logic               was_lost;
+  logic               was_popped;
+  logic               tracking;
+  logic [        4:0] ahead;
+  logic [TOKEN_W-1:0] token;
+  logic [TOKEN_W-1:0] head;
+  logic [TOKEN_W-1:0] picked;
+  logic               take;
 
   assign pushes = 2'(valid[0]) + 2'(valid[1]) + 2'(valid[2]);
   assign popped = pop && head_valid;
+  assign head   = {head_class, head_line, head_keyid};
+  assign picked = {log_class[pick_source], line[pick_source], keyid[pick_source]};
+  assign take   = pick && pick_source != 2'd3 && u_log.write[pick_source];
 
   // Start from reset
   always_comb begin
@@ -75,13 +87,30 @@ module sme_csr_log_formal
 
   // Pushes less pops, saturating far above what the log can hold
   always_ff @(posedge clk) begin
-    started <= 1'b1;
-    was_lost <= rst_n && lost;
+    started    <= 1'b1;
+    was_lost   <= rst_n && lost;
     was_popped <= popped;
     if (!rst_n) begin
       owed <= '0;
     end else if (owed < OWED_W'(1 << (OWED_W - 1))) begin
       owed <= owed + OWED_W'(pushes) - OWED_W'(popped);
+    end
+  end
+
+  // One tracked entry and the entries ahead of it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tracking <= 1'b0;
+    end else begin
+      if (tracking && popped) begin
+        if (ahead == '0) tracking <= 1'b0;
+        ahead <= ahead - 1'b1;
+      end
+      if (!tracking && take) begin
+        tracking <= 1'b1;
+        ahead    <= count + 5'(u_log.position[pick_source]) - 5'(popped);
+        token    <= picked;
+      end
     end
   end
 
@@ -94,6 +123,15 @@ module sme_csr_log_formal
       // saturates. It never saturates early.
       if (lost_count != '1) assert (owed == OWED_W'(count) + OWED_W'(lost_count));
       assert (owed >= OWED_W'(count) + OWED_W'(lost_count));
+
+      // The tracked entry sits behind the entries of earlier cycles and earlier sources and
+      // leaves in its turn with its data
+      if (tracking) assert (ahead < count);
+      if (tracking && popped && ahead == '0) assert (head == token);
+
+      // Induction helpers
+      if (tracking) assert (u_log.mem[4'(u_log.rd_ptr+4'(ahead))] == token);
+      assert (4'(u_log.wr_ptr - u_log.rd_ptr) == count[3:0]);
 
       // A push is lost only when the log fills in that cycle
       if (was_lost) assert (count == 5'(DEPTH) - 5'(was_popped));
