@@ -459,6 +459,229 @@ fault that changes behaviour. With row 16's inverted reset in ``sme_ghash``,
 and with the ``sme_mcache_wb`` loop of row 29 started at 0 instead of 1, eqy
 ended in FAIL both times.
 
+Formal proofs
+-------------
+
+Some of what simulation misses most easily lives in small units: a queue
+that is full and drains in the same clock, every requester of a grant
+turning urgent at once, or a pending slot that is woken, taken and parked
+again. We prove these units with SymbiYosys. Each proof in
+``dv/formal/proofs`` is a harness module that wraps one unit at small sizes,
+drives its inputs freely within a few assumptions and keeps shadow state
+beside it, such as an occupancy count, one tracked entry or a wait counter.
+Yosys takes only immediate assertions, so the harnesses are written with
+those.
+
+Every property is also written as concurrent SVA in a checker in
+``rtl/chk`` that is bound into every instance of the unit, so each Verilator
+run with ``--assert`` checks it inside the whole design. The harness
+assumptions become assertions in the twin. For example, the pending table
+harness assumes that a bank frees only a slot it has taken, and
+``a_pend_free_slot`` checks in simulation that banks C and M really do so.
+
+Order is shown with a tracked entry. The harness marks one accepted entry,
+chosen by a free input, and records its data and the number of entries
+ahead of it, which it counts down on every pop. The pop that finds that
+number at zero must carry the recorded data, and until then the entry must
+still be inside. The solver may mark any entry, so every entry leaves in
+order, exactly once and unchanged. The simulation twins keep a queue of the
+entries inside instead.
+
+``make formal`` runs every proof, ``JOBS`` at a time (two by default), and
+prints one line per proof with its mode, engine, depth, result and time.
+Every proof runs in mode prove. With abc pdr a pass is unbounded. With
+smtbmc and yices it is a k-induction at the depth in the table, whose base
+case also checks that many cycles after reset. The target fails on any result but
+PASS, so a counterexample, an undecided induction (UNKNOWN), an error or a
+proof that runs past its limit of 300 s fails it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 14 18 22
+
+   * - Property
+     - Unit and sizes
+     - Proof
+     - Mode and depth
+     - SVA twin (checker)
+   * - No overflow or underflow, count equals entries inside, order kept,
+       nothing lost or duplicated
+     - ``sme_fifo``, 4-bit entries, depths 2, 3 and 4
+     - ``sme_fifo_d2``, ``sme_fifo_d3``, ``sme_fifo_d4``
+     - prove, abc pdr, unbounded
+     - ``a_fifo_no_overflow``, ``a_fifo_no_underflow``, ``a_fifo_order``
+       (``sme_fifo_chk``)
+   * - The same for the two-entry slice, and a stalled output holds its entry
+     - ``sme_axi_in_skid``, 4-bit entries
+     - ``sme_axi_in_skid``
+     - prove, abc pdr, unbounded
+     - ``a_skid_no_overflow``, ``a_skid_no_underflow``, ``a_skid_order``,
+       ``a_skid_stall_hold`` (``sme_axi_in_skid_chk``)
+   * - No request waits more than AGE_LIMIT + REQUESTERS - 1 cycles without
+       a grant, at most one grant, only to a requester
+     - ``sme_grant`` with 5 requesters and AGE_LIMIT 48 (``sme_aes_sched``)
+       and with 4 and 32 (``sme_ghash``)
+     - ``sme_grant_aes``, ``sme_grant_ghash``
+     - prove, abc pdr, unbounded
+     - ``a_grant_age_bound``, ``a_grant_age_served``, ``a_grant_one``
+       (``sme_grant_chk``)
+   * - A burst gives exactly AxLEN + 1 lines, first and last marked, the next
+       burst loads only with the last line, INCR lines count up and WRAP
+       lines stay in their aligned window, other fields unchanged
+     - ``sme_axi_in_split``, full size
+     - ``sme_axi_in_split``
+     - prove, smtbmc yices, depth 16
+     - ``a_split_line_count``, ``a_split_line_address``, assumptions
+       ``a_split_burst_shape``, ``a_split_advance_valid``
+       (``sme_axi_in_split_chk``)
+   * - Entries waiting plus entries popped plus the lost count equal the
+       pushes until the lost count saturates, which it never does early, a
+       push is lost only when the log fills, and entries leave in arrival
+       order with the sources of one cycle in source order (slave port,
+       tracker, metadata)
+     - ``sme_csr_log``, full size (16 entries, 16-bit lost count)
+     - ``sme_csr_log``
+     - prove, smtbmc yices, depth 8
+     - ``a_log_accounted``, ``a_log_saturated``, ``a_log_lost_full``,
+       ``a_log_no_overflow``, ``a_log_order`` (``sme_csr_log_chk``)
+   * - A slot is valid exactly while a request is parked in it, a taken
+       slot is not offered again until it is parked again, the pick carries
+       the parked request, a woken slot stays woken until picked, the pick
+       is the lowest-indexed woken slot, free count and lowest free slot
+     - ``sme_mcache_pend``, full size (16 slots), FAIL_WRITE 1 (bank C) and
+       0 (bank M), 3-bit requests
+     - ``sme_mcache_pend_bank_c``, ``sme_mcache_pend_bank_m``
+     - prove, smtbmc yices, depth 16
+     - ``a_pend_owned``, ``a_pend_pick_once``, ``a_pend_woken_kept``,
+       ``a_pend_pick_lowest``, ``a_pend_free_count``, assumptions
+       ``a_pend_pick_offered``, ``a_pend_write_slot``, ``a_pend_free_slot``
+       (``sme_mcache_pend_chk``)
+
+The wait bound of ``sme_grant`` holds only while AGE_LIMIT is at least
+REQUESTERS - 1. Below that, a requester that was served while urgent can
+turn urgent again and go ahead of a higher-numbered one for a second time.
+The grant harness, run by hand with 4 requesters, gives a counterexample at
+AGE_LIMIT 1 and 2 and a proof at 3. Both instances in the design are far
+above the limit, and ``sme_grant_chk`` stops elaboration with an error for
+any instance below it.
+
+Where a property is about state without a port, the harness reads it by
+hierarchical reference. The pending table proof reads the table's ``ready``
+and ``busy`` vectors this way.
+
+What the proofs leave out:
+
+* ``sme_fifo`` is proved at depths 2 to 4 only. ``sme_walk`` uses a
+  32-entry instance, which only the simulation twin checks.
+* The pending table proof covers the pick order by slot index. Bank M keeps
+  the age of parked writes in its own ``older`` matrix in
+  ``sme_mcache_bankm``, and that order is not proved.
+* Progress of the pending table within a bound is not a property of the
+  table: a low slot woken again and again can keep a higher one waiting.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+To show that each proof can fail, ``dv/formal/proofs/run.py --faults``
+applies one deliberate test bug per row of ``dv/formal/proofs/faults.tsv``
+to a copy of ``rtl/`` and runs the proof on it. Only a counterexample
+(FAIL) counts as caught, never an error, an undecided proof or a time-out.
+These faults are test bugs made on purpose and never enter the product.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Proof
+     - Fault (file, old text, new text)
+     - Result
+   * - ``sme_fifo_d2``
+     - ``sme_fifo.sv``: ``mem[wr_ptr] <= in_data`` becomes
+       ``mem[rd_ptr] <= in_data``
+     - FAIL (caught)
+   * - ``sme_fifo_d3``
+     - ``sme_fifo.sv``: the write pointer wraps at ``DEPTH - 2`` instead of
+       ``DEPTH - 1``
+     - FAIL (caught)
+   * - ``sme_fifo_d4``
+     - ``sme_fifo.sv``: ``in_ready`` tied to ``1'b1``
+     - FAIL (caught)
+   * - ``sme_axi_in_skid``
+     - ``sme_axi_in_skid.sv``: the output register always loads ``in_data``,
+       never the spare entry
+     - FAIL (caught)
+   * - ``sme_grant_aes``
+     - ``sme_grant.sv``: ``candidates = req_valid``, so urgent requesters no
+       longer go first
+     - FAIL (caught)
+   * - ``sme_grant_ghash``
+     - ``sme_grant.sv``: ``age[i] <= age[i]``, so no requester turns urgent
+     - FAIL (caught)
+   * - ``sme_axi_in_split``
+     - ``sme_axi_in_pkg.sv``: the WRAP next-line function swaps the mask and
+       its complement
+     - FAIL (caught)
+   * - ``sme_axi_in_split``
+     - ``sme_axi_in_split.sv``: ``cur_last`` when ``cur.len == 8'd1``
+     - FAIL (caught)
+   * - ``sme_csr_log``
+     - ``sme_csr_log.sv``: a source writes while ``written <= space``
+       instead of ``<``
+     - FAIL (caught)
+   * - ``sme_csr_log``
+     - ``sme_csr_log.sv``: every source of a cycle writes at position 0
+     - FAIL (caught)
+   * - ``sme_mcache_pend_bank_c``
+     - ``sme_mcache_pend.sv``: ``new_slot`` takes the lowest valid slot
+       instead of the lowest free one
+     - FAIL (caught)
+   * - ``sme_mcache_pend_bank_m``
+     - ``sme_mcache_pend.sv``: every taken pick clears its slot, not only a
+       failed one
+     - FAIL (caught)
+
+Results
+~~~~~~~
+
+``make formal`` with two jobs on the shared machine took 55 s of wall time.
+Every proof passed:
+
+=========================  ==============  ===========  ======  =======
+Proof                      Engine          Depth        Result  Time
+=========================  ==============  ===========  ======  =======
+``sme_axi_in_skid``        abc pdr         unbounded    PASS    1.4 s
+``sme_axi_in_split``       smtbmc yices    16           PASS    6.6 s
+``sme_csr_log``            smtbmc yices    8            PASS    12.9 s
+``sme_fifo_d2``            abc pdr         unbounded    PASS    1.4 s
+``sme_fifo_d3``            abc pdr         unbounded    PASS    1.9 s
+``sme_fifo_d4``            abc pdr         unbounded    PASS    3.0 s
+``sme_grant_aes``          abc pdr         unbounded    PASS    24.7 s
+``sme_grant_ghash``        abc pdr         unbounded    PASS    12.2 s
+``sme_mcache_pend_bank_c`` smtbmc yices    16           PASS    23.1 s
+``sme_mcache_pend_bank_m`` smtbmc yices    16           PASS    15.6 s
+=========================  ==============  ===========  ======  =======
+
+``dv/formal/proofs/run.py build/formal_faults --faults`` ended with 12
+caught and 0 missed in 16 s.
+
+The twins ran with ``--assert`` in these runs, and every run passed:
+
+* ``dv/tb/run_tests.sh``, seed 1 of ``a_smoke``, ``a_bypass_shapes``,
+  ``a_bypass_random``, ``a_xts_shapes``, ``a_xts_random``,
+  ``a_mixed_random``, ``a_inflight``, ``a_log_flood``, ``a_faults_random``,
+  ``b_reg_log_collision``, ``b_reg_log_irq``, ``e_log_flood``,
+  ``e_log_flood_pops``, ``d_gcm_traffic``, ``d_gcm_hammer`` and
+  ``e_node_evict_under_walk``. The pending table twin was in the build for
+  the last three, and ``a_log_order`` for the log tests and ``a_smoke``,
+  ``a_faults_random`` and ``a_bypass_random``.
+* ``dv/unit/aes/run.sh`` (191,160 checks) and ``dv/unit/ghash/run.sh``
+  (three seeds), which now also compile ``sme_grant_chk``. In the AES
+  unit testbench's saturated case the longest wait is 52 cycles, exactly
+  the bound of 48 + 5 - 1.
+
+``dv/unit/meta/run.sh`` lists its checkers by name and does not include the
+new ones, and it was not run.
+
 Tests still to write
 --------------------
 

@@ -196,6 +196,14 @@ running.
 | Every row but 34 | 25 killed, 2 proved, 2 waived, 0 failed | 32 minutes for the 29 rows, 4 side by side | `make mutants` |
 | 17, 29 | 2 proved, 0 failed | about 2 minutes of eqy on one core, after the copy's build check | `MUTANT_IDS=17,29 scripts/mutants.py run build/mutants_proof` |
 
+`make formal` runs ten SymbiYosys proofs on small units: the
+FIFO and the slave port's register slice, the age-bounded grant as the AES
+and GHASH units use it, the slave port's burst split, the error log and the
+metadata pending table. All ten pass, in 55 s with two jobs. Each property is
+also a concurrent assertion in a bound checker, so the simulations check it
+too. The test plan lists the properties, their depths and the deliberate
+test bugs that each proof catches.
+
 ## Known issues
 
 The list with one line per item is `dv/known_issues.txt`. Tests named there
@@ -225,7 +233,7 @@ still run in `make test`, and their failures are reported but do not fail it.
   (300,000 cycles) and the simulation runs at about 1,500 cycles per second. `make long` runs
   every seed. `make model` (the Murphi models of the metadata protocol) is
   not part of CI either.
-- `make pnr`, `make coverage` and `make formal` do not exist yet.
+- `make pnr` and `make coverage` do not exist yet.
 
 ## Using it
 
@@ -235,6 +243,7 @@ make elab      # Yosys reads the whole design: no latch, loop, undriven or multi
 make test      # model self-test, unit testbenches, top-level suites (prints their checks, then "N passed, N failed" over tests)
 make long      # every seed of the integrity tests, the fault campaign's 20,000 faults included
 make mutants   # one-line RTL faults from dv/mutants.tsv, each against its test or its eqy proof, rows side by side
+make formal    # SymbiYosys proofs of FIFOs, grant, slave port split, error log and pending table, JOBS side by side
 make round     # one AES round stage synthesized and timed at the ASAP7 slow corner
 make synth     # whole design synthesized and timed at the ASAP7 slow corner, report in build/synth
 make synth_unit UNIT=sme_trk  # one unit synthesized alone and timed flop to flop, report in build/synth_unit
@@ -251,7 +260,7 @@ response and the DRAM image are compared against the reference model in
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, one module per file; `rtl/sme.f` lists the design, `rtl/chk/sme_chk.f` the bound checkers |
-| `dv/` | Testbench (`tb`), reference model (`ref`), top-level tests (`tests`), unit testbenches (`unit`), Murphi models (`murphi`), mutant table and the eqy proofs of its equivalent rows (`formal/mutants`) |
+| `dv/` | Testbench (`tb`), reference model (`ref`), top-level tests (`tests`), unit testbenches (`unit`), Murphi models (`murphi`), mutant table and the eqy proofs of its equivalent rows (`formal/mutants`), SymbiYosys proofs (`formal/proofs`) |
 | `doc/` | Interface specification, microarchitecture, design review, metadata protocol, test plan |
 | `syn/` | Elaboration check, the round-stage timing run and the whole-design synthesis |
 | `include/` | Register header |
