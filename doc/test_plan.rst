@@ -491,9 +491,9 @@ entries inside instead.
 prints one line per proof with its mode, engine, depth, result and time.
 Every proof runs in mode prove. With abc pdr a pass is unbounded. With
 smtbmc and yices it is a k-induction at the depth in the table, whose base
-case also checks that many cycles after reset. The target fails on any result but
-PASS, so a counterexample, an undecided induction (UNKNOWN), an error or a
-proof that runs past its limit of 300 s fails it.
+case also checks that many cycles after reset. The target fails on any
+result but PASS, so a counterexample, an undecided induction (UNKNOWN), an
+error or a proof that runs past its limit of 300 s fails it.
 
 .. list-table::
    :header-rows: 1
