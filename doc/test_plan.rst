@@ -506,9 +506,10 @@ error or a proof that runs past its limit of 300 s fails it.
      - SVA twin (checker)
    * - No overflow or underflow, count equals entries inside, order kept,
        nothing lost or duplicated
-     - ``sme_fifo``, 4-bit entries, depths 2, 3 and 4
-     - ``sme_fifo_d2``, ``sme_fifo_d3``, ``sme_fifo_d4``
-     - prove, abc pdr, unbounded
+     - ``sme_fifo``, 4-bit entries, depths 2, 3 and 4, and 32 as in
+       ``sme_walk``
+     - ``sme_fifo_d2``, ``sme_fifo_d3``, ``sme_fifo_d4``, ``sme_fifo_d32``
+     - prove, abc pdr, unbounded (depth 32: smtbmc yices, depth 4)
      - ``a_fifo_no_overflow``, ``a_fifo_no_underflow``, ``a_fifo_order``
        (``sme_fifo_chk``)
    * - The same for the two-entry slice, and a stalled output holds its entry
@@ -571,8 +572,6 @@ and ``busy`` vectors this way.
 
 What the proofs leave out:
 
-* ``sme_fifo`` is proved at depths 2 to 4 only. ``sme_walk`` uses a
-  32-entry instance, which only the simulation twin checks.
 * The pending table proof covers the pick order by slot index. Bank M keeps
   the age of parked writes in its own ``older`` matrix in
   ``sme_mcache_bankm``, and that order is not proved.
@@ -605,6 +604,10 @@ These faults are test bugs made on purpose and never enter the product.
      - FAIL (caught)
    * - ``sme_fifo_d4``
      - ``sme_fifo.sv``: ``in_ready`` tied to ``1'b1``
+     - FAIL (caught)
+   * - ``sme_fifo_d32``
+     - ``sme_fifo.sv``: ``mem[wr_ptr] <= in_data`` becomes
+       ``mem[rd_ptr] <= in_data``
      - FAIL (caught)
    * - ``sme_axi_in_skid``
      - ``sme_axi_in_skid.sv``: the output register always loads ``in_data``,
@@ -643,26 +646,27 @@ These faults are test bugs made on purpose and never enter the product.
 Results
 ~~~~~~~
 
-``make formal`` with two jobs on the shared machine took 55 s of wall time.
+``make formal`` with two jobs on the shared machine took 41 s of wall time.
 Every proof passed:
 
 =========================  ==============  ===========  ======  =======
 Proof                      Engine          Depth        Result  Time
 =========================  ==============  ===========  ======  =======
-``sme_axi_in_skid``        abc pdr         unbounded    PASS    1.4 s
-``sme_axi_in_split``       smtbmc yices    16           PASS    6.6 s
-``sme_csr_log``            smtbmc yices    8            PASS    12.9 s
-``sme_fifo_d2``            abc pdr         unbounded    PASS    1.4 s
-``sme_fifo_d3``            abc pdr         unbounded    PASS    1.9 s
-``sme_fifo_d4``            abc pdr         unbounded    PASS    3.0 s
-``sme_grant_aes``          abc pdr         unbounded    PASS    24.7 s
-``sme_grant_ghash``        abc pdr         unbounded    PASS    12.2 s
-``sme_mcache_pend_bank_c`` smtbmc yices    16           PASS    23.1 s
-``sme_mcache_pend_bank_m`` smtbmc yices    16           PASS    15.6 s
+``sme_axi_in_skid``        abc pdr         unbounded    PASS    0.7 s
+``sme_axi_in_split``       smtbmc yices    16           PASS    4.5 s
+``sme_csr_log``            smtbmc yices    8            PASS    8.0 s
+``sme_fifo_d2``            abc pdr         unbounded    PASS    1.0 s
+``sme_fifo_d3``            abc pdr         unbounded    PASS    10.7 s
+``sme_fifo_d4``            abc pdr         unbounded    PASS    1.6 s
+``sme_fifo_d32``           smtbmc yices    4            PASS    1.5 s
+``sme_grant_aes``          abc pdr         unbounded    PASS    12.6 s
+``sme_grant_ghash``        abc pdr         unbounded    PASS    3.1 s
+``sme_mcache_pend_bank_c`` smtbmc yices    16           PASS    18.7 s
+``sme_mcache_pend_bank_m`` smtbmc yices    16           PASS    14.9 s
 =========================  ==============  ===========  ======  =======
 
-``dv/formal/proofs/run.py build/formal_faults --faults`` ended with 12
-caught and 0 missed in 16 s.
+``dv/formal/proofs/run.py build/formal_faults --faults`` ended with 13
+caught and 0 missed.
 
 The twins ran with ``--assert`` in these runs, and every run passed:
 

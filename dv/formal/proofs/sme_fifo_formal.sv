@@ -2,7 +2,8 @@
 module sme_fifo_formal #(
     parameter  int unsigned WIDTH = 4,
     parameter  int unsigned DEPTH = 3,
-    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1),
+    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -79,6 +80,10 @@ module sme_fifo_formal #(
       // The tracked entry is inside and leaves in its turn with its data
       if (tracking) assert (ahead < held);
       if (rst_n && tracking && pop && ahead == '0) assert (out_data == token);
+
+      // Induction helpers
+      assert (u_fifo.wr_ptr == PTR_W'((int'(u_fifo.rd_ptr) + int'(count)) % DEPTH));
+      if (tracking) assert (u_fifo.mem[PTR_W'((int'(u_fifo.rd_ptr)+int'(ahead))%DEPTH)] == token);
     end
   end
 

@@ -196,10 +196,10 @@ running.
 | Every row but 34 | 25 killed, 2 proved, 2 waived, 0 failed | 32 minutes for the 29 rows, 4 side by side | `make mutants` |
 | 17, 29 | 2 proved, 0 failed | about 2 minutes of eqy on one core, after the copy's build check | `MUTANT_IDS=17,29 scripts/mutants.py run build/mutants_proof` |
 
-`make formal` runs ten SymbiYosys proofs on small units: the
+`make formal` runs eleven SymbiYosys proofs on small units: the
 FIFO and the slave port's register slice, the age-bounded grant as the AES
 and GHASH units use it, the slave port's burst split, the error log and the
-metadata pending table. All ten pass, in 55 s with two jobs. Each property is
+metadata pending table. All eleven pass, in 41 s with two jobs. Each property is
 also a concurrent assertion in a bound checker, so the simulations check it
 too. The test plan lists the properties, their depths and the deliberate
 test bugs that each proof catches.
