@@ -575,8 +575,9 @@ What the proofs leave out:
 * The pending table proof covers the pick order by slot index. Bank M keeps
   the age of parked writes in its own ``older`` matrix in
   ``sme_mcache_bankm``, and that order is not proved.
-* Progress of the pending table within a bound is not a property of the
-  table: a low slot woken again and again can keep a higher one waiting.
+* Progress within a bound is not proved for the pending table. Reading the
+  table alone, it does not hold, because a low slot that is parked and woken
+  again and again can keep a higher one waiting.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -682,6 +683,12 @@ The twins ran with ``--assert`` in these runs, and every run passed:
   (three seeds), which now also compile ``sme_grant_chk``. In the AES
   unit testbench's saturated case the longest wait is 52 cycles, exactly
   the bound of 48 + 5 - 1.
+
+A twin can fail in simulation as well. With the test bug of
+``sme_grant_aes`` applied to a copy, ``dv/unit/aes/run.sh`` on that copy
+ended with 34 failed checks, and ``a_grant_age_bound`` and
+``a_grant_age_served`` fired beside the unit checker's ``a_served_in_time``.
+The other twins were not run against their test bugs.
 
 ``dv/unit/meta/run.sh`` lists its checkers by name and does not include the
 new ones, and it was not run.
