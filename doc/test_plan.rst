@@ -563,8 +563,9 @@ REQUESTERS - 1. Below that, a requester that was served while urgent can
 turn urgent again and go ahead of a higher-numbered one for a second time.
 The grant harness, run by hand with 4 requesters, gives a counterexample at
 AGE_LIMIT 1 and 2 and a proof at 3. Both instances in the design are far
-above the limit, and ``sme_grant_chk`` stops elaboration with an error for
-any instance below it.
+above the limit. For any instance below it, ``sme_grant_chk`` raises an
+elaboration error, which fails ``make lint`` (slang stops, and Verilator
+reports USERERROR).
 
 Where a property is about state without a port, the harness reads it by
 hierarchical reference. The pending table proof reads the table's ``ready``
