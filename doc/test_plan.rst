@@ -689,7 +689,9 @@ A twin can fail in simulation as well. With the test bug of
 ``sme_grant_aes`` applied to a copy, ``dv/unit/aes/run.sh`` on that copy
 ended with 34 failed checks, and ``a_grant_age_bound`` and
 ``a_grant_age_served`` fired beside the unit checker's ``a_served_in_time``.
-The other twins were not run against their test bugs.
+With the WRAP test bug of ``sme_axi_in_split`` in a copy, seed 1 of
+``a_bypass_shapes`` stopped at cycle 4207 on ``a_split_line_address`` in the
+write side's split. The other twins were not run against their test bugs.
 
 ``dv/unit/meta/run.sh`` lists its checkers by name and does not include the
 new ones, and it was not run.
