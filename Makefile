@@ -24,7 +24,7 @@ CONFIGS := default min
 PARAMS_default :=
 PARAMS_min     := -GNUM_KEYS=16 -GNUM_TRK=32 -GMETA_KB=16
 
-.PHONY: all lint format elab test long unit model round synth synth_unit mutants clean
+.PHONY: all lint format elab test long unit model round synth synth_unit pnr gls mutants clean
 
 all: lint elab test
 
@@ -79,6 +79,17 @@ synth:
 UNIT ?= sme_trk
 synth_unit:
 	syn/synth/unit.sh $(BUILD)/synth_unit $(UNIT)
+
+# Layout of the reduced sizes that the README names, one block at a time (not run by CI)
+PNR_UNITS ?= sme_csr sme_xts sme_axi_in sme_axi_out sme_rekey sme_aes_round
+pnr:
+	status=0; \
+	for unit in $(PNR_UNITS); do syn/pnr/run.sh $(BUILD)/pnr $$unit || status=1; done; \
+	exit $$status
+
+# The laid-out sme_csr against its RTL, from unknown flop state
+gls:
+	dv/gls/run.sh $(BUILD)/gls $(BUILD)/pnr/sme_csr/flow/results/asap7/sme_csr/base/6_final.v
 
 model:
 	dv/murphi/run.sh $(BUILD)/model

@@ -1,0 +1,18 @@
+# One clock at 600 MHz, every port timed against it
+set clock_period 1667
+set input_max [expr {0.20 * $clock_period}]
+set input_min [expr {0.03 * $clock_period}]
+set output_max [expr {0.20 * $clock_period}]
+set output_min [expr {0.00 * $clock_period}]
+
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 20 [get_clocks clk]
+
+set inputs [all_inputs -no_clocks]
+set_input_delay -max $input_max -clock clk $inputs
+set_input_delay -min $input_min -clock clk $inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 3.898 [all_outputs]
