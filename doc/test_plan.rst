@@ -459,6 +459,44 @@ fault that changes behaviour. With row 16's inverted reset in ``sme_ghash``,
 and with the ``sme_mcache_wb`` loop of row 29 started at 0 instead of 1, eqy
 ended in FAIL both times.
 
+Gate-level check
+----------------
+
+``make gls`` runs one directed harness, ``dv/gls/sme_csr_gls_tb.sv``, on two
+versions of ``sme_csr``: the RTL in Verilator and the routed netlist that
+``make pnr`` writes for the min build (``6_final.v``) in Icarus, with the
+flow's ASAP7 cell models. We picked ``sme_csr`` because its outputs are few
+and every one of them is registered state or a decode of it, so a trace of
+its ports shows most of what the netlist does.
+
+The netlist starts with every flop at X. The harness checks this 1 ns into
+the run, before the first clock edge, and fails if the registered outputs are
+already known. Reset is then held for eight clocks and released. From the
+third clock of reset on, every output (PREADY, PRDATA, PSLVERR, the
+interrupt, the 30-bit region configuration and both build start strobes) is
+written to a trace once per clock, at the falling edge, while the inputs are
+steady. The stimulus is the same on both runs:
+
+* an APB read held in its access phase until the engine runs, then a read of
+  every offset up to 0x0FC,
+* region set-up with writes that are refused (a carve-out inside the region)
+  and accepted, a BUILD with and without a fresh internal key, and the build's
+  done pulse,
+* three log sources and every statistics input driven from an LFSR for about
+  300 clocks, under reads of the log head, pops and interrupt clears,
+* draining the log, clearing the statistics, writes refused under GCM mode
+  and after the lock, unmapped and unaligned offsets,
+* a second reset in the middle of traffic, followed by a read of every offset.
+
+The check fails when any output of the netlist is unknown in a traced clock,
+when the netlist's flops did not start unknown, or when the two traces differ
+in any line, so the expected values are the RTL's own. Icarus ignores the
+timing checks of the cell models, so the netlist runs without delays and the
+check says nothing about timing, which the layout's own timing reports cover.
+To see that the compare can fail, one AND2 cell of the routed netlist was
+changed to an OR2 by hand, and the traces then differed in 906 of the 1,314
+traced clocks.
+
 Tests still to write
 --------------------
 

@@ -30,8 +30,12 @@ else
     yosys -q -l "$build/yosys.log" -c "$root/syn/synth/synth.tcl" || fail "yosys failed, see $build/yosys.log"
 fi
 [ -s "$build/$unit.v" ] || fail "no netlist"
+cells=$(grep -E '^ +[0-9]+ .* cells$' "$build/stat_$unit.txt" | head -1 | awk '{print $1}')
+echo "$unit: $cells cells after synthesis"
+[ "${PNR_SYNTH_ONLY:-0}" = 1 ] && exit 0
 
-# Floorplan to final routing, both corners
+# Floorplan to final routing, both corners, from a clean flow folder
+rm -rf "$build/flow"
 start=$(date +%s)
 status=0
 make -C "$build" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" \
