@@ -459,6 +459,16 @@ fault that changes behaviour. With row 16's inverted reset in ``sme_ghash``,
 and with the ``sme_mcache_wb`` loop of row 29 started at 0 instead of 1, eqy
 ended in FAIL both times.
 
+Layout checks
+-------------
+
+``make pnr`` is the layout check, and it runs outside CI. Each block is
+synthesized at the min build's sizes and taken through the OpenROAD flow on
+ASAP7, and ``syn/pnr/report.py`` fails it on a missing report, negative setup
+or hold slack at the WC or BC corner, an unrouted net, a router DRC violation
+or an antenna violation. The README lists the blocks, their figures and the
+units that are too large to lay out on this machine.
+
 Gate-level check
 ----------------
 
