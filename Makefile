@@ -83,7 +83,7 @@ synth_unit:
 # Layout of the reduced sizes that the README names, one block at a time (not run by CI).
 # PNR_SYNTH_ONLY=1 stops each block after synthesis, for its cell count.
 PNR_SYNTH_ONLY ?= 0
-PNR_UNITS ?= sme_csr sme_xts sme_axi_out sme_axi_in sme_aes_round
+PNR_UNITS ?= sme_csr sme_mcache_port sme_xts sme_axi_out sme_axi_in sme_aes_round
 pnr:
 	status=0; \
 	for unit in $(PNR_UNITS); do PNR_SYNTH_ONLY=$(PNR_SYNTH_ONLY) syn/pnr/run.sh $(BUILD)/pnr $$unit || status=1; done; \

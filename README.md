@@ -196,6 +196,86 @@ running.
 | Every row but 34 | 25 killed, 2 proved, 2 waived, 0 failed | 32 minutes for the 29 rows, 4 side by side | `make mutants` |
 | 17, 29 | 2 proved, 0 failed | about 2 minutes of eqy on one core, after the copy's build check | `MUTANT_IDS=17,29 scripts/mutants.py run build/mutants_proof` |
 
+## Place and route
+
+`make pnr` takes blocks of the engine one at a time through the OpenROAD flow
+scripts on ASAP7, from one config (`syn/pnr/config.mk`) and one SDC
+(`syn/pnr/constraint.sdc`). The engine as a whole is far beyond what routes on
+this machine (about 30,000 cells an hour, and 60,000 cells take about 18 GB),
+so `make pnr` lays out reduced sizes: every unit of `sme_top` that stays near
+30,000 cells at the min build's sizes (`NUM_KEYS=16`, `NUM_TRK=32`,
+`META_KB=16`), and one AES round stage (`sme_aes_round`, round 1, four
+blocks) in place of the cipher. It is not part of CI.
+
+Each block's netlist comes from the project's own synthesis scripts, the
+unit made the top of `sme_top` with its interfaces flattened to ports as in
+`make synth_unit`, or the round stage as in `make round`. The flow takes it as
+`SYNTH_NETLIST_FILES`, places it, builds the clock tree, routes it and repairs
+setup and hold. `syn/pnr/corners.tcl` then times the final design at the slow
+(WC) and fast (BC) corners on parasitics extracted from the routing, and
+`syn/pnr/report.py` fails the block on a missing report or figure, negative
+setup or hold slack at either corner, an unrouted net, a router DRC violation
+or an antenna violation. Register-file macros come in through
+`ADDITIONAL_LEFS` and `ADDITIONAL_LIBS`.
+
+| Constraint | Value |
+|---|---|
+| Clock `clk` | 1667 ps, 20 ps uncertainty |
+| Input delay, every input but `clk` (`rst_n` included) | 333.4 ps max, 50.0 ps min |
+| Output delay, every output | 333.4 ps max, 0 ps min |
+| Input drive, output load | `BUFx2_ASAP7_75t_R`, 3.898 fF |
+
+Because `rst_n` reaches every flop as one unbuffered net until placement,
+the floorplan step removes the synthesis buffers (`REMOVE_ABC_BUFFERS`)
+instead of repairing timing on that net. Placement buffers it.
+
+### Results
+
+Figures from `make pnr` runs that finished, on two cores of the shared
+machine. Cells are standard cells after the flow, clock and hold buffers
+included. The flow time runs from floorplan to the final report.
+
+| Block | Size | Cells | Area | Utilisation | WC setup | WC hold | BC setup | BC hold | DRC | Antenna | Flow time | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `sme_csr` | no size parameter | 12,874 | 1,641.3 um² | 43.6 % | +254.6 ps | +59.2 ps | +763.4 ps | +25.3 ps | 0 | 0 | 57 min | pass |
+| `sme_mcache_port` | no size parameter | 1,102 | 72.4 um² | 6.8 % | +570.6 ps | +42.5 ps | +787.6 ps | +36.0 ps | 0 | 0 | 10 min | pass |
+
+`sme_mcache_port` is 350 cells after synthesis behind 2,446 port bits, so
+its die is sized by the pins on its edge (3 % utilisation asked for). The
+same holds less strongly for `sme_xts`, `sme_axi_in` and `sme_axi_out`,
+which get 15 % and pins one track apart. The other blocks in the list of
+`make pnr` have no finished run yet. Their cell counts come from its
+synthesis step (`make pnr PNR_SYNTH_ONLY=1`).
+
+| Block | Cells after synthesis | Run |
+|---|---|---|
+| `sme_xts` | 3,748 and 24 `fakeregfile_32x46` macros | stopped in macro placement after 11 minutes |
+| `sme_axi_out` | 9,444 | not finished |
+| `sme_axi_in` | 12,243 | not run |
+| `sme_aes_round` | 30,668 | not run |
+
+### Blocks not laid out here
+
+The units below are not laid out by `make pnr`. The cell counts are from
+the synthesis step of `make pnr PNR_SYNTH_ONLY=1 PNR_UNITS=<unit>` at the min
+build's sizes, and the slack is the full-size figure of the unit table above
+(`make synth_unit UNIT=<unit>`).
+
+| Unit | Cells at min sizes | Worst setup slack alone, full size |
+|---|---|---|
+| `sme_trk` | 286,217 | -3.6 ps (missed) |
+| `sme_rekey` | 114,108 | +455.6 ps |
+| `sme_keys` | 104,111 | +419.6 ps |
+| `sme_ghash` | 77,711 | +1065.8 ps |
+| `sme_walk` | 48,184 | +235.7 ps |
+| `sme_aes` | not synthesized alone at min sizes, 555,711 cells in the last whole-design `make synth` | +54.6 ps |
+| `sme_mcache` | not synthesized at 16 KiB, 752,132 cells at 64 KiB (`make synth_unit UNIT=sme_mcache`) | -1120.5 ps (missed) |
+
+When `sme_walk` is made the top, Yosys warns of conflicting drivers on the
+walk interface bits that both of its walkers connect to (`walk_done`,
+`rd0_idx`, `mshr_verify` and more), so its count may not match the unit as
+it sits in `sme_top`.
+
 ## Known issues
 
 The list with one line per item is `dv/known_issues.txt`. Tests named there
@@ -225,7 +305,14 @@ still run in `make test`, and their failures are reported but do not fail it.
   (300,000 cycles) and the simulation runs at about 1,500 cycles per second. `make long` runs
   every seed. `make model` (the Murphi models of the metadata protocol) is
   not part of CI either.
-- `make pnr`, `make coverage` and `make formal` do not exist yet.
+- `make coverage` and `make formal` do not exist yet.
+- `make pnr` has run to the end on `sme_csr` and `sme_mcache_port` only.
+  The run of `sme_xts` was stopped in macro placement after 11 minutes on
+  the loaded machine, and `sme_axi_out`, `sme_axi_in` and the AES round stage
+  have no finished run. `sme_trk`, `sme_keys`, `sme_rekey`, `sme_walk`,
+  `sme_ghash`, `sme_aes` and `sme_mcache` are too large to lay out here.
+- `make gls` checks one unit (`sme_csr`) and not the whole synthesized
+  design, which does not finish synthesis here.
 
 ## Using it
 
@@ -238,6 +325,8 @@ make mutants   # one-line RTL faults from dv/mutants.tsv, each against its test 
 make round     # one AES round stage synthesized and timed at the ASAP7 slow corner
 make synth     # whole design synthesized and timed at the ASAP7 slow corner, report in build/synth
 make synth_unit UNIT=sme_trk  # one unit synthesized alone and timed flop to flop, report in build/synth_unit
+make pnr       # layout of the reduced sizes, one block at a time, reports in build/pnr (not in CI)
+make gls       # the routed sme_csr netlist against its RTL in Icarus, from unknown flop state
 make model     # Murphi model of the metadata protocol (needs the rumur package)
 ```
 
@@ -251,7 +340,7 @@ response and the DRAM image are compared against the reference model in
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, one module per file; `rtl/sme.f` lists the design, `rtl/chk/sme_chk.f` the bound checkers |
-| `dv/` | Testbench (`tb`), reference model (`ref`), top-level tests (`tests`), unit testbenches (`unit`), Murphi models (`murphi`), mutant table and the eqy proofs of its equivalent rows (`formal/mutants`) |
+| `dv/` | Testbench (`tb`), reference model (`ref`), top-level tests (`tests`), unit testbenches (`unit`), the gate-level check (`gls`), Murphi models (`murphi`), mutant table and the eqy proofs of its equivalent rows (`formal/mutants`) |
 | `doc/` | Interface specification, microarchitecture, design review, metadata protocol, test plan |
-| `syn/` | Elaboration check, the round-stage timing run and the whole-design synthesis |
+| `syn/` | Elaboration check, the round-stage timing run, the whole-design synthesis and the layout of the reduced sizes (`pnr`) |
 | `include/` | Register header |
