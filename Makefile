@@ -24,7 +24,7 @@ CONFIGS := default min
 PARAMS_default :=
 PARAMS_min     := -GNUM_KEYS=16 -GNUM_TRK=32 -GMETA_KB=16
 
-.PHONY: all lint format elab test long unit model round synth synth_unit mutants formal clean
+.PHONY: all lint format elab test long unit model round synth synth_unit pnr gls mutants formal clean
 
 all: lint elab test
 
@@ -79,6 +79,19 @@ synth:
 UNIT ?= sme_trk
 synth_unit:
 	syn/synth/unit.sh $(BUILD)/synth_unit $(UNIT)
+
+# Layout of the reduced sizes that the README names, one block at a time (not run by CI).
+# PNR_SYNTH_ONLY=1 stops each block after synthesis, for its cell count.
+PNR_SYNTH_ONLY ?= 0
+PNR_UNITS ?= sme_csr sme_mcache_port sme_xts sme_axi_out sme_axi_in sme_aes_round
+pnr:
+	status=0; \
+	for unit in $(PNR_UNITS); do PNR_SYNTH_ONLY=$(PNR_SYNTH_ONLY) syn/pnr/run.sh $(BUILD)/pnr $$unit || status=1; done; \
+	exit $$status
+
+# The laid-out sme_csr against its RTL, from unknown flop state
+gls:
+	dv/gls/run.sh $(BUILD)/gls $(BUILD)/pnr/sme_csr/flow/results/asap7/sme_csr/base/6_final.v
 
 model:
 	dv/murphi/run.sh $(BUILD)/model

@@ -651,7 +651,6 @@ Results
 ``make formal`` with two jobs on the shared machine took 41 s of wall time.
 Every proof passed:
 
-=========================  ==============  ===========  ======  =======
 Proof                      Engine          Depth        Result  Time
 =========================  ==============  ===========  ======  =======
 ``sme_axi_in_skid``        abc pdr         unbounded    PASS    0.7 s
@@ -695,6 +694,54 @@ write side's split. The other twins were not run against their test bugs.
 
 ``dv/unit/meta/run.sh`` lists its checkers by name and does not include the
 new ones, and it was not run.
+=======
+Layout checks
+-------------
+
+``make pnr`` is the layout check, and it runs outside CI. Each block is
+synthesized at the min build's sizes and taken through the OpenROAD flow on
+ASAP7, and ``syn/pnr/report.py`` fails it on a missing report, negative setup
+or hold slack at the WC or BC corner, an unrouted net, a router DRC violation
+or an antenna violation. The README lists the blocks, their figures and the
+units that are too large to lay out on this machine.
+
+Gate-level check
+----------------
+
+``make gls`` runs one directed harness, ``dv/gls/sme_csr_gls_tb.sv``, on two
+versions of ``sme_csr``: the RTL in Verilator and the routed netlist that
+``make pnr`` writes for the min build (``6_final.v``) in Icarus, with the
+flow's ASAP7 cell models. We picked ``sme_csr`` because its outputs are few
+and every one of them is registered state or a decode of it, so a trace of
+its ports shows most of what the netlist does.
+
+The netlist starts with every flop at X. The harness checks this 1 ns into
+the run, before the first clock edge, and fails if the registered outputs are
+already known. Reset is then held for eight clocks and released. From the
+third clock of reset on, every output (PREADY, PRDATA, PSLVERR, the
+interrupt, the 30-bit region configuration and both build start strobes) is
+written to a trace once per clock, at the falling edge, while the inputs are
+steady. The stimulus is the same on both runs:
+
+* an APB read held in its access phase until the engine runs, then a read of
+  every offset up to 0x0FC,
+* region set-up with writes that are refused (a carve-out inside the region)
+  and accepted, a BUILD with and without a fresh internal key, and the build's
+  done pulse,
+* three log sources and every statistics input driven from an LFSR for about
+  300 clocks, under reads of the log head, pops and interrupt clears,
+* draining the log, clearing the statistics, writes refused under GCM mode
+  and after the lock, unmapped and unaligned offsets,
+* a second reset in the middle of traffic, followed by a read of every offset.
+
+The check fails when any output of the netlist is unknown in a traced clock,
+when the netlist's flops did not start unknown, or when the two traces differ
+in any line, so the expected values are the RTL's own. Icarus ignores the
+timing checks of the cell models, so the netlist runs without delays and the
+check says nothing about timing, which the layout's own timing reports cover.
+To see that the compare can fail, one AND2 cell of the routed netlist was
+changed to an OR2 by hand, and the traces then differed in 906 of the 1,314
+traced clocks.
 
 Tests still to write
 --------------------
