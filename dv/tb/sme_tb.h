@@ -314,6 +314,8 @@ class DramModel {
   void poison_next_read(uint64_t addr, int count = 1);
   void error_next_read(uint64_t addr, int count = 1);
   void error_next_write(uint64_t addr, int count = 1);
+  // The next read of the line is answered this many cycles later than its drawn latency
+  void delay_next_read(uint64_t addr, uint64_t cycles);
 
 
   // Bus attacker on the stored image. Each call records its injection with the seed given.
@@ -389,6 +391,7 @@ class DramModel {
   std::map<uint64_t, int> poison_armed_;
   std::map<uint64_t, int> rderr_armed_;
   std::map<uint64_t, int> wrerr_armed_;
+  std::map<uint64_t, uint64_t> delay_armed_;
   std::map<uint64_t, ReadFault> read_faults_;
   std::set<uint64_t> write_faults_;
   uint64_t seq_ = 0;

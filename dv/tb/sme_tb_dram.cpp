@@ -79,6 +79,10 @@ void DramModel::error_next_write(uint64_t addr, int count) {
   wrerr_armed_[line_of(addr)] += count;
 }
 
+void DramModel::delay_next_read(uint64_t addr, uint64_t cycles) {
+  delay_armed_[line_of(addr)] = cycles;
+}
+
 int DramModel::take(std::map<uint64_t, int>& armed, uint64_t addr) {
   auto it = armed.find(line_of(addr));
   if (it == armed.end()) return 0;
@@ -148,6 +152,11 @@ void DramModel::edge(const Snapshot& snap) {
     read.id = m.ar.id;
     read.addr = addr;
     read.due = snap.cycle + tb_->rand(config.read_lat_min, config.read_lat_max);
+    auto delay = delay_armed_.find(addr);
+    if (delay != delay_armed_.end()) {
+      read.due += delay->second;
+      delay_armed_.erase(delay);
+    }
     read.data = peek(addr);
     read.resp = RESP_OKAY;
     read.poison = config.keep_poison && poisoned(addr);
