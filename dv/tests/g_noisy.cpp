@@ -24,6 +24,7 @@ struct Noisy {
   Traffic traffic;
 
   explicit Noisy(Tb& noisy_tb) : tb(noisy_tb), bench(noisy_tb), traffic(noisy_tb) {
+    bench.settle_rekey_writes();
     tb.set_watchdog(tb.cycle() + 6000000);
     tb.set_hang_limit(100000);
     program_plain_keys(bench, tb.seed());
