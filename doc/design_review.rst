@@ -6,6 +6,9 @@ requirements and the plan, and who worked concrete cases through it. A later
 second reading added cases R1 to R6. Each row below gives the failing case,
 its severity, the fix now in the specification, and the test or run that
 covers it. Where the covering test does not exist yet, the row says so.
+Rows R7 and C7 to C9 were added with their directed tests. R7 is a corner
+case of the requirements, and C7 to C9 are counterexamples 7 to 9 of the
+metadata protocol's pipeline model (``metadata_protocol.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -149,7 +152,10 @@ covers it. Where the covering test does not exist yet, the row says so.
      - The hold catches only requests that have not taken a counter. A write
        that has taken one finishes, tag and DRAM B included, before the page
        is handed over.
-     - Built. The directed test is not written yet.
+     - ``f_rekey_taken_counter`` accepts the W beats of a full write and of
+       an overflowing write of one page in consecutive clocks, in both
+       orders and with the controller's write channels stalled, and fails if
+       the two beats are not consecutive. RESULT_R3
    * - R4
      - A dirty counter line is evicted while a demand walk for a sibling holds
        their parent in an MSHR, not yet verified. A second fetch of the
@@ -158,7 +164,10 @@ covers it. Where the covering test does not exist yet, the row says so.
      - The eviction walk waits for that check and then bumps the verified
        copy. The wait is safe because every wait points at a higher line, so
        no cycle can form (``metadata_protocol.rst``, rule 12).
-     - Metadata protocol model (``make model``). Top-level test not yet built.
+     - Metadata protocol model (``make model``). ``e_evict_under_demand_walk``
+       holds the demand walk's fetch of the parent for 3,000 cycles while
+       writes in the victim's set force it out, then reads the victim's page
+       back and replays its old counter line (CTR_TAG). RESULT_R4
    * - R5
      - A second region build left trusted lines of the old tree in the
        metadata cache.
@@ -176,3 +185,42 @@ covers it. Where the covering test does not exist yet, the row says so.
      - ``rst_n`` must also reset both neighbours' AXI port logic, which
        discard every outstanding transfer. The testbench models do so.
      - Reset-in-traffic tests (``make test``).
+   * - R7
+     - A partial GCM write whose read half fails on its counter line or a
+       tree node goes on and takes a minor from a counter line that never
+       passed its check.
+     - high
+     - The write is dropped, its counter is unchanged, B is SLVERR, and the
+       failing metadata line is logged once (CTR_TAG or NODE_TAG, key ID 0).
+     - ``d_gcm_rmw_meta_fail`` flips the counter line and then the level-1
+       node, on a cold page and on a written page whose metadata went back
+       to DRAM, under a partial write. RESULT_R7
+   * - C7
+     - An increment that looks up while a fill of its line is written takes
+       its column from the RAM's old contents, because only the write stage
+       was forwarded.
+     - high
+     - The modify stage forwards from the write stage and from the writes of
+       the two clocks before.
+     - ``d_gcm_ctr_forward`` sweeps three writes of a cold page (two in the
+       counter line's second column, one in its first, W beats in
+       consecutive clocks) across the counter line's return, and checks the
+       counter line in DRAM. RESULT_C7
+   * - C8
+     - With the dirty bit set at write, a fill right behind an increment
+       finds its victim clean and drops the increment.
+     - high
+     - The dirty bit is set at lookup.
+     - ``e_evict_dirty_at_lookup`` installs two counter lines of one full set
+       -16 to +40 clocks apart, the first with a write, and checks every
+       increment in DRAM. Which way the second fill takes is not visible at
+       the ports. RESULT_C8
+   * - C9
+     - A fill takes its victim copy before an increment of the victim is
+       written, so the write-back loses the increment.
+     - high
+     - The victim copy is assembled with the same forwarding as an
+       increment.
+     - ``e_evict_victim_forward`` sweeps a write of the oldest line of a
+       full set across a fill into that set, and checks every increment in
+       DRAM. RESULT_C9

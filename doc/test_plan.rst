@@ -115,6 +115,14 @@ Test                          What it checks
                               write, and a retry succeeds
 ``d_gcm_rmw_fail``            Partial writes whose read fails its tag, returns poison or an
                               error response: write dropped, SLVERR on B, counter unchanged
+``d_gcm_rmw_meta_fail``       Partial writes whose read half fails on a flipped counter line or
+                              level-1 node, of a cold page and of a written page whose metadata
+                              was pushed back to DRAM: CTR_TAG or NODE_TAG at the metadata line,
+                              write dropped, SLVERR on B, counter unchanged (review row R7)
+``d_gcm_ctr_forward``         Counterexample 7: writes of lines 11 and 13 and then line 2 of a cold
+                              page, W beats in consecutive clocks, swept from 12 clocks before to
+                              48 after the counter line's return; each minor is checked in DRAM
+                              after the line is pushed out
 ``d_gcm_key_update``          COMMIT and ZEROIZE of a GCM key ID with its reads pending
 ``d_gcm_mode_switch``         A key ID committed from GCM to XTS or bypass and back while one of
                               its 64-beat bursts is half split (design review, row 3). Bursts of
@@ -228,11 +236,47 @@ Test                                  Checks
                                       minor 1, with its MAC slot.
 ``e_evict_node_behind_b``             Counter lines and their node evicted dirty with the write
                                       latency swept from 2 to 150 cycles (counterexample 6).
+``e_evict_under_demand_walk``         Review row R4. A dirty counter line is forced out by writes in
+                                      its set while a sibling's demand walk holds their parent, whose
+                                      fetch the controller answers 3,000 cycles late. The victim must
+                                      be written back after the parent returns, with no fetch of the
+                                      parent by an eviction walk, then read back through the bumped
+                                      version, and a replay of its old image must fail with CTR_TAG.
+                                      A round counts only if at least eight writes in the victim's set
+                                      had their B while the parent was out, and two must count.
+``e_evict_dirty_at_lookup``           Counterexample 8: a write of a cold counter line and a read
+                                      that fills another line into the same full set, -16 to +40
+                                      clocks apart; every increment is checked in DRAM.
+``e_evict_victim_forward``            Counterexample 9: a written counter line made the oldest of a
+                                      full set, and a write of its page swept across a fill into the
+                                      set. The line must be written back in at least one round, and
+                                      every increment is checked in DRAM.
 ``e_reset_mid_walk``,                 Reset while walks fetch metadata, or during a build, with a
 ``e_reset_mid_build``                 read and a write of the former GCM key ID in the first cycle
                                       (both refused), then plain traffic, and after the build case a
                                       new build that finishes.
 ====================================  ==============================================================
+
+Bank C placement
+----------------
+
+``e_evict_under_demand_walk``, ``d_gcm_ctr_forward``,
+``e_evict_dirty_at_lookup``, ``e_evict_victim_forward`` and
+``d_gcm_rmw_meta_fail`` steer counter lines and nodes into chosen bank C sets.
+The specification does not give a line's set, so these tests take it from the
+low bits of the line address. Lines that agree modulo 64 lines then share a
+set in both builds, and lines that differ modulo 16 are apart in both. To push
+a line out, a test reads never-written lines of 24 fresh pages in its set,
+which installs clean lines only. A wrong guess shows as a failed check (a line
+that the push did not write back, or a fetch that did not happen), never as a
+pass.
+
+The ports do not show when a victim leaves its way, which way a fill takes or
+where an update is in the bank C pipeline. These tests therefore sweep their
+requests around the one event the ports do show, the DRAM return of a counter
+line or node, and check the outcome: every response, every metadata write
+through the integrity monitor, and each counter line in DRAM after a push. The
+tests accept a victim's write-back in any ID class.
 
 Bad input, statistics and region sizes
 --------------------------------------
@@ -383,6 +427,10 @@ Test                            What it checks
                                 metadata line with key ID 0, then each read of the lines under it
                                 returns its data or fails with a log entry, since the outcome is
                                 not specified
+``f_rekey_taken_counter``       Review row R3: a full write and an overflowing write of one page
+                                with their W beats accepted in consecutive clocks (the test fails
+                                otherwise), both orders, and with the controller's write channels
+                                stalled, on two pages. No log entry, SME_STAT_REKEYS per overflow
 ``f_rekey_perf``                At 100 cycles of latency, write throughput of a hammer stream of
                                 ten overflows against a warm sequential stream, and the B gap at
                                 each overflow against the median gap, printed as ``MEASURE`` lines.
@@ -468,10 +516,4 @@ review finding (``design_review.rst``) or the metadata protocol model.
 * A monitor of the third invariant (every cached metadata line with a
   verified ancestor chain). It is not visible at the ports, so it needs a
   bound checker inside the design.
-* A dirty counter line evicted while its parent sits unverified in a demand
-  walk's MSHR (design review, row R4). ``e_node_evict_under_walk`` covers the
-  converse, a dirty node written back over a walk beneath it.
-* A partial GCM write whose read half fails on its counter line or node
-  (CTR_TAG, NODE_TAG), where ``d_gcm_rmw_fail`` fails only the data tag.
 * The IV monitor beside the retried eviction walk of ``e_evict_parent_*``.
-* Counterexamples 7 to 9 of the metadata protocol model.

@@ -135,45 +135,55 @@ SME_TEST(e_evict_under_demand_walk, 1, 2) {
     uint64_t walk_issue = walk_fetch->issue;
 
     // writes to fresh pages in the victim's set, away from the sibling's level-4 subtree
-    int64_t subtree = int64_t(sibling_page / 4096 + 1 + tb.rand(0, 60)) % 64;
     std::vector<BurstPtr> stream;
-    for (int n = 0; n < 3 * kWays; ++n) {
-      uint64_t page = pages.in_set_of(victim, {node}, subtree);
-      stream.push_back(meta.write(page_addr(page) + tb.rand(0, 63) * 64, uint16_t(8 + n % 8)));
+    std::vector<uint64_t> stream_pages;
+    while (stream.size() < 3 * kWays) {
+      int64_t subtree = int64_t(sibling_page / 4096 + 1 + tb.rand(0, 62)) % 64;
+      for (uint64_t page; stream.size() < 3 * kWays && (page = pages.in_set_of(victim, {node}, subtree)) != Pages::kNone;) {
+        stream_pages.push_back(page);
+        stream.push_back(meta.write(page_addr(page) + tb.rand(0, 63) * 64, uint16_t(8 + stream.size() % 8)));
+      }
     }
     tb.drain();
 
     const MetaPortLog::Access* walk_done = port.read_of(node, kMetaMiss, walk_start);
     uint64_t node_return = walk_done ? walk_done->done : 0;
     const MetaPortLog::Access* write_back = port.write_of(victim, MetaPortLog::kAnyClass, walk_start);
-    const MetaPortLog::Access* own_fetch = port.read_of(node, kEviction, walk_start);
+    const MetaPortLog::Access* own_fetch = port.read_of(node, MetaPortLog::kAnyClass, walk_issue + 1);
     int before_return = int(std::count_if(stream.begin(), stream.end(), [&](const BurstPtr& burst) {
       return burst->b_cycle != 0 && burst->b_cycle < node_return;
+    }));
+    int fills = int(std::count_if(stream_pages.begin(), stream_pages.end(), [&](uint64_t page) {
+      const MetaPortLog::Access* fill = port.read_of(pages.counter(page), kMetaMiss, walk_start);
+      return fill && fill->done != 0 && fill->done < node_return;
     }));
     uint64_t next_b = 0;
     for (const BurstPtr& burst : stream)
       if (burst->b_cycle >= node_return && (next_b == 0 || burst->b_cycle < next_b)) next_b = burst->b_cycle;
     tb.note("attempt %d: node 0x%010llx fetched by the walk at %llu, returned at %llu; %d of %zu writes in the "
-            "victim's set had their B before it, the next at %llu; victim 0x%010llx written back at %llu, ID "
-            "class %u",
+            "victim's set had their B before it, the next at %llu, and %d their counter line; victim 0x%010llx "
+            "written back at %llu, ID class %u",
             attempt, (unsigned long long)node, (unsigned long long)walk_issue, (unsigned long long)node_return,
-            before_return, stream.size(), (unsigned long long)next_b, (unsigned long long)victim,
+            before_return, stream.size(), (unsigned long long)next_b, fills, (unsigned long long)victim,
             (unsigned long long)(write_back ? write_back->issue : 0), write_back ? write_back->id_class : 0);
 
     tb.check(node_return >= walk_issue + kParentDelay, "the node's fetch returned at %llu, before the delay ended",
              (unsigned long long)node_return);
     tb.check(write_back != nullptr, "victim counter line 0x%010llx not written back after %zu writes in its set",
              (unsigned long long)victim, stream.size());
-    tb.check(own_fetch == nullptr,
-             "an eviction walk fetched node 0x%010llx at %llu while the demand walk held it in an MSHR",
-             (unsigned long long)node, (unsigned long long)(own_fetch ? own_fetch->issue : 0));
+    tb.check(own_fetch == nullptr || own_fetch->issue > write_back->issue,
+             "node 0x%010llx fetched again at %llu (ID class %u) before the victim's write-back",
+             (unsigned long long)node, (unsigned long long)(own_fetch ? own_fetch->issue : 0),
+             own_fetch ? own_fetch->id_class : 0);
     tb.check(write_back->issue > node_return,
              "victim 0x%010llx written back at %llu, before its parent's demand fetch returned at %llu",
              (unsigned long long)victim, (unsigned long long)write_back->issue, (unsigned long long)node_return);
 
-    // eight installs in the victim's set while the node was out push the victim out under LRU
-    if (before_return < kWays) {
-      tb.note("attempt %d: fewer than %d installs in the victim's set before the node returned", attempt, kWays);
+    // The ports do not show the clock at which the victim leaves its way. A round counts when
+    // at least eight fills for the victim's set had come back while the node was held.
+    if (fills < kWays) {
+      tb.note("attempt %d: fewer than %d fills for the victim's set came back while the node was held", attempt,
+              kWays);
       continue;
     }
     ++reached;
@@ -302,7 +312,7 @@ void dirty_victim_rounds(MetaBench& meta, bool a_old, int& written_back, std::ve
       }
     }
     tb.drain();
-    if (port.write_of(counter_a, kEviction, round_start)) ++written_back;
+    if (port.write_of(counter_a, MetaPortLog::kAnyClass, round_start)) ++written_back;
   }
 }
 

@@ -69,10 +69,14 @@ struct Pages {
   }
 
   // A fresh page whose counter line shares the set of target and whose nodes keep clear of the
-  // sets of avoid. Candidates are drawn under the level-4 node given, or anywhere if none.
+  // sets of avoid. Candidates are drawn under the level-4 node given, or anywhere if none, and
+  // kNone comes back when the subtree has none left.
+  static constexpr uint64_t kNone = ~uint64_t{0};
+
   uint64_t in_set_of(uint64_t target, const std::vector<uint64_t>& avoid, int64_t subtree = -1) {
     uint64_t residue = ((target >> 6) - (counter(0) >> 6)) % kSetsDefault;
     for (int attempt = 0; attempt < 100000; ++attempt) {
+      if (subtree >= 0 && attempt == 1000) return kNone;
       uint64_t page = subtree >= 0 ? uint64_t(subtree) * 4096 + tb.rand(0, 63) * kSetsDefault + residue
                                    : tb.rand(0, kPages / kSetsDefault - 1) * kSetsDefault + residue;
       if (used.count(page) || !clear_of(page, avoid)) continue;
