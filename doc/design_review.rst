@@ -8,7 +8,7 @@ its severity, the fix now in the specification, and the test or run that
 covers it. Where the covering test does not exist yet, the row says so.
 Rows R7 and C7 to C9 were added with their directed tests. R7 is a corner
 case of the requirements, and C7 to C9 are counterexamples 7 to 9 of the
-metadata protocol's pipeline model (``metadata_protocol.rst``).
+pipeline model in "Integrity metadata protocol", section "Counterexamples".
 
 .. list-table::
    :header-rows: 1
@@ -155,7 +155,8 @@ metadata protocol's pipeline model (``metadata_protocol.rst``).
      - ``f_rekey_taken_counter`` accepts the W beats of a full write and of
        an overflowing write of one page in consecutive clocks, in both
        orders and with the controller's write channels stalled, and fails if
-       the two beats are not consecutive. RESULT_R3
+       the two beats are not consecutive. Passes on seed 1 of the
+       default and min builds.
    * - R4
      - A dirty counter line is evicted while a demand walk for a sibling holds
        their parent in an MSHR, not yet verified. A second fetch of the
@@ -167,7 +168,8 @@ metadata protocol's pipeline model (``metadata_protocol.rst``).
      - Metadata protocol model (``make model``). ``e_evict_under_demand_walk``
        holds the demand walk's fetch of the parent for 3,000 cycles while
        writes in the victim's set force it out, then reads the victim's page
-       back and replays its old counter line (CTR_TAG). RESULT_R4
+       back and replays its old counter line (CTR_TAG). Passes on seed 1
+       of the default and min builds.
    * - R5
      - A second region build left trusted lines of the old tree in the
        metadata cache.
@@ -194,7 +196,8 @@ metadata protocol's pipeline model (``metadata_protocol.rst``).
        failing metadata line is logged once (CTR_TAG or NODE_TAG, key ID 0).
      - ``d_gcm_rmw_meta_fail`` flips the counter line and then the level-1
        node, on a cold page and on a written page whose metadata went back
-       to DRAM, under a partial write. RESULT_R7
+       to DRAM, under a partial write. Passes on seed 1 of the default
+       and min builds.
    * - C7
      - An increment that looks up while a fill of its line is written takes
        its column from the RAM's old contents, because only the write stage
@@ -205,7 +208,7 @@ metadata protocol's pipeline model (``metadata_protocol.rst``).
      - ``d_gcm_ctr_forward`` sweeps three writes of a cold page (two in the
        counter line's second column, one in its first, W beats in
        consecutive clocks) across the counter line's return, and checks the
-       counter line in DRAM. RESULT_C7
+       counter line in DRAM. Passes on seed 1 of the default and min builds.
    * - C8
      - With the dirty bit set at write, a fill right behind an increment
        finds its victim clean and drops the increment.
@@ -214,7 +217,8 @@ metadata protocol's pipeline model (``metadata_protocol.rst``).
      - ``e_evict_dirty_at_lookup`` installs two counter lines of one full set
        -16 to +40 clocks apart, the first with a write, and checks every
        increment in DRAM. Which way the second fill takes is not visible at
-       the ports. RESULT_C8
+       the ports. Passes on seed 1 of the default and min builds, but no
+       run has shown the second fill taking the first line's way.
    * - C9
      - A fill takes its victim copy before an increment of the victim is
        written, so the write-back loses the increment.
@@ -223,4 +227,4 @@ metadata protocol's pipeline model (``metadata_protocol.rst``).
        increment.
      - ``e_evict_victim_forward`` sweeps a write of the oldest line of a
        full set across a fill into that set, and checks every increment in
-       DRAM. RESULT_C9
+       DRAM. Passes on seed 1 of the default and min builds.

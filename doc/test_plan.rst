@@ -278,6 +278,34 @@ line or node, and check the outcome: every response, every metadata write
 through the integrity monitor, and each counter line in DRAM after a push. The
 tests accept a victim's write-back in any ID class.
 
+The runs below were made with ``dv/tb/run_tests.sh``, three at a time, on a
+machine shared with other runs. Each run builds its region first (299,730
+cycles). On the default build, seed 1 of ``d_gcm_rmw_meta_fail`` and
+``f_rekey_taken_counter`` was run before their key IDs moved below 16 for the
+min build, and the cycles given are of that run.
+
+=============================  =================  =================  =================
+Test                           Default, seed 1    Default, seed 2    Min, seed 1
+=============================  =================  =================  =================
+``e_evict_under_demand_walk``  pass, 314,667      SEED2_R4           pass, 321,812
+``d_gcm_rmw_meta_fail``        pass, 307,875      SEED2_RMW          pass, 307,733
+``f_rekey_taken_counter``      pass, 325,701      SEED2_R3           pass, 325,584
+``d_gcm_ctr_forward``          pass, 337,159      SEED2_C7           pass, 343,240
+``e_evict_dirty_at_lookup``    pass, 346,958      SEED2_C8           pass, 351,466
+``e_evict_victim_forward``     pass, 364,390      SEED2_C9           pass, 369,194
+=============================  =================  =================  =================
+
+In every run of ``e_evict_under_demand_walk`` both counted rounds had 17 or 18
+of the 24 fills for the victim's set back while the parent was held, and the
+victim was written back 74 to 80 cycles after the parent returned, with no
+second fetch of the parent. Only 5 to 9 of the 24 writes got their B during
+the hold, so installs in the victim's set waited for the parent's check too.
+``e_evict_victim_forward`` saw line A written back in all 29 of its rounds.
+``e_evict_dirty_at_lookup`` saw it in none, so the second fill never took
+the way of the line just installed, and that test has not shown the case it
+was written for. ``d_gcm_ctr_forward`` had its three W beats in consecutive
+clocks in all 31 rounds.
+
 Bad input, statistics and region sizes
 --------------------------------------
 
