@@ -280,9 +280,7 @@ tests accept a victim's write-back in any ID class.
 
 The runs below were made with ``dv/tb/run_tests.sh``, three at a time, on a
 machine shared with other runs. Each run builds its region first (299,730
-cycles). On the default build, seed 1 of ``d_gcm_rmw_meta_fail`` and
-``f_rekey_taken_counter`` was run before their key IDs moved below 16 for the
-min build, and the cycles given are of that run.
+cycles).
 
 =============================  =================  =================  =================
 Test                           Default, seed 1    Default, seed 2    Min, seed 1
