@@ -285,18 +285,18 @@ cycles).
 =============================  =================  =================  =================
 Test                           Default, seed 1    Default, seed 2    Min, seed 1
 =============================  =================  =================  =================
-``e_evict_under_demand_walk``  pass, 314,667      SEED2_R4           pass, 321,812
-``d_gcm_rmw_meta_fail``        pass, 307,875      SEED2_RMW          pass, 307,733
-``f_rekey_taken_counter``      pass, 325,701      SEED2_R3           pass, 325,584
-``d_gcm_ctr_forward``          pass, 337,159      SEED2_C7           pass, 343,240
-``e_evict_dirty_at_lookup``    pass, 346,958      SEED2_C8           pass, 351,466
-``e_evict_victim_forward``     pass, 364,390      SEED2_C9           pass, 369,194
+``e_evict_under_demand_walk``  pass, 314,667      pass, 314,866      pass, 321,812
+``d_gcm_rmw_meta_fail``        pass, 307,875      pass, 308,038      pass, 307,733
+``f_rekey_taken_counter``      pass, 325,701      not run            pass, 325,584
+``d_gcm_ctr_forward``          pass, 337,159      not run            pass, 343,240
+``e_evict_dirty_at_lookup``    pass, 346,958      not run            pass, 351,466
+``e_evict_victim_forward``     pass, 364,390      not run            pass, 369,194
 =============================  =================  =================  =================
 
 In every run of ``e_evict_under_demand_walk`` both counted rounds had 17 or 18
 of the 24 fills for the victim's set back while the parent was held, and the
-victim was written back 74 to 80 cycles after the parent returned, with no
-second fetch of the parent. Only 5 to 9 of the 24 writes got their B during
+victim was written back 62 to 80 cycles after the parent returned, with no
+second fetch of the parent. Only 5 to 10 of the 24 writes got their B during
 the hold, so installs in the victim's set waited for the parent's check too.
 ``e_evict_victim_forward`` saw line A written back in all 29 of its rounds.
 ``e_evict_dirty_at_lookup`` saw it in none, so the second fill never took
@@ -361,6 +361,10 @@ Test                       What it checks
                            dirty counter lines out, random bursts and a read of every page,
                            checked by the model and the integrity monitor
 =========================  ==================================================================
+
+Like the re-encryption tests, the ``g_noisy_*`` and ``g_stat_rekey`` benches
+hand every DRAM write of a data line to the model first, so a write in flight
+at an overflow may fall on either side of it.
 
 ``make test`` runs the first seed of each ``g_noisy_*`` and ``g_stat_*``
 test. ``make long`` runs every seed of them and all three seeds of
