@@ -152,11 +152,11 @@ pipeline model in "Integrity metadata protocol", section "Counterexamples".
      - The hold catches only requests that have not taken a counter. A write
        that has taken one finishes, tag and DRAM B included, before the page
        is handed over.
-     - ``f_rekey_taken_counter`` accepts the W beats of a full write and of
-       an overflowing write of one page in consecutive clocks, in both
-       orders and with the controller's write channels stalled, and fails if
-       the two beats are not consecutive. Passes on seed 1 of the
-       default and min builds.
+     - ``f_rekey_taken_counter`` accepts the W beats of a full write and of an
+       overflowing write of one page in consecutive clocks, in both orders and
+       with the controller's write channels stalled, and fails if the two beats
+       are not consecutive. Passes on seeds 1 and 2 of the default build and
+       seed 1 of the min build.
    * - R4
      - A dirty counter line is evicted while a demand walk for a sibling holds
        their parent in an MSHR, not yet verified. A second fetch of the
@@ -168,8 +168,8 @@ pipeline model in "Integrity metadata protocol", section "Counterexamples".
      - Metadata protocol model (``make model``). ``e_evict_under_demand_walk``
        holds the demand walk's fetch of the parent for 3,000 cycles while
        writes in the victim's set force it out, then reads the victim's page
-       back and replays its old counter line (CTR_TAG). Passes on seed 1
-       of the default and min builds.
+       back and replays its old counter line (CTR_TAG). Passes on seeds 1 and 2
+       of the default build and seed 1 of the min build.
    * - R5
      - A second region build left trusted lines of the old tree in the
        metadata cache.
@@ -195,9 +195,9 @@ pipeline model in "Integrity metadata protocol", section "Counterexamples".
      - The write is dropped, its counter is unchanged, B is SLVERR, and the
        failing metadata line is logged once (CTR_TAG or NODE_TAG, key ID 0).
      - ``d_gcm_rmw_meta_fail`` flips the counter line and then the level-1
-       node, on a cold page and on a written page whose metadata went back
-       to DRAM, under a partial write. Passes on seed 1 of the default
-       and min builds.
+       node, on a cold page and on a written page whose metadata went back to
+       DRAM, under a partial write. Passes on seeds 1 and 2 of the default
+       build and seed 1 of the min build.
    * - C7
      - An increment that looks up while a fill of its line is written takes
        its column from the RAM's old contents, because only the write stage
@@ -206,9 +206,10 @@ pipeline model in "Integrity metadata protocol", section "Counterexamples".
      - The modify stage forwards from the write stage and from the writes of
        the two clocks before.
      - ``d_gcm_ctr_forward`` sweeps three writes of a cold page (two in the
-       counter line's second column, one in its first, W beats in
-       consecutive clocks) across the counter line's return, and checks the
-       counter line in DRAM. Passes on seed 1 of the default and min builds.
+       counter line's second column, one in its first, W beats in consecutive
+       clocks) across the counter line's return, and checks the counter line in
+       DRAM. Passes on seeds 1 and 2 of the default build and seed 1 of the min
+       build.
    * - C8
      - With the dirty bit set at write, a fill right behind an increment
        finds its victim clean and drops the increment.
@@ -216,15 +217,17 @@ pipeline model in "Integrity metadata protocol", section "Counterexamples".
      - The dirty bit is set at lookup.
      - ``e_evict_dirty_at_lookup`` installs two counter lines of one full set
        -16 to +40 clocks apart, the first with a write, and checks every
-       increment in DRAM. Which way the second fill takes is not visible at
-       the ports. Passes on seed 1 of the default and min builds, but no
-       run has shown the second fill taking the first line's way.
+       increment in DRAM. Which way the second fill takes is not visible at the
+       ports. Passes on seeds 1 and 2 of the default build and seed 1 of the
+       min build, but no run has shown the second fill taking the first line's
+       way.
    * - C9
      - A fill takes its victim copy before an increment of the victim is
        written, so the write-back loses the increment.
      - high
      - The victim copy is assembled with the same forwarding as an
        increment.
-     - ``e_evict_victim_forward`` sweeps a write of the oldest line of a
-       full set across a fill into that set, and checks every increment in
-       DRAM. Passes on seed 1 of the default and min builds.
+     - ``e_evict_victim_forward`` sweeps a write of the oldest line of a full
+       set across a fill into that set, and checks every increment in DRAM.
+       Passes on seeds 1 and 2 of the default build and seed 1 of the min
+       build.

@@ -287,10 +287,10 @@ Test                           Default, seed 1    Default, seed 2    Min, seed 1
 =============================  =================  =================  =================
 ``e_evict_under_demand_walk``  pass, 314,667      pass, 314,866      pass, 321,812
 ``d_gcm_rmw_meta_fail``        pass, 307,875      pass, 308,038      pass, 307,733
-``f_rekey_taken_counter``      pass, 325,701      not run            pass, 325,584
-``d_gcm_ctr_forward``          pass, 337,159      not run            pass, 343,240
-``e_evict_dirty_at_lookup``    pass, 346,958      not run            pass, 351,466
-``e_evict_victim_forward``     pass, 364,390      not run            pass, 369,194
+``f_rekey_taken_counter``      pass, 325,701      pass, 325,621      pass, 325,584
+``d_gcm_ctr_forward``          pass, 337,159      pass, 337,789      pass, 343,240
+``e_evict_dirty_at_lookup``    pass, 346,958      pass, 347,382      pass, 351,466
+``e_evict_victim_forward``     pass, 364,390      pass, 364,219      pass, 369,194
 =============================  =================  =================  =================
 
 In every run of ``e_evict_under_demand_walk`` both counted rounds had 17 or 18
