@@ -32,8 +32,9 @@ module sme_mcache_bankm_chk
 
   default disable iff (!rst_n);
 
-  // Arrival stamps of tracker requests, carried through L, D and the pending table
+  // Arrival stamps of tracker requests, carried through T, L, D and the pending table
   logic [STAMP_W-1:0] arrivals;
+  logic [STAMP_W-1:0] t_stamp;
   logic [STAMP_W-1:0] l_stamp;
   logic [STAMP_W-1:0] d_stamp;
   logic [STAMP_W-1:0] slot_stamp[SME_PEND];
@@ -47,7 +48,8 @@ module sme_mcache_bankm_chk
   end
 
   always_ff @(posedge clk) begin
-    l_stamp <= sel_pend ? slot_stamp[pend_pick] : arrivals;
+    t_stamp <= sel_pend ? slot_stamp[pend_pick] : arrivals;
+    l_stamp <= t_stamp;
     d_stamp <= l_stamp;
     if (pend_write) slot_stamp[pend_write_slot] <= d_stamp;
   end

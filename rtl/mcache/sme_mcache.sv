@@ -27,10 +27,7 @@ module sme_mcache
 );
 
   localparam int unsigned ENTRY_W = meta.ENTRY_W;
-  localparam int unsigned SETS = META_KB;
-  localparam int unsigned SET_W = $clog2(SETS);
-  localparam int unsigned WAYS = SME_META_WAYS;
-  localparam int unsigned TAGF_W = SME_LINE_W - SET_W;
+  localparam int unsigned CNT_W = $clog2(SME_MSHRS + 1);
   localparam int unsigned REQ_W = 1 + SME_LINE_W + SME_KEYID_W + ENTRY_W + SME_TAG_W;
 
   sme_geom_t geom;
@@ -48,167 +45,167 @@ module sme_mcache
   // Signals between the parts
 
   // MSHR file
-  sme_mshr_state_e                                      m_state            [SME_MSHRS];
-  sme_line_t                                            m_line             [SME_MSHRS];
-  logic            [     SME_MSHRS-1:0]                 m_mac;
-  sme_level_t                                           m_level            [SME_MSHRS];
-  sme_data_t                                            m_data             [SME_MSHRS];
-  logic            [               7:0]                 m_mask             [SME_MSHRS];
-  logic            [     SME_MSHRS-1:0]                 m_dirty;
-  logic            [     SME_MSHRS-1:0]                 m_poison;
-  logic            [    SME_DEPS_W-1:0]                 m_deps             [SME_MSHRS];
-  logic            [     SME_MSHRS-1:0]                 m_free;
-  logic            [     SME_MSHRS-1:0]                 m_failed;
-  logic            [     SME_MSHRS-1:0]                 m_alloc_state;
-  logic                                                 m_all_free;
-  logic                                                 m_freed;
-  logic            [     SME_CHAIN-1:0]                 mc_hit;
-  sme_mshr_idx_t                                        mc_idx             [SME_CHAIN];
-  logic                                                 mm_hit;
-  sme_mshr_idx_t                                        mm_idx;
-  logic            [     SME_CHAIN-1:0]                 mc_pick_valid;
-  logic            [     SME_CHAIN-1:0][SME_MSHR_W-1:0] mc_pick;
-  logic                                                 mc_pick_fresh;
-  logic                                                 mm_pick_valid;
-  sme_mshr_idx_t                                        mm_pick;
-  logic                                                 mm_room;
+  sme_mshr_state_e                      m_state            [SME_MSHRS];
+  sme_line_t                            m_line             [SME_MSHRS];
+  logic            [     SME_MSHRS-1:0] m_mac;
+  sme_level_t                           m_level            [SME_MSHRS];
+  sme_data_t                            m_data             [SME_MSHRS];
+  logic            [               7:0] m_mask             [SME_MSHRS];
+  logic            [     SME_MSHRS-1:0] m_dirty;
+  logic            [     SME_MSHRS-1:0] m_poison;
+  logic            [    SME_DEPS_W-1:0] m_deps             [SME_MSHRS];
+  logic            [     SME_MSHRS-1:0] m_free;
+  logic            [     SME_MSHRS-1:0] m_failed;
+  logic            [     SME_MSHRS-1:0] m_alloc_state;
+  logic                                 m_all_free;
+  logic                                 m_freed;
+  logic                                 mc_hit;
+  sme_mshr_idx_t                        mc_idx;
+  logic                                 mm_hit;
+  sme_mshr_idx_t                        mm_idx;
+  logic                                 mc_pick_valid;
+  sme_mshr_idx_t                        mc_pick;
+  logic                                 mc_pick_fresh;
+  logic            [         CNT_W-1:0] mc_avail;
+  logic                                 mm_pick_valid;
+  sme_mshr_idx_t                        mm_pick;
+  logic                                 mm_room;
 
   // Write-back buffer
-  sme_wb_state_e                                        w_state            [   SME_WB];
-  sme_line_t                                            w_line             [   SME_WB];
-  sme_level_t                                           w_level            [   SME_WB];
-  sme_page_t                                            w_page             [   SME_WB];
-  sme_data_t                                            w_data             [   SME_WB];
-  logic            [               7:0]                 w_mask             [   SME_WB];
-  logic            [        SME_WB-1:0]                 w_ok;
-  logic            [        SME_WB-1:0]                 w_free;
-  logic            [     SME_CHAIN-1:0]                 wc_hit;
-  sme_wb_idx_t                                          wc_idx             [SME_CHAIN];
-  logic            [     SME_CHAIN-1:0]                 wc_evb;
-  logic                                                 wm_hit;
-  sme_wb_idx_t                                          wm_idx;
-  logic                                                 wc_room;
-  sme_wb_idx_t                                          wc_new;
-  logic                                                 wm_room;
-  sme_wb_idx_t                                          wm_new;
-  logic                                                 w_evict_valid;
-  sme_wb_idx_t                                          w_evict_pick;
-  logic                                                 w_send_valid;
-  sme_wb_idx_t                                          w_send_pick;
-  logic                                                 w_any_sent;
+  sme_wb_state_e                        w_state            [   SME_WB];
+  sme_line_t                            w_line             [   SME_WB];
+  sme_level_t                           w_level            [   SME_WB];
+  sme_page_t                            w_page             [   SME_WB];
+  sme_data_t                            w_data             [   SME_WB];
+  logic            [               7:0] w_mask             [   SME_WB];
+  logic            [        SME_WB-1:0] w_ok;
+  logic            [        SME_WB-1:0] w_free;
+  logic                                 wc_hit;
+  sme_wb_idx_t                          wc_idx;
+  logic                                 wc_evb;
+  logic                                 wm_hit;
+  sme_wb_idx_t                          wm_idx;
+  logic                                 wc_room;
+  sme_wb_idx_t                          wc_new;
+  logic                                 wm_room;
+  sme_wb_idx_t                          wm_new;
+  logic                                 w_evict_valid;
+  sme_wb_idx_t                          w_evict_pick;
+  logic                                 w_send_valid;
+  sme_wb_idx_t                          w_send_pick;
+  logic                                 w_any_sent;
 
   // Bank C
-  sme_line_t                                            c_chain            [SME_CHAIN];
-  sme_line_t                                            c_chain_d          [SME_CHAIN];
-  logic                                                 c_alloc;
-  logic            [     SME_CHAIN-1:0]                 c_alloc_level;
-  logic                                                 c_dep;
-  sme_mshr_idx_t                                        c_dep_idx;
-  logic                                                 c_install;
-  sme_mshr_idx_t                                        c_l_mshr;
-  logic                                                 c_mshr_bump;
-  sme_mshr_idx_t                                        c_mshr_bump_idx;
-  logic                                                 c_wb_bump;
-  sme_wb_idx_t                                          c_wb_bump_idx;
-  logic            [               2:0]                 c_bump_slot;
-  logic            [     SME_CHAIN-1:0]                 c_evb_alloc;
-  logic                                                 c_wb_alloc;
-  sme_line_t                                            c_wb_line;
-  sme_level_t                                           c_wb_level;
-  sme_page_t                                            c_wb_page;
-  logic                                                 c_wb_fill;
-  sme_wb_idx_t                                          c_wb_fill_idx;
-  sme_data_t                                            c_wb_fill_data;
-  logic                                                 c_busy;
-  logic            [     SME_WALKS-1:0]                 walk_busy;
-  logic            [          WAYS-1:0]                 c_valid            [     SETS];
-  logic            [        TAGF_W-1:0]                 c_tag              [     SETS] [WAYS];
+  sme_line_t                            c_look;
+  logic                                 c_alloc;
+  sme_line_t                            c_alloc_line;
+  sme_level_t                           c_alloc_level;
+  logic            [         CNT_W-1:0] c_reserved;
+  logic                                 c_dep;
+  sme_mshr_idx_t                        c_dep_idx;
+  logic                                 c_install;
+  sme_mshr_idx_t                        c_l_mshr;
+  logic                                 c_mshr_bump;
+  sme_mshr_idx_t                        c_mshr_bump_idx;
+  logic                                 c_wb_bump;
+  sme_wb_idx_t                          c_wb_bump_idx;
+  logic            [               2:0] c_bump_slot;
+  logic            [     SME_CHAIN-1:0] c_evb_alloc;
+  sme_line_t                            c_evb_line;
+  logic            [     SME_CHAIN-1:0] c_evb_drop;
+  logic                                 c_wb_alloc;
+  sme_line_t                            c_wb_line;
+  sme_level_t                           c_wb_level;
+  sme_page_t                            c_wb_page;
+  logic                                 c_wb_fill;
+  sme_wb_idx_t                          c_wb_fill_idx;
+  sme_data_t                            c_wb_fill_data;
+  logic                                 c_busy;
+  logic            [     SME_WALKS-1:0] walk_busy;
 
   // Bank M
-  sme_line_t                                            b_look;
-  logic                                                 b_alloc;
-  sme_mshr_idx_t                                        b_alloc_idx;
-  logic                                                 b_alloc_move;
-  sme_line_t                                            b_alloc_line;
-  logic            [               7:0]                 b_alloc_mask;
-  logic                                                 b_alloc_dirty;
-  logic                                                 b_move;
-  sme_mshr_idx_t                                        b_move_idx;
-  sme_data_t                                            b_move_data;
-  logic                                                 b_mshr_write;
-  sme_mshr_idx_t                                        b_mshr_write_idx;
-  logic            [               2:0]                 b_mshr_write_slot;
-  logic            [SME_MAC_SLOT_W-1:0]                 b_mshr_write_value;
-  logic                                                 b_release;
-  sme_mshr_idx_t                                        b_release_idx;
-  logic                                                 b_wb_alloc;
-  sme_line_t                                            b_wb_line;
-  logic            [               7:0]                 b_wb_mask;
-  logic                                                 b_wb_fill;
-  sme_wb_idx_t                                          b_wb_fill_idx;
-  sme_data_t                                            b_wb_fill_data;
-  logic                                                 b_busy;
-  logic            [               7:0]                 b_mask             [     SETS] [WAYS];
-  logic            [        TAGF_W-1:0]                 b_tag              [     SETS] [WAYS];
+  sme_line_t                            b_look;
+  logic                                 b_alloc;
+  sme_mshr_idx_t                        b_alloc_idx;
+  logic                                 b_alloc_move;
+  sme_line_t                            b_alloc_line;
+  logic            [               7:0] b_alloc_mask;
+  logic                                 b_alloc_dirty;
+  logic                                 b_move;
+  sme_mshr_idx_t                        b_move_idx;
+  sme_data_t                            b_move_data;
+  logic                                 b_mshr_write;
+  sme_mshr_idx_t                        b_mshr_write_idx;
+  logic            [               2:0] b_mshr_write_slot;
+  logic            [SME_MAC_SLOT_W-1:0] b_mshr_write_value;
+  logic                                 b_release;
+  sme_mshr_idx_t                        b_release_idx;
+  logic                                 b_wb_alloc;
+  sme_line_t                            b_wb_line;
+  logic            [               7:0] b_wb_mask;
+  logic                                 b_wb_fill;
+  sme_wb_idx_t                          b_wb_fill_idx;
+  sme_data_t                            b_wb_fill_data;
+  logic                                 b_busy;
 
   // Pending tables
-  logic                                                 pc_pick_valid;
-  logic            [    SME_PEND_W-1:0]                 pc_pick;
-  logic            [         REQ_W-1:0]                 pc_pick_req;
-  logic                                                 pc_pick_fail;
-  logic                                                 pc_take;
-  logic            [      SME_PEND_W:0]                 pc_free_count;
-  logic            [    SME_PEND_W-1:0]                 pc_new;
-  logic                                                 c_pend_write;
-  logic            [    SME_PEND_W-1:0]                 c_pend_slot;
-  logic            [         REQ_W-1:0]                 c_pend_req;
-  sme_wait_e                                            c_pend_kind;
-  sme_mshr_idx_t                                        c_pend_idx;
-  logic                                                 c_pend_go;
-  logic                                                 c_pend_free;
-  logic            [    SME_PEND_W-1:0]                 c_pend_free_slot;
-  logic            [      SME_PEND-1:0]                 pc_valid;
-  logic                                                 c_l_pend;
+  logic                                 pc_pick_valid;
+  logic            [    SME_PEND_W-1:0] pc_pick;
+  logic            [         REQ_W-1:0] pc_pick_req;
+  logic                                 pc_pick_fail;
+  logic                                 pc_take;
+  logic            [      SME_PEND_W:0] pc_free_count;
+  logic            [    SME_PEND_W-1:0] pc_new;
+  logic                                 c_pend_write;
+  logic            [    SME_PEND_W-1:0] c_pend_slot;
+  logic            [         REQ_W-1:0] c_pend_req;
+  sme_wait_e                            c_pend_kind;
+  sme_mshr_idx_t                        c_pend_idx;
+  logic                                 c_pend_go;
+  logic                                 c_pend_free;
+  logic            [    SME_PEND_W-1:0] c_pend_free_slot;
+  logic            [      SME_PEND-1:0] pc_valid;
+  logic                                 c_l_pend;
 
-  logic                                                 pm_pick_valid;
-  logic            [    SME_PEND_W-1:0]                 pm_pick;
-  logic            [         REQ_W-1:0]                 pm_pick_req;
-  logic                                                 pm_pick_fail;
-  logic                                                 pm_take;
-  logic            [      SME_PEND_W:0]                 pm_free_count;
-  logic            [    SME_PEND_W-1:0]                 pm_new;
-  logic                                                 mo_pend_write;
-  logic            [    SME_PEND_W-1:0]                 mo_pend_slot;
-  logic            [         REQ_W-1:0]                 m_pend_req;
-  sme_wait_e                                            m_pend_kind;
-  sme_mshr_idx_t                                        m_pend_idx;
-  logic                                                 m_pend_go;
-  logic                                                 m_pend_free;
-  logic            [    SME_PEND_W-1:0]                 m_pend_free_slot;
-  logic            [      SME_PEND-1:0]                 pm_valid;
-  logic            [         REQ_W-1:0]                 pm_held            [ SME_PEND];
-  logic                                                 m_l_pend;
+  logic                                 pm_pick_valid;
+  logic            [    SME_PEND_W-1:0] pm_pick;
+  logic            [         REQ_W-1:0] pm_pick_req;
+  logic                                 pm_pick_fail;
+  logic                                 pm_take;
+  logic            [      SME_PEND_W:0] pm_free_count;
+  logic            [    SME_PEND_W-1:0] pm_new;
+  logic                                 mo_pend_write;
+  logic            [    SME_PEND_W-1:0] mo_pend_slot;
+  logic            [         REQ_W-1:0] m_pend_req;
+  sme_wait_e                            m_pend_kind;
+  sme_mshr_idx_t                        m_pend_idx;
+  logic                                 m_pend_go;
+  logic                                 m_pend_free;
+  logic            [    SME_PEND_W-1:0] m_pend_free_slot;
+  logic            [      SME_PEND-1:0] pm_valid;
+  logic            [         REQ_W-1:0] pm_held            [ SME_PEND];
+  logic                                 m_l_pend;
 
   // DRAM port
-  logic                                                 ar_taken;
-  sme_mshr_idx_t                                        ar_idx;
-  logic                                                 r_valid;
-  sme_mshr_idx_t                                        r_mshr;
-  sme_data_t                                            r_data;
-  logic                                                 r_bad;
-  logic                                                 send_take;
-  logic                                                 b_valid;
-  sme_wb_idx_t                                          b_wb;
-  logic                                                 b_error;
-  logic                                                 w_error_valid;
-  sme_wb_idx_t                                          w_error_pick;
-  logic                                                 dram_busy;
+  logic                                 ar_taken;
+  sme_mshr_idx_t                        ar_idx;
+  logic                                 r_valid;
+  sme_mshr_idx_t                        r_mshr;
+  sme_data_t                            r_data;
+  logic                                 r_bad;
+  logic                                 send_take;
+  logic                                 b_valid;
+  sme_wb_idx_t                          b_wb;
+  logic                                 b_error;
+  logic                                 w_error_valid;
+  sme_wb_idx_t                          w_error_pick;
+  logic                                 dram_busy;
 
   // Something was freed in the last two clocks
-  logic                                                 freed;
-  logic                                                 progress;
-  logic                                                 progress_last;
-  logic                                                 progress_recent;
+  logic                                 freed;
+  logic                                 progress;
+  logic                                 progress_last;
+  logic                                 progress_recent;
 
   // ---------------------------------------------------------------------------------
   // Parts
@@ -277,8 +274,7 @@ module sme_mcache
       .start_version    (walk.start_version),
       .walk_done        (walk.walk_done),
       .walk_busy        (walk_busy),
-      .look_chain       (c_chain),
-      .decide_chain     (c_chain_d),
+      .look_line        (c_look),
       .mshr_hit         (mc_hit),
       .mshr_hit_idx     (mc_idx),
       .wb_hit           (wc_hit),
@@ -287,6 +283,7 @@ module sme_mcache
       .mshr_pick_valid  (mc_pick_valid),
       .mshr_pick        (mc_pick),
       .mshr_pick_fresh  (mc_pick_fresh),
+      .mshr_avail       (mc_avail),
       .mshr_state       (m_state),
       .mshr_line        (m_line),
       .mshr_level       (m_level),
@@ -299,7 +296,9 @@ module sme_mcache
       .wb_ok            (w_ok),
       .wb_data          (w_data),
       .alloc            (c_alloc),
+      .alloc_line       (c_alloc_line),
       .alloc_level      (c_alloc_level),
+      .reserved         (c_reserved),
       .dep              (c_dep),
       .dep_idx          (c_dep_idx),
       .install          (c_install),
@@ -310,6 +309,8 @@ module sme_mcache
       .wb_bump_idx      (c_wb_bump_idx),
       .bump_slot        (c_bump_slot),
       .evb_alloc        (c_evb_alloc),
+      .evb_line         (c_evb_line),
+      .evb_drop         (c_evb_drop),
       .wb_alloc         (c_wb_alloc),
       .wb_alloc_line    (c_wb_line),
       .wb_alloc_level   (c_wb_level),
@@ -320,9 +321,7 @@ module sme_mcache
       .pin_enable       (pin_enable),
       .unpin_valid      (unpin_valid),
       .unpin_line       (unpin_line),
-      .busy             (c_busy),
-      .tag_valid        (c_valid),
-      .tag              (c_tag)
+      .busy             (c_busy)
   );
 
   sme_mcache_bankm #(
@@ -403,9 +402,7 @@ module sme_mcache
       .wb_fill         (b_wb_fill),
       .wb_fill_idx     (b_wb_fill_idx),
       .wb_fill_data    (b_wb_fill_data),
-      .busy            (b_busy),
-      .tag_mask        (b_mask),
-      .tag             (b_tag)
+      .busy            (b_busy)
   );
 
   sme_mcache_pend #(
@@ -475,7 +472,7 @@ module sme_mcache
       .clk          (clk),
       .rst_n        (rst_n),
       .clear        (inval_clear),
-      .c_look_chain (c_chain),
+      .c_look_line  (c_look),
       .c_look_hit   (mc_hit),
       .c_look_idx   (mc_idx),
       .m_look_line  (b_look),
@@ -484,12 +481,14 @@ module sme_mcache
       .c_pick_valid (mc_pick_valid),
       .c_pick       (mc_pick),
       .c_pick_fresh (mc_pick_fresh),
+      .c_reserved   (c_reserved),
+      .c_avail      (mc_avail),
       .m_pick_valid (mm_pick_valid),
       .m_pick       (mm_pick),
       .m_room       (mm_room),
       .c_alloc      (c_alloc),
+      .c_alloc_line (c_alloc_line),
       .c_alloc_level(c_alloc_level),
-      .c_alloc_chain(c_chain_d),
       .c_dep        (c_dep),
       .c_dep_idx    (c_dep_idx),
       .c_install    (c_install),
@@ -541,7 +540,7 @@ module sme_mcache
       .clk          (clk),
       .rst_n        (rst_n),
       .clear        (inval_clear),
-      .c_look_chain (c_chain),
+      .c_look_line  (c_look),
       .c_look_hit   (wc_hit),
       .c_look_idx   (wc_idx),
       .c_look_evb   (wc_evb),
@@ -571,7 +570,8 @@ module sme_mcache
       .c_bump_idx   (c_wb_bump_idx),
       .c_bump_slot  (c_bump_slot),
       .evb_alloc    (c_evb_alloc),
-      .evb_chain    (c_chain_d),
+      .evb_line     (c_evb_line),
+      .evb_drop     (c_evb_drop),
       .evb_release  (walk.evbuf_release),
       .evict_take   (walk.evict_valid && walk.evict_ready),
       .evict_idx    (walk.evict_wb),
@@ -664,7 +664,8 @@ module sme_mcache
   // ---------------------------------------------------------------------------------
   // Progress and invalidation
 
-  assign freed = m_freed || (walk.walk_done != '0) || b_valid || walk.evbuf_release;
+  assign freed = m_freed || (walk.walk_done != '0) || b_valid || walk.evbuf_release ||
+      (c_evb_drop != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n || inval_clear) begin
@@ -699,12 +700,12 @@ module sme_mcache
   // Statistics
 
   // A tracker request hits when its first lookup answers it with the line. That answer
-  // leaves bank C four clocks and bank M three clocks after the request is taken, so each
+  // leaves bank C five clocks and bank M four clocks after the request is taken, so each
   // request's entry is delayed by as much and compared with the response of that clock.
   // The top entry bit marks the rekey unit's requests (sme_mcache_port), which are not
   // counted.
-  localparam int unsigned CTR_FIRST_RSP = 4;
-  localparam int unsigned MAC_FIRST_RSP = 3;
+  localparam int unsigned CTR_FIRST_RSP = 5;
+  localparam int unsigned MAC_FIRST_RSP = 4;
 
   logic [CTR_FIRST_RSP-1:0] ctr_first_valid;
   logic [      ENTRY_W-1:0] ctr_first_entry [CTR_FIRST_RSP];

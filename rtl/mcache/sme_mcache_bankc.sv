@@ -1,8 +1,8 @@
-// Bank C of the metadata cache: counter lines and tree nodes. An operation is picked in
-// P, compares its chain against the ways, MSHRs and buffers in L, decides in D from the
-// registered hits, reads its column in D and modifies and writes it in R, M and W. The
-// hits are one clock old at D, so D retries any operation whose lines the previous
-// decision moved, and forwards the last three writes into M.
+// Bank C of the metadata cache: counter lines and tree nodes. Every pass looks up one
+// line: P picks it, T reads its set, C compares the tags and the MSHRs and buffers, D
+// decides, and R, M and W read, modify and write the data. A counter-line miss takes
+// an MSHR and a walk slot at once, then searches the ancestors one level per pass
+// from a search table, and an eviction walk's parent bump climbs the same way.
 module sme_mcache_bankc
   import sme_pkg::*;
   import sme_meta_pkg::*;
@@ -14,7 +14,8 @@ module sme_mcache_bankc
     localparam int unsigned WAYS    = SME_META_WAYS,
     localparam int unsigned WAY_W   = $clog2(WAYS),
     localparam int unsigned TAGF_W  = SME_LINE_W - SET_W,
-    localparam int unsigned REQ_W   = 1 + SME_LINE_W + SME_KEYID_W + ENTRY_W + SME_TAG_W
+    localparam int unsigned REQ_W   = 1 + SME_LINE_W + SME_KEYID_W + ENTRY_W + SME_TAG_W,
+    localparam int unsigned CNT_W   = $clog2(SME_MSHRS + 1)
 ) (
     input logic      clk,
     input logic      rst_n,
@@ -83,32 +84,34 @@ module sme_mcache_bankc
     input  logic          [ SME_WALKS-1:0]                 walk_done,
     output logic          [ SME_WALKS-1:0]                 walk_busy,
 
-    // Lookup into the MSHR file and the write-back buffer
-    output sme_line_t                                        look_chain     [SME_CHAIN],
-    output sme_line_t                                        decide_chain   [SME_CHAIN],
-    input  logic            [ SME_CHAIN-1:0]                 mshr_hit,
-    input  sme_mshr_idx_t                                    mshr_hit_idx   [SME_CHAIN],
-    input  logic            [ SME_CHAIN-1:0]                 wb_hit,
-    input  sme_wb_idx_t                                      wb_hit_idx     [SME_CHAIN],
-    input  logic            [ SME_CHAIN-1:0]                 evb_hit,
-    input  logic            [ SME_CHAIN-1:0]                 mshr_pick_valid,
-    input  logic            [ SME_CHAIN-1:0][SME_MSHR_W-1:0] mshr_pick,
-    input  logic                                             mshr_pick_fresh,
-    input  sme_mshr_state_e                                  mshr_state     [SME_MSHRS],
-    input  sme_line_t                                        mshr_line      [SME_MSHRS],
-    input  sme_level_t                                       mshr_level     [SME_MSHRS],
-    input  sme_data_t                                        mshr_data      [SME_MSHRS],
-    input  logic            [ SME_MSHRS-1:0]                 mshr_dirty,
-    input  logic            [SME_DEPS_W-1:0]                 mshr_deps      [SME_MSHRS],
-    input  logic                                             wb_room,
-    input  sme_wb_idx_t                                      wb_new,
-    input  sme_wb_state_e                                    wb_state       [   SME_WB],
-    input  logic            [    SME_WB-1:0]                 wb_ok,
-    input  sme_data_t                                        wb_data        [   SME_WB],
+    // Lookup of one line in the MSHR file and the write-back buffer
+    output sme_line_t                        look_line,
+    input  logic                             mshr_hit,
+    input  sme_mshr_idx_t                    mshr_hit_idx,
+    input  logic                             wb_hit,
+    input  sme_wb_idx_t                      wb_hit_idx,
+    input  logic                             evb_hit,
+    input  logic                             mshr_pick_valid,
+    input  sme_mshr_idx_t                    mshr_pick,
+    input  logic                             mshr_pick_fresh,
+    input  logic            [     CNT_W-1:0] mshr_avail,
+    input  sme_mshr_state_e                  mshr_state     [SME_MSHRS],
+    input  sme_line_t                        mshr_line      [SME_MSHRS],
+    input  sme_level_t                       mshr_level     [SME_MSHRS],
+    input  sme_data_t                        mshr_data      [SME_MSHRS],
+    input  logic            [ SME_MSHRS-1:0] mshr_dirty,
+    input  logic            [SME_DEPS_W-1:0] mshr_deps      [SME_MSHRS],
+    input  logic                             wb_room,
+    input  sme_wb_idx_t                      wb_new,
+    input  sme_wb_state_e                    wb_state       [   SME_WB],
+    input  logic            [    SME_WB-1:0] wb_ok,
+    input  sme_data_t                        wb_data        [   SME_WB],
 
     // MSHR and write-back updates
     output logic                          alloc,
-    output logic          [SME_CHAIN-1:0] alloc_level,
+    output sme_line_t                     alloc_line,
+    output sme_level_t                    alloc_level,
+    output logic          [    CNT_W-1:0] reserved,
     output logic                          dep,
     output sme_mshr_idx_t                 dep_idx,
     output logic                          install,
@@ -119,6 +122,8 @@ module sme_mcache_bankc
     output sme_wb_idx_t                   wb_bump_idx,
     output logic          [          2:0] bump_slot,
     output logic          [SME_CHAIN-1:0] evb_alloc,
+    output sme_line_t                     evb_line,
+    output logic          [SME_CHAIN-1:0] evb_drop,
     output logic                          wb_alloc,
     output sme_line_t                     wb_alloc_line,
     output sme_level_t                    wb_alloc_level,
@@ -132,9 +137,7 @@ module sme_mcache_bankc
     input logic      unpin_valid,
     input sme_line_t unpin_line,
 
-    output logic              busy,
-    output logic [  WAYS-1:0] tag_valid[SETS],
-    output logic [TAGF_W-1:0] tag      [SETS][WAYS]
+    output logic busy
 );
 
   localparam int unsigned DEPTH = SETS * WAYS;
@@ -163,11 +166,13 @@ module sme_mcache_bankc
     OP_BUMPRSP = 3'd6
   } op_e;
 
-  typedef enum logic [1:0] {
-    IN_TRK     = 2'd0,
-    IN_FAIL    = 2'd1,
-    IN_INSTALL = 2'd2,
-    IN_BUMP    = 2'd3
+  typedef enum logic [2:0] {
+    IN_TRK     = 3'd0,
+    IN_FAIL    = 3'd1,
+    IN_INSTALL = 3'd2,
+    IN_BUMP    = 3'd3,
+    IN_SEARCH  = 3'd4,
+    IN_UNPIN   = 3'd5
   } in_e;
 
   // Where a bump's new version is read after D
@@ -177,24 +182,44 @@ module sme_mcache_bankc
     SRC_WB   = 2'd2
   } src_e;
 
+  // Ancestor search of a walk slot
+  typedef enum logic [1:0] {
+    WS_IDLE   = 2'd0,
+    WS_PROBE  = 2'd1,
+    WS_FLIGHT = 2'd2,
+    WS_WAIT   = 2'd3
+  } search_e;
+
+  typedef logic [SME_CHAIN-1:0][SME_MSHR_W-1:0] chain_mshr_t;
+
+  // One set of tags as read in T and carried to D
   typedef struct packed {
-    op_e                                  op;
-    req_t                                 req;
-    set_t                                 set;
-    way_t                                 way;
-    logic [2:0]                           slot;
-    logic                                 victim;
-    logic                                 was_dirty;
-    sme_wb_idx_t                          wb;
-    logic [SME_WALK_W-1:0]                walk_slot;
-    sme_page_t                            page;
-    sme_level_t                           levels;
-    logic [SME_CHAIN-1:0][SME_MSHR_W-1:0] mshr;
-    sme_anchor_e                          anchor;
-    sme_mshr_idx_t                        anchor_mshr;
-    sme_bump_e                            bump;
-    src_e                                 src;
-    sme_version_t                         version;
+    logic [WAYS-1:0]             valid;
+    logic [WAYS-1:0]             dirty;
+    logic [WAYS-1:0]             pin;
+    logic [WAYS-1:0][2:0]        level;
+    logic [WAYS-1:0][TAGF_W-1:0] tag;
+    way_t                        rr;
+  } ways_t;
+
+  typedef struct packed {
+    op_e                   op;
+    req_t                  req;
+    set_t                  set;
+    way_t                  way;
+    logic [2:0]            slot;
+    logic                  victim;
+    logic                  was_dirty;
+    sme_wb_idx_t           wb;
+    logic [SME_WALK_W-1:0] walk_slot;
+    sme_page_t             page;
+    sme_level_t            levels;
+    chain_mshr_t           mshr;
+    sme_anchor_e           anchor;
+    sme_mshr_idx_t         anchor_mshr;
+    sme_bump_e             bump;
+    src_e                  src;
+    sme_version_t          version;
   } stage_t;
 
   // Each helper takes the whole line and keeps its own field
@@ -218,51 +243,141 @@ module sme_mcache_bankc
     return SME_PAGE_W'(index >> SME_PAGE_LINES_LOG2);
   endfunction
 
-  // Tags
-  logic       [WAYS-1:0] dirty       [SETS];
-  logic       [WAYS-1:0] pin         [SETS];
-  sme_level_t            level       [SETS] [WAYS];
-  way_t                  rr          [SETS];
+  // Tag arrays
+  logic       [WAYS-1:0] tag_valid     [SETS];
+  tagf_t                 tag           [SETS] [WAYS];
+  logic       [WAYS-1:0] dirty         [SETS];
+  logic       [WAYS-1:0] pin           [SETS];
+  sme_level_t            level         [SETS] [WAYS];
+  way_t                  rr            [SETS];
 
-  logic                  turn;
+  // Writes to the tag arrays in this clock, also forwarded into the sets held in C and D
+  logic                  ins_we;
+  set_t                  ins_set;
+  way_t                  ins_way;
+  logic                  ins_dirty_new;
+  tagf_t                 ins_tag;
+  sme_level_t            ins_level;
+  logic                  set_dirty;
+  set_t                  dirty_set;
+  way_t                  dirty_way;
+  logic                  undirty;
+  logic                  pin_we;
+  logic                  unpin_we;
+  set_t                  unpin_set;
+  way_t                  unpin_way;
+
+  // The version source is spent in R
+  /* verilator lint_off UNUSEDSIGNAL */
+  stage_t                m_stage;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic ways_t forward(ways_t ways, set_t set);
+    ways_t next;
+    next = ways;
+    if (undirty && m_stage.set == set) next.dirty[m_stage.way] = 1'b0;
+    if (set_dirty && dirty_set == set) next.dirty[dirty_way] = 1'b1;
+    if (ins_we && ins_set == set) begin
+      next.valid[ins_way] = 1'b1;
+      next.dirty[ins_way] = ins_dirty_new;
+      next.pin[ins_way]   = 1'b0;
+      next.level[ins_way] = ins_level;
+      next.tag[ins_way]   = ins_tag;
+      next.rr             = ins_way + 1'b1;
+    end
+    if (pin_we && m_stage.set == set) next.pin[m_stage.way] = 1'b1;
+    if (unpin_we && unpin_set == set) next.pin[unpin_way] = 1'b0;
+    return next;
+  endfunction
+
+  logic                         turn;
 
   // ---------------------------------------------------------------------------------
-  // P: pick and chain addresses
+  // Search table and the bump in flight
 
-  logic                  sel_pend;
-  logic                  sel_install;
-  logic                  sel_bump;
-  logic                  sel_trk;
+  search_e                      ws_state     [SME_WALKS];
+  sme_page_t                    ws_page      [SME_WALKS];
+  sme_level_t                   ws_level     [SME_WALKS];
+  chain_mshr_t                  ws_mshr      [SME_WALKS];
 
-  // Room for this request and the two ahead of it in L and D
-  logic                  pend_room;
-  assign pend_room = pend_free_count >= (SME_PEND_W + 1)'(3);
+  logic                         search_valid;
+  logic        [SME_WALK_W-1:0] search_pick;
+  always_comb begin
+    search_valid = 1'b0;
+    search_pick  = '0;
+    for (int w = SME_WALKS - 1; w >= 0; w--) begin
+      if (ws_state[w] == WS_PROBE) begin
+        search_valid = 1'b1;
+        search_pick  = SME_WALK_W'(w);
+      end
+    end
+  end
+
+  // An eviction walk's bump climbs one level per pass, claiming every missing level in
+  // the eviction buffers as it goes so that no other walk can bring it on chip
+  logic                       bs_probe;
+  logic                       bs_busy;
+  sme_page_t                  bs_page;
+  sme_level_t                 bs_level;
+  logic       [SME_CHAIN-1:0] bs_claim;
+
+  // Unpin waiting for its pass
+  logic                       up_valid;
+  sme_line_t                  up_line;
+
+  // ---------------------------------------------------------------------------------
+  // P: pick one line
+
+  logic                       sel_unpin;
+  logic                       sel_bs;
+  logic                       sel_search;
+  logic                       sel_pend;
+  logic                       sel_install;
+  logic                       sel_bump;
+  logic                       sel_trk;
+
+  // Room for this request and the three ahead of it in T, C and D
+  logic                       pend_room;
+  assign pend_room = pend_free_count >= (SME_PEND_W + 1)'(4);
 
   always_comb begin
+    sel_unpin = 1'b0;
+    sel_bs = 1'b0;
+    sel_search = 1'b0;
     sel_pend = 1'b0;
     sel_install = 1'b0;
     sel_bump = 1'b0;
     sel_trk = 1'b0;
     if (enable) begin
-      if (pend_pick_valid && (turn || !(install_valid || bump_valid))) begin
+      if (up_valid) begin
+        sel_unpin = 1'b1;
+      end else if (bs_probe) begin
+        sel_bs = 1'b1;
+      end else if (search_valid && (turn || !pend_pick_valid)) begin
+        sel_search = 1'b1;
+      end else if (pend_pick_valid && (turn || !(install_valid || bump_valid))) begin
         sel_pend = 1'b1;
       end else if (install_valid) begin
         sel_install = 1'b1;
-      end else if (bump_valid) begin
+      end else if (bump_valid && !bs_busy) begin
         sel_bump = 1'b1;
-      end else if (enable_trk && req_valid && pend_room) begin
+      end else if (enable_trk && req_valid && pend_room && !search_valid) begin
         sel_trk = 1'b1;
       end
     end
   end
 
-  assign req_ready = enable_trk && !pend_pick_valid && !install_valid && !bump_valid && pend_room;
+  assign req_ready = enable && enable_trk && !up_valid && !bs_probe && !search_valid &&
+      !pend_pick_valid && !install_valid && !(bump_valid && !bs_busy) && pend_room;
   assign install_ready = sel_install;
   assign bump_ready = sel_bump;
   assign pend_pick_take = sel_pend;
 
-  req_t      p_req;
-  sme_page_t p_page;
+  req_t       p_req;
+  sme_page_t  p_page;
+  sme_level_t p_level;
+  sme_line_t  p_line;
+  in_e        p_in;
   always_comb begin
     p_req = '0;
     if (sel_pend) begin
@@ -275,47 +390,124 @@ module sme_mcache_bankc
       // A counter request has no tag, so a roll rides in the tag field
       p_req.tag   = SME_TAG_W'(req_roll);
     end
-    p_page = sel_bump ? bump_page : page_of(geom.index_mask, p_req.line);
+
+    p_in = IN_TRK;
+    p_page = page_of(geom.index_mask, p_req.line);
+    p_level = '0;
+    if (sel_unpin) begin
+      p_in = IN_UNPIN;
+    end else if (sel_bs) begin
+      p_in = IN_BUMP;
+      p_page = bs_page;
+      p_level = bs_level;
+    end else if (sel_search) begin
+      p_in = IN_SEARCH;
+      p_page = ws_page[search_pick];
+      p_level = ws_level[search_pick];
+    end else if (sel_install) begin
+      p_in = IN_INSTALL;
+      p_level = mshr_level[install_mshr];
+    end else if (sel_bump) begin
+      p_in = IN_BUMP;
+      p_page = bump_page;
+      p_level = bump_level + 1'b1;
+    end else if (sel_pend && pend_pick_fail) begin
+      p_in = IN_FAIL;
+    end
+
+    if (sel_unpin) p_line = up_line;
+    else if (sel_install) p_line = mshr_line[install_mshr];
+    else p_line = sme_chain_line(geom, p_page, int'(p_level));
   end
 
   // ---------------------------------------------------------------------------------
-  // L: compares in the ways here, in the MSHRs and buffers next door
+  // T: read the set
 
-  logic                           l_valid;
-  in_e                            l_in;
-  req_t                           l_req;
-  logic                           l_pend;
-  logic          [SME_PEND_W-1:0] l_pend_idx;
-  sme_page_t                      l_page;
-  sme_level_t                     l_level;
-  sme_mshr_idx_t                  l_mshr;
-  sme_line_t                      l_chain    [SME_CHAIN];
+  logic                           t_valid;
+  in_e                            t_in;
+  req_t                           t_req;
+  logic                           t_pend;
+  logic          [SME_PEND_W-1:0] t_pend_idx;
+  sme_page_t                      t_page;
+  sme_level_t                     t_level;
+  sme_line_t                      t_line;
+  logic          [SME_WALK_W-1:0] t_walk;
+  sme_mshr_idx_t                  t_mshr;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      l_valid <= 1'b0;
+      t_valid <= 1'b0;
       turn <= 1'b0;
     end else begin
-      l_valid <= sel_pend || sel_install || sel_bump || sel_trk;
+      t_valid <= sel_unpin || sel_bs || sel_search || sel_pend || sel_install || sel_bump ||
+          sel_trk;
       turn <= !turn;
     end
   end
 
   always_ff @(posedge clk) begin
-    l_in <= sel_install ? IN_INSTALL : sel_bump ? IN_BUMP :
-        (sel_pend && pend_pick_fail) ? IN_FAIL : IN_TRK;
-    l_req <= p_req;
-    l_pend <= sel_pend;
-    l_pend_idx <= pend_pick;
-    l_page <= p_page;
-    l_level <= bump_level;
-    l_mshr <= install_mshr;
-    for (int unsigned j = 0; j < SME_CHAIN; j++) begin
-      l_chain[j] <= sme_chain_line(geom, p_page, j);
+    t_in <= p_in;
+    t_req <= p_req;
+    t_pend <= sel_pend;
+    t_pend_idx <= pend_pick;
+    t_page <= p_page;
+    t_level <= p_level;
+    t_line <= p_line;
+    t_walk <= search_pick;
+    t_mshr <= install_mshr;
+  end
+
+  ways_t t_ways;
+  always_comb begin
+    set_t s;
+    s = set_of(t_line);
+    t_ways.valid = tag_valid[s];
+    t_ways.dirty = dirty[s];
+    t_ways.pin = pin[s];
+    t_ways.rr = rr[s];
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      t_ways.level[w] = level[s][w];
+      t_ways.tag[w]   = tag[s][w];
     end
   end
 
-  assign look_chain = l_chain;
+  // ---------------------------------------------------------------------------------
+  // C: tag compare here, MSHR and buffer compares next door
+
+  logic                           c_valid;
+  in_e                            c_in;
+  req_t                           c_req;
+  logic                           c_pend;
+  logic          [SME_PEND_W-1:0] c_pend_idx;
+  sme_page_t                      c_page;
+  sme_level_t                     c_level;
+  sme_line_t                      c_line;
+  logic          [SME_WALK_W-1:0] c_walk;
+  sme_mshr_idx_t                  c_mshr;
+  ways_t                          c_ways;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      c_valid <= 1'b0;
+    end else begin
+      c_valid <= t_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    c_in <= t_in;
+    c_req <= t_req;
+    c_pend <= t_pend;
+    c_pend_idx <= t_pend_idx;
+    c_page <= t_page;
+    c_level <= t_level;
+    c_line <= t_line;
+    c_walk <= t_walk;
+    c_mshr <= t_mshr;
+    c_ways <= forward(t_ways, set_of(t_line));
+  end
+
+  assign look_line = c_line;
 
   logic                           d_valid;
   in_e                            d_in;
@@ -324,87 +516,63 @@ module sme_mcache_bankc
   logic          [SME_PEND_W-1:0] d_pend_idx;
   sme_page_t                      d_page;
   sme_level_t                     d_level;
+  sme_line_t                      d_line;
+  logic          [SME_WALK_W-1:0] d_walk;
   sme_mshr_idx_t                  d_mshr;
-  sme_line_t                      d_ins_line;
-  sme_line_t                      d_chain    [SME_CHAIN];
-  logic          [ SME_CHAIN-1:0] d_way_hit;
-  way_t                           d_way      [SME_CHAIN];
+  ways_t                          d_ways;
+  logic                           d_way_hit;
+  way_t                           d_way;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       d_valid <= 1'b0;
     end else begin
-      d_valid <= l_valid;
+      d_valid <= c_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    d_in <= l_in;
-    d_req <= l_req;
-    d_pend <= l_pend;
-    d_pend_idx <= l_pend_idx;
-    d_page <= l_page;
-    d_level <= l_level;
-    d_mshr <= l_mshr;
-    d_ins_line <= mshr_line[l_mshr];
-    d_chain <= l_chain;
-    for (int unsigned j = 0; j < SME_CHAIN; j++) begin
-      d_way_hit[j] <= 1'b0;
-      d_way[j] <= '0;
-      for (int unsigned w = 0; w < WAYS; w++) begin
-        if (tag_valid[set_of(
-                l_chain[j]
-            )][w] && tag[set_of(
-                l_chain[j]
-            )][w] == tag_of(
-                l_chain[j]
-            )) begin
-          d_way_hit[j] <= 1'b1;
-          d_way[j] <= way_t'(w);
-        end
+    d_in <= c_in;
+    d_req <= c_req;
+    d_pend <= c_pend;
+    d_pend_idx <= c_pend_idx;
+    d_page <= c_page;
+    d_level <= c_level;
+    d_line <= c_line;
+    d_walk <= c_walk;
+    d_mshr <= c_mshr;
+    d_ways <= forward(c_ways, set_of(c_line));
+    d_way_hit <= 1'b0;
+    d_way <= '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (c_ways.valid[w] && c_ways.tag[w] == tag_of(c_line)) begin
+        d_way_hit <= 1'b1;
+        d_way <= way_t'(w);
       end
     end
   end
 
   // ---------------------------------------------------------------------------------
-  // D: decide from the hits of L
+  // D: decide
 
-  // Lines whose place the previous decision changed, by level (its own lines, and the
-  // victim of an install)
-  logic      [SME_CHAIN-1:0] moved_valid;
-  sme_line_t                 moved_line   [SME_CHAIN];
-  logic      [SME_CHAIN-1:0] moved_victim;
-  sme_line_t                 victim_line  [SME_CHAIN];
+  set_t d_set;
+  assign d_set = set_of(d_line);
 
-  logic      [SME_CHAIN-1:0] d_on;
-  logic                      d_stale;
-  always_comb begin
-    d_stale = !mshr_pick_fresh && d_in == IN_TRK;
-    for (int unsigned j = 0; j < SME_CHAIN; j++) begin
-      d_on[j] = (sme_level_t'(j) <= geom.levels) &&
-          (d_way_hit[j] || mshr_hit[j] || wb_hit[j] || evb_hit[j]);
-      if (sme_level_t'(j) <= geom.levels) begin
-        if (moved_valid[j] && moved_line[j] == d_chain[j]) d_stale = 1'b1;
-        if (moved_victim[j] && victim_line[j] == d_chain[j]) d_stale = 1'b1;
-        if (mshr_hit[j] && mshr_state[mshr_hit_idx[j]] == SME_MSHR_FREE) d_stale = 1'b1;
-      end
-    end
-  end
+  // Lines whose place the previous decision changed: its own line and the victim of an
+  // install. The hits of C are a clock older than that decision.
+  logic      moved_valid;
+  sme_line_t moved_line;
+  logic      moved_victim;
+  sme_line_t victim_line;
 
-  // First on-chip ancestor above the start level, or the on-chip top
-  sme_level_t anchor;
-  logic       top;
-  always_comb begin
-    sme_level_t first;
-    first  = (d_in == IN_BUMP) ? d_level + 1'b1 : sme_level_t'(1);
-    anchor = geom.levels + 1'b1;
-    for (int j = SME_CHAIN - 1; j >= 1; j--) begin
-      if (sme_level_t'(j) >= first && d_on[j]) begin
-        anchor = sme_level_t'(j);
-      end
-    end
-    top = (anchor == geom.levels + 1'b1);
-  end
+  logic      d_stale;
+  assign d_stale = (moved_valid && moved_line == d_line) ||
+      (moved_victim && victim_line == d_line) ||
+      (mshr_hit && mshr_state[mshr_hit_idx] == SME_MSHR_FREE);
+
+  // Pass at the level above the top of the region's tree
+  logic above;
+  assign above = d_level > geom.levels;
 
   // Free walk slot
   logic                  walk_free;
@@ -420,61 +588,83 @@ module sme_mcache_bankc
     end
   end
 
+  // A first miss reserves MSHRs for every level up to the top, and takes one of them
+  logic       chain_room;
+  sme_level_t chain_lines;
+  assign chain_lines = geom.levels + 1'b1;
+  assign chain_room  = mshr_avail >= CNT_W'(chain_lines) && mshr_pick_valid && mshr_pick_fresh;
+
   // Victim way of an install, never a pinned one
-  set_t ins_set;
   logic ins_found;
-  way_t ins_way;
   logic ins_dirty;
   always_comb begin
-    ins_set   = set_of(d_ins_line);
     ins_found = 1'b0;
     ins_way   = '0;
     for (int unsigned k = 0; k < WAYS; k++) begin
       way_t w;
-      w = rr[ins_set] + way_t'(k);
-      if (!ins_found && !pin[ins_set][w]) begin
+      w = d_ways.rr + way_t'(k);
+      if (!ins_found && !d_ways.pin[w]) begin
         ins_found = 1'b1;
         ins_way   = w;
       end
     end
     for (int w = WAYS - 1; w >= 0; w--) begin
-      if (!tag_valid[ins_set][w]) begin
+      if (!d_ways.valid[w]) begin
         ins_found = 1'b1;
         ins_way   = way_t'(w);
       end
     end
-    ins_dirty = tag_valid[ins_set][ins_way] && dirty[ins_set][ins_way];
+    ins_dirty = d_ways.valid[ins_way] && d_ways.dirty[ins_way];
   end
 
   sme_line_t  vic_line;
   sme_level_t vic_level;
   sme_line_t  vic_index;
-  assign vic_line  = {tag[ins_set][ins_way], ins_set};
-  assign vic_level = level[ins_set][ins_way];
+  assign vic_line = {d_ways.tag[ins_way], d_set};
+  assign vic_level = d_ways.level[ins_way];
   assign vic_index = vic_line - geom.level_base[vic_level];
 
-  stage_t d_out;
-  logic   rd_en;
-  addr_t  rd_addr;
-  logic   set_dirty;
-  set_t   dirty_set;
-  way_t   dirty_way;
-  logic   ack;
-  logic   nack;
+  assign ins_set = d_set;
+  assign ins_tag = tag_of(d_line);
+  assign ins_level = d_level;
+  assign ins_dirty_new = mshr_dirty[d_mshr];
+  assign unpin_set = d_set;
+  assign unpin_way = d_way;
+
+  // Search table updates of this decision
+  logic        ws_start;
+  logic        ws_next;
+  logic        ws_wait;
+  logic        ws_retry;
+  logic        bs_next;
+  logic        bs_done;
+  logic        first_miss;
+  sme_level_t  release_count;
+  chain_mshr_t d_chain_mshr;
+
+  stage_t      d_out;
+  logic        rd_en;
+  addr_t       rd_addr;
+  logic        ack;
+  logic        nack;
 
   always_comb begin
-    sme_level_t a;
-    a = anchor;
+    d_chain_mshr = ws_mshr[d_walk];
+    d_chain_mshr[d_level] = mshr_pick;
 
     d_out = '0;
     d_out.req = d_req;
     d_out.page = d_page;
     d_out.slot = 3'(d_req.line);
+    d_out.set = d_set;
+    d_out.way = d_way;
     rd_en = 1'b0;
-    rd_addr = '0;
+    rd_addr = addr_of(d_set, d_way);
     set_dirty = 1'b0;
-    dirty_set = '0;
-    dirty_way = '0;
+    dirty_set = d_set;
+    dirty_way = d_way;
+    ins_we = 1'b0;
+    unpin_we = 1'b0;
     pend_write = 1'b0;
     pend_write_slot = d_pend ? d_pend_idx : pend_new_slot;
     pend_write_kind = SME_WAIT_RETRY;
@@ -484,16 +674,24 @@ module sme_mcache_bankc
     alloc = 1'b0;
     dep = 1'b0;
     dep_idx = '0;
-    install = 1'b0;
     wb_alloc = 1'b0;
     mshr_bump = 1'b0;
     mshr_bump_idx = '0;
     wb_bump = 1'b0;
     wb_bump_idx = '0;
-    bump_slot = '0;
+    bump_slot = sme_child_slot(d_page, int'(d_level) - 1);
     evb_alloc = '0;
+    evb_drop = '0;
     ack = 1'b0;
     nack = 1'b0;
+    ws_start = 1'b0;
+    ws_next = 1'b0;
+    ws_wait = 1'b0;
+    ws_retry = 1'b0;
+    bs_next = 1'b0;
+    bs_done = 1'b0;
+    first_miss = 1'b0;
+    release_count = '0;
 
     if (d_valid) begin
       case (d_in)
@@ -506,86 +704,89 @@ module sme_mcache_bankc
             // Hits from before the last decision, look up again at once
             pend_write = 1'b1;
             pend_write_go = 1'b1;
-          end else if (d_way_hit[0]) begin
+          end else if (d_way_hit) begin
             d_out.op = OP_RSP;
-            d_out.set = set_of(d_chain[0]);
-            d_out.way = d_way[0];
-            d_out.was_dirty = dirty[set_of(d_chain[0])][d_way[0]];
+            d_out.was_dirty = d_ways.dirty[d_way];
             rd_en = 1'b1;
-            rd_addr = addr_of(set_of(d_chain[0]), d_way[0]);
             set_dirty = d_req.write;
-            dirty_set = set_of(d_chain[0]);
-            dirty_way = d_way[0];
             pend_free = d_pend;
-          end else if (mshr_hit[0] && mshr_state[mshr_hit_idx[0]] == SME_MSHR_FAILED) begin
+          end else if (mshr_hit && mshr_state[mshr_hit_idx] == SME_MSHR_FAILED) begin
             d_out.op  = OP_FAIL;
             pend_free = d_pend;
-          end else if (mshr_hit[0]) begin
+          end else if (mshr_hit) begin
             pend_write = 1'b1;
             pend_write_kind = SME_WAIT_MSHR;
-            pend_write_idx = mshr_hit_idx[0];
-          end else if (wb_hit[0]) begin
+            pend_write_idx = mshr_hit_idx;
+          end else if (wb_hit) begin
             pend_write = 1'b1;
             pend_write_kind = SME_WAIT_WB;
-            pend_write_idx = sme_mshr_idx_t'(wb_hit_idx[0]);
-          end else if (!top && wb_hit[a]) begin
-            pend_write = 1'b1;
-            pend_write_kind = SME_WAIT_WB;
-            pend_write_idx = sme_mshr_idx_t'(wb_hit_idx[a]);
-          end else if (!top && !d_way_hit[a] && mshr_hit[a] &&
-                       mshr_state[mshr_hit_idx[a]] == SME_MSHR_FAILED) begin
-            pend_write = 1'b1;
-            pend_write_kind = SME_WAIT_MSHR;
-            pend_write_idx = mshr_hit_idx[a];
-          end else if (!top && !d_way_hit[a] && !mshr_hit[a]) begin
-            // Held by the eviction walk
-            pend_write = 1'b1;
-            pend_write_go = progress;
-          end else if (!walk_free || !mshr_pick_valid[a-1] ||
-                       (mshr_hit[a] && !d_way_hit[a] && mshr_deps[mshr_hit_idx[a]] == '1)) begin
+            pend_write_idx = sme_mshr_idx_t'(wb_hit_idx);
+          end else if (!walk_free || !chain_room) begin
             pend_write = 1'b1;
             pend_write_go = progress;
           end else begin
-            // Walk granted: MSHRs for levels 0 to a-1
+            // First miss: the counter line's fetch starts now and its ancestors are
+            // looked up in the passes that follow
             alloc = 1'b1;
+            first_miss = 1'b1;
             pend_write = 1'b1;
             pend_write_kind = SME_WAIT_MSHR;
-            pend_write_idx = mshr_pick[0];
-            d_out.op = OP_START;
-            d_out.walk_slot = walk_new;
-            d_out.levels = a;
-            d_out.mshr = mshr_pick;
-            if (top) begin
-              d_out.anchor = SME_ANCHOR_TOP;
-            end else if (d_way_hit[a]) begin
-              d_out.anchor = SME_ANCHOR_WAY;
-              d_out.set = set_of(d_chain[a]);
-              d_out.way = d_way[a];
-              d_out.slot = sme_child_slot(d_page, int'(a) - 1);
-              rd_en = 1'b1;
-              rd_addr = addr_of(set_of(d_chain[a]), d_way[a]);
-            end else begin
-              d_out.anchor = SME_ANCHOR_MSHR;
-              d_out.anchor_mshr = mshr_hit_idx[a];
-              dep = 1'b1;
-              dep_idx = mshr_hit_idx[a];
-            end
+            pend_write_idx = mshr_pick;
           end
+        end
+
+        IN_SEARCH: begin
+          if (d_stale) begin
+            ws_retry = 1'b1;
+          end else if (d_way_hit) begin
+            ws_start = 1'b1;
+            d_out.op = OP_START;
+            d_out.anchor = SME_ANCHOR_WAY;
+            d_out.slot = bump_slot;
+            rd_en = 1'b1;
+          end else if (mshr_hit) begin
+            if (mshr_state[mshr_hit_idx] == SME_MSHR_FAILED || mshr_deps[mshr_hit_idx] == '1) begin
+              ws_wait = 1'b1;
+            end else begin
+              ws_start = 1'b1;
+              d_out.op = OP_START;
+              d_out.anchor = SME_ANCHOR_MSHR;
+              d_out.anchor_mshr = mshr_hit_idx;
+              dep = 1'b1;
+              dep_idx = mshr_hit_idx;
+            end
+          end else if (wb_hit || evb_hit) begin
+            // Held by a write-back or the eviction walk
+            ws_wait = 1'b1;
+          end else if (!mshr_pick_valid || !mshr_pick_fresh) begin
+            ws_retry = 1'b1;
+          end else if (d_level == geom.levels) begin
+            alloc = 1'b1;
+            ws_start = 1'b1;
+            d_out.op = OP_START;
+            d_out.anchor = SME_ANCHOR_TOP;
+          end else begin
+            alloc   = 1'b1;
+            ws_next = 1'b1;
+          end
+          d_out.walk_slot = d_walk;
+          d_out.levels = (d_out.anchor == SME_ANCHOR_TOP) ? d_level + 1'b1 : d_level;
+          d_out.mshr = d_chain_mshr;
+          if (ws_start && !alloc) release_count = chain_lines - d_level;
         end
 
         IN_INSTALL: begin
           if (mshr_state[d_mshr] == SME_MSHR_VERIFIED && mshr_deps[d_mshr] == '0 && ins_found &&
               (!ins_dirty || wb_room)) begin
             ack = 1'b1;
-            install = 1'b1;
+            ins_we = 1'b1;
             wb_alloc = ins_dirty;
             d_out.op = OP_INSTALL;
-            d_out.set = ins_set;
             d_out.way = ins_way;
             d_out.victim = ins_dirty;
             d_out.wb = wb_new;
             rd_en = 1'b1;
-            rd_addr = addr_of(ins_set, ins_way);
+            rd_addr = addr_of(d_set, ins_way);
           end else begin
             nack = 1'b1;
           end
@@ -593,51 +794,49 @@ module sme_mcache_bankc
 
         IN_BUMP: begin
           d_out.op = OP_BUMPRSP;
-          d_out.levels = a;
-          bump_slot = sme_child_slot(d_page, int'(a) - 1);
+          d_out.levels = d_level;
           d_out.slot = bump_slot;
-          if (d_stale) begin
-            d_out.bump = SME_BUMP_WAIT;
-          end else if (top) begin
+          if (above) begin
+            bs_done = 1'b1;
             d_out.bump = SME_BUMP_TOP;
-            for (int unsigned j = 1; j < SME_CHAIN; j++) begin
-              evb_alloc[j] = sme_level_t'(j) > d_level && sme_level_t'(j) < a;
-            end
-          end else if (d_way_hit[a]) begin
+          end else if (d_stale) begin
+            bs_done = 1'b1;
+            evb_drop = bs_claim;
+            d_out.bump = SME_BUMP_WAIT;
+          end else if (d_way_hit) begin
+            bs_done = 1'b1;
             d_out.op = OP_BUMP;
             d_out.bump = SME_BUMP_OK;
-            d_out.set = set_of(d_chain[a]);
-            d_out.way = d_way[a];
             rd_en = 1'b1;
-            rd_addr = addr_of(set_of(d_chain[a]), d_way[a]);
             set_dirty = 1'b1;
-            dirty_set = set_of(d_chain[a]);
-            dirty_way = d_way[a];
-            for (int unsigned j = 1; j < SME_CHAIN; j++) begin
-              evb_alloc[j] = sme_level_t'(j) > d_level && sme_level_t'(j) < a;
-            end
-          end else if (mshr_hit[a] && mshr_state[mshr_hit_idx[a]] == SME_MSHR_VERIFIED) begin
+          end else if (mshr_hit && mshr_state[mshr_hit_idx] == SME_MSHR_VERIFIED) begin
+            bs_done = 1'b1;
             d_out.bump = SME_BUMP_OK;
             d_out.src = SRC_MSHR;
-            d_out.anchor_mshr = mshr_hit_idx[a];
+            d_out.anchor_mshr = mshr_hit_idx;
             mshr_bump = 1'b1;
-            mshr_bump_idx = mshr_hit_idx[a];
-            for (int unsigned j = 1; j < SME_CHAIN; j++) begin
-              evb_alloc[j] = sme_level_t'(j) > d_level && sme_level_t'(j) < a;
-            end
-          end else if (wb_hit[a] && wb_state[wb_hit_idx[a]] == SME_WB_NEEDWALK &&
-                       wb_ok[wb_hit_idx[a]]) begin
+            mshr_bump_idx = mshr_hit_idx;
+          end else if (wb_hit && wb_state[wb_hit_idx] == SME_WB_NEEDWALK && wb_ok[wb_hit_idx]) begin
+            bs_done = 1'b1;
             d_out.bump = SME_BUMP_OK;
             d_out.src = SRC_WB;
-            d_out.wb = wb_hit_idx[a];
+            d_out.wb = wb_hit_idx;
             wb_bump = 1'b1;
-            wb_bump_idx = wb_hit_idx[a];
-            for (int unsigned j = 1; j < SME_CHAIN; j++) begin
-              evb_alloc[j] = sme_level_t'(j) > d_level && sme_level_t'(j) < a;
-            end
-          end else begin
+            wb_bump_idx = wb_hit_idx;
+          end else if (mshr_hit || wb_hit || evb_hit) begin
+            bs_done = 1'b1;
+            evb_drop = bs_claim;
             d_out.bump = SME_BUMP_WAIT;
+          end else begin
+            // Off chip: claim it and look one level higher
+            d_out.op = OP_NONE;
+            bs_next = 1'b1;
+            evb_alloc[d_level] = 1'b1;
           end
+        end
+
+        IN_UNPIN: begin
+          unpin_we = d_way_hit;
         end
 
         default: ;
@@ -648,45 +847,95 @@ module sme_mcache_bankc
   assign install_ack = ack;
   assign install_nack = nack;
   assign install_idx = d_mshr;
+  assign install = ins_we;
   assign pend_write_req = REQ_W'(d_req);
   assign pend_free_slot = d_pend_idx;
   assign pend_own = d_pend;
-  assign decide_chain = d_chain;
+  assign alloc_line = d_line;
+  assign alloc_level = d_level;
+  assign evb_line = d_line;
 
-  always_comb begin
-    for (int unsigned j = 0; j < SME_CHAIN; j++) begin
-      alloc_level[j] = alloc && sme_level_t'(j) < anchor;
-    end
-  end
-
-  assign wb_alloc_line  = vic_line;
+  assign wb_alloc_line = vic_line;
   assign wb_alloc_level = vic_level;
-  assign wb_alloc_page  = SME_PAGE_W'(vic_index << (3 * vic_level));
+  assign wb_alloc_page = SME_PAGE_W'(vic_index << (3 * vic_level));
 
   // Moved lines for the next decision
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      moved_valid  <= '0;
-      moved_victim <= '0;
+      moved_valid  <= 1'b0;
+      moved_victim <= 1'b0;
     end else begin
-      moved_valid  <= '0;
-      moved_victim <= '0;
-      for (int unsigned j = 0; j < SME_CHAIN; j++) begin
-        if (alloc_level[j] || evb_alloc[j]) moved_valid[j] <= 1'b1;
-      end
-      if (install) begin
-        moved_valid[mshr_level[d_mshr]] <= 1'b1;
-        moved_victim[vic_level] <= tag_valid[ins_set][ins_way];
-      end
+      moved_valid  <= alloc || (evb_alloc != '0) || ins_we;
+      moved_victim <= ins_we && d_ways.valid[ins_way];
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned j = 0; j < SME_CHAIN; j++) begin
-      moved_line[j]  <= d_chain[j];
-      victim_line[j] <= vic_line;
+    moved_line  <= d_line;
+    victim_line <= vic_line;
+  end
+
+  // Search table, reservations and the bump in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int unsigned w = 0; w < SME_WALKS; w++) begin
+        ws_state[w] <= WS_IDLE;
+      end
+      walk_busy <= '0;
+      reserved  <= '0;
+      bs_probe  <= 1'b0;
+      bs_busy   <= 1'b0;
+      bs_claim  <= '0;
+      up_valid  <= 1'b0;
+    end else begin
+      for (int unsigned w = 0; w < SME_WALKS; w++) begin
+        if (ws_state[w] == WS_WAIT && progress) ws_state[w] <= WS_PROBE;
+        if (walk_done[w]) walk_busy[w] <= 1'b0;
+      end
+      if (sel_search) ws_state[search_pick] <= WS_FLIGHT;
+      if (first_miss) begin
+        walk_busy[walk_new] <= 1'b1;
+        ws_state[walk_new]  <= WS_PROBE;
+      end
+      if (ws_next || ws_retry) ws_state[d_walk] <= WS_PROBE;
+      if (ws_wait) ws_state[d_walk] <= WS_WAIT;
+      if (ws_start) ws_state[d_walk] <= WS_IDLE;
+
+      reserved <= reserved + (first_miss ? CNT_W'(geom.levels) : '0) -
+          ((alloc && !first_miss) ? CNT_W'(1) : '0) - CNT_W'(release_count);
+
+      if (sel_bump) begin
+        bs_busy  <= 1'b1;
+        bs_claim <= '0;
+      end
+      if (sel_bs) bs_probe <= 1'b0;
+      if (bs_next) begin
+        bs_probe <= 1'b1;
+        bs_claim[d_level] <= 1'b1;
+      end
+      if (bs_done) bs_busy <= 1'b0;
+
+      if (unpin_valid) up_valid <= 1'b1;
+      else if (sel_unpin) up_valid <= 1'b0;
     end
-    if (install) moved_line[mshr_level[d_mshr]] <= d_ins_line;
+  end
+
+  always_ff @(posedge clk) begin
+    if (first_miss) begin
+      ws_page[walk_new] <= d_page;
+      ws_level[walk_new] <= sme_level_t'(1);
+      ws_mshr[walk_new][0] <= mshr_pick;
+    end
+    if (ws_next) begin
+      ws_level[d_walk] <= d_level + 1'b1;
+      ws_mshr[d_walk][d_level] <= mshr_pick;
+    end
+    if (sel_bump) begin
+      bs_page  <= bump_page;
+      bs_level <= bump_level + 1'b1;
+    end
+    if (bs_next) bs_level <= d_level + 1'b1;
+    if (unpin_valid) up_line <= unpin_line;
   end
 
   // ---------------------------------------------------------------------------------
@@ -713,10 +962,6 @@ module sme_mcache_bankc
   sme_data_t m_new;
 
   stage_t    r_stage;
-  // The version source is spent in R
-  /* verilator lint_off UNUSEDSIGNAL */
-  stage_t    m_stage;
-  /* verilator lint_on UNUSEDSIGNAL */
   sme_data_t r_install;
   sme_data_t m_install;
   sme_data_t m_ram;
@@ -833,7 +1078,6 @@ module sme_mcache_bankc
 
   // An overflow changes nothing, so it takes back the dirty bit that its lookup set,
   // unless the line was dirty before or a younger write or install in R has set it again
-  logic undirty;
   always_comb begin
     undirty = m_stage.op == OP_RSP && m_overflow && !m_stage.was_dirty;
     if (r_stage.set == m_stage.set && r_stage.way == m_stage.way &&
@@ -875,10 +1119,14 @@ module sme_mcache_bankc
   assign wb_fill_idx = m_stage.wb;
   assign wb_fill_data = m_line;
 
-  assign busy = l_valid || d_valid || (r_stage.op != OP_NONE) || (m_stage.op != OP_NONE) || w_valid;
+
+  assign pin_we = pin_enable && m_stage.op == OP_RSP && m_overflow;
+
+  assign busy = t_valid || c_valid || d_valid || (r_stage.op != OP_NONE) ||
+      (m_stage.op != OP_NONE) || w_valid || up_valid || bs_busy || (walk_busy != '0);
 
   // ---------------------------------------------------------------------------------
-  // Tags and walk slots
+  // Tag array writes
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -888,34 +1136,24 @@ module sme_mcache_bankc
         pin[s] <= '0;
         rr[s] <= '0;
       end
-      walk_busy <= '0;
     end else begin
       if (undirty) dirty[m_stage.set][m_stage.way] <= 1'b0;
       if (set_dirty) dirty[dirty_set][dirty_way] <= 1'b1;
-      if (install) begin
+      if (ins_we) begin
         tag_valid[ins_set][ins_way] <= 1'b1;
-        dirty[ins_set][ins_way] <= mshr_dirty[d_mshr];
+        dirty[ins_set][ins_way] <= ins_dirty_new;
         pin[ins_set][ins_way] <= 1'b0;
         rr[ins_set] <= ins_way + 1'b1;
       end
-      if (pin_enable && m_stage.op == OP_RSP && m_overflow) pin[m_stage.set][m_stage.way] <= 1'b1;
-      if (unpin_valid) begin
-        for (int unsigned w = 0; w < WAYS; w++) begin
-          if (tag[set_of(unpin_line)][w] == tag_of(unpin_line)) pin[set_of(unpin_line)][w] <= 1'b0;
-        end
-      end
-
-      if (alloc) walk_busy[walk_new] <= 1'b1;
-      for (int unsigned w = 0; w < SME_WALKS; w++) begin
-        if (walk_done[w]) walk_busy[w] <= 1'b0;
-      end
+      if (pin_we) pin[m_stage.set][m_stage.way] <= 1'b1;
+      if (unpin_we) pin[unpin_set][unpin_way] <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (install) begin
-      tag[ins_set][ins_way]   <= tag_of(d_ins_line);
-      level[ins_set][ins_way] <= mshr_level[d_mshr];
+    if (ins_we) begin
+      tag[ins_set][ins_way]   <= ins_tag;
+      level[ins_set][ins_way] <= ins_level;
     end
   end
 

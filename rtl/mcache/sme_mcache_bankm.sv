@@ -1,7 +1,8 @@
 // Bank M of the metadata cache: MAC lines, write-validate with a valid mask per slot.
-// An operation is picked in P, compares in L, and decides and reaches the data array
-// in D, so no forwarding is needed. D retries an operation whose line the previous
-// decision moved, because its hits are one clock old.
+// An operation is picked in P, reads its set in T, compares in L, and decides and
+// reaches the data array in D. The set read in T takes the writes of later decisions on
+// its way to D, and D retries an operation whose line the previous decision moved,
+// because its hits are one clock old.
 module sme_mcache_bankm
   import sme_pkg::*;
   import sme_meta_pkg::*;
@@ -101,9 +102,7 @@ module sme_mcache_bankm
     output sme_wb_idx_t                        wb_fill_idx,
     output sme_data_t                          wb_fill_data,
 
-    output logic              busy,
-    output logic [       7:0] tag_mask[SETS][WAYS],
-    output logic [TAGF_W-1:0] tag     [SETS][WAYS]
+    output logic busy
 );
 
   localparam int unsigned DEPTH = SETS * WAYS;
@@ -151,14 +150,48 @@ module sme_mcache_bankm
     return {way, set};
   endfunction
 
-  logic          [WAYS-1:0] dirty      [SETS];
-  way_t                     rr         [SETS];
+  // Tag arrays
+  logic  [     7:0] tag_mask[SETS] [WAYS];
+  tagf_t            tag     [SETS] [WAYS];
+  logic  [WAYS-1:0] dirty   [SETS];
+  way_t             rr      [SETS];
+
+  // One set as read in T and carried to D
+  typedef struct packed {
+    logic [WAYS-1:0][7:0]        mask;
+    logic [WAYS-1:0]             dirty;
+    logic [WAYS-1:0][TAGF_W-1:0] tag;
+    way_t                        rr;
+  } ways_t;
+
+  // Tag write of this clock's decision
+  logic            way_write;
+  logic            way_new;
+  logic      [7:0] way_mask;
+  logic            way_dirty;
+  set_t            set;
+  way_t            way;
+  sme_line_t       d_line;
+
+  function automatic ways_t forward(ways_t ways, set_t at);
+    ways_t next;
+    next = ways;
+    if (way_write && set == at) begin
+      next.mask[way]  = way_mask;
+      next.dirty[way] = way_dirty;
+      if (way_new) begin
+        next.tag[way] = tag_of(d_line);
+        next.rr       = way + 1'b1;
+      end
+    end
+    return next;
+  endfunction
 
   // ---------------------------------------------------------------------------------
   // P: MSHR installs first, then waiting requests, then the tracker
 
-  logic                     inst_valid;
-  sme_mshr_idx_t            inst_pick;
+  logic          inst_valid;
+  sme_mshr_idx_t inst_pick;
   always_comb begin
     inst_valid = 1'b0;
     inst_pick  = '0;
@@ -171,6 +204,9 @@ module sme_mcache_bankm
     end
   end
 
+  logic          t_valid;
+  in_e           t_in;
+  sme_mshr_idx_t t_mshr;
   logic          l_valid;
   in_e           l_in;
   sme_mshr_idx_t l_mshr;
@@ -178,16 +214,17 @@ module sme_mcache_bankm
   in_e           d_in;
   sme_mshr_idx_t d_mshr;
 
-  // An install in L or D cannot be picked again before its MSHR is free
+  // An install in T, L or D cannot be picked again before its MSHR is free
   logic          inst_busy;
-  assign inst_busy = (l_valid && l_in == IN_INSTALL && l_mshr == inst_pick) ||
+  assign inst_busy = (t_valid && t_in == IN_INSTALL && t_mshr == inst_pick) ||
+      (l_valid && l_in == IN_INSTALL && l_mshr == inst_pick) ||
       (d_valid && d_in == IN_INSTALL && d_mshr == inst_pick);
 
   logic sel_install;
   logic sel_pend;
   logic sel_trk;
   logic pend_room;
-  assign pend_room = pend_free_count >= (SME_PEND_W + 1)'(3);
+  assign pend_room = pend_free_count >= (SME_PEND_W + 1)'(4);
   always_comb begin
     sel_install = enable && inst_valid && !inst_busy;
     sel_pend = enable && !sel_install && pend_pick_valid;
@@ -210,39 +247,78 @@ module sme_mcache_bankm
   end
 
   // ---------------------------------------------------------------------------------
+  // T: read the set
+
+  req_t                       t_req;
+  logic                       t_pend;
+  logic      [SME_PEND_W-1:0] t_pend_idx;
+  sme_line_t                  t_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      t_valid <= 1'b0;
+    end else begin
+      t_valid <= sel_install || sel_pend || sel_trk;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    t_in <= sel_install ? IN_INSTALL : (sel_pend && pend_pick_fail) ? IN_FAIL : IN_REQ;
+    t_req <= p_req;
+    t_pend <= sel_pend;
+    t_pend_idx <= pend_pick;
+    t_mshr <= inst_pick;
+    t_line <= sel_install ? mshr_line[inst_pick] :
+        geom.mac_base + ((p_req.line & geom.index_mask) >> 3);
+  end
+
+  ways_t t_ways;
+  always_comb begin
+    set_t s;
+    s = set_of(t_line);
+    t_ways.dirty = dirty[s];
+    t_ways.rr = rr[s];
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      t_ways.mask[w] = tag_mask[s][w];
+      t_ways.tag[w]  = tag[s][w];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------
   // L: compares
 
   req_t                       l_req;
   logic                       l_pend;
   logic      [SME_PEND_W-1:0] l_pend_idx;
   sme_line_t                  l_line;
+  ways_t                      l_ways;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       l_valid <= 1'b0;
     end else begin
-      l_valid <= sel_install || sel_pend || sel_trk;
+      l_valid <= t_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    l_in <= sel_install ? IN_INSTALL : (sel_pend && pend_pick_fail) ? IN_FAIL : IN_REQ;
-    l_req <= p_req;
-    l_pend <= sel_pend;
-    l_pend_idx <= pend_pick;
-    l_mshr <= inst_pick;
-    l_line <= sel_install ? mshr_line[inst_pick] :
-        geom.mac_base + ((p_req.line & geom.index_mask) >> 3);
+    l_in <= t_in;
+    l_req <= t_req;
+    l_pend <= t_pend;
+    l_pend_idx <= t_pend_idx;
+    l_mshr <= t_mshr;
+    l_line <= t_line;
+    l_ways <= forward(t_ways, set_of(t_line));
   end
 
   assign look_line = l_line;
 
-  req_t                       d_req;
-  logic                       d_pend;
-  logic      [SME_PEND_W-1:0] d_pend_idx;
-  sme_line_t                  d_line;
-  logic                       d_way_hit;
-  way_t                       d_way;
+  req_t                   d_req;
+  logic                   d_pend;
+  logic  [SME_PEND_W-1:0] d_pend_idx;
+  ways_t                  d_ways;
+  logic                   d_way_hit;
+  way_t                   d_way;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -284,10 +360,11 @@ module sme_mcache_bankm
     d_pend_idx <= l_pend_idx;
     d_mshr <= l_mshr;
     d_line <= l_line;
+    d_ways <= forward(l_ways, set_of(l_line));
     d_way_hit <= 1'b0;
     d_way <= '0;
     for (int unsigned w = 0; w < WAYS; w++) begin
-      if (tag_mask[set_of(l_line)][w] != '0 && tag[set_of(l_line)][w] == tag_of(l_line)) begin
+      if (l_ways.mask[w] != '0 && l_ways.tag[w] == tag_of(l_line)) begin
         d_way_hit <= 1'b1;
         d_way <= way_t'(w);
       end
@@ -297,7 +374,6 @@ module sme_mcache_bankm
   // ---------------------------------------------------------------------------------
   // D: decide and access the data array
 
-  set_t            set;
   logic      [2:0] slot;
   way_t            vic;
   logic            vic_dirty;
@@ -307,13 +383,13 @@ module sme_mcache_bankm
 
   // Victim: a free way first, then round robin
   always_comb begin
-    vic = rr[set];
+    vic = d_ways.rr;
     for (int w = WAYS - 1; w >= 0; w--) begin
-      if (tag_mask[set][w] == '0) vic = way_t'(w);
+      if (d_ways.mask[w] == '0) vic = way_t'(w);
     end
-    vic_dirty = (tag_mask[set][vic] != '0) && dirty[set][vic];
+    vic_dirty = (d_ways.mask[vic] != '0) && d_ways.dirty[vic];
   end
-  assign vic_line = {tag[set][vic], set};
+  assign vic_line = {d_ways.tag[vic], set};
 
   // Lines that the previous decision moved
   logic      moved_valid;
@@ -349,11 +425,6 @@ module sme_mcache_bankm
   logic                           rd;
   logic      [      SME_COLS-1:0] wr;
   sme_data_t                      wr_data;
-  way_t                           way;
-  logic                           way_write;
-  logic                           way_new;
-  logic      [               7:0] way_mask;
-  logic                           way_dirty;
 
   assign value = {1'b0, d_req.keyid, d_req.tag};
 
@@ -399,7 +470,7 @@ module sme_mcache_bankm
               pend_write = 1'b1;
               pend_write_kind = SME_WAIT_PEND;
               pend_write_idx = sme_mshr_idx_t'(held_slot);
-            end else if (d_way_hit && tag_mask[set][d_way][slot]) begin
+            end else if (d_way_hit && d_ways.mask[d_way][slot]) begin
               op = OP_RSP;
               rd = 1'b1;
               pend_free = d_pend;
@@ -448,7 +519,7 @@ module sme_mcache_bankm
             end else if (d_way_hit) begin
               wr[slot]  = 1'b1;
               way_write = 1'b1;
-              way_mask  = tag_mask[set][d_way] | (8'd1 << slot);
+              way_mask  = d_ways.mask[d_way] | (8'd1 << slot);
               way_dirty = 1'b1;
               pend_free = d_pend;
             end else if (mshr_hit) begin
@@ -505,14 +576,14 @@ module sme_mcache_bankm
   assign pend_own = d_pend;
   assign alloc_idx = mshr_pick;
   assign alloc_line = d_line;
-  assign alloc_mask = alloc_move ? tag_mask[set][d_way] : '0;
-  assign alloc_dirty = alloc_move && dirty[set][d_way];
+  assign alloc_mask = alloc_move ? d_ways.mask[d_way] : '0;
+  assign alloc_dirty = alloc_move && d_ways.dirty[d_way];
   assign mshr_write_idx = mshr_hit_idx;
   assign mshr_write_slot = slot;
   assign mshr_write_value = value;
   assign release_idx = d_mshr;
   assign wb_alloc_line = vic_line;
-  assign wb_alloc_mask = tag_mask[set][vic];
+  assign wb_alloc_mask = d_ways.mask[vic];
 
   // Moved lines and parked writes for the next decision
   always_ff @(posedge clk) begin
@@ -522,7 +593,7 @@ module sme_mcache_bankm
       parked_valid <= 1'b0;
     end else begin
       moved_valid  <= alloc || way_new || release_mshr;
-      moved_victim <= way_new && tag_mask[set][vic] != '0;
+      moved_victim <= way_new && d_ways.mask[vic] != '0;
       parked_valid <= pend_write && d_in == IN_REQ && d_req.write;
     end
   end
@@ -597,7 +668,7 @@ module sme_mcache_bankm
   assign wb_fill_idx = s_wb;
   assign wb_fill_data = rd_data;
 
-  assign busy = l_valid || d_valid || (s_op != OP_NONE);
+  assign busy = t_valid || l_valid || d_valid || (s_op != OP_NONE);
 
   // ---------------------------------------------------------------------------------
   // Tags

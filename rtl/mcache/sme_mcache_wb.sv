@@ -9,13 +9,13 @@ module sme_mcache_wb
     input logic clear,
 
     // Lookups
-    input  sme_line_t                   c_look_chain[SME_CHAIN],
-    output logic        [SME_CHAIN-1:0] c_look_hit,
-    output sme_wb_idx_t                 c_look_idx  [SME_CHAIN],
-    output logic        [SME_CHAIN-1:0] c_look_evb,
-    input  sme_line_t                   m_look_line,
-    output logic                        m_look_hit,
-    output sme_wb_idx_t                 m_look_idx,
+    input  sme_line_t   c_look_line,
+    output logic        c_look_hit,
+    output sme_wb_idx_t c_look_idx,
+    output logic        c_look_evb,
+    input  sme_line_t   m_look_line,
+    output logic        m_look_hit,
+    output sme_wb_idx_t m_look_idx,
 
     // Free entries of each bank, lowest first
     output logic        c_room,
@@ -40,12 +40,14 @@ module sme_mcache_wb
     input sme_wb_idx_t       m_fill_idx,
     input sme_data_t         m_fill_data,
 
-    // Parent bump in an unsent entry, and the eviction buffers of a bump
+    // Parent bump in an unsent entry, and the eviction buffers that a bump claims one
+    // level at a time and drops again if it has to wait
     input logic                        c_bump,
     input sme_wb_idx_t                 c_bump_idx,
     input logic        [          2:0] c_bump_slot,
     input logic        [SME_CHAIN-1:0] evb_alloc,
-    input sme_line_t                   evb_chain  [SME_CHAIN],
+    input sme_line_t                   evb_line,
+    input logic        [SME_CHAIN-1:0] evb_drop,
     input logic                        evb_release,
 
     // Eviction walk
@@ -128,16 +130,17 @@ module sme_mcache_wb
 
   // Lookups
   always_ff @(posedge clk) begin
-    for (int unsigned j = 0; j < SME_CHAIN; j++) begin
-      c_look_hit[j] <= 1'b0;
-      c_look_idx[j] <= '0;
-      for (int unsigned e = 0; e < SME_WB_BANK; e++) begin
-        if (!free[e] && line[e] == c_look_chain[j]) begin
-          c_look_hit[j] <= 1'b1;
-          c_look_idx[j] <= sme_wb_idx_t'(e);
-        end
+    c_look_hit <= 1'b0;
+    c_look_idx <= '0;
+    for (int unsigned e = 0; e < SME_WB_BANK; e++) begin
+      if (!free[e] && line[e] == c_look_line) begin
+        c_look_hit <= 1'b1;
+        c_look_idx <= sme_wb_idx_t'(e);
       end
-      c_look_evb[j] <= e_valid[j] && e_line[j] == c_look_chain[j];
+    end
+    c_look_evb <= 1'b0;
+    for (int unsigned j = 1; j < SME_CHAIN; j++) begin
+      if (e_valid[j] && e_line[j] == c_look_line) c_look_evb <= 1'b1;
     end
     m_look_hit <= 1'b0;
     m_look_idx <= '0;
@@ -181,6 +184,7 @@ module sme_mcache_wb
       if (b_valid) state[b_idx] <= SME_WB_FREE;
 
       if (evb_release) e_valid <= '0;
+      else e_valid <= e_valid & ~evb_drop;
       for (int unsigned j = 1; j < SME_CHAIN; j++) begin
         if (evb_alloc[j]) e_valid[j] <= 1'b1;
       end
@@ -218,7 +222,7 @@ module sme_mcache_wb
     if (c_bump) data[c_bump_idx] <= sme_node_bump(data[c_bump_idx], c_bump_slot);
     if (tag_valid) data[tag_idx][SME_META_TAG_LSB+:SME_TAG_W] <= tag;
     for (int unsigned j = 1; j < SME_CHAIN; j++) begin
-      if (evb_alloc[j]) e_line[j] <= evb_chain[j];
+      if (evb_alloc[j]) e_line[j] <= evb_line;
     end
   end
 
