@@ -358,9 +358,10 @@ pages pushes older counter lines out of bank C but leaves the MAC line of
 lines 8 to 15 of an older page dirty in its way. A test that wants a page's
 MAC lines back in DRAM has to spread its writes over the line offsets as well.
 
-A bank C operation is a tracker request, a waiting request, an install from
-the walker or an eviction walk's parent bump. It takes one pass through six
-stages:
+A bank C pass looks up exactly one line. It is a tracker request or a waiting
+request (its counter line), one level of an ancestor search, an install from
+the walker, one level of an eviction walk's parent bump, or the clearing of a
+pin. Every pass goes through seven stages:
 
 .. list-table::
    :header-rows: 1
@@ -369,15 +370,21 @@ stages:
    * - Stage
      - Work
    * - P
-     - Pick one operation and compute the addresses of its chain (the counter
-       line and every node above it).
-   * - L
-     - Compare the chain in flops against the ways, the MSHRs, the write-back
-       entries and the eviction buffers. The hits are registered.
+     - Pick one pass and compute its line (the counter line of a request, the
+       chain line at the search or bump level, or the line of the MSHR to
+       install).
+   * - T
+     - Read the line's set from the tag arrays (valid, tag, level, dirty and
+       pin of eight ways, and the round-robin pointer) into registers.
+   * - C
+     - Compare the tag against the eight ways and register the hit. The line
+       also goes to the MSHR file and the write-back buffer, which compare it
+       in flops and answer at D.
    * - D
-     - Decide from the registered hits: respond, wait, fail, grant a walk
-       with its MSHRs, install, or bump. The dirty bit is set here and the
-       column read is issued.
+     - Decide: respond, wait, fail, take the first MSHR of a miss, take the
+       next level of a search, start a walk, install, bump or claim an
+       eviction buffer. The dirty bit is set here and the column read is
+       issued.
    * - R
      - RAM read. A bump in an MSHR or write-back copy reads its new version.
    * - M
@@ -386,18 +393,73 @@ stages:
    * - W
      - Write the column (or the whole line of an install).
 
-The hits at D are one clock old, so D keeps the lines whose place its own
-previous decision changed (MSHRs it allocated, a line it installed and that
-install's victim, eviction buffers it took). An operation that meets one of
+The tag arrays are flops with one set read per clock, and no array leaves the
+bank. The set read in T takes every tag write made while the pass travels to
+D (installs and dirty bits at D, clean-again overflows and pins at M, unpins),
+so D chooses an install's victim from current state. The hits, on the other
+hand, are one clock old at D. D therefore keeps the lines whose place its own
+previous decision changed (the MSHR it allocated, a line it installed and that
+install's victim, the eviction buffer it claimed). A pass that meets one of
 them, or an MSHR hit that has been freed since, looks up again at once. For
-example, two cold pages under one node that arrive on consecutive clocks
-would otherwise both allocate the node: the second one sees the first's
-allocation at D and goes round again, and then anchors its walk on the first
-one's node MSHR. The free MSHRs for a chain are picked one clock ahead from
-the registered free vector, and D takes them only if they are all still
-free. Bank M picks the highest free MSHR outside that set, so the two banks
-never take the same one. Bank M runs P, L and D the same way and touches its
-data array only in D, so it needs no forwarding.
+example, two cold pages under one node whose searches reach the node on
+consecutive clocks would otherwise both allocate it. The second one sees the
+first's allocation at D and goes round again, and then anchors its walk on the
+first one's node MSHR.
+
+Bank C's free MSHR is picked one clock ahead from the registered free vector,
+and D takes it only if it is still free. Bank M picks the highest free MSHR
+other than that one, so the two banks never take the same one.
+
+Misses and ancestor searches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request whose counter line is in no way, MSHR or write-back entry misses. At
+that first miss D takes an MSHR for the counter line, so its DRAM fetch starts
+at once, takes a walk slot, and parks the request on that MSHR as before. It
+also reserves MSHRs for every level up to the top (the region's node levels,
+so 6 more at 16 GiB), because the search does not yet know how many levels
+are missing. The walk slot's entry in the search table then holds the page,
+the next level and the MSHRs taken so far.
+
+A search pass looks up the chain line at its level. If the line is in a way or
+in an MSHR, that is the walk's anchor. D starts the walk with the MSHRs of the
+levels below and gives back the reservations it did not use. If the line is
+off chip, D takes one reserved MSHR for it (its fetch starts now) and the next
+pass looks one level higher. At the highest node level a miss anchors on the
+on-chip top. A line held by the write-back buffer or the eviction walk, a
+failed anchor MSHR and an anchor whose walk count is full all make the search
+wait for progress, and it then tries the same level again. The walker is
+unchanged. It gets a walk start with all its MSHRs and the anchor, as it
+always did.
+
+For example, a cold read at 16 GiB whose page has its level-2 node in a way
+takes the counter line's MSHR at its first miss, then one pass for level 1
+(off chip, one more MSHR) and one for level 2 (in a way), and starts a two-level
+walk anchored on that way. It gives back 5 of its 7 reserved MSHRs. A search
+pass is picked about every four clocks, so the level-1 fetch starts about four
+clocks after the counter line's fetch, well inside the 60 to 100 cycles of
+DRAM latency.
+
+Reservations keep the old grant rule in substance. MAC misses only allocate
+while more than 14 MSHRs are free and unreserved, so 7 stay for walks, and a
+first miss is granted only if enough unreserved MSHRs are free for its whole
+chain. Every level of a search therefore finds its MSHR, and a search never
+waits for an MSHR that someone else may take. The waits it does have are the
+ones a walk grant had before, on lines one level higher or more, so every chain
+of waits still climbs the tree (see ``doc/metadata_protocol.rst``).
+
+An eviction walk's parent bump climbs in the same way. Each pass looks up one
+level above the victim. An on-chip level that can take the bump (a way, a
+verified MSHR, or a write-back entry that has not started its own walk) ends
+it, a level that is on chip in any other state answers wait, and an off-chip
+level is claimed in the eviction buffers and the next level is looked up. The
+claim makes the line visible to every other lookup, so no demand search can
+bring it on chip while the bump is still climbing. A bump that has to wait
+drops its claims. Above the highest node level the bump ends at the on-chip
+top.
+
+Bank M runs P, T, L (compare) and D the same way, with one line per pass, and
+touches its data array only in D, so it needs no data forwarding.
 
 A MAC write can wait in bank M's pending table (for a write-back entry, or for
 a victim's write-back room) after the tracker has counted it as taken and sent
@@ -531,8 +593,8 @@ counters and the registered steps together, so the events of the clear's own
 clock are not counted.
 
 A tracker request counts as a metadata hit when its first lookup answers it
-with the line. Bank C answers four clocks after it takes a request and bank M
-three, so ``sme_mcache`` delays each request's entry by that much and compares
+with the line. Bank C answers five clocks after it takes a request and bank M
+four, so ``sme_mcache`` delays each request's entry by that much and compares
 it with the response of that clock. A request that waits in a pending table,
 starts a walk or fails counts as a miss. If the bank pipelines change length,
 these two delays must change with them. ``SME_STAT_EVICTIONS`` counts lines of

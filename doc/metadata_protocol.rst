@@ -25,9 +25,12 @@ Ownership and trust
    DRAM B and then misses normally. This holds for MAC write-validate too,
    which would otherwise open a second, partly valid copy.
 3. Counter lines and nodes are trusted only after a walk has checked the whole
-   chain up to a trusted ancestor. A demand walk is granted MSHRs for its whole
-   missing chain at once, and 7 of the 32 MSHRs are kept for walks, so MAC
-   misses cannot starve a walk.
+   chain up to a trusted ancestor. A counter-line miss reserves MSHRs for its
+   whole chain up to the top at once, or waits, and then takes them one level
+   at a time as its ancestor search finds each level off chip. The unused
+   reservations are given back when the search finds its anchor. 7 of the 32
+   MSHRs are kept for walks, and MAC misses never take a reserved one, so
+   they cannot starve a walk.
 4. A walk merges with a fetch of the same ancestor that another demand walk
    already owns. A node's check waits until every leaf fetch below it has
    returned, so a failing node drops its whole chain and the requests waiting on
@@ -91,6 +94,15 @@ Dirty evictions
     walk is retried once. A second failure locks integrity mode down, whatever
     the lockdown setting.
 
+Rule 3 lets a search hold MSHRs for its lower levels while it waits on a higher
+one, which a grant of the whole chain at once never did. It is safe for two
+reasons. First, a search never waits for an MSHR: the reservation made at its
+first miss covers every level it can still need, and nobody else can take a
+reserved MSHR. Second, everything a search waits for is at its current level,
+above every MSHR it holds: a write-back or eviction buffer holding that line,
+a failed MSHR of that line being freed, or a full walk count on it. None of
+these waits on the search's own MSHRs, which are below.
+
 Rule 12 waits on a demand walk, which looks like a deadlock risk, so here is why
 it is safe. The check it waits for depends only on DRAM responses, and walk
 fetches have reserved read slots. In a deeper tree a demand walk may in turn
@@ -150,9 +162,10 @@ pipeline forwards instead of stalling.
    * - Stage
      - Work
    * - Lookup
-     - Tag compare in flops against ways, MSHRs and write-back buffer. Read of
-       the column is issued. Tags, the dirty bit and a fill's victim change
-       here.
+     - Set read, tag compare and decision in three clocks, one line per pass
+       against the ways, the MSHRs and the write-back buffer. Read of the
+       column is issued. Tags, the dirty bit and a fill's victim change in the
+       decision clock.
    * - Read
      - Column data from ``sme_ram_1r1w``.
    * - Modify

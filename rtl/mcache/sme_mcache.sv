@@ -45,167 +45,168 @@ module sme_mcache
   // Signals between the parts
 
   // MSHR file
-  sme_mshr_state_e                      m_state            [SME_MSHRS];
-  sme_line_t                            m_line             [SME_MSHRS];
-  logic            [     SME_MSHRS-1:0] m_mac;
-  sme_level_t                           m_level            [SME_MSHRS];
-  sme_data_t                            m_data             [SME_MSHRS];
-  logic            [               7:0] m_mask             [SME_MSHRS];
-  logic            [     SME_MSHRS-1:0] m_dirty;
-  logic            [     SME_MSHRS-1:0] m_poison;
-  logic            [    SME_DEPS_W-1:0] m_deps             [SME_MSHRS];
-  logic            [     SME_MSHRS-1:0] m_free;
-  logic            [     SME_MSHRS-1:0] m_failed;
-  logic            [     SME_MSHRS-1:0] m_alloc_state;
-  logic                                 m_all_free;
-  logic                                 m_freed;
-  logic                                 mc_hit;
-  sme_mshr_idx_t                        mc_idx;
-  logic                                 mm_hit;
-  sme_mshr_idx_t                        mm_idx;
-  logic                                 mc_pick_valid;
-  sme_mshr_idx_t                        mc_pick;
-  logic                                 mc_pick_fresh;
-  logic            [         CNT_W-1:0] mc_avail;
-  logic                                 mm_pick_valid;
-  sme_mshr_idx_t                        mm_pick;
-  logic                                 mm_room;
+  sme_mshr_state_e                                      m_state            [SME_MSHRS];
+  sme_line_t                                            m_line             [SME_MSHRS];
+  logic            [     SME_MSHRS-1:0]                 m_mac;
+  sme_level_t                                           m_level            [SME_MSHRS];
+  sme_data_t                                            m_data             [SME_MSHRS];
+  logic            [               7:0]                 m_mask             [SME_MSHRS];
+  logic            [     SME_MSHRS-1:0]                 m_dirty;
+  logic            [     SME_MSHRS-1:0]                 m_poison;
+  logic            [    SME_DEPS_W-1:0]                 m_deps             [SME_MSHRS];
+  logic            [     SME_MSHRS-1:0]                 m_free;
+  logic            [     SME_MSHRS-1:0]                 m_failed;
+  logic            [     SME_MSHRS-1:0]                 m_alloc_state;
+  logic                                                 m_all_free;
+  logic                                                 m_freed;
+  logic                                                 mc_hit;
+  sme_mshr_idx_t                                        mc_idx;
+  logic                                                 mm_hit;
+  sme_mshr_idx_t                                        mm_idx;
+  logic            [     SME_CHAIN-1:0]                 mc_pick_valid;
+  logic            [     SME_CHAIN-1:0][SME_MSHR_W-1:0] mc_pick;
+  logic                                                 mc_pick_fresh;
+  logic            [         CNT_W-1:0]                 mc_avail;
+  logic                                                 mm_pick_valid;
+  sme_mshr_idx_t                                        mm_pick;
+  logic                                                 mm_room;
 
   // Write-back buffer
-  sme_wb_state_e                        w_state            [   SME_WB];
-  sme_line_t                            w_line             [   SME_WB];
-  sme_level_t                           w_level            [   SME_WB];
-  sme_page_t                            w_page             [   SME_WB];
-  sme_data_t                            w_data             [   SME_WB];
-  logic            [               7:0] w_mask             [   SME_WB];
-  logic            [        SME_WB-1:0] w_ok;
-  logic            [        SME_WB-1:0] w_free;
-  logic                                 wc_hit;
-  sme_wb_idx_t                          wc_idx;
-  logic                                 wc_evb;
-  logic                                 wm_hit;
-  sme_wb_idx_t                          wm_idx;
-  logic                                 wc_room;
-  sme_wb_idx_t                          wc_new;
-  logic                                 wm_room;
-  sme_wb_idx_t                          wm_new;
-  logic                                 w_evict_valid;
-  sme_wb_idx_t                          w_evict_pick;
-  logic                                 w_send_valid;
-  sme_wb_idx_t                          w_send_pick;
-  logic                                 w_any_sent;
+  sme_wb_state_e                                        w_state            [   SME_WB];
+  sme_line_t                                            w_line             [   SME_WB];
+  sme_level_t                                           w_level            [   SME_WB];
+  sme_page_t                                            w_page             [   SME_WB];
+  sme_data_t                                            w_data             [   SME_WB];
+  logic            [               7:0]                 w_mask             [   SME_WB];
+  logic            [        SME_WB-1:0]                 w_ok;
+  logic            [        SME_WB-1:0]                 w_free;
+  logic                                                 wc_hit;
+  sme_wb_idx_t                                          wc_idx;
+  logic                                                 wc_evb;
+  logic                                                 wm_hit;
+  sme_wb_idx_t                                          wm_idx;
+  logic                                                 wc_room;
+  sme_wb_idx_t                                          wc_new;
+  logic                                                 wm_room;
+  sme_wb_idx_t                                          wm_new;
+  logic                                                 w_evict_valid;
+  sme_wb_idx_t                                          w_evict_pick;
+  logic                                                 w_send_valid;
+  sme_wb_idx_t                                          w_send_pick;
+  logic                                                 w_any_sent;
 
   // Bank C
-  sme_line_t                            c_look;
-  logic                                 c_alloc;
-  sme_line_t                            c_alloc_line;
-  sme_level_t                           c_alloc_level;
-  logic            [         CNT_W-1:0] c_reserved;
-  logic                                 c_dep;
-  sme_mshr_idx_t                        c_dep_idx;
-  logic                                 c_install;
-  sme_mshr_idx_t                        c_l_mshr;
-  logic                                 c_mshr_bump;
-  sme_mshr_idx_t                        c_mshr_bump_idx;
-  logic                                 c_wb_bump;
-  sme_wb_idx_t                          c_wb_bump_idx;
-  logic            [               2:0] c_bump_slot;
-  logic            [     SME_CHAIN-1:0] c_evb_alloc;
-  sme_line_t                            c_evb_line;
-  logic            [     SME_CHAIN-1:0] c_evb_drop;
-  logic                                 c_wb_alloc;
-  sme_line_t                            c_wb_line;
-  sme_level_t                           c_wb_level;
-  sme_page_t                            c_wb_page;
-  logic                                 c_wb_fill;
-  sme_wb_idx_t                          c_wb_fill_idx;
-  sme_data_t                            c_wb_fill_data;
-  logic                                 c_busy;
-  logic            [     SME_WALKS-1:0] walk_busy;
+  sme_line_t                                            c_look;
+  logic                                                 c_alloc;
+  logic            [     SME_CHAIN-1:0]                 c_alloc_level;
+  logic            [     SME_CHAIN-1:0][SME_MSHR_W-1:0] c_alloc_idx;
+  sme_line_t                                            c_alloc_chain      [SME_CHAIN];
+  logic            [         CNT_W-1:0]                 c_reserved;
+  logic                                                 c_dep;
+  sme_mshr_idx_t                                        c_dep_idx;
+  logic                                                 c_install;
+  sme_mshr_idx_t                                        c_l_mshr;
+  logic                                                 c_mshr_bump;
+  sme_mshr_idx_t                                        c_mshr_bump_idx;
+  logic                                                 c_wb_bump;
+  sme_wb_idx_t                                          c_wb_bump_idx;
+  logic            [               2:0]                 c_bump_slot;
+  logic            [     SME_CHAIN-1:0]                 c_evb_alloc;
+  sme_line_t                                            c_evb_line;
+  logic            [     SME_CHAIN-1:0]                 c_evb_drop;
+  logic                                                 c_wb_alloc;
+  sme_line_t                                            c_wb_line;
+  sme_level_t                                           c_wb_level;
+  sme_page_t                                            c_wb_page;
+  logic                                                 c_wb_fill;
+  sme_wb_idx_t                                          c_wb_fill_idx;
+  sme_data_t                                            c_wb_fill_data;
+  logic                                                 c_busy;
+  logic            [     SME_WALKS-1:0]                 walk_busy;
 
   // Bank M
-  sme_line_t                            b_look;
-  logic                                 b_alloc;
-  sme_mshr_idx_t                        b_alloc_idx;
-  logic                                 b_alloc_move;
-  sme_line_t                            b_alloc_line;
-  logic            [               7:0] b_alloc_mask;
-  logic                                 b_alloc_dirty;
-  logic                                 b_move;
-  sme_mshr_idx_t                        b_move_idx;
-  sme_data_t                            b_move_data;
-  logic                                 b_mshr_write;
-  sme_mshr_idx_t                        b_mshr_write_idx;
-  logic            [               2:0] b_mshr_write_slot;
-  logic            [SME_MAC_SLOT_W-1:0] b_mshr_write_value;
-  logic                                 b_release;
-  sme_mshr_idx_t                        b_release_idx;
-  logic                                 b_wb_alloc;
-  sme_line_t                            b_wb_line;
-  logic            [               7:0] b_wb_mask;
-  logic                                 b_wb_fill;
-  sme_wb_idx_t                          b_wb_fill_idx;
-  sme_data_t                            b_wb_fill_data;
-  logic                                 b_busy;
+  sme_line_t                                            b_look;
+  logic                                                 b_alloc;
+  sme_mshr_idx_t                                        b_alloc_idx;
+  logic                                                 b_alloc_move;
+  sme_line_t                                            b_alloc_line;
+  logic            [               7:0]                 b_alloc_mask;
+  logic                                                 b_alloc_dirty;
+  logic                                                 b_move;
+  sme_mshr_idx_t                                        b_move_idx;
+  sme_data_t                                            b_move_data;
+  logic                                                 b_mshr_write;
+  sme_mshr_idx_t                                        b_mshr_write_idx;
+  logic            [               2:0]                 b_mshr_write_slot;
+  logic            [SME_MAC_SLOT_W-1:0]                 b_mshr_write_value;
+  logic                                                 b_release;
+  sme_mshr_idx_t                                        b_release_idx;
+  logic                                                 b_wb_alloc;
+  sme_line_t                                            b_wb_line;
+  logic            [               7:0]                 b_wb_mask;
+  logic                                                 b_wb_fill;
+  sme_wb_idx_t                                          b_wb_fill_idx;
+  sme_data_t                                            b_wb_fill_data;
+  logic                                                 b_busy;
 
   // Pending tables
-  logic                                 pc_pick_valid;
-  logic            [    SME_PEND_W-1:0] pc_pick;
-  logic            [         REQ_W-1:0] pc_pick_req;
-  logic                                 pc_pick_fail;
-  logic                                 pc_take;
-  logic            [      SME_PEND_W:0] pc_free_count;
-  logic            [    SME_PEND_W-1:0] pc_new;
-  logic                                 c_pend_write;
-  logic            [    SME_PEND_W-1:0] c_pend_slot;
-  logic            [         REQ_W-1:0] c_pend_req;
-  sme_wait_e                            c_pend_kind;
-  sme_mshr_idx_t                        c_pend_idx;
-  logic                                 c_pend_go;
-  logic                                 c_pend_free;
-  logic            [    SME_PEND_W-1:0] c_pend_free_slot;
-  logic            [      SME_PEND-1:0] pc_valid;
-  logic                                 c_l_pend;
+  logic                                                 pc_pick_valid;
+  logic            [    SME_PEND_W-1:0]                 pc_pick;
+  logic            [         REQ_W-1:0]                 pc_pick_req;
+  logic                                                 pc_pick_fail;
+  logic                                                 pc_take;
+  logic            [      SME_PEND_W:0]                 pc_free_count;
+  logic            [    SME_PEND_W-1:0]                 pc_new;
+  logic                                                 c_pend_write;
+  logic            [    SME_PEND_W-1:0]                 c_pend_slot;
+  logic            [         REQ_W-1:0]                 c_pend_req;
+  sme_wait_e                                            c_pend_kind;
+  sme_mshr_idx_t                                        c_pend_idx;
+  logic                                                 c_pend_go;
+  logic                                                 c_pend_free;
+  logic            [    SME_PEND_W-1:0]                 c_pend_free_slot;
+  logic            [      SME_PEND-1:0]                 pc_valid;
+  logic                                                 c_l_pend;
 
-  logic                                 pm_pick_valid;
-  logic            [    SME_PEND_W-1:0] pm_pick;
-  logic            [         REQ_W-1:0] pm_pick_req;
-  logic                                 pm_pick_fail;
-  logic                                 pm_take;
-  logic            [      SME_PEND_W:0] pm_free_count;
-  logic            [    SME_PEND_W-1:0] pm_new;
-  logic                                 mo_pend_write;
-  logic            [    SME_PEND_W-1:0] mo_pend_slot;
-  logic            [         REQ_W-1:0] m_pend_req;
-  sme_wait_e                            m_pend_kind;
-  sme_mshr_idx_t                        m_pend_idx;
-  logic                                 m_pend_go;
-  logic                                 m_pend_free;
-  logic            [    SME_PEND_W-1:0] m_pend_free_slot;
-  logic            [      SME_PEND-1:0] pm_valid;
-  logic            [         REQ_W-1:0] pm_held            [ SME_PEND];
-  logic                                 m_l_pend;
+  logic                                                 pm_pick_valid;
+  logic            [    SME_PEND_W-1:0]                 pm_pick;
+  logic            [         REQ_W-1:0]                 pm_pick_req;
+  logic                                                 pm_pick_fail;
+  logic                                                 pm_take;
+  logic            [      SME_PEND_W:0]                 pm_free_count;
+  logic            [    SME_PEND_W-1:0]                 pm_new;
+  logic                                                 mo_pend_write;
+  logic            [    SME_PEND_W-1:0]                 mo_pend_slot;
+  logic            [         REQ_W-1:0]                 m_pend_req;
+  sme_wait_e                                            m_pend_kind;
+  sme_mshr_idx_t                                        m_pend_idx;
+  logic                                                 m_pend_go;
+  logic                                                 m_pend_free;
+  logic            [    SME_PEND_W-1:0]                 m_pend_free_slot;
+  logic            [      SME_PEND-1:0]                 pm_valid;
+  logic            [         REQ_W-1:0]                 pm_held            [ SME_PEND];
+  logic                                                 m_l_pend;
 
   // DRAM port
-  logic                                 ar_taken;
-  sme_mshr_idx_t                        ar_idx;
-  logic                                 r_valid;
-  sme_mshr_idx_t                        r_mshr;
-  sme_data_t                            r_data;
-  logic                                 r_bad;
-  logic                                 send_take;
-  logic                                 b_valid;
-  sme_wb_idx_t                          b_wb;
-  logic                                 b_error;
-  logic                                 w_error_valid;
-  sme_wb_idx_t                          w_error_pick;
-  logic                                 dram_busy;
+  logic                                                 ar_taken;
+  sme_mshr_idx_t                                        ar_idx;
+  logic                                                 r_valid;
+  sme_mshr_idx_t                                        r_mshr;
+  sme_data_t                                            r_data;
+  logic                                                 r_bad;
+  logic                                                 send_take;
+  logic                                                 b_valid;
+  sme_wb_idx_t                                          b_wb;
+  logic                                                 b_error;
+  logic                                                 w_error_valid;
+  sme_wb_idx_t                                          w_error_pick;
+  logic                                                 dram_busy;
 
   // Something was freed in the last two clocks
-  logic                                 freed;
-  logic                                 progress;
-  logic                                 progress_last;
-  logic                                 progress_recent;
+  logic                                                 freed;
+  logic                                                 progress;
+  logic                                                 progress_last;
+  logic                                                 progress_recent;
 
   // ---------------------------------------------------------------------------------
   // Parts
@@ -296,8 +297,9 @@ module sme_mcache
       .wb_ok            (w_ok),
       .wb_data          (w_data),
       .alloc            (c_alloc),
-      .alloc_line       (c_alloc_line),
       .alloc_level      (c_alloc_level),
+      .alloc_idx        (c_alloc_idx),
+      .alloc_chain      (c_alloc_chain),
       .reserved         (c_reserved),
       .dep              (c_dep),
       .dep_idx          (c_dep_idx),
@@ -487,8 +489,9 @@ module sme_mcache
       .m_pick       (mm_pick),
       .m_room       (mm_room),
       .c_alloc      (c_alloc),
-      .c_alloc_line (c_alloc_line),
       .c_alloc_level(c_alloc_level),
+      .c_alloc_idx  (c_alloc_idx),
+      .c_alloc_chain(c_alloc_chain),
       .c_dep        (c_dep),
       .c_dep_idx    (c_dep_idx),
       .c_install    (c_install),

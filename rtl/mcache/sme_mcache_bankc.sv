@@ -85,52 +85,53 @@ module sme_mcache_bankc
     output logic          [ SME_WALKS-1:0]                 walk_busy,
 
     // Lookup of one line in the MSHR file and the write-back buffer
-    output sme_line_t                        look_line,
-    input  logic                             mshr_hit,
-    input  sme_mshr_idx_t                    mshr_hit_idx,
-    input  logic                             wb_hit,
-    input  sme_wb_idx_t                      wb_hit_idx,
-    input  logic                             evb_hit,
-    input  logic                             mshr_pick_valid,
-    input  sme_mshr_idx_t                    mshr_pick,
-    input  logic                             mshr_pick_fresh,
-    input  logic            [     CNT_W-1:0] mshr_avail,
-    input  sme_mshr_state_e                  mshr_state     [SME_MSHRS],
-    input  sme_line_t                        mshr_line      [SME_MSHRS],
-    input  sme_level_t                       mshr_level     [SME_MSHRS],
-    input  sme_data_t                        mshr_data      [SME_MSHRS],
-    input  logic            [ SME_MSHRS-1:0] mshr_dirty,
-    input  logic            [SME_DEPS_W-1:0] mshr_deps      [SME_MSHRS],
-    input  logic                             wb_room,
-    input  sme_wb_idx_t                      wb_new,
-    input  sme_wb_state_e                    wb_state       [   SME_WB],
-    input  logic            [    SME_WB-1:0] wb_ok,
-    input  sme_data_t                        wb_data        [   SME_WB],
+    output sme_line_t                                        look_line,
+    input  logic                                             mshr_hit,
+    input  sme_mshr_idx_t                                    mshr_hit_idx,
+    input  logic                                             wb_hit,
+    input  sme_wb_idx_t                                      wb_hit_idx,
+    input  logic                                             evb_hit,
+    input  logic            [ SME_CHAIN-1:0]                 mshr_pick_valid,
+    input  logic            [ SME_CHAIN-1:0][SME_MSHR_W-1:0] mshr_pick,
+    input  logic                                             mshr_pick_fresh,
+    input  logic            [     CNT_W-1:0]                 mshr_avail,
+    input  sme_mshr_state_e                                  mshr_state     [SME_MSHRS],
+    input  sme_line_t                                        mshr_line      [SME_MSHRS],
+    input  sme_level_t                                       mshr_level     [SME_MSHRS],
+    input  sme_data_t                                        mshr_data      [SME_MSHRS],
+    input  logic            [ SME_MSHRS-1:0]                 mshr_dirty,
+    input  logic            [SME_DEPS_W-1:0]                 mshr_deps      [SME_MSHRS],
+    input  logic                                             wb_room,
+    input  sme_wb_idx_t                                      wb_new,
+    input  sme_wb_state_e                                    wb_state       [   SME_WB],
+    input  logic            [    SME_WB-1:0]                 wb_ok,
+    input  sme_data_t                                        wb_data        [   SME_WB],
 
     // MSHR and write-back updates
-    output logic                          alloc,
-    output sme_line_t                     alloc_line,
-    output sme_level_t                    alloc_level,
-    output logic          [    CNT_W-1:0] reserved,
-    output logic                          dep,
-    output sme_mshr_idx_t                 dep_idx,
-    output logic                          install,
-    output sme_mshr_idx_t                 install_idx,
-    output logic                          mshr_bump,
-    output sme_mshr_idx_t                 mshr_bump_idx,
-    output logic                          wb_bump,
-    output sme_wb_idx_t                   wb_bump_idx,
-    output logic          [          2:0] bump_slot,
-    output logic          [SME_CHAIN-1:0] evb_alloc,
-    output sme_line_t                     evb_line,
-    output logic          [SME_CHAIN-1:0] evb_drop,
-    output logic                          wb_alloc,
-    output sme_line_t                     wb_alloc_line,
-    output sme_level_t                    wb_alloc_level,
-    output sme_page_t                     wb_alloc_page,
-    output logic                          wb_fill,
-    output sme_wb_idx_t                   wb_fill_idx,
-    output sme_data_t                     wb_fill_data,
+    output logic                                          alloc,
+    output logic          [SME_CHAIN-1:0]                 alloc_level,
+    output logic          [SME_CHAIN-1:0][SME_MSHR_W-1:0] alloc_idx,
+    output sme_line_t                                     alloc_chain   [SME_CHAIN],
+    output logic          [    CNT_W-1:0]                 reserved,
+    output logic                                          dep,
+    output sme_mshr_idx_t                                 dep_idx,
+    output logic                                          install,
+    output sme_mshr_idx_t                                 install_idx,
+    output logic                                          mshr_bump,
+    output sme_mshr_idx_t                                 mshr_bump_idx,
+    output logic                                          wb_bump,
+    output sme_wb_idx_t                                   wb_bump_idx,
+    output logic          [          2:0]                 bump_slot,
+    output logic          [SME_CHAIN-1:0]                 evb_alloc,
+    output sme_line_t                                     evb_line,
+    output logic          [SME_CHAIN-1:0]                 evb_drop,
+    output logic                                          wb_alloc,
+    output sme_line_t                                     wb_alloc_line,
+    output sme_level_t                                    wb_alloc_level,
+    output sme_page_t                                     wb_alloc_page,
+    output logic                                          wb_fill,
+    output sme_wb_idx_t                                   wb_fill_idx,
+    output sme_data_t                                     wb_fill_data,
 
     // Pins of counter lines waiting for re-encryption
     input logic      pin_enable,
@@ -290,18 +291,19 @@ module sme_mcache_bankc
     return next;
   endfunction
 
-  logic                         turn;
+  logic                           turn;
 
   // ---------------------------------------------------------------------------------
   // Search table and the bump in flight
 
-  search_e                      ws_state     [SME_WALKS];
-  sme_page_t                    ws_page      [SME_WALKS];
-  sme_level_t                   ws_level     [SME_WALKS];
-  chain_mshr_t                  ws_mshr      [SME_WALKS];
+  search_e                        ws_state     [SME_WALKS];
+  sme_page_t                      ws_page      [SME_WALKS];
+  sme_level_t                     ws_level     [SME_WALKS];
+  sme_mshr_idx_t                  ws_mshr      [SME_WALKS];
+  logic          [ SME_WALKS-1:0] ws_clean;
 
-  logic                         search_valid;
-  logic        [SME_WALK_W-1:0] search_pick;
+  logic                           search_valid;
+  logic          [SME_WALK_W-1:0] search_pick;
   always_comb begin
     search_valid = 1'b0;
     search_pick  = '0;
@@ -522,6 +524,7 @@ module sme_mcache_bankc
   ways_t                          d_ways;
   logic                           d_way_hit;
   way_t                           d_way;
+  sme_line_t                      d_chain    [SME_CHAIN];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -542,6 +545,9 @@ module sme_mcache_bankc
     d_walk <= c_walk;
     d_mshr <= c_mshr;
     d_ways <= forward(c_ways, set_of(c_line));
+    for (int unsigned j = 0; j < SME_CHAIN; j++) begin
+      d_chain[j] <= sme_chain_line(geom, c_page, j);
+    end
     d_way_hit <= 1'b0;
     d_way <= '0;
     for (int unsigned w = 0; w < WAYS; w++) begin
@@ -592,7 +598,28 @@ module sme_mcache_bankc
   logic       chain_room;
   sme_level_t chain_lines;
   assign chain_lines = geom.levels + 1'b1;
-  assign chain_room  = mshr_avail >= CNT_W'(chain_lines) && mshr_pick_valid && mshr_pick_fresh;
+  assign chain_room  = mshr_avail >= CNT_W'(chain_lines) && mshr_pick_valid[0] && mshr_pick_fresh;
+
+  // Node lines that the previous decision brought on chip (the levels of a walk grant or
+  // a bump's claim). A search that already passed one of them as off chip starts again.
+  logic       event_valid;
+  sme_page_t  event_page;
+  sme_level_t event_low;
+  sme_level_t event_high;
+
+  // Anchor of a search pass and the MSHRs for the levels below it, which take the
+  // bank's picks from the second level up
+  logic       search_anchor;
+  sme_level_t anchor_level;
+  logic       anchor_picks;
+  always_comb begin
+    search_anchor = d_way_hit ||
+        (mshr_hit && mshr_state[mshr_hit_idx] != SME_MSHR_FAILED && mshr_deps[mshr_hit_idx] != '1) ||
+        (!mshr_hit && !wb_hit && !evb_hit && d_level == geom.levels);
+    anchor_level = (d_way_hit || mshr_hit) ? d_level : d_level + 1'b1;
+    anchor_picks = (anchor_level <= sme_level_t'(1)) ||
+        (mshr_pick_valid[anchor_level-2'd2] && mshr_pick_fresh);
+  end
 
   // Victim way of an install, never a pinned one
   logic ins_found;
@@ -636,10 +663,11 @@ module sme_mcache_bankc
   logic        ws_next;
   logic        ws_wait;
   logic        ws_retry;
+  logic        ws_restart;
   logic        bs_next;
+  logic        bs_again;
   logic        bs_done;
   logic        first_miss;
-  sme_level_t  release_count;
   chain_mshr_t d_chain_mshr;
 
   stage_t      d_out;
@@ -649,8 +677,11 @@ module sme_mcache_bankc
   logic        nack;
 
   always_comb begin
-    d_chain_mshr = ws_mshr[d_walk];
-    d_chain_mshr[d_level] = mshr_pick;
+    d_chain_mshr = '0;
+    d_chain_mshr[0] = ws_mshr[d_walk];
+    for (int unsigned j = 1; j < SME_CHAIN; j++) begin
+      d_chain_mshr[j] = mshr_pick[j-1];
+    end
 
     d_out = '0;
     d_out.req = d_req;
@@ -672,6 +703,8 @@ module sme_mcache_bankc
     pend_write_go = 1'b0;
     pend_free = 1'b0;
     alloc = 1'b0;
+    alloc_level = '0;
+    alloc_idx = d_chain_mshr;
     dep = 1'b0;
     dep_idx = '0;
     wb_alloc = 1'b0;
@@ -688,10 +721,11 @@ module sme_mcache_bankc
     ws_next = 1'b0;
     ws_wait = 1'b0;
     ws_retry = 1'b0;
+    ws_restart = 1'b0;
     bs_next = 1'b0;
+    bs_again = 1'b0;
     bs_done = 1'b0;
     first_miss = 1'b0;
-    release_count = '0;
 
     if (d_valid) begin
       case (d_in)
@@ -728,51 +762,51 @@ module sme_mcache_bankc
             // First miss: the counter line's fetch starts now and its ancestors are
             // looked up in the passes that follow
             alloc = 1'b1;
+            alloc_level[0] = 1'b1;
+            alloc_idx[0] = mshr_pick[0];
             first_miss = 1'b1;
             pend_write = 1'b1;
             pend_write_kind = SME_WAIT_MSHR;
-            pend_write_idx = mshr_pick;
+            pend_write_idx = mshr_pick[0];
           end
         end
 
         IN_SEARCH: begin
-          if (d_stale) begin
+          d_out.walk_slot = d_walk;
+          d_out.levels = anchor_level;
+          d_out.mshr = d_chain_mshr;
+          d_out.slot = bump_slot;
+          if (d_stale || event_valid) begin
             ws_retry = 1'b1;
-          end else if (d_way_hit) begin
+          end else if (search_anchor && !ws_clean[d_walk]) begin
+            ws_restart = 1'b1;
+          end else if (search_anchor && !anchor_picks) begin
+            ws_retry = 1'b1;
+          end else if (search_anchor) begin
+            // Walk granted: MSHRs for every level between the counter line and the anchor
             ws_start = 1'b1;
             d_out.op = OP_START;
-            d_out.anchor = SME_ANCHOR_WAY;
-            d_out.slot = bump_slot;
-            rd_en = 1'b1;
-          end else if (mshr_hit) begin
-            if (mshr_state[mshr_hit_idx] == SME_MSHR_FAILED || mshr_deps[mshr_hit_idx] == '1) begin
-              ws_wait = 1'b1;
-            end else begin
-              ws_start = 1'b1;
-              d_out.op = OP_START;
+            for (int unsigned j = 1; j < SME_CHAIN; j++) begin
+              alloc_level[j] = sme_level_t'(j) < anchor_level;
+            end
+            alloc = alloc_level != '0;
+            if (d_way_hit) begin
+              d_out.anchor = SME_ANCHOR_WAY;
+              rd_en = 1'b1;
+            end else if (mshr_hit) begin
               d_out.anchor = SME_ANCHOR_MSHR;
               d_out.anchor_mshr = mshr_hit_idx;
               dep = 1'b1;
               dep_idx = mshr_hit_idx;
+            end else begin
+              d_out.anchor = SME_ANCHOR_TOP;
             end
-          end else if (wb_hit || evb_hit) begin
-            // Held by a write-back or the eviction walk
+          end else if (mshr_hit || wb_hit || evb_hit) begin
+            // Held by a write-back, the eviction walk or a failed fetch
             ws_wait = 1'b1;
-          end else if (!mshr_pick_valid || !mshr_pick_fresh) begin
-            ws_retry = 1'b1;
-          end else if (d_level == geom.levels) begin
-            alloc = 1'b1;
-            ws_start = 1'b1;
-            d_out.op = OP_START;
-            d_out.anchor = SME_ANCHOR_TOP;
           end else begin
-            alloc   = 1'b1;
             ws_next = 1'b1;
           end
-          d_out.walk_slot = d_walk;
-          d_out.levels = (d_out.anchor == SME_ANCHOR_TOP) ? d_level + 1'b1 : d_level;
-          d_out.mshr = d_chain_mshr;
-          if (ws_start && !alloc) release_count = chain_lines - d_level;
         end
 
         IN_INSTALL: begin
@@ -803,6 +837,10 @@ module sme_mcache_bankc
             bs_done = 1'b1;
             evb_drop = bs_claim;
             d_out.bump = SME_BUMP_WAIT;
+          end else if (event_valid) begin
+            // The previous decision may have brought this line on chip, look again
+            d_out.op = OP_NONE;
+            bs_again = 1'b1;
           end else if (d_way_hit) begin
             bs_done = 1'b1;
             d_out.op = OP_BUMP;
@@ -851,8 +889,7 @@ module sme_mcache_bankc
   assign pend_write_req = REQ_W'(d_req);
   assign pend_free_slot = d_pend_idx;
   assign pend_own = d_pend;
-  assign alloc_line = d_line;
-  assign alloc_level = d_level;
+  assign alloc_chain = d_chain;
   assign evb_line = d_line;
 
   assign wb_alloc_line = vic_line;
@@ -875,12 +912,45 @@ module sme_mcache_bankc
     victim_line <= vic_line;
   end
 
+  // Node events for the next clock
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      event_valid <= 1'b0;
+    end else begin
+      event_valid <= (ws_start && alloc) || (evb_alloc != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    event_page <= d_page;
+    event_low  <= ws_start ? sme_level_t'(1) : d_level;
+    event_high <= ws_start ? anchor_level - 1'b1 : d_level;
+  end
+
+  // Searches that passed an event's line as off chip. Two pages share their chain line
+  // at a level exactly when their page numbers agree above that level's bits, and
+  // sharing one level means sharing every level above it.
+  logic [SME_WALKS-1:0] passed;
+  always_comb begin
+    for (int unsigned w = 0; w < SME_WALKS; w++) begin
+      sme_level_t probed;
+      sme_level_t shared;
+      sme_page_t  differ;
+      probed = ws_level[w] - 1'b1;
+      shared = (probed < event_high) ? probed : event_high;
+      differ = ws_page[w] ^ event_page;
+      passed[w] = event_valid && ws_state[w] != WS_IDLE && shared >= event_low &&
+          (differ >> (3 * shared)) == '0;
+    end
+  end
+
   // Search table, reservations and the bump in flight
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       for (int unsigned w = 0; w < SME_WALKS; w++) begin
         ws_state[w] <= WS_IDLE;
       end
+      ws_clean  <= '0;
       walk_busy <= '0;
       reserved  <= '0;
       bs_probe  <= 1'b0;
@@ -891,28 +961,31 @@ module sme_mcache_bankc
       for (int unsigned w = 0; w < SME_WALKS; w++) begin
         if (ws_state[w] == WS_WAIT && progress) ws_state[w] <= WS_PROBE;
         if (walk_done[w]) walk_busy[w] <= 1'b0;
+        if (passed[w]) ws_clean[w] <= 1'b0;
       end
       if (sel_search) ws_state[search_pick] <= WS_FLIGHT;
       if (first_miss) begin
         walk_busy[walk_new] <= 1'b1;
         ws_state[walk_new]  <= WS_PROBE;
+        ws_clean[walk_new]  <= 1'b1;
       end
-      if (ws_next || ws_retry) ws_state[d_walk] <= WS_PROBE;
+      if (ws_next || ws_retry || ws_restart) ws_state[d_walk] <= WS_PROBE;
+      if (ws_restart) ws_clean[d_walk] <= 1'b1;
       if (ws_wait) ws_state[d_walk] <= WS_WAIT;
       if (ws_start) ws_state[d_walk] <= WS_IDLE;
 
-      reserved <= reserved + (first_miss ? CNT_W'(geom.levels) : '0) -
-          ((alloc && !first_miss) ? CNT_W'(1) : '0) - CNT_W'(release_count);
+      // A first miss reserves the levels above the counter line, and the walk grant
+      // takes what it needs of them and gives back the rest
+      if (first_miss) reserved <= reserved + CNT_W'(geom.levels);
+      if (ws_start) reserved <= reserved - CNT_W'(geom.levels);
 
       if (sel_bump) begin
         bs_busy  <= 1'b1;
         bs_claim <= '0;
       end
       if (sel_bs) bs_probe <= 1'b0;
-      if (bs_next) begin
-        bs_probe <= 1'b1;
-        bs_claim[d_level] <= 1'b1;
-      end
+      if (bs_next || bs_again) bs_probe <= 1'b1;
+      if (bs_next) bs_claim[d_level] <= 1'b1;
       if (bs_done) bs_busy <= 1'b0;
 
       if (unpin_valid) up_valid <= 1'b1;
@@ -922,14 +995,12 @@ module sme_mcache_bankc
 
   always_ff @(posedge clk) begin
     if (first_miss) begin
-      ws_page[walk_new] <= d_page;
+      ws_page[walk_new]  <= d_page;
       ws_level[walk_new] <= sme_level_t'(1);
-      ws_mshr[walk_new][0] <= mshr_pick;
+      ws_mshr[walk_new]  <= mshr_pick[0];
     end
-    if (ws_next) begin
-      ws_level[d_walk] <= d_level + 1'b1;
-      ws_mshr[d_walk][d_level] <= mshr_pick;
-    end
+    if (ws_next) ws_level[d_walk] <= d_level + 1'b1;
+    if (ws_restart) ws_level[d_walk] <= sme_level_t'(1);
     if (sel_bump) begin
       bs_page  <= bump_page;
       bs_level <= bump_level + 1'b1;

@@ -1,6 +1,7 @@
 // MSHR file of the metadata cache. Each bank looks up one line per clock against every
-// busy MSHR in flops and gets its answer a clock later. Bank C's free MSHR is picked from
-// the previous clock's state, so bank C checks that it is still free before it takes it.
+// busy MSHR in flops and gets its answer a clock later. The free MSHRs for bank C are
+// picked from the previous clock's state, so bank C checks that they are still free
+// before it takes them.
 module sme_mcache_mshr
   import sme_pkg::*;
   import sme_meta_pkg::*;
@@ -19,28 +20,29 @@ module sme_mcache_mshr
     output logic          m_look_hit,
     output sme_mshr_idx_t m_look_idx,
 
-    // Free MSHRs for bank C (lowest) and for a MAC miss (highest), and the count that
-    // bank C has reserved for the missing levels of its walks
-    output logic                      c_pick_valid,
-    output sme_mshr_idx_t             c_pick,
-    output logic                      c_pick_fresh,
-    input  logic          [CNT_W-1:0] c_reserved,
-    output logic          [CNT_W-1:0] c_avail,
-    output logic                      m_pick_valid,
-    output sme_mshr_idx_t             m_pick,
-    output logic                      m_room,
+    // Free MSHRs for bank C (lowest first) and for a MAC miss (highest), and the count
+    // that bank C has reserved for the missing levels of its walks
+    output logic          [SME_CHAIN-1:0]                 c_pick_valid,
+    output logic          [SME_CHAIN-1:0][SME_MSHR_W-1:0] c_pick,
+    output logic                                          c_pick_fresh,
+    input  logic          [    CNT_W-1:0]                 c_reserved,
+    output logic          [    CNT_W-1:0]                 c_avail,
+    output logic                                          m_pick_valid,
+    output sme_mshr_idx_t                                 m_pick,
+    output logic                                          m_room,
 
-    // Bank C
-    input logic                c_alloc,
-    input sme_line_t           c_alloc_line,
-    input sme_level_t          c_alloc_level,
-    input logic                c_dep,
-    input sme_mshr_idx_t       c_dep_idx,
-    input logic                c_install,
-    input sme_mshr_idx_t       c_install_idx,
-    input logic                c_bump,
-    input sme_mshr_idx_t       c_bump_idx,
-    input logic          [2:0] c_bump_slot,
+    // Bank C, one MSHR per level of a chain
+    input logic                                          c_alloc,
+    input logic          [SME_CHAIN-1:0]                 c_alloc_level,
+    input logic          [SME_CHAIN-1:0][SME_MSHR_W-1:0] c_alloc_idx,
+    input sme_line_t                                     c_alloc_chain[SME_CHAIN],
+    input logic                                          c_dep,
+    input sme_mshr_idx_t                                 c_dep_idx,
+    input logic                                          c_install,
+    input sme_mshr_idx_t                                 c_install_idx,
+    input logic                                          c_bump,
+    input sme_mshr_idx_t                                 c_bump_idx,
+    input logic          [          2:0]                 c_bump_slot,
 
     // Bank M
     input logic                               m_alloc,
@@ -125,28 +127,34 @@ module sme_mcache_mshr
     end
   end
 
-  // Bank C pick, registered from this clock's free vector
-  sme_mshr_idx_t                 pick_next;
-  logic                          pick_valid_next;
-  logic          [SME_MSHRS-1:0] c_pick_mask;
+  // Bank C picks, registered from this clock's free vector
+  logic [SME_CHAIN-1:0][SME_MSHR_W-1:0] pick_next;
+  logic [SME_CHAIN-1:0]                 pick_valid_next;
+  logic [SME_MSHRS-1:0]                 pick_mask_next;
+  logic [SME_MSHRS-1:0]                 c_pick_mask;
   always_comb begin
+    int unsigned taken;
+    taken = 0;
     pick_next = '0;
-    pick_valid_next = 1'b0;
-    for (int x = SME_MSHRS - 1; x >= 0; x--) begin
-      if (free[x]) begin
-        pick_next = sme_mshr_idx_t'(x);
-        pick_valid_next = 1'b1;
+    pick_valid_next = '0;
+    pick_mask_next = '0;
+    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+      if (free[x] && taken < SME_CHAIN) begin
+        pick_next[taken] = SME_MSHR_W'(x);
+        pick_valid_next[taken] = 1'b1;
+        pick_mask_next[x] = 1'b1;
+        taken = taken + 1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      c_pick_valid <= 1'b0;
+      c_pick_valid <= '0;
       c_pick_mask  <= '0;
     end else begin
       c_pick_valid <= pick_valid_next;
-      c_pick_mask  <= pick_valid_next ? (SME_MSHRS'(1) << pick_next) : '0;
+      c_pick_mask  <= pick_mask_next;
     end
     c_pick <= pick_next;
   end
@@ -202,11 +210,15 @@ module sme_mcache_mshr
       end
 
       if (c_alloc) begin
-        state[c_pick]  <= SME_MSHR_ALLOC;
-        mac[c_pick]    <= 1'b0;
-        dirty[c_pick]  <= 1'b0;
-        poison[c_pick] <= 1'b0;
-        deps[c_pick]   <= '0;
+        for (int unsigned j = 0; j < SME_CHAIN; j++) begin
+          if (c_alloc_level[j]) begin
+            state[c_alloc_idx[j]]  <= SME_MSHR_ALLOC;
+            mac[c_alloc_idx[j]]    <= 1'b0;
+            dirty[c_alloc_idx[j]]  <= 1'b0;
+            poison[c_alloc_idx[j]] <= 1'b0;
+            deps[c_alloc_idx[j]]   <= '0;
+          end
+        end
       end
       if (c_install) state[c_install_idx] <= SME_MSHR_FREE;
       if (c_bump) dirty[c_bump_idx] <= 1'b1;
@@ -226,8 +238,12 @@ module sme_mcache_mshr
   // Lines, levels, masks and data
   always_ff @(posedge clk) begin
     if (c_alloc) begin
-      line[c_pick]  <= c_alloc_line;
-      level[c_pick] <= c_alloc_level;
+      for (int unsigned j = 0; j < SME_CHAIN; j++) begin
+        if (c_alloc_level[j]) begin
+          line[c_alloc_idx[j]]  <= c_alloc_chain[j];
+          level[c_alloc_idx[j]] <= sme_level_t'(j);
+        end
+      end
     end
     if (m_alloc) begin
       line[m_alloc_idx]  <= m_alloc_line;
