@@ -7,7 +7,8 @@ module sme_mcache_chk
     localparam int unsigned SETS    = META_KB,
     localparam int unsigned SET_W   = $clog2(SETS),
     localparam int unsigned WAYS    = SME_META_WAYS,
-    localparam int unsigned TAGF_W  = SME_LINE_W - SET_W
+    localparam int unsigned TAGF_W  = SME_LINE_W - SET_W,
+    localparam int unsigned CNT_W   = $clog2(SME_MSHRS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,7 +36,12 @@ module sme_mcache_chk
     input logic                             mo_pend_write,
     input logic                             m_l_pend,
     input logic            [SME_PEND_W-1:0] mo_pend_slot,
-    input logic            [  SME_PEND-1:0] pm_valid
+    input logic            [  SME_PEND-1:0] pm_valid,
+    input logic            [ SME_MSHRS-1:0] m_free,
+    input logic            [     CNT_W-1:0] c_reserved,
+    input logic                             unpin_valid,
+    input logic                             unpin_held,
+    input logic                             unpin_taken
 );
 
   function automatic logic in_bank_c(sme_line_t line);
@@ -114,6 +120,14 @@ module sme_mcache_chk
   a_release_counted :
   assert property (walk.release_valid |-> m_deps[walk.release_mshr] != '0);
 
+  // Every MSHR that bank C has reserved for a search is free
+  a_reserved_free :
+  assert property ($countones(m_free) >= int'(c_reserved));
+
+  // Bank C holds one unpin until its pass, so a second one must not arrive before
+  a_unpin_room :
+  assert property (unpin_valid |-> !unpin_held || unpin_taken);
+
   // Pending tables: a new request takes a free entry
   a_pend_c_free :
   assert property (c_pend_write && !c_l_pend |-> !pc_valid[c_pend_slot]);
@@ -181,5 +195,10 @@ bind sme_mcache sme_mcache_chk #(
     .mo_pend_write(mo_pend_write),
     .m_l_pend     (m_l_pend),
     .mo_pend_slot (mo_pend_slot),
-    .pm_valid     (pm_valid)
+    .pm_valid     (pm_valid),
+    .m_free       (m_free),
+    .c_reserved   (c_reserved),
+    .unpin_valid  (unpin_valid),
+    .unpin_held   (u_bankc.up_valid),
+    .unpin_taken  (u_bankc.sel_unpin)
 );
