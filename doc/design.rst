@@ -406,9 +406,10 @@ consecutive clocks would otherwise both allocate it. The second one sees the
 first's allocation at D and goes round again, and then anchors its walk on the
 first one's node MSHR.
 
-Bank C's free MSHR is picked one clock ahead from the registered free vector,
-and D takes it only if it is still free. Bank M picks the highest free MSHR
-other than that one, so the two banks never take the same one.
+Bank C's free MSHRs (the lowest seven) are picked one clock ahead from the
+registered free vector, and D takes them only if they are all still free. Bank
+M picks the highest free MSHR outside that set, so the two banks never take
+the same one.
 
 Misses and ancestor searches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -416,37 +417,57 @@ Misses and ancestor searches
 A request whose counter line is in no way, MSHR or write-back entry misses. At
 that first miss D takes an MSHR for the counter line, so its DRAM fetch starts
 at once, takes a walk slot, and parks the request on that MSHR as before. It
-also reserves MSHRs for every level up to the top (the region's node levels,
-so 6 more at 16 GiB), because the search does not yet know how many levels
-are missing. The walk slot's entry in the search table then holds the page,
-the next level and the MSHRs taken so far.
+also reserves MSHRs for every node level up to the top (6 more at 16 GiB),
+because nobody knows yet how many levels are missing. The walk slot's entry in
+the search table then holds the page, the next level and the counter line's
+MSHR.
 
 A search pass looks up the chain line at its level. If the line is in a way or
-in an MSHR, that is the walk's anchor. D starts the walk with the MSHRs of the
-levels below and gives back the reservations it did not use. If the line is
-off chip, D takes one reserved MSHR for it (its fetch starts now) and the next
-pass looks one level higher. At the highest node level a miss anchors on the
-on-chip top. A line held by the write-back buffer or the eviction walk, a
-failed anchor MSHR and an anchor whose walk count is full all make the search
-wait for progress, and it then tries the same level again. The walker is
-unchanged. It gets a walk start with all its MSHRs and the anchor, as it
-always did.
+in an MSHR, that is the walk's anchor, and D grants the walk: it takes MSHRs
+for all the levels between the counter line and the anchor in that clock,
+starts the walk and gives back the whole reservation. If the line is off chip,
+the next pass looks one level higher. At the highest node level a miss anchors
+on the on-chip top. A line held by the write-back buffer or the eviction walk,
+and an anchor whose walk count is full, make the search wait for progress,
+after which it looks at the same level again. The walker is unchanged. It gets
+a walk start with all its MSHRs and the anchor, as it always did.
 
 For example, a cold read at 16 GiB whose page has its level-2 node in a way
-takes the counter line's MSHR at its first miss, then one pass for level 1
-(off chip, one more MSHR) and one for level 2 (in a way), and starts a two-level
-walk anchored on that way. It gives back 5 of its 7 reserved MSHRs. A search
-pass is picked about every four clocks, so the level-1 fetch starts about four
-clocks after the counter line's fetch, well inside the 60 to 100 cycles of
-DRAM latency.
+takes the counter line's MSHR at its first miss, passes level 1 (off chip) and
+anchors on level 2. The grant takes one more MSHR for level 1 and gives back
+all 6 reserved ones. A search pass is picked about every four clocks, so the
+node's fetch starts some eight clocks after the counter line's fetch, well
+inside the 60 to 100 cycles of DRAM latency.
+
+A search holds no MSHR above the counter line while it waits. This matters
+because the eviction walk retries its parent bump while it holds the only
+eviction slot, and it retries on any parent sitting unverified in an MSHR. If
+a search held its level-1 node that way while waiting for a write-back entry
+above it, the write-back entry could never get its eviction walk, and nothing
+would move again.
+
+Levels that a search passed as off chip can come on chip before its grant,
+when another walk is granted them or the eviction walk claims them. D
+therefore registers every such event (page and level range). The following
+clock marks each search that had already passed a line of that range, and it
+makes every search or bump decision of that clock look again. A marked search
+starts again at level 1 when it reaches its anchor, so the grant never takes
+an MSHR for a line that is already on chip. For example, two cold pages under
+one off-chip node both pass the node and anchor above it. The first grant
+takes the node, the second search is marked and starts again, and then
+anchors on the first one's node MSHR.
+
+A failed MSHR at an ancestor level still anchors a search while another walk
+holds it. The new walk then fails with it, so the requests fail as they did
+before and the bad line is not fetched a second time. Once no walk holds it,
+the MSHR is freed in that clock, and the search waits.
 
 Reservations keep the old grant rule in substance. MAC misses only allocate
 while more than 14 MSHRs are free and unreserved, so 7 stay for walks, and a
 first miss is granted only if enough unreserved MSHRs are free for its whole
-chain. Every level of a search therefore finds its MSHR, and a search never
-waits for an MSHR that someone else may take. The waits it does have are the
-ones a walk grant had before, on lines one level higher or more, so every chain
-of waits still climbs the tree (see ``doc/metadata_protocol.rst``).
+chain. A grant therefore always finds its MSHRs. The counter line takes the
+first pick, and a grant takes the picks from the first one up for levels 1 and
+above. See ``doc/metadata_protocol.rst`` for why no deadlock follows.
 
 An eviction walk's parent bump climbs in the same way. Each pass looks up one
 level above the victim. An on-chip level that can take the bump (a way, a

@@ -25,12 +25,13 @@ Ownership and trust
    DRAM B and then misses normally. This holds for MAC write-validate too,
    which would otherwise open a second, partly valid copy.
 3. Counter lines and nodes are trusted only after a walk has checked the whole
-   chain up to a trusted ancestor. A counter-line miss reserves MSHRs for its
-   whole chain up to the top at once, or waits, and then takes them one level
-   at a time as its ancestor search finds each level off chip. The unused
-   reservations are given back when the search finds its anchor. 7 of the 32
-   MSHRs are kept for walks, and MAC misses never take a reserved one, so
-   they cannot starve a walk.
+   chain up to a trusted ancestor. A counter-line miss takes the counter
+   line's MSHR and reserves MSHRs for every level up to the top at once, or
+   waits. Its ancestor search then looks up one level per pass, and the walk
+   is granted the MSHRs of all its missing levels at once, out of that
+   reservation, when the search finds its anchor. 7 of the 32 MSHRs are kept
+   for walks, and MAC misses never take a reserved one, so they cannot starve
+   a walk.
 4. A walk merges with a fetch of the same ancestor that another demand walk
    already owns. A node's check waits until every leaf fetch below it has
    returned, so a failing node drops its whole chain and the requests waiting on
@@ -94,14 +95,17 @@ Dirty evictions
     walk is retried once. A second failure locks integrity mode down, whatever
     the lockdown setting.
 
-Rule 3 lets a search hold MSHRs for its lower levels while it waits on a higher
-one, which a grant of the whole chain at once never did. It is safe for two
-reasons. First, a search never waits for an MSHR: the reservation made at its
-first miss covers every level it can still need, and nobody else can take a
-reserved MSHR. Second, everything a search waits for is at its current level,
-above every MSHR it holds: a write-back or eviction buffer holding that line,
-a failed MSHR of that line being freed, or a full walk count on it. None of
-these waits on the search's own MSHRs, which are below.
+Rule 3 differs from a grant of the whole chain in one clock only in the counter
+line's MSHR, which the search holds from its first miss. No deadlock follows,
+for three reasons. First, no search or grant ever waits for an MSHR, because
+the reservation covers every level it can still need and nobody else can take
+a reserved MSHR. Second, a waiting search holds nothing that an eviction walk
+can wait on. An eviction walk bumps a parent, which is a node, and the search
+holds no node MSHR until its grant, after which the walk only waits for DRAM.
+Third, every wait of a search is on a line at its current level, above the
+counter line it holds. A search that only held its nodes level by level would
+break the second point (see ``doc/design.rst``), which is why the grant
+still takes all of them at once.
 
 Rule 12 waits on a demand walk, which looks like a deadlock risk, so here is why
 it is safe. The check it waits for depends only on DRAM responses, and walk
