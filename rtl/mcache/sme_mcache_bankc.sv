@@ -781,7 +781,7 @@ module sme_mcache_bankc
           d_out.slot = bump_slot;
           if (d_stale || event_valid) begin
             ws_retry = 1'b1;
-          end else if (search_anchor && !ws_clean[d_walk]) begin
+          end else if (!ws_clean[d_walk]) begin
             ws_restart = 1'b1;
           end else if (search_anchor && !anchor_picks) begin
             ws_retry = 1'b1;
@@ -952,6 +952,7 @@ module sme_mcache_bankc
     if (!rst_n || clear) begin
       for (int unsigned w = 0; w < SME_WALKS; w++) begin
         ws_state[w] <= WS_IDLE;
+        ws_level[w] <= sme_level_t'(1);
       end
       ws_clean  <= '0;
       walk_busy <= '0;
@@ -964,7 +965,9 @@ module sme_mcache_bankc
       for (int unsigned w = 0; w < SME_WALKS; w++) begin
         if (ws_state[w] == WS_WAIT && progress) ws_state[w] <= WS_PROBE;
         if (walk_done[w]) walk_busy[w] <= 1'b0;
-        if (passed[w]) ws_clean[w] <= 1'b0;
+        // A search with a pass in flight starts again when that pass decides
+        if (passed[w] && ws_state[w] == WS_FLIGHT) ws_clean[w] <= 1'b0;
+        if (passed[w] && ws_state[w] != WS_FLIGHT) ws_level[w] <= sme_level_t'(1);
       end
       if (sel_search) ws_state[search_pick] <= WS_FLIGHT;
       if (first_miss) begin
@@ -974,6 +977,9 @@ module sme_mcache_bankc
       end
       if (ws_next || ws_retry || ws_restart) ws_state[d_walk] <= WS_PROBE;
       if (ws_restart) ws_clean[d_walk] <= 1'b1;
+      if (first_miss) ws_level[walk_new] <= sme_level_t'(1);
+      if (ws_next) ws_level[d_walk] <= d_level + 1'b1;
+      if (ws_restart) ws_level[d_walk] <= sme_level_t'(1);
       if (ws_wait) ws_state[d_walk] <= WS_WAIT;
       if (ws_start) ws_state[d_walk] <= WS_IDLE;
 
@@ -998,12 +1004,9 @@ module sme_mcache_bankc
 
   always_ff @(posedge clk) begin
     if (first_miss) begin
-      ws_page[walk_new]  <= d_page;
-      ws_level[walk_new] <= sme_level_t'(1);
-      ws_mshr[walk_new]  <= mshr_pick[0];
+      ws_page[walk_new] <= d_page;
+      ws_mshr[walk_new] <= mshr_pick[0];
     end
-    if (ws_next) ws_level[d_walk] <= d_level + 1'b1;
-    if (ws_restart) ws_level[d_walk] <= sme_level_t'(1);
     if (sel_bump) begin
       bs_page  <= bump_page;
       bs_level <= bump_level + 1'b1;
