@@ -598,7 +598,7 @@ module sme_mcache_bankc
   logic       chain_room;
   sme_level_t chain_lines;
   assign chain_lines = geom.levels + 1'b1;
-  assign chain_room  = mshr_avail >= CNT_W'(chain_lines) && mshr_pick_valid[0] && mshr_pick_fresh;
+  assign chain_room  = mshr_avail >= CNT_W'(chain_lines) && mshr_pick_valid[0];
 
   // Node lines that the previous decision brought on chip (the levels of a walk grant or
   // a bump's claim). A search that already passed one of them as off chip starts again.
@@ -737,8 +737,8 @@ module sme_mcache_bankc
         end
 
         IN_TRK: begin
-          if (d_stale) begin
-            // Hits from before the last decision, look up again at once
+          if (d_stale || !mshr_pick_fresh) begin
+            // Hits or picks from before the last decision, look up again at once
             pend_write = 1'b1;
             pend_write_go = 1'b1;
           end else if (d_way_hit) begin
