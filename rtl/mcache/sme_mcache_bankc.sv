@@ -737,8 +737,8 @@ module sme_mcache_bankc
         end
 
         IN_TRK: begin
-          if (d_stale || !mshr_pick_fresh) begin
-            // Hits or picks from before the last decision, look up again at once
+          if (d_stale) begin
+            // Hits from before the last decision, look up again at once
             pend_write = 1'b1;
             pend_write_go = 1'b1;
           end else if (d_way_hit) begin
@@ -758,6 +758,10 @@ module sme_mcache_bankc
             pend_write = 1'b1;
             pend_write_kind = SME_WAIT_WB;
             pend_write_idx = sme_mshr_idx_t'(wb_hit_idx);
+          end else if (!mshr_pick_fresh) begin
+            // Picks from before the last allocation, look up again at once
+            pend_write = 1'b1;
+            pend_write_go = 1'b1;
           end else if (!walk_free || !chain_room) begin
             pend_write = 1'b1;
             pend_write_go = progress;
