@@ -17,36 +17,37 @@ module sme_mcache_chk
     sme_walk_if.cache  walk,
     sme_meta_if.cache  meta,
 
-    input sme_mshr_state_e                  m_state      [SME_MSHRS],
-    input sme_line_t                        m_line       [SME_MSHRS],
-    input logic            [ SME_MSHRS-1:0] m_mac,
-    input logic            [           3:0] m_deps       [SME_MSHRS],
-    input logic            [      WAYS-1:0] c_valid      [     SETS],
-    input logic            [    TAGF_W-1:0] c_tag        [     SETS][WAYS],
-    input logic            [           7:0] b_mask       [     SETS][WAYS],
-    input logic            [    TAGF_W-1:0] b_tag        [     SETS][WAYS],
-    input sme_wb_state_e                    w_state      [   SME_WB],
-    input sme_line_t                        w_line       [   SME_WB],
-    input logic                             c_install,
-    input sme_mshr_idx_t                    c_l_mshr,
-    input logic                             c_pend_write,
-    input logic                             c_l_pend,
-    input logic            [SME_PEND_W-1:0] c_pend_slot,
-    input logic            [  SME_PEND-1:0] pc_valid,
-    input logic                             mo_pend_write,
-    input logic                             m_l_pend,
-    input logic            [SME_PEND_W-1:0] mo_pend_slot,
-    input logic            [  SME_PEND-1:0] pm_valid,
-    input logic            [ SME_MSHRS-1:0] m_free,
-    input logic            [     CNT_W-1:0] c_reserved,
-    input logic                             unpin_valid,
-    input logic                             unpin_held,
-    input logic                             unpin_taken
+    input sme_mshr_state_e                       m_state      [SME_MSHRS],
+    input sme_line_t                             m_line       [SME_MSHRS],
+    input logic            [      SME_MSHRS-1:0] m_mac,
+    input logic            [                3:0] m_deps       [SME_MSHRS],
+    input logic            [           WAYS-1:0] c_valid      [     SETS],
+    input logic            [WAYS*(TAGF_W+3)-1:0] c_rows       [     SETS],
+    input logic            [                7:0] b_mask       [     SETS][WAYS],
+    input logic            [    WAYS*TAGF_W-1:0] b_rows       [     SETS],
+    input sme_wb_state_e                         w_state      [   SME_WB],
+    input sme_line_t                             w_line       [   SME_WB],
+    input logic                                  c_install,
+    input sme_mshr_idx_t                         c_l_mshr,
+    input logic                                  c_pend_write,
+    input logic                                  c_l_pend,
+    input logic            [     SME_PEND_W-1:0] c_pend_slot,
+    input logic            [       SME_PEND-1:0] pc_valid,
+    input logic                                  mo_pend_write,
+    input logic                                  m_l_pend,
+    input logic            [     SME_PEND_W-1:0] mo_pend_slot,
+    input logic            [       SME_PEND-1:0] pm_valid,
+    input logic            [      SME_MSHRS-1:0] m_free,
+    input logic            [          CNT_W-1:0] c_reserved,
+    input logic                                  unpin_valid,
+    input logic                                  unpin_held,
+    input logic                                  unpin_taken
 );
 
   function automatic logic in_bank_c(sme_line_t line);
     for (int unsigned w = 0; w < WAYS; w++) begin
-      if (c_valid[line[SET_W-1:0]][w] && c_tag[line[SET_W-1:0]][w] == line[SME_LINE_W-1:SET_W])
+      if (c_valid[line[SET_W-1:0]][w] &&
+          c_rows[line[SET_W-1:0]][TAGF_W*w+:TAGF_W] == line[SME_LINE_W-1:SET_W])
         return 1'b1;
     end
     return 1'b0;
@@ -54,7 +55,8 @@ module sme_mcache_chk
 
   function automatic logic in_bank_m(sme_line_t line);
     for (int unsigned w = 0; w < WAYS; w++) begin
-      if (b_mask[line[SET_W-1:0]][w] != '0 && b_tag[line[SET_W-1:0]][w] == line[SME_LINE_W-1:SET_W]) begin
+      if (b_mask[line[SET_W-1:0]][w] != '0 &&
+          b_rows[line[SET_W-1:0]][TAGF_W*w+:TAGF_W] == line[SME_LINE_W-1:SET_W]) begin
         return 1'b1;
       end
     end
@@ -92,8 +94,11 @@ module sme_mcache_chk
     for (int unsigned s = 0; s < SETS; s++) begin
       for (int unsigned v = 0; v < WAYS; v++) begin
         for (int unsigned u = v + 1; u < WAYS; u++) begin
-          if (c_valid[s][v] && c_valid[s][u] && c_tag[s][v] == c_tag[s][u]) copy_way = 1'b1;
-          if (b_mask[s][v] != '0 && b_mask[s][u] != '0 && b_tag[s][v] == b_tag[s][u])
+          if (c_valid[s][v] && c_valid[s][u] &&
+              c_rows[s][TAGF_W*v+:TAGF_W] == c_rows[s][TAGF_W*u+:TAGF_W])
+            copy_way = 1'b1;
+          if (b_mask[s][v] != '0 && b_mask[s][u] != '0 &&
+              b_rows[s][TAGF_W*v+:TAGF_W] == b_rows[s][TAGF_W*u+:TAGF_W])
             copy_way = 1'b1;
         end
       end
@@ -181,9 +186,9 @@ bind sme_mcache sme_mcache_chk #(
     .m_mac        (m_mac),
     .m_deps       (m_deps),
     .c_valid      (u_bankc.tag_valid),
-    .c_tag        (u_bankc.tag),
+    .c_rows       (u_bankc.u_tags.g_array.mem),
     .b_mask       (u_bankm.tag_mask),
-    .b_tag        (u_bankm.tag),
+    .b_rows       (u_bankm.u_tags.g_array.mem),
     .w_state      (w_state),
     .w_line       (w_line),
     .c_install    (c_install),

@@ -244,13 +244,18 @@ module sme_mcache_bankc
     return SME_PAGE_W'(index >> SME_PAGE_LINES_LOG2);
   endfunction
 
-  // Tag arrays
+  // Tag arrays: tags and levels in a RAM row per set, the reset state in flops
+  typedef struct packed {
+    logic [WAYS-1:0][2:0]        level;
+    logic [WAYS-1:0][TAGF_W-1:0] tag;
+  } row_t;
+
   logic       [WAYS-1:0] tag_valid     [SETS];
-  tagf_t                 tag           [SETS] [WAYS];
   logic       [WAYS-1:0] dirty         [SETS];
   logic       [WAYS-1:0] pin           [SETS];
-  sme_level_t            level         [SETS] [WAYS];
   way_t                  rr            [SETS];
+  row_t                  row_read;
+  row_t                  row_write;
 
   // Writes to the tag arrays in this clock, also forwarded into the sets held in C and D
   logic                  ins_we;
@@ -459,6 +464,25 @@ module sme_mcache_bankc
     t_mshr <= install_mshr;
   end
 
+  // The row was read at the end of P, so it misses an install of that clock
+  logic       last_ins;
+  set_t       last_set;
+  way_t       last_way;
+  tagf_t      last_tag;
+  sme_level_t last_level;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      last_ins <= 1'b0;
+    end else begin
+      last_ins <= ins_we;
+    end
+    last_set   <= ins_set;
+    last_way   <= ins_way;
+    last_tag   <= ins_tag;
+    last_level <= ins_level;
+  end
+
   ways_t t_ways;
   always_comb begin
     set_t s;
@@ -467,9 +491,11 @@ module sme_mcache_bankc
     t_ways.dirty = dirty[s];
     t_ways.pin = pin[s];
     t_ways.rr = rr[s];
-    for (int unsigned w = 0; w < WAYS; w++) begin
-      t_ways.level[w] = level[s][w];
-      t_ways.tag[w]   = tag[s][w];
+    t_ways.level = row_read.level;
+    t_ways.tag = row_read.tag;
+    if (last_ins && last_set == s) begin
+      t_ways.level[last_way] = last_level;
+      t_ways.tag[last_way]   = last_tag;
     end
   end
 
@@ -1231,11 +1257,25 @@ module sme_mcache_bankc
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (ins_we) begin
-      tag[ins_set][ins_way]   <= ins_tag;
-      level[ins_set][ins_way] <= ins_level;
-    end
+  // An install writes its whole row, from the set that D holds
+  always_comb begin
+    row_write.level = d_ways.level;
+    row_write.tag = d_ways.tag;
+    row_write.level[ins_way] = ins_level;
+    row_write.tag[ins_way] = ins_tag;
   end
+
+  sme_ram_1r1w #(
+      .DEPTH(SETS),
+      .WIDTH($bits(row_t))
+  ) u_tags (
+      .clk    (clk),
+      .wr_en  (ins_we),
+      .wr_addr(ins_set),
+      .wr_data(row_write),
+      .rd_en  (1'b1),
+      .rd_addr(set_of(p_line)),
+      .rd_data(row_read)
+  );
 
 endmodule

@@ -150,11 +150,14 @@ module sme_mcache_bankm
     return {way, set};
   endfunction
 
-  // Tag arrays
-  logic  [     7:0] tag_mask[SETS] [WAYS];
-  tagf_t            tag     [SETS] [WAYS];
-  logic  [WAYS-1:0] dirty   [SETS];
-  way_t             rr      [SETS];
+  // Tag arrays: tags in a RAM row per set, masks and the rest in flops
+  typedef logic [WAYS-1:0][TAGF_W-1:0] row_t;
+
+  logic [     7:0] tag_mask  [SETS] [WAYS];
+  logic [WAYS-1:0] dirty     [SETS];
+  way_t            rr        [SETS];
+  row_t            row_read;
+  row_t            row_write;
 
   // One set as read in T and carried to D
   typedef struct packed {
@@ -262,14 +265,34 @@ module sme_mcache_bankm
     end
   end
 
+  sme_line_t p_line;
+  assign p_line = sel_install ? mshr_line[inst_pick] :
+      geom.mac_base + ((p_req.line & geom.index_mask) >> 3);
+
   always_ff @(posedge clk) begin
     t_in <= sel_install ? IN_INSTALL : (sel_pend && pend_pick_fail) ? IN_FAIL : IN_REQ;
     t_req <= p_req;
     t_pend <= sel_pend;
     t_pend_idx <= pend_pick;
     t_mshr <= inst_pick;
-    t_line <= sel_install ? mshr_line[inst_pick] :
-        geom.mac_base + ((p_req.line & geom.index_mask) >> 3);
+    t_line <= p_line;
+  end
+
+  // The row was read at the end of P, so it misses a new line of that clock
+  logic  last_new;
+  set_t  last_set;
+  way_t  last_way;
+  tagf_t last_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      last_new <= 1'b0;
+    end else begin
+      last_new <= way_write && way_new;
+    end
+    last_set <= set;
+    last_way <= way;
+    last_tag <= tag_of(d_line);
   end
 
   ways_t t_ways;
@@ -280,8 +303,9 @@ module sme_mcache_bankm
     t_ways.rr = rr[s];
     for (int unsigned w = 0; w < WAYS; w++) begin
       t_ways.mask[w] = tag_mask[s][w];
-      t_ways.tag[w]  = tag[s][w];
     end
+    t_ways.tag = row_read;
+    if (last_new && last_set == s) t_ways.tag[last_way] = last_tag;
   end
 
   // ---------------------------------------------------------------------------------
@@ -689,8 +713,23 @@ module sme_mcache_bankm
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (way_write && way_new) tag[set][way] <= tag_of(d_line);
+  // A new line writes its whole row, from the set that D holds
+  always_comb begin
+    row_write = d_ways.tag;
+    row_write[way] = tag_of(d_line);
   end
+
+  sme_ram_1r1w #(
+      .DEPTH(SETS),
+      .WIDTH($bits(row_t))
+  ) u_tags (
+      .clk    (clk),
+      .wr_en  (way_write && way_new),
+      .wr_addr(set),
+      .wr_data(row_write),
+      .rd_en  (1'b1),
+      .rd_addr(set_of(p_line)),
+      .rd_data(row_read)
+  );
 
 endmodule
