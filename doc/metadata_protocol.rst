@@ -107,6 +107,10 @@ counter line it holds. A search that only held its nodes level by level would
 break the second point (see ``doc/design.rst``), which is why the grant
 still takes all of them at once.
 
+The message model below has not been changed for this. It still takes the
+counter line and N0 in one rule, so the early counter-line MSHR and the search
+passes in between are argued here but not model-checked.
+
 Rule 12 waits on a demand walk, which looks like a deadlock risk, so here is why
 it is safe. The check it waits for depends only on DRAM responses, and walk
 fetches have reserved read slots. In a deeper tree a demand walk may in turn
