@@ -995,9 +995,9 @@ module sme_mcache_bankc
       for (int unsigned w = 0; w < SME_WALKS; w++) begin
         if (ws_state[w] == WS_WAIT && progress) ws_state[w] <= WS_PROBE;
         if (walk_done[w]) walk_busy[w] <= 1'b0;
-        // A search with a pass in flight starts again when that pass decides
-        if (passed[w] && ws_state[w] == WS_FLIGHT) ws_clean[w] <= 1'b0;
-        if (passed[w] && ws_state[w] != WS_FLIGHT) ws_level[w] <= sme_level_t'(1);
+        // The search starts again at its next decision, because a pass of it may be
+        // leaving P in this clock with the old level
+        if (passed[w]) ws_clean[w] <= 1'b0;
       end
       if (sel_search) ws_state[search_pick] <= WS_FLIGHT;
       if (first_miss) begin
