@@ -372,10 +372,10 @@ pin. Every pass goes through seven stages:
    * - P
      - Pick one pass and compute its line (the counter line of a request, the
        chain line at the search or bump level, or the line of the MSHR to
-       install).
+       install). The set's tag row is read from its RAM.
    * - T
-     - Read the line's set from the tag arrays (valid, tag, level, dirty and
-       pin of eight ways, and the round-robin pointer) into registers.
+     - Take the row (tags and levels of eight ways) and the set's valid,
+       dirty and pin bits and round-robin pointer from flops into registers.
    * - C
      - Compare the tag against the eight ways and register the hit. The line
        also goes to the MSHR file and the write-back buffer, which compare it
@@ -393,8 +393,12 @@ pin. Every pass goes through seven stages:
    * - W
      - Write the column (or the whole line of an install).
 
-The tag arrays are flops with one set read per clock, and no array leaves the
-bank. The set read in T takes every tag write made while the pass travels to
+The tags and levels of a set sit in one row of a ``sme_ram_1r1w`` (a 64x248
+array at 64 KiB, which the wrapper maps to register file macros), and the
+bits that need a reset stay in flops. There is one set read per clock, and no
+array leaves the bank. The macros have no write mask, so an install writes the
+whole row from the set that D holds. The row of a pass misses an install made
+in the clock of its read, and T patches that one in. The set read in T takes every tag write made while the pass travels to
 D (installs and dirty bits at D, clean-again overflows and pins at M, unpins),
 so D chooses an install's victim from current state. The hits, on the other
 hand, are one clock old at D. D therefore keeps the lines whose place its own
@@ -479,8 +483,9 @@ bring it on chip while the bump is still climbing. A bump that has to wait
 drops its claims. Above the highest node level the bump ends at the on-chip
 top.
 
-Bank M runs P, T, L (compare) and D the same way, with one line per pass, and
-touches its data array only in D, so it needs no data forwarding.
+Bank M runs P, T, L (compare) and D the same way, with one line per pass, its
+tags in a RAM row per set (64x224) and its valid masks, dirty bits and pointers
+in flops. It touches its data array only in D, so it needs no data forwarding.
 
 A MAC write can wait in bank M's pending table (for a write-back entry, or for
 a victim's write-back room) after the tracker has counted it as taken and sent
