@@ -103,10 +103,10 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | GCM read latency over bypass, metadata hit, latency 100 | at most 8 cycles | 4 | `d_gcm_perf` |
 | GCM sequential 4 KiB reads, warm metadata, latency 100 | at least 75 % of bypass | 100 % | `d_gcm_perf` |
 | GCM sequential 4 KiB writes, warm | at least 75 % | 100 % | `d_gcm_perf` |
-| GCM sequential 2:1 mix, warm | at least 75 % | 93.9 % | `d_gcm_perf` |
-| GCM sequential reads, cold metadata | at least 75 % | 15.8 % (missed) | `d_gcm_perf` |
-| GCM sequential writes, cold | at least 75 % | 35.5 % (missed) | `d_gcm_perf` |
-| GCM sequential 2:1 mix, cold | at least 75 % | 23.9 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, warm | at least 75 % | 94.5 % | `d_gcm_perf` |
+| GCM sequential reads, cold metadata | at least 75 % | 16.0 % (missed) | `d_gcm_perf` |
+| GCM sequential writes, cold | at least 75 % | 33.6 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, cold | at least 75 % | 23.1 % (missed) | `d_gcm_perf` |
 | Fault campaign, seeds 1 to 20 (20,000 faults in six classes) | at least 99.99 % of 20,000 detected | 100 % (0 missed) | `e_attack_campaign` (`make long` for all seeds) |
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
@@ -204,7 +204,7 @@ still run in `make test`, and their failures are reported but do not fail it.
 - `a_perf_bypass_lat100`: 96 read slots over a round trip of about 102
   cycles give 0.94 lines per clock at 100 cycles of latency. While a key ID
   is in GCM mode, 8 slots are kept for metadata and the figure is 0.86.
-- Cold GCM streams miss 75 % (reads 15.8 %, writes 35.5 %, mix 23.9 %,
+- Cold GCM streams miss 75 % (reads 16.0 %, writes 33.6 %, mix 23.1 %,
   `d_gcm_perf`). Cold streams wait for metadata fills and for dirty-line
   evictions, which run one eviction walk at a time, and a cold read also
   fetches the MAC lines of lines never written, because it asks for its MAC
