@@ -455,7 +455,7 @@ when another walk is granted them or the eviction walk claims them. D
 therefore registers every such event (page and level range). The following
 clock marks each search that had already passed a line of that range, and it
 makes every search or bump decision of that clock look again. A marked search
-starts again at level 1 when it reaches its anchor, so the grant never takes
+starts again at level 1 at its next decision, so the grant never takes
 an MSHR for a line that is already on chip. For example, two cold pages under
 one off-chip node both pass the node and anchor above it. The first grant
 takes the node, the second search is marked and starts again, and then
