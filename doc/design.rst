@@ -358,9 +358,10 @@ pages pushes older counter lines out of bank C but leaves the MAC line of
 lines 8 to 15 of an older page dirty in its way. A test that wants a page's
 MAC lines back in DRAM has to spread its writes over the line offsets as well.
 
-A bank C operation is a tracker request, a waiting request, an install from
-the walker or an eviction walk's parent bump. It takes one pass through six
-stages:
+A bank C pass looks up exactly one line. It is a tracker request or a waiting
+request (its counter line), one level of an ancestor search, an install from
+the walker, one level of an eviction walk's parent bump, or the clearing of a
+pin. Every pass goes through seven stages:
 
 .. list-table::
    :header-rows: 1
@@ -369,15 +370,21 @@ stages:
    * - Stage
      - Work
    * - P
-     - Pick one operation and compute the addresses of its chain (the counter
-       line and every node above it).
-   * - L
-     - Compare the chain in flops against the ways, the MSHRs, the write-back
-       entries and the eviction buffers. The hits are registered.
+     - Pick one pass and compute its line (the counter line of a request, the
+       chain line at the search or bump level, or the line of the MSHR to
+       install). The set's tag row is read from its RAM.
+   * - T
+     - Take the row (tags and levels of eight ways) and the set's valid,
+       dirty and pin bits and round-robin pointer from flops into registers.
+   * - C
+     - Compare the tag against the eight ways and register the hit. The line
+       also goes to the MSHR file and the write-back buffer, which compare it
+       in flops and answer at D.
    * - D
-     - Decide from the registered hits: respond, wait, fail, grant a walk
-       with its MSHRs, install, or bump. The dirty bit is set here and the
-       column read is issued.
+     - Decide: respond, wait, fail, take the first MSHR of a miss, take the
+       next level of a search, start a walk, install, bump or claim an
+       eviction buffer. The dirty bit is set here and the column read is
+       issued.
    * - R
      - RAM read. A bump in an MSHR or write-back copy reads its new version.
    * - M
@@ -386,18 +393,99 @@ stages:
    * - W
      - Write the column (or the whole line of an install).
 
-The hits at D are one clock old, so D keeps the lines whose place its own
-previous decision changed (MSHRs it allocated, a line it installed and that
-install's victim, eviction buffers it took). An operation that meets one of
+The tags and levels of a set sit in one row of a ``sme_ram_1r1w`` (a 64x248
+array at 64 KiB, which the wrapper maps to register file macros), and the
+bits that need a reset stay in flops. There is one set read per clock, and no
+array leaves the bank. The macros have no write mask, so an install writes the
+whole row from the set that D holds. The row of a pass misses an install made
+in the clock of its read, and T patches that one in. The set read in T takes every tag write made while the pass travels to
+D (installs and dirty bits at D, clean-again overflows and pins at M, unpins),
+so D chooses an install's victim from current state. The hits, on the other
+hand, are one clock old at D. D therefore keeps the lines whose place its own
+previous decision changed (the MSHR it allocated, a line it installed and that
+install's victim, the eviction buffer it claimed). A pass that meets one of
 them, or an MSHR hit that has been freed since, looks up again at once. For
-example, two cold pages under one node that arrive on consecutive clocks
-would otherwise both allocate the node: the second one sees the first's
-allocation at D and goes round again, and then anchors its walk on the first
-one's node MSHR. The free MSHRs for a chain are picked one clock ahead from
-the registered free vector, and D takes them only if they are all still
-free. Bank M picks the highest free MSHR outside that set, so the two banks
-never take the same one. Bank M runs P, L and D the same way and touches its
-data array only in D, so it needs no forwarding.
+example, two cold pages under one node whose searches reach the node on
+consecutive clocks would otherwise both allocate it. The second one sees the
+first's allocation at D and goes round again, and then anchors its walk on the
+first one's node MSHR.
+
+Bank C's free MSHRs (the lowest seven) are picked one clock ahead from the
+registered free vector, and D takes them only if they are all still free. Bank
+M picks the highest free MSHR outside that set, so the two banks never take
+the same one.
+
+Misses and ancestor searches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request whose counter line is in no way, MSHR or write-back entry misses. At
+that first miss D takes an MSHR for the counter line, so its DRAM fetch starts
+at once, takes a walk slot, and parks the request on that MSHR as before. It
+also reserves MSHRs for every node level up to the top (6 more at 16 GiB),
+because nobody knows yet how many levels are missing. The walk slot's entry in
+the search table then holds the page, the next level and the counter line's
+MSHR.
+
+A search pass looks up the chain line at its level. If the line is in a way or
+in an MSHR, that is the walk's anchor, and D grants the walk: it takes MSHRs
+for all the levels between the counter line and the anchor in that clock,
+starts the walk and gives back the whole reservation. If the line is off chip,
+the next pass looks one level higher. At the highest node level a miss anchors
+on the on-chip top. A line held by the write-back buffer or the eviction walk,
+and an anchor whose walk count is full, make the search wait for progress,
+after which it looks at the same level again. The walker is unchanged. It gets
+a walk start with all its MSHRs and the anchor, as it always did.
+
+For example, a cold read at 16 GiB whose page has its level-2 node in a way
+takes the counter line's MSHR at its first miss, passes level 1 (off chip) and
+anchors on level 2. The grant takes one more MSHR for level 1 and gives back
+all 6 reserved ones. A search pass is picked about every four clocks, so the
+node's fetch starts some eight clocks after the counter line's fetch, well
+inside the 60 to 100 cycles of DRAM latency.
+
+A search holds no MSHR above the counter line while it waits. This matters
+because the eviction walk retries its parent bump while it holds the only
+eviction slot, and it retries on any parent sitting unverified in an MSHR. If
+a search held its level-1 node that way while waiting for a write-back entry
+above it, the write-back entry could never get its eviction walk, and nothing
+would move again.
+
+Levels that a search passed as off chip can come on chip before its grant,
+when another walk is granted them or the eviction walk claims them. D
+therefore registers every such event (page and level range). The following
+clock marks each search that had already passed a line of that range, and it
+makes every search or bump decision of that clock look again. A marked search
+starts again at level 1 at its next decision, so the grant never takes
+an MSHR for a line that is already on chip. For example, two cold pages under
+one off-chip node both pass the node and anchor above it. The first grant
+takes the node, the second search is marked and starts again, and then
+anchors on the first one's node MSHR.
+
+A failed MSHR at an ancestor level still anchors a search while another walk
+holds it. The new walk then fails with it, so the requests fail as they did
+before and the bad line is not fetched a second time. Once no walk holds it,
+the MSHR is freed in that clock, and the search waits.
+
+Reservations keep the old grant rule in substance. MAC misses only allocate
+while more than 14 MSHRs are free and unreserved, so 7 stay for walks, and a
+first miss is granted only if enough unreserved MSHRs are free for its whole
+chain. A grant therefore always finds its MSHRs. The counter line takes the
+first pick, and a grant takes the picks from the first one up for levels 1 and
+above. See ``doc/metadata_protocol.rst`` for why no deadlock follows.
+
+An eviction walk's parent bump climbs in the same way. Each pass looks up one
+level above the victim. An on-chip level that can take the bump (a way, a
+verified MSHR, or a write-back entry that has not started its own walk) ends
+it, a level that is on chip in any other state answers wait, and an off-chip
+level is claimed in the eviction buffers and the next level is looked up. The
+claim makes the line visible to every other lookup, so no demand search can
+bring it on chip while the bump is still climbing. A bump that has to wait
+drops its claims. Above the highest node level the bump ends at the on-chip
+top.
+
+Bank M runs P, T, L (compare) and D the same way, with one line per pass, its
+tags in a RAM row per set (64x224) and its valid masks, dirty bits and pointers
+in flops. It touches its data array only in D, so it needs no data forwarding.
 
 A MAC write can wait in bank M's pending table (for a write-back entry, or for
 a victim's write-back room) after the tracker has counted it as taken and sent
@@ -531,8 +619,8 @@ counters and the registered steps together, so the events of the clear's own
 clock are not counted.
 
 A tracker request counts as a metadata hit when its first lookup answers it
-with the line. Bank C answers four clocks after it takes a request and bank M
-three, so ``sme_mcache`` delays each request's entry by that much and compares
+with the line. Bank C answers five clocks after it takes a request and bank M
+four, so ``sme_mcache`` delays each request's entry by that much and compares
 it with the response of that clock. A request that waits in a pending table,
 starts a walk or fails counts as a miss. If the bank pipelines change length,
 these two delays must change with them. ``SME_STAT_EVICTIONS`` counts lines of

@@ -25,9 +25,13 @@ Ownership and trust
    DRAM B and then misses normally. This holds for MAC write-validate too,
    which would otherwise open a second, partly valid copy.
 3. Counter lines and nodes are trusted only after a walk has checked the whole
-   chain up to a trusted ancestor. A demand walk is granted MSHRs for its whole
-   missing chain at once, and 7 of the 32 MSHRs are kept for walks, so MAC
-   misses cannot starve a walk.
+   chain up to a trusted ancestor. A counter-line miss takes the counter
+   line's MSHR and reserves MSHRs for every level up to the top at once, or
+   waits. Its ancestor search then looks up one level per pass, and the walk
+   is granted the MSHRs of all its missing levels at once, out of that
+   reservation, when the search finds its anchor. 7 of the 32 MSHRs are kept
+   for walks, and MAC misses never take a reserved one, so they cannot starve
+   a walk.
 4. A walk merges with a fetch of the same ancestor that another demand walk
    already owns. A node's check waits until every leaf fetch below it has
    returned, so a failing node drops its whole chain and the requests waiting on
@@ -91,6 +95,22 @@ Dirty evictions
     walk is retried once. A second failure locks integrity mode down, whatever
     the lockdown setting.
 
+Rule 3 differs from a grant of the whole chain in one clock only in the counter
+line's MSHR, which the search holds from its first miss. No deadlock follows,
+for three reasons. First, no search or grant ever waits for an MSHR, because
+the reservation covers every level it can still need and nobody else can take
+a reserved MSHR. Second, a waiting search holds nothing that an eviction walk
+can wait on. An eviction walk bumps a parent, which is a node, and the search
+holds no node MSHR until its grant, after which the walk only waits for DRAM.
+Third, every wait of a search is on a line at its current level, above the
+counter line it holds. A search that only held its nodes level by level would
+break the second point (see ``doc/design.rst``), which is why the grant
+still takes all of them at once.
+
+The message model below has not been changed for this. It still takes the
+counter line and N0 in one rule, so the early counter-line MSHR and the search
+passes in between are argued here but not model-checked.
+
 Rule 12 waits on a demand walk, which looks like a deadlock risk, so here is why
 it is safe. The check it waits for depends only on DRAM responses, and walk
 fetches have reserved read slots. In a deeper tree a demand walk may in turn
@@ -150,9 +170,10 @@ pipeline forwards instead of stalling.
    * - Stage
      - Work
    * - Lookup
-     - Tag compare in flops against ways, MSHRs and write-back buffer. Read of
-       the column is issued. Tags, the dirty bit and a fill's victim change
-       here.
+     - Set read, tag compare and decision in three clocks, one line per pass
+       against the ways, the MSHRs and the write-back buffer. Read of the
+       column is issued. Tags, the dirty bit and a fill's victim change in the
+       decision clock.
    * - Read
      - Column data from ``sme_ram_1r1w``.
    * - Modify

@@ -7,7 +7,8 @@ module sme_mcache_chk
     localparam int unsigned SETS    = META_KB,
     localparam int unsigned SET_W   = $clog2(SETS),
     localparam int unsigned WAYS    = SME_META_WAYS,
-    localparam int unsigned TAGF_W  = SME_LINE_W - SET_W
+    localparam int unsigned TAGF_W  = SME_LINE_W - SET_W,
+    localparam int unsigned CNT_W   = $clog2(SME_MSHRS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,31 +17,37 @@ module sme_mcache_chk
     sme_walk_if.cache  walk,
     sme_meta_if.cache  meta,
 
-    input sme_mshr_state_e                  m_state      [SME_MSHRS],
-    input sme_line_t                        m_line       [SME_MSHRS],
-    input logic            [ SME_MSHRS-1:0] m_mac,
-    input logic            [           3:0] m_deps       [SME_MSHRS],
-    input logic            [      WAYS-1:0] c_valid      [     SETS],
-    input logic            [    TAGF_W-1:0] c_tag        [     SETS][WAYS],
-    input logic            [           7:0] b_mask       [     SETS][WAYS],
-    input logic            [    TAGF_W-1:0] b_tag        [     SETS][WAYS],
-    input sme_wb_state_e                    w_state      [   SME_WB],
-    input sme_line_t                        w_line       [   SME_WB],
-    input logic                             c_install,
-    input sme_mshr_idx_t                    c_l_mshr,
-    input logic                             c_pend_write,
-    input logic                             c_l_pend,
-    input logic            [SME_PEND_W-1:0] c_pend_slot,
-    input logic            [  SME_PEND-1:0] pc_valid,
-    input logic                             mo_pend_write,
-    input logic                             m_l_pend,
-    input logic            [SME_PEND_W-1:0] mo_pend_slot,
-    input logic            [  SME_PEND-1:0] pm_valid
+    input sme_mshr_state_e                       m_state      [SME_MSHRS],
+    input sme_line_t                             m_line       [SME_MSHRS],
+    input logic            [      SME_MSHRS-1:0] m_mac,
+    input logic            [                3:0] m_deps       [SME_MSHRS],
+    input logic            [           WAYS-1:0] c_valid      [     SETS],
+    input logic            [WAYS*(TAGF_W+3)-1:0] c_rows       [     SETS],
+    input logic            [                7:0] b_mask       [     SETS][WAYS],
+    input logic            [    WAYS*TAGF_W-1:0] b_rows       [     SETS],
+    input sme_wb_state_e                         w_state      [   SME_WB],
+    input sme_line_t                             w_line       [   SME_WB],
+    input logic                                  c_install,
+    input sme_mshr_idx_t                         c_l_mshr,
+    input logic                                  c_pend_write,
+    input logic                                  c_l_pend,
+    input logic            [     SME_PEND_W-1:0] c_pend_slot,
+    input logic            [       SME_PEND-1:0] pc_valid,
+    input logic                                  mo_pend_write,
+    input logic                                  m_l_pend,
+    input logic            [     SME_PEND_W-1:0] mo_pend_slot,
+    input logic            [       SME_PEND-1:0] pm_valid,
+    input logic            [      SME_MSHRS-1:0] m_free,
+    input logic            [          CNT_W-1:0] c_reserved,
+    input logic                                  unpin_valid,
+    input logic                                  unpin_held,
+    input logic                                  unpin_taken
 );
 
   function automatic logic in_bank_c(sme_line_t line);
     for (int unsigned w = 0; w < WAYS; w++) begin
-      if (c_valid[line[SET_W-1:0]][w] && c_tag[line[SET_W-1:0]][w] == line[SME_LINE_W-1:SET_W])
+      if (c_valid[line[SET_W-1:0]][w] &&
+          c_rows[line[SET_W-1:0]][TAGF_W*w+:TAGF_W] == line[SME_LINE_W-1:SET_W])
         return 1'b1;
     end
     return 1'b0;
@@ -48,7 +55,8 @@ module sme_mcache_chk
 
   function automatic logic in_bank_m(sme_line_t line);
     for (int unsigned w = 0; w < WAYS; w++) begin
-      if (b_mask[line[SET_W-1:0]][w] != '0 && b_tag[line[SET_W-1:0]][w] == line[SME_LINE_W-1:SET_W]) begin
+      if (b_mask[line[SET_W-1:0]][w] != '0 &&
+          b_rows[line[SET_W-1:0]][TAGF_W*w+:TAGF_W] == line[SME_LINE_W-1:SET_W]) begin
         return 1'b1;
       end
     end
@@ -86,8 +94,11 @@ module sme_mcache_chk
     for (int unsigned s = 0; s < SETS; s++) begin
       for (int unsigned v = 0; v < WAYS; v++) begin
         for (int unsigned u = v + 1; u < WAYS; u++) begin
-          if (c_valid[s][v] && c_valid[s][u] && c_tag[s][v] == c_tag[s][u]) copy_way = 1'b1;
-          if (b_mask[s][v] != '0 && b_mask[s][u] != '0 && b_tag[s][v] == b_tag[s][u])
+          if (c_valid[s][v] && c_valid[s][u] &&
+              c_rows[s][TAGF_W*v+:TAGF_W] == c_rows[s][TAGF_W*u+:TAGF_W])
+            copy_way = 1'b1;
+          if (b_mask[s][v] != '0 && b_mask[s][u] != '0 &&
+              b_rows[s][TAGF_W*v+:TAGF_W] == b_rows[s][TAGF_W*u+:TAGF_W])
             copy_way = 1'b1;
         end
       end
@@ -113,6 +124,14 @@ module sme_mcache_chk
   assert property ((walk.mshr_verify & m_mac) == '0);
   a_release_counted :
   assert property (walk.release_valid |-> m_deps[walk.release_mshr] != '0);
+
+  // Every MSHR that bank C has reserved for a search is free
+  a_reserved_free :
+  assert property ($countones(m_free) >= int'(c_reserved));
+
+  // Bank C holds one unpin until its pass, so a second one must not arrive before
+  a_unpin_room :
+  assert property (unpin_valid |-> !unpin_held || unpin_taken);
 
   // Pending tables: a new request takes a free entry
   a_pend_c_free :
@@ -166,10 +185,10 @@ bind sme_mcache sme_mcache_chk #(
     .m_line       (m_line),
     .m_mac        (m_mac),
     .m_deps       (m_deps),
-    .c_valid      (c_valid),
-    .c_tag        (c_tag),
-    .b_mask       (b_mask),
-    .b_tag        (b_tag),
+    .c_valid      (u_bankc.tag_valid),
+    .c_rows       (u_bankc.u_tags.g_array.mem),
+    .b_mask       (u_bankm.tag_mask),
+    .b_rows       (u_bankm.u_tags.g_array.mem),
     .w_state      (w_state),
     .w_line       (w_line),
     .c_install    (c_install),
@@ -181,5 +200,10 @@ bind sme_mcache sme_mcache_chk #(
     .mo_pend_write(mo_pend_write),
     .m_l_pend     (m_l_pend),
     .mo_pend_slot (mo_pend_slot),
-    .pm_valid     (pm_valid)
+    .pm_valid     (pm_valid),
+    .m_free       (m_free),
+    .c_reserved   (c_reserved),
+    .unpin_valid  (unpin_valid),
+    .unpin_held   (u_bankc.up_valid),
+    .unpin_taken  (u_bankc.sel_unpin)
 );

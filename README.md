@@ -103,10 +103,10 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | GCM read latency over bypass, metadata hit, latency 100 | at most 8 cycles | 4 | `d_gcm_perf` |
 | GCM sequential 4 KiB reads, warm metadata, latency 100 | at least 75 % of bypass | 100 % | `d_gcm_perf` |
 | GCM sequential 4 KiB writes, warm | at least 75 % | 100 % | `d_gcm_perf` |
-| GCM sequential 2:1 mix, warm | at least 75 % | 93.9 % | `d_gcm_perf` |
-| GCM sequential reads, cold metadata | at least 75 % | 15.8 % (missed) | `d_gcm_perf` |
-| GCM sequential writes, cold | at least 75 % | 35.5 % (missed) | `d_gcm_perf` |
-| GCM sequential 2:1 mix, cold | at least 75 % | 23.9 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, warm | at least 75 % | 94.5 % | `d_gcm_perf` |
+| GCM sequential reads, cold metadata | at least 75 % | 16.0 % (missed) | `d_gcm_perf` |
+| GCM sequential writes, cold | at least 75 % | 33.6 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, cold | at least 75 % | 23.1 % (missed) | `d_gcm_perf` |
 | Fault campaign, seeds 1 to 20 (20,000 faults in six classes) | at least 99.99 % of 20,000 detected | 100 % (0 missed) | `e_attack_campaign` (`make long` for all seeds) |
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
@@ -150,7 +150,7 @@ budget beyond it, at the slow corner and 1667 ps, before placement.
 | `sme_aes` | +54.6 ps | current |
 | `sme_xts` | +1195.3 ps | current |
 | `sme_ghash` | +1065.8 ps | current |
-| `sme_mcache` | -1120.5 ps (missed), total -28,142,606 ps | current |
+| `sme_mcache` | -1059.8 ps (missed), total -12,294,750 ps | current |
 | `sme_mcache_port` | +1457.5 ps | current |
 | `sme_walk` | +235.7 ps | current |
 | `sme_rekey` | +455.6 ps | current |
@@ -168,13 +168,15 @@ request paths differently, and it was taken back. A closing change needs
 about 100 ps of margin on that path, for example a write side pick that
 computes both outcomes of the pad buffer grant and selects at its end.
 
-The metadata cache misses by far. Its worst paths start at bank C's lookup
-input register and run through the tag compare and hit logic to the DRAM
-read valid, the walker's release valid and bank M's parked flag, and most of
-its endpoints fail (752,132 cells, 2 hours 35 minutes of Yosys at low
-priority on the shared machine, 3.3 GB). The lookup needs to be split into
-more stages before the cache can run at 600 MHz. No change has been tried on
-it yet.
+The metadata cache misses by far. Its first run (752,132 cells, 2 hours
+35 minutes of Yosys) failed from bank C's lookup, which compared a request's
+whole chain against flop tag arrays in one clock. Both banks now look up one
+line per pass, with set read, compare and decision in separate stages and the
+tags in RAM rows. That run gives 411,610 cells, an area of 70,785 and 44
+minutes of Yosys on the shared machine, still far from the 200,000 cells and
+30 minutes we aim for. Its worst paths now end in the MSHR file's pick of
+seven free MSHRs, which counts through all 32 in series, and most of the cells
+are the 512-bit MSHR and write-back data entries and their read ports.
 
 The walker met the clock only after its eviction walk registered the check
 and tag versions of every level (it had -48.1 ps on the mask lane request
@@ -292,7 +294,7 @@ still run in `make test`, and their failures are reported but do not fail it.
 - `a_perf_bypass_lat100`: 96 read slots over a round trip of about 102
   cycles give 0.94 lines per clock at 100 cycles of latency. While a key ID
   is in GCM mode, 8 slots are kept for metadata and the figure is 0.86.
-- Cold GCM streams miss 75 % (reads 15.8 %, writes 35.5 %, mix 23.9 %,
+- Cold GCM streams miss 75 % (reads 16.0 %, writes 33.6 %, mix 23.1 %,
   `d_gcm_perf`). Cold streams wait for metadata fills and for dirty-line
   evictions, which run one eviction walk at a time, and a cold read also
   fetches the MAC lines of lines never written, because it asks for its MAC
@@ -301,8 +303,8 @@ still run in `make test`, and their failures are reported but do not fail it.
   has no whole-design figure (the last is -729 ps in `sme_trk`, on the design
   before integrity mode). Of the units synthesized alone, `sme_trk` misses by
   3.6 ps on one endpoint (`make synth_unit UNIT=sme_trk`), and `sme_mcache`
-  by 1120.5 ps (`make synth_unit UNIT=sme_mcache`), on its first run, with
-  no attempt at its paths yet.
+  by 1059.8 ps (`make synth_unit UNIT=sme_mcache`) with 411,610 cells, after
+  its lookups were split into one line per pass.
 - One eviction walk runs at a time.
 - The `g_noisy` tests do not settle writes in flight at an overflow from
   their DRAM writes as the other integrity tests do, so a test among them
