@@ -11,3 +11,6 @@ rtl/chk/sme_walk_chk.sv
 rtl/chk/sme_walk_evict_chk.sv
 rtl/chk/sme_xts_chk.sv
 rtl/chk/sme_rekey_chk.sv
+rtl/chk/sme_mcache_cov.sv
+rtl/chk/sme_rekey_cov.sv
+rtl/chk/sme_rekey_page_cov.sv
