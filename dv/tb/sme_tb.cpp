@@ -5,6 +5,7 @@
 #include <cstring>
 
 #include "Vsme_top.h"
+#include "sme_tb_cov.h"
 #include "sme_tb_monitor.h"
 #include "sme_tb_port.h"
 #include "verilated.h"
@@ -237,6 +238,7 @@ void Tb::tick(int cycles) {
       keys.edge(snap);
       dram.edge(snap);
       for (auto& hook : on_cycle) hook(snap);
+      if (FunctionalCoverage* coverage = functional_coverage()) coverage->sample(snap);
     }
 
     // Next cycle's inputs
@@ -284,6 +286,7 @@ void Tb::drain(uint64_t limit) {
 }
 
 void Tb::assert_reset() {
+  if (FunctionalCoverage* coverage = functional_coverage()) coverage->reset_case(*this);
   in_reset_ = true;
   reset_edges_ = 0;
   running_ = false;

@@ -561,6 +561,9 @@ class Tb {
   uint64_t protocol_errors() const { return protocol_errors_; }
   [[noreturn]] void protocol_error(const std::string& msg);
 
+  // Coverage data of the run, when it was asked for
+  void write_coverage();
+
  private:
   friend class CacheDriver;
   friend class DramModel;

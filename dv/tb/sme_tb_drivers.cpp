@@ -1,6 +1,7 @@
 // Cache-side AXI master, APB requester and key port driver
 #include "Vsme_top.h"
 #include "sme_tb.h"
+#include "sme_tb_cov.h"
 #include "sme_tb_port.h"
 
 namespace sme_tb {
@@ -139,6 +140,7 @@ void CacheDriver::edge(const Snapshot& snap) {
         b->done = true;
         ++completed_;
       }
+      if (FunctionalCoverage* coverage = functional_coverage()) coverage->read_beat(*b, index);
       if (on_r) on_r(*b, index);
       if (finished && on_done) on_done(*b);
     }
@@ -154,6 +156,7 @@ void CacheDriver::edge(const Snapshot& snap) {
       b->b_cycle = snap.cycle;
       b->done = true;
       ++completed_;
+      if (FunctionalCoverage* coverage = functional_coverage()) coverage->write_done(*b);
       if (on_b) on_b(*b);
       if (on_done) on_done(*b);
     }
@@ -162,12 +165,14 @@ void CacheDriver::edge(const Snapshot& snap) {
   if (s.ar.fire() && ar_valid_) {
     ar_valid_ = false;
     BurstPtr b = accept_address(ar_queue_, reads_out_, snap.cycle);
+    if (FunctionalCoverage* coverage = functional_coverage()) coverage->accept(*b);
     if (on_ar) on_ar(*b);
   }
 
   if (s.aw.fire() && aw_valid_) {
     aw_valid_ = false;
     BurstPtr b = accept_address(aw_queue_, writes_out_, snap.cycle);
+    if (FunctionalCoverage* coverage = functional_coverage()) coverage->accept(*b);
     if (on_aw) on_aw(*b);
   }
 

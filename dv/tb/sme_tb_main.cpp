@@ -5,6 +5,7 @@
 #include <string>
 
 #include "sme_tb.h"
+#include "sme_tb_cov.h"
 #include "verilated.h"
 
 using namespace sme_tb;
@@ -40,6 +41,8 @@ int main(int argc, char** argv) {
   const char* seed_arg = plusarg(argc, argv, "+seed=");
   uint64_t seed = seed_arg ? strtoull(seed_arg, nullptr, 0) : info->seeds.front();
 
+  if (const char* bins = plusarg(argc, argv, "+bins=")) enable_functional_coverage(bins);
+
   Tb tb(seed, name);
   try {
     tb.reset();
@@ -48,12 +51,15 @@ int main(int argc, char** argv) {
     if (tb.checks() == 0) tb.fail("the test made no checks");
   } catch (const Failure& failure) {
     printf("FAIL %s seed=%llu: %s\n", name, (unsigned long long)seed, failure.what());
+    tb.write_coverage();
     return 1;
   } catch (const std::exception& e) {
     printf("FAIL %s seed=%llu: cycle %llu: exception: %s\n", name, (unsigned long long)seed,
            (unsigned long long)tb.cycle(), e.what());
+    tb.write_coverage();
     return 1;
   }
+  tb.write_coverage();
   printf("PASS %s seed=%llu cycles=%llu checks=%llu\n", name, (unsigned long long)seed,
          (unsigned long long)tb.cycle(), (unsigned long long)tb.checks());
   return 0;

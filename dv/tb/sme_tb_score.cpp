@@ -1,6 +1,8 @@
 // Glue between the harness hooks and the reference model
 #include "sme_tb_score.h"
 
+#include "sme_tb_cov.h"
+
 namespace sme_tb {
 
 using sme_ref::KeyCmd;
@@ -32,6 +34,16 @@ Scoreboard::Scoreboard(Tb& tb, sme_ref::Model& model) : tb_(tb), model_(model) {
               (unsigned long long)b.addr, b.len, b.keyid, error.c_str());
   };
 
+  if (FunctionalCoverage* coverage = functional_coverage()) {
+    coverage->classify = [this](const Burst& b) {
+      BurstClass cls;
+      cls.known = true;
+      cls.refusal = uint8_t(model_.check(ax_request(b)));
+      if (b.keyid < model_.keys().num_keys()) cls.mode = uint8_t(model_.keys().entry(b.keyid).mode);
+      return cls;
+    };
+  }
+
   tb.keys.on_accept = [this](KeyCommand& c) {
     expected_status_[&c] =
         uint8_t(model_.key_command(KeyCmd(c.cmd), c.keyid, Mode(c.mode & 3), c.key));
@@ -55,6 +67,10 @@ Scoreboard::Scoreboard(Tb& tb, sme_ref::Model& model) : tb_(tb), model_(model) {
       if (model_.dram_unknown(line))
         model_.preload(line, tb_.dram.peek(line), tb_.dram.poisoned(line));
   });
+}
+
+Scoreboard::~Scoreboard() {
+  if (FunctionalCoverage* coverage = functional_coverage()) coverage->classify = nullptr;
 }
 
 ApbResult Scoreboard::write_reg(uint16_t addr, uint32_t data, uint8_t strb) {

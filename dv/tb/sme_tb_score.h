@@ -26,6 +26,7 @@ inline sme_ref::AxReq ax_request(const Burst& burst) {
 class Scoreboard {
  public:
   Scoreboard(Tb& tb, sme_ref::Model& model);
+  ~Scoreboard();
 
   // Register access through the engine and the model, PSLVERR and read data compared
   ApbResult write_reg(uint16_t addr, uint32_t data, uint8_t strb = 0xF);
