@@ -24,7 +24,7 @@ CONFIGS := default min
 PARAMS_default :=
 PARAMS_min     := -GNUM_KEYS=16 -GNUM_TRK=32 -GMETA_KB=16
 
-.PHONY: all lint format elab test long unit model round synth synth_unit mutants clean
+.PHONY: all lint format elab test coverage long unit model round synth synth_unit mutants clean
 
 all: lint elab test
 
@@ -45,6 +45,13 @@ elab:
 
 test:
 	dv/run_all.sh $(BUILD)
+
+# make test with coverage counters in every build, then the merged report and its checks
+coverage:
+	status=0; \
+	COVERAGE=1 dv/run_all.sh $(BUILD) || status=1; \
+	scripts/coverage.py $(BUILD) || status=1; \
+	exit $$status
 
 # Every seed of the integrity tests, the fault campaign's 20,000 faults included;
 # make test runs the first seed of each, the campaign included

@@ -10,6 +10,11 @@ jobs=${JOBS:-$(nproc)}
 known=$root/dv/known_issues.txt
 cd "$root" || exit 2
 
+# With COVERAGE=1 every suite writes coverage data, and the data of an earlier run must go
+if [ "${COVERAGE:-0}" = 1 ]; then
+  rm -rf "$build"/top_*/cov "$build"/unit_*/cov "$build/coverage"
+fi
+
 # Tests (each top-level run, unit testbench and self-test is one) and the checks inside
 # the unit testbenches and the self-test
 passed=0

@@ -6,7 +6,8 @@
 #                      [TEST[:SEED] ...]
 #
 # Without TEST arguments every registered test runs on each of its seeds. BUILD_JOBS and
-# RUN_JOBS, when set, give the build threads and the default for --jobs.
+# RUN_JOBS, when set, give the build threads and the default for --jobs. COVERAGE=1 builds
+# with coverage and writes each run's data to DIR/cov.
 
 set -u
 
@@ -29,7 +30,7 @@ while [ $# -gt 0 ]; do
     --rtl) rtl_list=$2; shift 2 ;;
     --no-build) rebuild=0; shift ;;
     --plusarg) plusargs+=("$2"); shift 2 ;;
-    -h|--help) sed -n '2,9p' "$0"; exit 0 ;;
+    -h|--help) sed -n '2,10p' "$0"; exit 0 ;;
     *) selected+=("$1"); shift ;;
   esac
 done
@@ -44,6 +45,15 @@ if [ -z "$build" ]; then
 fi
 mkdir -p "$build/logs"
 build=$(cd "$build" && pwd)
+
+# COVERAGE=1 adds line, toggle and cover-property counters, and each run writes its own
+# data file to $build/cov. The bound checkers and the testbench stay out of line and toggle.
+cov_build=()
+cov_dir=$build/cov
+if [ "${COVERAGE:-0}" = 1 ]; then
+  cov_build=(--coverage-line --coverage-toggle --coverage-user "$root/dv/tb/sme_tb_cov.vlt")
+  mkdir -p "$cov_dir"
+fi
 
 # RTL file lists, or the source tree when the lists are not there yet
 rtl_args=()
@@ -79,7 +89,7 @@ if [ $rebuild -eq 1 ]; then
     -O2 -fno-dfg -Wno-fatal --top-module sme_top "${params[@]}" -Mdir "$build/obj" -o "$build/sme_tb" \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" \
     -CFLAGS "-std=c++17 -O2 -I$root/dv/tb -I$root/dv/ref $defines" -LDFLAGS -lcrypto \
-    "$root/rtl/sme.vlt" "${rtl_args[@]}" "${sources[@]}") >"$build/build.log" 2>&1
+    "${cov_build[@]}" "$root/rtl/sme.vlt" "${rtl_args[@]}" "${sources[@]}") >"$build/build.log" 2>&1
   if [ $? -ne 0 ] || [ ! -x "$build/sme_tb" ]; then
     tail -40 "$build/build.log"
     echo "FAIL build (log in $build/build.log)"
@@ -115,8 +125,12 @@ export SME_REGS_HEADER=$root/include/sme_regs.h
 run_one() {
   local name=$1 seed=$2
   local log=$build/logs/${name}_${seed}.log
+  local cov_args=()
+  if [ "${COVERAGE:-0}" = 1 ]; then
+    cov_args=(+verilator+coverage+file+"$cov_dir/${name}_${seed}.dat" +bins="$cov_dir/${name}_${seed}.bins")
+  fi
   timeout "$timeout" "$build/sme_tb" +test="$name" +seed="$seed" +verilator+rand+reset+2 \
-    "${plusargs[@]}" >"$log" 2>&1
+    "${plusargs[@]}" "${cov_args[@]}" >"$log" 2>&1
   local rc=$?
   local result
   result=$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)

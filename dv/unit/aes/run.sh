@@ -9,9 +9,20 @@ mkdir -p "$build"
 build=$(cd "$build" && pwd)
 cd "$root"
 
+# COVERAGE=1 builds with coverage counters, and each run writes its data to $build/cov
+cov_flags=""
+if [ "${COVERAGE:-0}" = 1 ]; then
+  cov_flags="--coverage-line --coverage-toggle --coverage-user $root/dv/tb/sme_tb_cov.vlt"
+  mkdir -p "$build/cov"
+fi
+cov_file() {
+  if [ "${COVERAGE:-0}" = 1 ]; then echo "+verilator+coverage+file+$build/cov/$1.dat"; fi
+}
+
 # The DFG optimizer takes most of the conversion time on the flattened S-boxes and gains
 # little at run time, so we leave it off
-verilator --cc --exe --build -j 2 \
+# shellcheck disable=SC2086
+verilator --cc --exe --build -j 2 $cov_flags \
   --top-module sme_aes_tb -fno-dfg \
   --assert --x-assign unique --x-initial unique \
   -Mdir "$build/obj" \
@@ -22,4 +33,4 @@ verilator --cc --exe --build -j 2 \
   -f dv/unit/aes/sme_aes.f \
   dv/unit/aes/sme_aes_tb.cpp
 
-"$build/obj/Vsme_aes_tb" +verilator+rand+reset+2 +verilator+seed+1
+"$build/obj/Vsme_aes_tb" +verilator+rand+reset+2 +verilator+seed+1 $(cov_file seed1)

@@ -16,6 +16,9 @@
 
 #include "Vsme_aes_tb.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -770,6 +773,9 @@ int main(int argc, char** argv) {
   test_shared(bench, "two key IDs", 402, 0.5, 0.1, 2, 4000);
   test_shared(bench, "saturated", 403, 1.0, 0.1, kKeyIds, 6000);
   test_reset_traffic(bench);
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
 
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed == 0 ? 0 : 1;

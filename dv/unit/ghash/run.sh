@@ -12,7 +12,18 @@ root=$(cd "$here/../../.." && pwd)
 mkdir -p "$1"
 build=$(cd "$1" && pwd)
 
-verilator --cc --exe --build -j 2 --assert \
+# COVERAGE=1 builds with coverage counters, and each run writes its data to $build/cov
+cov_flags=""
+if [ "${COVERAGE:-0}" = 1 ]; then
+  cov_flags="--coverage-line --coverage-toggle --coverage-user $root/dv/tb/sme_tb_cov.vlt"
+  mkdir -p "$build/cov"
+fi
+cov_file() {
+  if [ "${COVERAGE:-0}" = 1 ]; then echo "+verilator+coverage+file+$build/cov/$1.dat"; fi
+}
+
+# shellcheck disable=SC2086
+verilator --cc --exe --build -j 2 --assert $cov_flags \
   --x-assign unique --x-initial unique \
   -O3 -CFLAGS -O2 -LDFLAGS -lcrypto \
   -Mdir "$build/obj" --top-module sme_ghash_tb \
@@ -29,6 +40,6 @@ verilator --cc --exe --build -j 2 --assert \
 status=0
 for seed in 1 2 3; do
   echo "seed $seed"
-  "$build/obj/Vsme_ghash_tb" +seed="$seed" +verilator+rand+reset+2 || status=1
+  "$build/obj/Vsme_ghash_tb" +seed="$seed" +verilator+rand+reset+2 $(cov_file "seed$seed") || status=1
 done
 exit $status

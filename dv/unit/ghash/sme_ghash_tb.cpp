@@ -1,6 +1,9 @@
 // Unit testbench of sme_ghash against OpenSSL AES-256-GCM
 #include "Vsme_ghash_tb.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #include <openssl/evp.h>
 
@@ -229,6 +232,9 @@ class Bench {
     internal_ = make_key(rng_, seed_);
   }
   ~Bench() {
+#if VM_COVERAGE
+    Verilated::threadContextp()->coveragep()->write();
+#endif
     dut_->final();
     delete dut_;
   }

@@ -18,6 +18,16 @@ root=$(cd "$here/../../.." && pwd)
 mkdir -p "$1"
 build=$(cd "$1" && pwd)
 
+# COVERAGE=1 builds with coverage counters, and each run writes its data to $build/cov
+cov_flags=""
+if [ "${COVERAGE:-0}" = 1 ]; then
+  cov_flags="--coverage-line --coverage-toggle --coverage-user $root/dv/tb/sme_tb_cov.vlt"
+  mkdir -p "$build/cov"
+fi
+cov_file() {
+  if [ "${COVERAGE:-0}" = 1 ]; then echo "+verilator+coverage+file+$build/cov/$1.dat"; fi
+}
+
 # The default run fits CI on one core. The stress run is for use outside CI.
 if [ $stress -eq 1 ]; then
   requests=${META_REQUESTS:-40000}
@@ -29,7 +39,8 @@ fi
 
 build_one() {
   local name=$1 kb=$2
-  verilator --cc --exe --build -j 2 --assert \
+  # shellcheck disable=SC2086
+  verilator --cc --exe --build -j 2 --assert $cov_flags \
     --x-assign unique --x-initial unique \
     -O3 -CFLAGS "-O2 -I$root/dv/ref" -LDFLAGS -lcrypto \
     -GMETA_KB="$kb" \
@@ -69,6 +80,7 @@ build_one() {
     "$root/rtl/chk/sme_mcache_bankm_chk.sv" \
     "$root/rtl/chk/sme_walk_chk.sv" \
     "$root/rtl/chk/sme_walk_evict_chk.sv" \
+    "$root/rtl/chk/sme_mcache_cov.sv" \
     "$here/sme_meta_tb.sv" \
     "$here/sme_meta_tb.cpp" \
     "$root/dv/ref/sme_ref_crypto.cpp" \
@@ -86,8 +98,10 @@ build_one kb64 64
 status=0
 for seed in $seeds_16g; do
   echo "16 GiB, 16 KiB cache, seed $seed"
-  "$build/kb16/Vsme_meta_tb" +seed="$seed" +size=4 +requests="$requests" +verilator+rand+reset+2 || status=1
+  "$build/kb16/Vsme_meta_tb" +seed="$seed" +size=4 +requests="$requests" +verilator+rand+reset+2 \
+    $(cov_file "kb16_seed$seed") || status=1
 done
 echo "1 GiB, 64 KiB cache, seed 3"
-"$build/kb64/Vsme_meta_tb" +seed=3 +size=0 +requests="$((requests * 2))" +verilator+rand+reset+2 || status=1
+"$build/kb64/Vsme_meta_tb" +seed=3 +size=0 +requests="$((requests * 2))" +verilator+rand+reset+2 \
+  $(cov_file kb64_seed3) || status=1
 exit $status

@@ -2,6 +2,9 @@
 // layout and metadata tags
 #include "Vsme_meta_tb.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #include "sme_ref.h"
 
@@ -918,6 +921,9 @@ int main(int argc, char** argv) {
   }
   Bench bench(seed, size_sel, requests);
   bench.run();
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write();
+#endif
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }

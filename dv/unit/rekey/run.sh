@@ -12,10 +12,21 @@ root=$(cd "$here/../../.." && pwd)
 mkdir -p "$1"
 build=$(cd "$1" && pwd)
 
+# COVERAGE=1 builds with coverage counters, and each run writes its data to $build/cov
+cov_flags=""
+if [ "${COVERAGE:-0}" = 1 ]; then
+  cov_flags="--coverage-line --coverage-toggle --coverage-user $root/dv/tb/sme_tb_cov.vlt"
+  mkdir -p "$build/cov"
+fi
+cov_file() {
+  if [ "${COVERAGE:-0}" = 1 ]; then echo "+verilator+coverage+file+$build/cov/$1.dat"; fi
+}
+
 # Reference model library
 make -s -C "$root" -f dv/ref/ref.mk BUILD="$build" "$build/ref/libsme_ref.a"
 
-verilator --cc --exe --build -j 2 --assert \
+# shellcheck disable=SC2086
+verilator --cc --exe --build -j 2 --assert $cov_flags \
   --x-assign unique --x-initial unique \
   -O3 -CFLAGS "-O2 -std=c++17 -I$root/dv/ref" -LDFLAGS "$build/ref/libsme_ref.a -lcrypto" \
   -Mdir "$build/obj" --top-module sme_rekey_tb \
@@ -36,12 +47,14 @@ verilator --cc --exe --build -j 2 --assert \
   "$root/rtl/rekey/sme_rekey_page.sv" \
   "$root/rtl/rekey/sme_rekey.sv" \
   "$root/rtl/chk/sme_rekey_chk.sv" \
+  "$root/rtl/chk/sme_rekey_cov.sv" \
+  "$root/rtl/chk/sme_rekey_page_cov.sv" \
   "$here/sme_rekey_tb.sv" \
   "$here/sme_rekey_tb.cpp"
 
 status=0
 for seed in 1 2; do
   echo "seed $seed"
-  "$build/obj/Vsme_rekey_tb" +seed="$seed" +verilator+rand+reset+2 || status=1
+  "$build/obj/Vsme_rekey_tb" +seed="$seed" +verilator+rand+reset+2 $(cov_file "seed$seed") || status=1
 done
 exit $status

@@ -3,6 +3,9 @@
 // and DRAM are modelled here around the unit.
 #include "Vsme_rekey_tb.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #include "sme_ref.h"
 
@@ -86,6 +89,9 @@ class Bench {
     expect_build();
   }
   ~Bench() {
+#if VM_COVERAGE
+    Verilated::threadContextp()->coveragep()->write();
+#endif
     dut_->final();
     delete dut_;
   }
