@@ -48,10 +48,16 @@ build=$(cd "$build" && pwd)
 
 # COVERAGE=1 adds line, toggle and cover-property counters, and each run writes its own
 # data file to $build/cov. The bound checkers and the testbench stay out of line and toggle.
+# Toggle coverage takes signals up to COVERAGE_TOGGLE_WIDTH bits, and 0 leaves it out.
 cov_build=()
 cov_dir=$build/cov
 if [ "${COVERAGE:-0}" = 1 ]; then
-  cov_build=(--coverage-line --coverage-toggle --coverage-user "$root/dv/tb/sme_tb_cov.vlt")
+  toggle_width=${COVERAGE_TOGGLE_WIDTH:-32}
+  cov_build=(--coverage-line --coverage-user)
+  if [ "$toggle_width" -gt 0 ]; then
+    cov_build+=(--coverage-toggle --coverage-max-width "$toggle_width")
+  fi
+  cov_build+=("$root/dv/tb/sme_tb_cov.vlt")
   mkdir -p "$cov_dir"
 fi
 
@@ -129,8 +135,10 @@ run_one() {
   if [ "${COVERAGE:-0}" = 1 ]; then
     cov_args=(+verilator+coverage+file+"$cov_dir/${name}_${seed}.dat" +bins="$cov_dir/${name}_${seed}.bins")
   fi
-  timeout "$timeout" "$build/sme_tb" +test="$name" +seed="$seed" +verilator+rand+reset+2 \
-    "${plusargs[@]}" "${cov_args[@]}" >"$log" 2>&1
+  # Wall, user and system seconds of the run go beside its log
+  local TIMEFORMAT='%R %U %S'
+  { time timeout "$timeout" "$build/sme_tb" +test="$name" +seed="$seed" +verilator+rand+reset+2 \
+    "${plusargs[@]}" "${cov_args[@]}" >"$log" 2>&1; } 2>"$build/logs/${name}_${seed}.time"
   local rc=$?
   local result
   result=$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)

@@ -9,10 +9,16 @@ mkdir -p "$build"
 build=$(cd "$build" && pwd)
 cd "$root"
 
-# COVERAGE=1 builds with coverage counters, and each run writes its data to $build/cov
+# COVERAGE=1 builds with coverage counters, and each run writes its data to $build/cov.
+# Toggle coverage takes signals up to COVERAGE_TOGGLE_WIDTH bits, and 0 leaves it out.
 cov_flags=""
 if [ "${COVERAGE:-0}" = 1 ]; then
-  cov_flags="--coverage-line --coverage-toggle --coverage-user $root/dv/tb/sme_tb_cov.vlt"
+  cov_flags="--coverage-line --coverage-user"
+  toggle_width=${COVERAGE_TOGGLE_WIDTH:-32}
+  if [ "$toggle_width" -gt 0 ]; then
+    cov_flags="$cov_flags --coverage-toggle --coverage-max-width $toggle_width"
+  fi
+  cov_flags="$cov_flags $root/dv/tb/sme_tb_cov.vlt"
   mkdir -p "$build/cov"
 fi
 cov_file() {
