@@ -459,6 +459,102 @@ fault that changes behaviour. With row 16's inverted reset in ``sme_ghash``,
 and with the ``sme_mcache_wb`` loop of row 29 started at 0 instead of 1, eqy
 ended in FAIL both times.
 
+Coverage
+--------
+
+``make coverage`` is ``make test`` with ``COVERAGE=1``. Every testbench build
+(both top-level builds and the four unit testbenches) then carries Verilator's
+line, branch, toggle and cover-property counters, and every run writes its own
+data file into ``cov`` of its suite's build folder, with the functional bins of
+the top-level harness beside it. ``scripts/coverage.py`` merges the data files
+with ``verilator_coverage``, counts the points of each unit and reads the bins
+back. CI runs ``make coverage`` in place of ``make test``, so the suite runs
+once.
+
+A unit is its ``rtl/<unit>`` folder and the modules of ``rtl/common`` that it
+instantiates. Verilator gives a point to every statement block (type line) and
+to every arm of an ``if`` and every ``case`` item (type branch), and we count
+both kinds together as the unit's line figure. Each unit must reach 90 % of
+it. Toggle points are reported for every unit, with no target. Verilator merges
+the instances of one module into a single point, so a line of ``sme_fifo``
+(used by ``sme_axi_out``, ``sme_trk`` and ``sme_walk``) counts as covered in
+all three once any instance has run it. The top level, the interfaces and
+the packages are reported together as ``other``, with no target.
+
+The target fails on a missing suite, a data file line that does not parse, a
+unit under 90 % that ``dv/known_issues.txt`` does not list (a line starting
+``coverage_<unit>``), or a bin that was never hit and is not in the table of
+uncovered bins below. ``build/coverage/uncovered_lines.txt`` lists every
+line and branch point that no run reached, and ``build/coverage/annotated``
+holds the sources with their counts.
+
+Exclusions
+~~~~~~~~~~
+
+===============================  ==================================  ==========================================
+What                             How                                 Why
+===============================  ==================================  ==========================================
+Bound checkers (``rtl/chk``)     ``coverage_off`` in                 Not design. Their cover properties are
+                                 ``dv/tb/sme_tb_cov.vlt``            still read, as functional bins.
+Testbench modules (``dv``)       ``coverage_off``, same file         Not design
+``sme_aes_round``                ``coverage_off``, same file         Its toggle points, unrolled per block
+                                                                     and column, were 177,000 of the
+                                                                     336,000 points in every run's file.
+                                                                     It has no branch but the last-round
+                                                                     choice and the reset, and the
+                                                                     ``sme_aes`` unit testbench checks every
+                                                                     round result against OpenSSL.
+Toggles of signals wider than    ``--coverage-max-width 32``         Toggle counters on every signal up to
+32 bits                          (``COVERAGE_TOGGLE_WIDTH``)         256 bits made the runs three to five
+                                                                     times slower (see the cost below).
+                                                                     Data, keys, pads, tags and addresses
+                                                                     are left out, and control state,
+                                                                     counts, indices and IDs stay in.
+===============================  ==================================  ==========================================
+
+Functional bins
+~~~~~~~~~~~~~~~
+
+The top-level harness counts bins in ``dv/tb/sme_tb_cov.cpp`` when a run is
+given ``+bins=FILE``. Bins that need state inside the engine are cover
+properties of three bound modules (``sme_mcache_cov`` on bank C,
+``sme_rekey_cov`` and ``sme_rekey_page_cov``), read from the coverage data
+under the name ``cover.<module>.<label>``. The cover properties that the
+checkers already had are read the same way.
+
+==============================  ==========================================================
+Bins                            Counted when
+==============================  ==========================================================
+``mode.<m>.<dir>.<kind>``       a burst of a bypass, XTS or GCM key ID ends, as ``full``,
+                                ``partial`` (unaligned start, or a write with any strobe
+                                off) or ``refused``, and ``mode.off.<dir>.refused``
+``refusal.<reason>.<dir>``      the reference model refuses a burst at its handshake, by
+                                key ID, shape, area or lockdown
+``burst.<dir>.<shape>``         INCR of 1, 2 to 4, 5 to 16 and 17 to 64 lines, unaligned,
+                                over 4 KiB, WRAP of 2, 4, 8 and 16 lines, bad WRAP length
+                                or alignment, FIXED, narrow and locked
+``id.<dir>.reorder``            a burst ends before an older one of another ID
+``id.<dir>.same_id_queued``     a burst is accepted behind an open one of the same ID
+``id.read.interleave``          R beats of two IDs interleave inside a burst
+``log.<class>``                 software reads an error log entry of that class
+``key.update_under_traffic.*``  COMMIT or ZEROIZE of a key ID in that mode is accepted
+                                while bursts of the same key ID are open
+``reset.<case>``                a reset is asserted at power-on, idle, or with slave
+                                reads or writes, master reads or writes, a key command or
+                                an APB access open
+``cover.sme_mcache_cov.*``      way hit, MSHR hit, write-back hit, walk start, walk merged
+                                onto another walk's MSHR, anchor in a way, an MSHR or the
+                                on-chip top, anchor above level 1 to 6, dirty victim of
+                                level 0 to 5, eviction parent bump in a way, MSHR,
+                                write-back entry or the top and its retry, counter line
+                                pinned and released, reset during a demand or eviction walk
+``cover.sme_rekey_page_cov.*``  a line of each kind enters a re-encryption: re-encrypted,
+                                fresh, failed tag, failed counter line, foreign key,
+                                poisoned, read error, slot lost, and a tag mismatch of a
+                                re-encrypted line and the overflowing line itself
+``cover.sme_rekey_cov.*``       reset during a region build and during a re-encryption
+==============================  ==========================================================
+
 Tests still to write
 --------------------
 

@@ -133,6 +133,8 @@ def known_units(path):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("build", help="build folder of make test")
+    parser.add_argument("--suites", default=",".join(SUITES),
+                        help="suites to read, every one by default")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", os.cpu_count())))
     parser.add_argument("--root", default=os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
     args = parser.parse_args()
@@ -144,7 +146,9 @@ def main():
     # Data files, every suite present
     data = []
     bins_files = []
-    for suite in SUITES:
+    suites = args.suites.split(",")
+    print("suites read: " + " ".join(suites))
+    for suite in suites:
         found = sorted(glob.glob(os.path.join(build, suite, "cov", "*.dat")))
         if not found:
             fail(f"no coverage data from {suite} (run make test with COVERAGE=1)")
@@ -256,6 +260,10 @@ def main():
             print(f"FAIL coverage: bin {name} was never hit and is not listed in the test plan")
             status = 1
     print(f"uncovered line points: {uncovered}")
+    missing = [suite for suite in SUITES if suite not in suites]
+    if missing:
+        print("FAIL coverage: partial report, suites not read: " + " ".join(missing))
+        status = 1
     print("coverage: " + ("pass" if status == 0 else "FAIL"))
     return status
 

@@ -225,7 +225,7 @@ still run in `make test`, and their failures are reported but do not fail it.
   (300,000 cycles) and the simulation runs at about 1,500 cycles per second. `make long` runs
   every seed. `make model` (the Murphi models of the metadata protocol) is
   not part of CI either.
-- `make pnr`, `make coverage` and `make formal` do not exist yet.
+- `make pnr` and `make formal` do not exist yet.
 
 ## Using it
 
@@ -233,6 +233,7 @@ still run in `make test`, and their failures are reported but do not fail it.
 make lint      # Verilator -Wall and slang on the default and min builds, Verible format check
 make elab      # Yosys reads the whole design: no latch, loop, undriven or multiply driven net
 make test      # model self-test, unit testbenches, top-level suites (prints their checks, then "N passed, N failed" over tests)
+make coverage  # make test with coverage counters, then line, branch and toggle figures per unit and the functional bins
 make long      # every seed of the integrity tests, the fault campaign's 20,000 faults included
 make mutants   # one-line RTL faults from dv/mutants.tsv, each against its test or its eqy proof, rows side by side
 make round     # one AES round stage synthesized and timed at the ASAP7 slow corner
