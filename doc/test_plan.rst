@@ -555,6 +555,90 @@ Bins                            Counted when
 ``cover.sme_rekey_cov.*``       reset during a region build and during a re-encryption
 ==============================  ==========================================================
 
+Cost
+~~~~
+
+CPU seconds of one run on the shared machine (user time, plain build against
+the coverage build). The full-toggle column is the build with toggles up to
+Verilator's default of 256 bits, and the last column the build that
+``make coverage`` now makes (toggles up to 32 bits). A coverage run also
+spends about 1.2 s writing its data file.
+
+======================  =======  ===========  ==============
+Test                    Plain    Full toggle  Toggle to 32
+======================  =======  ===========  ==============
+``a_smoke:1``           0.17     2.53         1.38
+``a_bypass_shapes:1``   4.06     13.55        10.39
+``a_xts_shapes:1``      6.32     19.45        15.31
+``a_strobes:1``         1.76     9.74         6.25
+``a_bypass_random:1``   2.82     10.15        6.28
+``a_xts_random:1``      3.81     15.37        9.07
+``a_mixed_random:1``    3.73     not run      8.84
+``d_gcm_traffic:1``     160.9    not run      not recorded
+======================  =======  ===========  ==============
+
+So the top-level runs take 2.2 to 3.6 times their plain CPU time even with
+toggles cut to 32 bits. On the ``sme_ghash`` unit testbench, line coverage
+alone and toggles to 32 bits cost nothing measurable (0.96 s plain, 0.84 s and
+0.88 s). The top level was not measured with line coverage alone, and the
+metadata unit testbench was not measured plain (its coverage runs took 33.7 s
+and 39.8 s for the second 16 GiB seed and the 1 GiB seed). ``make coverage``
+in CI is therefore expected to take well over the time of ``make test``, and
+this stands in ``dv/known_issues.txt``.
+
+Results
+~~~~~~~
+
+``make coverage`` has not been run to the end yet. The figures below come
+from a partial run read by ``scripts/coverage.py --suites
+top_default,unit_aes,unit_ghash,unit_rekey,unit_meta``: the four unit
+testbenches (the metadata one with all three of its runs) and 98 of the 173
+runs of the default build (97 passed, and ``a_perf_bypass_lat100`` failed as
+listed in ``dv/known_issues.txt``). Those were ``d_gcm_traffic:1`` and the
+``a_*`` and ``b_*`` tests. The ``c_*``, ``e_*``, ``f_*``, ``g_*``, ``r_*`` and
+``s_*`` tests, every other integrity test and the whole min build were not
+run, so the figures are not yet those of ``make coverage``.
+
+=============  =====================  ====================
+Unit           Line and branch        Toggle (to 32 bits)
+=============  =====================  ====================
+sme_axi_in     93 of 96 (96.9 %)      906 of 922 (98.3 %)
+sme_trk        535 of 549 (97.4 %)    4056 of 4188 (96.8 %)
+sme_keys       138 of 157 (87.9 %)    665 of 668 (99.6 %)
+sme_aes        48 of 64 (75.0 %)      910 of 912 (99.8 %)
+sme_xts        16 of 16 (100 %)       62 of 62 (100 %)
+sme_ghash      65 of 65 (100 %)       416 of 418 (99.5 %)
+sme_mcache     515 of 534 (96.4 %)    5233 of 5350 (97.8 %)
+sme_walk       238 of 245 (97.1 %)    1238 of 1280 (96.7 %)
+sme_rekey      215 of 307 (70.0 %)    926 of 1224 (75.7 %)
+sme_axi_out    56 of 57 (98.2 %)      454 of 558 (81.4 %)
+sme_csr        121 of 124 (97.6 %)    976 of 1208 (80.8 %)
+=============  =====================  ====================
+
+Of ``sme_aes`` and ``sme_keys``, 16 missing points each are the items of the
+``inv4`` case in ``sme_aes_sbox``, which the S-box uses on every lookup. We
+think Verilator folds that function into a table, so its counters never move,
+but this has not been checked. The other misses of ``sme_keys`` are three
+points in ``sme_keys.sv`` (lines 149, 257 and 267). ``sme_rekey`` misses
+mostly re-encryption paths, which only the ``f_rekey_*`` and integrity tests
+reach, and the metadata figures will move with the cache changes now under
+way.
+
+105 of the 132 bins were hit. The 27 that were not are the GCM refusals,
+lockdown refusals, the log classes of CTR_TAG, NODE_TAG, META_POISON,
+REKEY_TAG, REKEY_KEY and EVICT_FAIL, a GCM key update under traffic, every
+re-encryption line kind, pinned and released counter lines, write bursts
+that end out of order, a reset with an APB access open, and two checker
+covers (the data share of ``sme_axi_out_chk`` and the forced drop of
+``sme_trk_chk``). All but the last four belong to tests that the partial run
+did not reach.
+
+Uncovered bins
+~~~~~~~~~~~~~~
+
+No bin is waived yet. A bin that a complete ``make coverage`` never hits gets
+a row here, with its reason, or a new test.
+
 Tests still to write
 --------------------
 
