@@ -723,6 +723,133 @@ These faults are test bugs made on purpose and never enter the product.
        failed one
      - FAIL (caught)
 
+Coverage
+--------
+
+``make coverage`` is ``make test`` with ``COVERAGE=1``. Every testbench build
+(both top-level builds and the four unit testbenches) then carries Verilator's
+line, branch, toggle and cover-property counters, and every run writes its own
+data file into ``cov`` of its suite's build folder, with the functional bins of
+the top-level harness beside it. ``scripts/coverage.py`` merges the data files
+with ``verilator_coverage``, counts the points of each unit and reads the bins
+back. CI runs ``make coverage`` in place of ``make test``, so the suite runs
+once.
+
+A unit is its ``rtl/<unit>`` folder and the modules of ``rtl/common`` that it
+instantiates. Verilator gives a point to every statement block (type line) and
+to every arm of an ``if`` and every ``case`` item (type branch), and we count
+both kinds together as the unit's line figure. Each unit must reach 90 % of
+it. Toggle points are reported for every unit, with no target. Verilator merges
+the instances of one module into a single point, so a line of ``sme_fifo``
+(used by ``sme_axi_out``, ``sme_trk`` and ``sme_walk``) counts as covered in
+all three once any instance has run it. The top level, the interfaces and
+the packages are reported together as ``other``, with no target.
+
+The target fails on a missing suite, a data file line that does not parse, a
+unit under 90 % that ``dv/known_issues.txt`` does not list (a line starting
+``coverage_<unit>``), or a bin that was never hit and is not in the table of
+uncovered bins below. ``build/coverage/uncovered_lines.txt`` lists every
+line and branch point that no run reached, and ``build/coverage/annotated``
+holds the sources with their counts.
+
+Exclusions
+~~~~~~~~~~
+
+===============================  ==================================  ==========================================
+What                             How                                 Why
+===============================  ==================================  ==========================================
+Bound checkers (``rtl/chk``)     ``coverage_off`` in                 Not design. Their cover properties are
+                                 ``dv/tb/sme_tb_cov.vlt``            still read, as functional bins.
+Testbench modules (``dv``)       ``coverage_off``, same file         Not design
+``sme_aes_round``                ``coverage_off``, same file         Its toggle points, unrolled per block
+                                                                     and column, were 177,000 of the
+                                                                     336,000 points in every run's file.
+                                                                     It has no branch but the last-round
+                                                                     choice and the reset, and the
+                                                                     ``sme_aes`` unit testbench checks every
+                                                                     round result against OpenSSL.
+Toggles of signals wider than    ``--coverage-max-width 32``         Toggle counters on every signal up to
+32 bits                          (``COVERAGE_TOGGLE_WIDTH``)         256 bits made the runs three to five
+                                                                     times slower (see the cost below).
+                                                                     Data, keys, pads, tags and addresses
+                                                                     are left out, and control state,
+                                                                     counts, indices and IDs stay in.
+===============================  ==================================  ==========================================
+
+Functional bins
+~~~~~~~~~~~~~~~
+
+The top-level harness counts bins in ``dv/tb/sme_tb_cov.cpp`` when a run is
+given ``+bins=FILE``. Bins that need state inside the engine are cover
+properties of three bound modules (``sme_mcache_cov`` on bank C,
+``sme_rekey_cov`` and ``sme_rekey_page_cov``), read from the coverage data
+under the name ``cover.<module>.<label>``. The cover properties that the
+checkers already had are read the same way.
+
+==============================  ==========================================================
+Bins                            Counted when
+==============================  ==========================================================
+``mode.<m>.<dir>.<kind>``       a burst of a bypass, XTS or GCM key ID ends, as ``full``,
+                                ``partial`` (unaligned start, or a write with any strobe
+                                off) or ``refused``, and ``mode.off.<dir>.refused``
+``refusal.<reason>.<dir>``      the reference model refuses a burst at its handshake, by
+                                key ID, shape, area or lockdown
+``burst.<dir>.<shape>``         INCR of 1, 2 to 4, 5 to 16 and 17 to 64 lines, unaligned,
+                                over 4 KiB, WRAP of 2, 4, 8 and 16 lines, bad WRAP length
+                                or alignment, FIXED, narrow and locked
+``id.<dir>.reorder``            a burst ends before an older one of another ID
+``id.<dir>.same_id_queued``     a burst is accepted behind an open one of the same ID
+``id.read.interleave``          R beats of two IDs interleave inside a burst
+``log.<class>``                 software reads an error log entry of that class
+``key.update_under_traffic.*``  COMMIT or ZEROIZE of a key ID in that mode is accepted
+                                while bursts of the same key ID are open
+``reset.<case>``                a reset is asserted at power-on, idle, or with slave
+                                reads or writes, master reads or writes, a key command or
+                                an APB access open
+``cover.sme_mcache_cov.*``      way hit, MSHR hit, write-back hit, walk start, walk merged
+                                onto another walk's MSHR, anchor in a way, an MSHR or the
+                                on-chip top, anchor above level 1 to 6, dirty victim of
+                                level 0 to 5, eviction parent bump in a way, MSHR,
+                                write-back entry or the top and its retry, counter line
+                                pinned and released, reset during a demand or eviction walk
+``cover.sme_rekey_page_cov.*``  a line of each kind enters a re-encryption: re-encrypted,
+                                fresh, failed tag, failed counter line, foreign key,
+                                poisoned, read error, slot lost, and a tag mismatch of a
+                                re-encrypted line and the overflowing line itself
+``cover.sme_rekey_cov.*``       reset during a region build and during a re-encryption
+==============================  ==========================================================
+
+Cost
+~~~~
+
+CPU seconds of one run on the shared machine (user time, plain build against
+the coverage build). The full-toggle column is the build with toggles up to
+Verilator's default of 256 bits, and the last column the build that
+``make coverage`` now makes (toggles up to 32 bits). A coverage run also
+spends about 1.2 s writing its data file.
+
+======================  =======  ===========  ==============
+Test                    Plain    Full toggle  Toggle to 32
+======================  =======  ===========  ==============
+``a_smoke:1``           0.17     2.53         1.38
+``a_bypass_shapes:1``   4.06     13.55        10.39
+``a_xts_shapes:1``      6.32     19.45        15.31
+``a_strobes:1``         1.76     9.74         6.25
+``a_bypass_random:1``   2.82     10.15        6.28
+``a_xts_random:1``      3.81     15.37        9.07
+``a_mixed_random:1``    3.73     not run      8.84
+``d_gcm_traffic:1``     160.9    not run      not recorded
+======================  =======  ===========  ==============
+
+So the top-level runs take 2.2 to 3.6 times their plain CPU time even with
+toggles cut to 32 bits. On the ``sme_ghash`` unit testbench, line coverage
+alone and toggles to 32 bits cost nothing measurable (0.96 s plain, 0.84 s and
+0.88 s). The top level was not measured with line coverage alone, and the
+metadata unit testbench was not measured plain (its coverage runs took 33.7 s
+and 39.8 s for the second 16 GiB seed and the 1 GiB seed). ``make coverage``
+in CI is therefore expected to take well over the time of ``make test``, and
+this stands in ``dv/known_issues.txt``.
+
 Results
 ~~~~~~~
 
@@ -730,7 +857,7 @@ Results
 Every proof passed:
 
 Proof                      Engine          Depth        Result  Time
-=========================  ==============  ===========  ======  =======
+
 ``sme_axi_in_skid``        abc pdr         unbounded    PASS    0.7 s
 ``sme_axi_in_split``       smtbmc yices    16           PASS    4.5 s
 ``sme_csr_log``            smtbmc yices    8            PASS    8.0 s
@@ -820,6 +947,56 @@ check says nothing about timing, which the layout's own timing reports cover.
 To see that the compare can fail, one AND2 cell of the routed netlist was
 changed to an OR2 by hand, and the traces then differed in 906 of the 1,314
 traced clocks.
+=======
+``make coverage`` has not been run to the end yet. The figures below come
+from a partial run read by ``scripts/coverage.py --suites
+top_default,unit_aes,unit_ghash,unit_rekey,unit_meta``: the four unit
+testbenches (the metadata one with all three of its runs) and 98 of the 173
+runs of the default build (97 passed, and ``a_perf_bypass_lat100`` failed as
+listed in ``dv/known_issues.txt``). Those were ``d_gcm_traffic:1`` and the
+``a_*`` and ``b_*`` tests. The ``c_*``, ``e_*``, ``f_*``, ``g_*``, ``r_*`` and
+``s_*`` tests, every other integrity test and the whole min build were not
+run, so the figures are not yet those of ``make coverage``.
+
+=============  =====================  ====================
+Unit           Line and branch        Toggle (to 32 bits)
+=============  =====================  ====================
+sme_axi_in     93 of 96 (96.9 %)      906 of 922 (98.3 %)
+sme_trk        535 of 549 (97.4 %)    4056 of 4188 (96.8 %)
+sme_keys       138 of 157 (87.9 %)    665 of 668 (99.6 %)
+sme_aes        48 of 64 (75.0 %)      910 of 912 (99.8 %)
+sme_xts        16 of 16 (100 %)       62 of 62 (100 %)
+sme_ghash      65 of 65 (100 %)       416 of 418 (99.5 %)
+sme_mcache     515 of 534 (96.4 %)    5233 of 5350 (97.8 %)
+sme_walk       238 of 245 (97.1 %)    1238 of 1280 (96.7 %)
+sme_rekey      215 of 307 (70.0 %)    926 of 1224 (75.7 %)
+sme_axi_out    56 of 57 (98.2 %)      454 of 558 (81.4 %)
+sme_csr        121 of 124 (97.6 %)    976 of 1208 (80.8 %)
+=============  =====================  ====================
+
+Of ``sme_aes`` and ``sme_keys``, 16 missing points each are the items of the
+``inv4`` case in ``sme_aes_sbox``, which the S-box uses on every lookup. We
+think Verilator folds that function into a table, so its counters never move,
+but this has not been checked. The other misses of ``sme_keys`` are three
+points in ``sme_keys.sv`` (lines 149, 257 and 267). ``sme_rekey`` misses
+mostly re-encryption paths, which only the ``f_rekey_*`` and integrity tests
+reach, and the metadata figures will move with the cache changes now under
+way.
+
+105 of the 132 bins were hit. The 27 that were not are the GCM refusals,
+lockdown refusals, the log classes of CTR_TAG, NODE_TAG, META_POISON,
+REKEY_TAG, REKEY_KEY and EVICT_FAIL, a GCM key update under traffic, every
+re-encryption line kind, pinned and released counter lines, write bursts
+that end out of order, a reset with an APB access open, and two checker
+covers (the data share of ``sme_axi_out_chk`` and the forced drop of
+``sme_trk_chk``). All but the last four belong to tests that the partial run
+did not reach.
+
+Uncovered bins
+~~~~~~~~~~~~~~
+
+No bin is waived yet. A bin that a complete ``make coverage`` never hits gets
+a row here, with its reason, or a new test.
 
 Tests still to write
 --------------------

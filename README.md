@@ -315,9 +315,6 @@ still run in `make test`, and their failures are reported but do not fail it.
   (300,000 cycles) and the simulation runs at about 1,500 cycles per second. `make long` runs
   every seed. `make model` (the Murphi models of the metadata protocol) is
   not part of CI either.
-- `make pnr` and `make coverage` do not exist yet.
-
-- `make coverage` and `make formal` do not exist yet.
 - `make pnr` has run to the end on `sme_csr` and `sme_mcache_port` only.
   The run of `sme_xts` was stopped in macro placement after 11 minutes on
   the loaded machine, and `sme_axi_out`, `sme_axi_in` and the AES round stage
@@ -332,6 +329,7 @@ still run in `make test`, and their failures are reported but do not fail it.
 make lint      # Verilator -Wall and slang on the default and min builds, Verible format check
 make elab      # Yosys reads the whole design: no latch, loop, undriven or multiply driven net
 make test      # model self-test, unit testbenches, top-level suites (prints their checks, then "N passed, N failed" over tests)
+make coverage  # make test with coverage counters, then line, branch and toggle figures per unit and the functional bins
 make long      # every seed of the integrity tests, the fault campaign's 20,000 faults included
 make mutants   # one-line RTL faults from dv/mutants.tsv, each against its test or its eqy proof, rows side by side
 make formal    # SymbiYosys proofs of FIFOs, grant, slave port split, error log and pending table, JOBS side by side
