@@ -11,3 +11,4 @@ rtl/chk/sme_walk_chk.sv
 rtl/chk/sme_walk_evict_chk.sv
 rtl/chk/sme_xts_chk.sv
 rtl/chk/sme_rekey_chk.sv
+rtl/chk/sme_meta_trust_chk.sv

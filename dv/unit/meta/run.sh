@@ -69,6 +69,7 @@ build_one() {
     "$root/rtl/chk/sme_mcache_bankm_chk.sv" \
     "$root/rtl/chk/sme_walk_chk.sv" \
     "$root/rtl/chk/sme_walk_evict_chk.sv" \
+    "$root/rtl/chk/sme_meta_trust_chk.sv" \
     "$here/sme_meta_tb.sv" \
     "$here/sme_meta_tb.cpp" \
     "$root/dv/ref/sme_ref_crypto.cpp" \

@@ -202,12 +202,17 @@ class Bench {
     return region_.node_addr(level, page >> (3 * level));
   }
 
+  // A tree line that was never written holds its build image: zeros, tagged under version 0
+  Line build_image(uint64_t addr) const {
+    Line line{};
+    if (is_tree_line(addr)) set_bits(line, 456, 56, meta_tag(key_, addr, 0, line));
+    return line;
+  }
+
   Line& dram(uint64_t addr) {
     auto it = mem_.find(addr);
     if (it != mem_.end()) return it->second;
-    Line line{};
-    if (is_tree_line(addr)) set_bits(line, 456, 56, meta_tag(key_, addr, 0, line));
-    return mem_[addr] = line;
+    return mem_[addr] = build_image(addr);
   }
 
   // ---------------------------------------------------------------------------------
@@ -233,6 +238,7 @@ class Bench {
     top_->r_valid = 0;
     top_->b_valid = 0;
     top_->r_poison = 0;
+    top_->seed_valid = 0;
     for (int port = 0; port < 2; port++) {
       int pick = due_index(reads_[port]);
       if (pick >= 0) {
@@ -247,6 +253,14 @@ class Bench {
           for (auto& b : data) b = static_cast<uint8_t>(rng_());
         }
         set_line(&top_->r_data[0], 512 * port, data);
+
+        // The trust checker learns the build image of a tree line when it is first read,
+        // because this bench builds no tree through the engine
+        if (is_tree_line(ev.addr) && !engine_written_.count(ev.addr)) {
+          top_->seed_valid |= 1u << port;
+          set_field(&top_->seed_line[0], 34 * port, 34, ev.addr >> 6);
+          set_line(&top_->seed_data[0], 512 * port, build_image(ev.addr));
+        }
       }
       pick = due_index(bresp_[port]);
       if (pick >= 0) {
@@ -452,6 +466,7 @@ class Bench {
     check(region_.in_meta(addr), "metadata write inside the carve-out", cycle_);
     dram_writes_++;
     if (is_tree_line(addr)) {
+      engine_written_.insert(addr);
       check(strb == ~uint64_t{0}, "counter and node lines are written whole", cycle_);
       uint64_t last = last_version_[addr];
       bool found = false;
@@ -808,6 +823,7 @@ class Bench {
       else ++it;
     }
     last_version_.clear();
+    engine_written_.clear();
     minors_.clear();
     failed_pages_.clear();
     poison_.clear();
@@ -858,6 +874,7 @@ class Bench {
 
   std::map<uint64_t, Line> mem_;
   std::map<uint64_t, uint64_t> last_version_;
+  std::set<uint64_t> engine_written_;
   std::set<uint64_t> poison_;
   std::vector<Event> reads_[2];
   std::vector<Event> bresp_[2];

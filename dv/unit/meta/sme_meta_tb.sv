@@ -85,7 +85,12 @@ module sme_meta_tb
     // Log
     output logic            log_valid,
     output logic      [3:0] log_class,
-    output sme_line_t       log_line
+    output sme_line_t       log_line,
+
+    // Build image of lines read before any write, for the trust checker
+    input logic [1:0]                 seed_valid,
+    input logic [1:0][SME_LINE_W-1:0] seed_line,
+    input logic [1:0][SME_DATA_W-1:0] seed_data
 );
 
   sme_cfg_if cfg_bus ();
@@ -232,6 +237,61 @@ module sme_meta_tb
       .meta  (ghash_bus),
       .rekey (ghash_busy_bus[2]),
       .hpow  (hpow_bus)
+  );
+
+  // Trust checker, fed with the writes of both DRAM ports and the testbench's build image
+  logic [3:0]                 image_valid;
+  logic [3:0][SME_LINE_W-1:0] image_line;
+  logic [3:0][SME_DATA_W-1:0] image_data;
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      image_valid[p] = dram_bus[p].w_valid && dram_bus[p].w_ready;
+      image_line[p] = dram_bus[p].w_line;
+      image_data[p] = dram_bus[p].w_data;
+    end
+    image_valid[3:2] = seed_valid;
+    image_line[3:2]  = seed_line;
+    image_data[3:2]  = seed_data;
+  end
+
+  sme_meta_trust_chk #(
+      .IMAGE_PORTS(4)
+  ) u_meta_trust_chk (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg_bus.cfg),
+      .inval_done     (inval_bus.done),
+      .aw_valid       (1'b0),
+      .aw_ready       (1'b0),
+      .aw_line        ('0),
+      .aw_len         ('0),
+      .w_valid        (1'b0),
+      .w_ready        (1'b0),
+      .w_data         ('0),
+      .w_strb         ('0),
+      .image_valid    (image_valid),
+      .image_line     (image_line),
+      .image_data     (image_data),
+      .mshr_state     (u_mcache.u_mshr.state),
+      .mshr_line      (u_mcache.u_mshr.line),
+      .mshr_mac       (u_mcache.u_mshr.mac),
+      .mshr_data      (u_mcache.u_mshr.data),
+      .mshr_dirty     (u_mcache.u_mshr.dirty),
+      .mshr_bump      (u_mcache.u_mshr.c_bump),
+      .mshr_bump_idx  (u_mcache.u_mshr.c_bump_idx),
+      .mshr_bump_slot (u_mcache.u_mshr.c_bump_slot),
+      .walk           (walk_bus),
+      .aes_take       (aes_bus.req_valid && aes_bus.req_ready),
+      .aes_j0         (aes_bus.req_data),
+      .aes_id         (aes_bus.req_tag),
+      .ghash_take     (ghash_bus.req_valid && ghash_bus.req_ready),
+      .ghash_line     (ghash_bus.req_line),
+      .ghash_data     (ghash_bus.req_data),
+      .ghash_id       (ghash_bus.req_entry),
+      .ghash_rsp_valid(ghash_bus.rsp_valid),
+      .ghash_rsp_id   (ghash_bus.rsp_entry),
+      .ghash_rsp_match(ghash_bus.rsp_match),
+      .top_version    (u_walk.u_top.top)
   );
 
 endmodule
