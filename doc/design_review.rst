@@ -159,6 +159,12 @@ covers it. Where the covering test does not exist yet, the row says so.
        copy. The wait is safe because every wait points at a higher line, so
        no cycle can form (``metadata_protocol.rst``, rule 12).
      - Metadata protocol model (``make model``). Top-level test not yet built.
+       The trust checker (``sme_meta_trust_chk``) requires that a bump
+       lands only in a verified MSHR copy and that the copy is installed
+       with exactly its verified content plus its bumps, dirty. It saw 20
+       and 16 such bumps in ``d_gcm_traffic`` and ``e_node_evict_under_walk``
+       (seed 1, pass). Whether any of them followed a wait for the check is
+       not recorded.
    * - R5
      - A second region build left trusted lines of the old tree in the
        metadata cache.

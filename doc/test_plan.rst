@@ -154,6 +154,105 @@ build. Seed 1 of each also passes on the min build, where one round of
 list of ``make test``. ``d_gcm_perf`` misses its cold-stream targets
 and stands in ``dv/known_issues.txt``.
 
+Trusted metadata checker
+------------------------
+
+The third invariant, that every cached metadata line has a verified ancestor
+chain, cannot be seen at the ports, so ``sme_meta_trust_chk`` checks it from
+inside. It is bound into ``sme_top`` by ``rtl/chk/sme_chk.f``, so it runs in
+every top-level test, and the metadata unit testbench instantiates it in its
+harness. It keeps an image of the last content the engine wrote to each
+counter line and tree node, taken from the AW and W handshakes of the master
+port, the build's writes included. The invalidation before a build empties
+the image, because the build rewrites the whole tree. The unit testbench has
+no build and no master port, so it feeds the writes of both DRAM ports and,
+at the first read of a line never written, that line's build image (zeros
+under a version-0 tag).
+
+Every line the bus attacker changed differs from the image, so it must never
+be verified. We check at these events:
+
+=============================  ============================================================
+Event                          What must hold
+=============================  ============================================================
+An MSHR is verified            Its content equals the image bit for bit, tag included. The
+                               walk's GHASH check of that level answered with a match, and
+                               hashed this line with exactly this content. Its J0 holds the
+                               line and the version that the parent held: the walk's next
+                               MSHR (verified in the same decision or before), the anchor
+                               MSHR (verified), the anchor way (the checker's copy), or the
+                               on-chip top.
+Every clock                    A verified MSHR holds its content at verification plus the
+                               bumps of eviction walks since. A bump into an MSHR that is
+                               not verified is an error.
+A walk starts on a way         The anchor line has been installed since the last build or
+                               reset, and the start version is its slot in the checker's
+                               copy.
+An install is acknowledged     The MSHR was verified by the rules above, holds its verified
+                               content plus its bumps, is dirty exactly when it was bumped,
+                               and its parent is installed, a verified MSHR or the on-chip
+                               top.
+An eviction bump answers OK    The checker's copy of the parent, if installed, takes the new
+                               version.
+=============================  ============================================================
+
+So "equal" means the last engine write at verification, and that content
+with one added to each bumped 56-bit version at install. Lines in bank C are
+not compared after their install, because counter increments and
+re-encryption rolls change them in place, and their newer content reaches
+DRAM only when they are written back. That write-back then becomes the image
+for the next fetch.
+
+The checker reads the MSHR file, the install and bump handshakes of the
+walker interface, the walker's mask lane and GHASH requests, and the on-chip
+top. It does not look into bank C's lookup stages, so it needs these signals
+only:
+
+=============================================  ==========================================
+Signal in ``sme_top``                          Use
+=============================================  ==========================================
+``m_axi_aw*``, ``m_axi_w*``                    image of engine writes
+``cfg_bus.cfg``, ``inval_bus.done``            carve-out geometry, invalidation
+``u_mcache.u_mshr.state``, ``line``, ``mac``,  MSHR contents and state
+``data``, ``dirty``
+``u_mcache.u_mshr.c_bump``, ``c_bump_idx``,    bumps into a verified MSHR copy
+``c_bump_slot``
+``walk_bus`` (``start_*``, ``mshr_verify``,    walk starts, verifications, installs and
+``mshr_fail``, ``install_*``, ``bump_*``)      eviction bumps
+``aes_meta_bus.req_*``                         J0 of each demand check
+``ghash_meta_bus.req_*``, ``rsp_*``            content and result of each demand check
+``u_walk.u_top.top``                           on-chip top versions
+=============================================  ==========================================
+
+It has three limits. It does not see bank C's clean evictions, so an anchor
+way counts as cached when it was installed since the last build or reset,
+even if it has been replaced since. It pairs each bump answer with the last
+bump request, which holds because one eviction walk runs at a time. And it
+takes the GHASH compare as correct, which the GHASH unit testbench checks
+against OpenSSL.
+
+Each run prints one ``META_TRUST`` line with its event counts, so a run that
+gave the checker nothing to do shows up.
+
+The runs below were made with ``dv/tb/run_tests.sh`` (``--config min`` for
+the min build) on seed 1, on a machine shared with other runs. Image writes
+count the build's 299,584 lines and every later counter line and node write.
+In every passing run each verified line was also installed, because no check
+failed.
+
+===========================  =======  =======  =======  ========  ================  =====  =======================
+Test                         Build    Result   Image    Verified  Installs (dirty)  Bumps  Anchors (way, MSHR, top)
+                                               writes   lines                       into
+                                                                                    MSHRs
+===========================  =======  =======  =======  ========  ================  =====  =======================
+``d_gcm_traffic``            default  pass     303,239  2,491     2,491 (4)         20     1,408, 670, 13
+``e_node_evict_under_walk``  default  pass     311,767  7,513     7,513 (9)         16     4,069, 1,573, 156
+``f_rekey_inflight``         default  pass     299,584  8         8 (0)             0      1, 0, 1
+``d_gcm_hammer``             default  pass     299,584  5         5 (0)             0      0, 0, 1
+RUN_ROWS
+===========================  =======  =======  =======  ========  ================  =====  =======================
+
+
 Integrity tests with the bus attacker
 -------------------------------------
 
@@ -459,15 +558,47 @@ fault that changes behaviour. With row 16's inverted reset in ``sme_ghash``,
 and with the ``sme_mcache_wb`` loop of row 29 started at 0 instead of 1, eqy
 ended in FAIL both times.
 
+Planted bugs
+------------
+
+These are deliberate test bugs. They show that a checker can fail, and they
+never enter the design: each is a patch in ``dv/planted``, and
+``dv/planted/run.sh`` applies it to a fresh copy of the sources under the
+given build folder, builds the copy's testbench and runs the named tests on
+it. With ``--without-trust-checker`` the copy's checker list leaves out
+``sme_meta_trust_chk``, so the same run shows what the other monitors and the
+scoreboard see alone. The script ends with ``caught`` when a test fails on a
+check, an assertion or the cycle watchdog, and a build error or wall-clock
+time-out is an error, never a catch.
+
+The plant in ``walk_counter_unchecked.patch`` changes one line of
+``sme_walk_demand``, so that a counter line (level 0) counts as passed
+whatever its tag compare returned. A tampered counter line is then verified
+and installed. The bus attacker of ``e_attack_campaign`` flips a counter
+line bit in one fault out of six.
+
+======================================  ==================  ==========================
+Run                                     Test                Result
+======================================  ==================  ==========================
+With the trust checker                  ``e_attack_campaign``  PLANT_WITH
+                                        seed 1
+Monitors and scoreboard alone           ``e_attack_campaign``  PLANT_WITHOUT
+                                        seed 1
+======================================  ==================  ==========================
+
+To reproduce::
+
+    dv/planted/run.sh dv/planted/walk_counter_unchecked.patch build/planted e_attack_campaign:1
+    dv/planted/run.sh --without-trust-checker dv/planted/walk_counter_unchecked.patch build/planted e_attack_campaign:1
+
+PLANT_NOTE
+
 Tests still to write
 --------------------
 
 These cover parts that are not built or not yet tested. Each comes from a requirement, a
 review finding (``design_review.rst``) or the metadata protocol model.
 
-* A monitor of the third invariant (every cached metadata line with a
-  verified ancestor chain). It is not visible at the ports, so it needs a
-  bound checker inside the design.
 * A dirty counter line evicted while its parent sits unverified in a demand
   walk's MSHR (design review, row R4). ``e_node_evict_under_walk`` covers the
   converse, a dirty node written back over a walk beneath it.

@@ -84,11 +84,19 @@ build_one() {
 build_one kb16 16
 build_one kb64 64
 
+# A run also fails when the trust checker saw no verification or no install
+run_one() {
+  local log=$build/run.log
+  "$@" | tee "$log" || { status=1; return; }
+  grep -Eq "META_TRUST .* [1-9][0-9]* verified lines, [1-9][0-9]* installs" "$log" ||
+    { echo "FAIL trust checker saw no verified line or no install"; status=1; }
+}
+
 status=0
 for seed in $seeds_16g; do
   echo "16 GiB, 16 KiB cache, seed $seed"
-  "$build/kb16/Vsme_meta_tb" +seed="$seed" +size=4 +requests="$requests" +verilator+rand+reset+2 || status=1
+  run_one "$build/kb16/Vsme_meta_tb" +seed="$seed" +size=4 +requests="$requests" +verilator+rand+reset+2
 done
 echo "1 GiB, 64 KiB cache, seed 3"
-"$build/kb64/Vsme_meta_tb" +seed=3 +size=0 +requests="$((requests * 2))" +verilator+rand+reset+2 || status=1
+run_one "$build/kb64/Vsme_meta_tb" +seed=3 +size=0 +requests="$((requests * 2))" +verilator+rand+reset+2
 exit $status

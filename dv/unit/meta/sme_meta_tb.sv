@@ -245,9 +245,9 @@ module sme_meta_tb
   logic [3:0][SME_DATA_W-1:0] image_data;
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      image_valid[p] = dram_bus[p].w_valid && dram_bus[p].w_ready;
-      image_line[p] = dram_bus[p].w_line;
-      image_data[p] = dram_bus[p].w_data;
+      image_valid[p] = w_valid[p] && w_ready[p];
+      image_line[p]  = w_line[p];
+      image_data[p]  = w_data[p];
     end
     image_valid[3:2] = seed_valid;
     image_line[3:2]  = seed_line;
