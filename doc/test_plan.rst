@@ -237,20 +237,39 @@ gave the checker nothing to do shows up.
 The runs below were made with ``dv/tb/run_tests.sh`` (``--config min`` for
 the min build) on seed 1, on a machine shared with other runs. Image writes
 count the build's 299,584 lines and every later counter line and node write.
-In every passing run each verified line was also installed, because no check
-failed.
+In every run each verified line was also installed. The campaign ran its
+1,000 faults with the bus attacker and detected all of them.
 
-===========================  =======  =======  =======  ========  ================  =====  =======================
-Test                         Build    Result   Image    Verified  Installs (dirty)  Bumps  Anchors (way, MSHR, top)
-                                               writes   lines                       into
-                                                                                    MSHRs
-===========================  =======  =======  =======  ========  ================  =====  =======================
-``d_gcm_traffic``            default  pass     303,239  2,491     2,491 (4)         20     1,408, 670, 13
-``e_node_evict_under_walk``  default  pass     311,767  7,513     7,513 (9)         16     4,069, 1,573, 156
-``f_rekey_inflight``         default  pass     299,584  8         8 (0)             0      1, 0, 1
-``d_gcm_hammer``             default  pass     299,584  5         5 (0)             0      0, 0, 1
-RUN_ROWS
-===========================  =======  =======  =======  ========  ================  =====  =======================
+==============================  =======  ======  =======  ========  ================  =====  ========================
+Test                            Build    Result  Image    Verified  Installs (dirty)  Bumps  Anchors (way, MSHR, top)
+                                                 writes   lines                       into
+                                                                                      MSHRs
+==============================  =======  ======  =======  ========  ================  =====  ========================
+``d_gcm_traffic``               default  pass    303,239  2,491     2,491 (4)         20     1,408, 670, 13
+``e_node_evict_under_walk``     default  pass    311,767  7,513     7,513 (9)         16     4,069, 1,573, 156
+``f_rekey_inflight``            default  pass    299,584  8         8 (0)             0      1, 0, 1
+``d_gcm_hammer``                default  pass    299,584  5         5 (0)             0      0, 0, 1
+``e_attack_campaign``           default  pass    321,014  116,471   116,471 (145)     180    24,911, 4,126, 4,681
+``e_evict_parent_poison_once``  default  pass    312,392  8,744     8,744 (0)         0      2,319, 1,105, 40
+``d_gcm_traffic``               min      pass    305,432  2,628     2,628 (16)        56     1,461, 639, 32
+==============================  =======  ======  =======  ========  ================  =====  ========================
+
+``dv/unit/meta/run.sh`` ran its three default cases with the checker. Each
+fails when its ``META_TRUST`` line shows no verified line or no install. Its
+DRAM model replays 20 counter lines in each case and tampers with counter
+lines and nodes in its directed faults, so lines that differ from the image
+were fetched and had to fail. Its image writes include the build images the
+bench supplies.
+
+=============================  ======  ========  ========  ================  =====  =======================
+Case                           Result  Image     Verified  Installs (dirty)  Bumps  Anchors (way, MSHR, top)
+                                       writes    lines                       into
+                                                                             MSHRs
+=============================  ======  ========  ========  ================  =====  =======================
+16 GiB, 16 KiB cache, seed 1   pass    19,818    14,072    14,072 (119)      174    1,479, 399, 767
+16 GiB, 16 KiB cache, seed 2   pass    19,848    13,992    13,992 (131)      182    1,460, 405, 769
+1 GiB, 64 KiB cache, seed 3    pass    18,554    14,292    14,292 (64)       71     2,782, 98, 1,055
+=============================  ======  ========  ========  ================  =====  =======================
 
 
 Integrity tests with the bus attacker
@@ -574,24 +593,35 @@ time-out is an error, never a catch.
 The plant in ``walk_counter_unchecked.patch`` changes one line of
 ``sme_walk_demand``, so that a counter line (level 0) counts as passed
 whatever its tag compare returned. A tampered counter line is then verified
-and installed. The bus attacker of ``e_attack_campaign`` flips a counter
-line bit in one fault out of six.
+and installed. Two tests attack counter lines on the bus. ``g_noisy_poison``
+flips a tag bit of a cold counter line soon after its build and expects
+CTR_TAG, and ``e_attack_campaign`` flips a counter line bit in one fault out
+of six.
 
-======================================  ==================  ==========================
-Run                                     Test                Result
-======================================  ==================  ==========================
-With the trust checker                  ``e_attack_campaign``  PLANT_WITH
-                                        seed 1
-Monitors and scoreboard alone           ``e_attack_campaign``  PLANT_WITHOUT
-                                        seed 1
-======================================  ==================  ==========================
+=============================  ===========================  ==========================================
+Run                            Test and seed                Result
+=============================  ===========================  ==========================================
+With the trust checker         ``g_noisy_poison`` 1         caught at cycle 318,569, where counter line
+                                                            0x881f8800 was verified with content
+                                                            other than its last DRAM write
+Monitors and scoreboard alone  ``g_noisy_poison`` 1         PLANT_NOISY_WITHOUT
+With the trust checker         ``e_attack_campaign`` 1      caught at cycle 1,550,057 by the same
+                                                            assertion, on counter line 0x8830d180
+=============================  ===========================  ==========================================
 
 To reproduce::
 
+    dv/planted/run.sh dv/planted/walk_counter_unchecked.patch build/planted g_noisy_poison:1
+    dv/planted/run.sh --without-trust-checker dv/planted/walk_counter_unchecked.patch build/planted g_noisy_poison:1
     dv/planted/run.sh dv/planted/walk_counter_unchecked.patch build/planted e_attack_campaign:1
-    dv/planted/run.sh --without-trust-checker dv/planted/walk_counter_unchecked.patch build/planted e_attack_campaign:1
 
-PLANT_NOTE
+The campaign with this plant was not run without the trust checker, because
+one seed runs for over an hour on the shared machine. By reasoning alone, a
+flipped minor of the victim's own line still fails its data tag and counts as
+detected. A flipped tag bit leaves the line's content intact, so the only
+trace is the campaign's count of missed faults at the end of the run. A
+lowered minor of another line would make that line's next write reuse an IV,
+which the integrity monitor reports.
 
 Tests still to write
 --------------------
