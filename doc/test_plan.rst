@@ -604,7 +604,9 @@ Run                            Test and seed                Result
 With the trust checker         ``g_noisy_poison`` 1         caught at cycle 318,569, where counter line
                                                             0x881f8800 was verified with content
                                                             other than its last DRAM write
-Monitors and scoreboard alone  ``g_noisy_poison`` 1         PLANT_NOISY_WITHOUT
+Monitors and scoreboard alone  ``g_noisy_poison`` 1         caught at cycle 318,604 by the scoreboard,
+                                                            since the test predicted CTR_TAG on that
+                                                            read and it returned OKAY
 With the trust checker         ``e_attack_campaign`` 1      caught at cycle 1,550,057 by the same
                                                             assertion, on counter line 0x8830d180
 =============================  ===========================  ==========================================
@@ -615,6 +617,8 @@ To reproduce::
     dv/planted/run.sh --without-trust-checker dv/planted/walk_counter_unchecked.patch build/planted g_noisy_poison:1
     dv/planted/run.sh dv/planted/walk_counter_unchecked.patch build/planted e_attack_campaign:1
 
+So the scoreboard catches this plant where a test predicts the failure, 35
+cycles after the checker, whose assertion names the line and the broken rule.
 The campaign with this plant was not run without the trust checker, because
 one seed runs for over an hour on the shared machine. By reasoning alone, a
 flipped minor of the victim's own line still fails its data tag and counts as
