@@ -170,6 +170,12 @@ pipeline model in "Integrity metadata protocol", section "Counterexamples".
        writes in the victim's set force it out, then reads the victim's page
        back and replays its old counter line (CTR_TAG). Passes on seeds 1 and 2
        of the default build and seed 1 of the min build.
+       The trust checker (``sme_meta_trust_chk``) requires that a bump
+       lands only in a verified MSHR copy and that the copy is installed
+       with exactly its verified content plus its bumps, dirty. It saw 20
+       and 16 such bumps in ``d_gcm_traffic`` and ``e_node_evict_under_walk``
+       (seed 1, pass). Whether any of them followed a wait for the check is
+       not recorded.
    * - R5
      - A second region build left trusted lines of the old tree in the
        metadata cache.

@@ -20,3 +20,4 @@ rtl/chk/sme_mcache_pend_chk.sv
 rtl/chk/sme_mcache_cov.sv
 rtl/chk/sme_rekey_cov.sv
 rtl/chk/sme_rekey_page_cov.sv
+rtl/chk/sme_meta_trust_chk.sv
