@@ -1,8 +1,9 @@
 // AXI4 master towards the memory controller. Four clients (the tracker and the metadata
 // classes) share one AR queue and one AW+W queue through arbiters, and every access is a
-// single 64-byte beat whose ID names the class and the client's own index. Read slots are
-// counted so that metadata always finds some while metadata reads can happen, and R and B
-// are registered and routed by class.
+// single 64-byte beat whose ID names the class and the client's own index. A read holds one
+// of the read slots from its AR handshake to its R handshake, data reads are also counted
+// from their grant so that metadata always finds slots while metadata reads can happen, and
+// R and B are registered and routed by class.
 module sme_axi_out
   import sme_pkg::*;
 (
@@ -78,10 +79,10 @@ module sme_axi_out
 
   // Read slots
   logic          [     READS_W-1:0] reads_total;
+  logic          [     READS_W-1:0] reads_total_d;
   logic          [     READS_W-1:0] reads_data;
-  logic                             total_free;
+  logic                             slot_free;
   logic                             data_free;
-  logic          [     READS_W-1:0] data_share;
   logic                             r_take;
   logic                             r_take_data;
 
@@ -138,20 +139,25 @@ module sme_axi_out
   assign evict.w_ready = w_grant[SME_DCLASS_EVICT];
   assign rekey.w_ready = w_grant[SME_DCLASS_REKEY];
 
-  // Read slots, taken when a read enters the queue and given back in the clock of its R
-  // handshake. Data keeps out of the metadata share only while metadata reads can happen.
-  // Data reads above the share when meta_reads rises finish normally, and no new one
-  // goes out until data is below the share again.
-  assign data_share = cfg.cfg.meta_reads ? READS_W'(DATA_READS) : READS_W'(SME_DRAM_READS);
-  assign total_free = (reads_total < READS_W'(SME_DRAM_READS));
-  assign data_free = (reads_data < data_share);
+  // Read slots. A read holds a slot only from its AR handshake to its R handshake, and a
+  // granted read waits in the AR queue while every slot is taken. The free flag is a flop,
+  // so a slot given back by an R is taken again by an AR in the next clock at the earliest.
+  // Using it in the R's own clock would need a path from RVALID to ARVALID, which AXI
+  // forbids.
+  assign reads_total_d = reads_total + READS_W'(ar_pop) - READS_W'(r_take);
   assign r_take = m_axi_rvalid && m_axi_rready;
   assign r_take_data = r_take
       && (m_axi_rid[SME_DRAM_ID_W-1-:SME_DRAM_CLASS_W] == SME_DRAM_CLASS_W'(SME_DCLASS_DATA));
 
+  // Data share. While metadata reads can happen, data reads are counted from their grant and
+  // stay below the share, so at most 88 data reads are queued or outstanding and metadata
+  // always finds 8 slots. Data reads above the share when meta_reads rises finish normally,
+  // and no new one is granted until data is below the share again.
+  assign data_free = !cfg.cfg.meta_reads || (reads_data < READS_W'(DATA_READS));
+
   always_comb begin
-    ar_request = ar_valid & {CLIENTS{total_free}};
-    ar_request[SME_DCLASS_DATA] = ar_valid[SME_DCLASS_DATA] && total_free && data_free;
+    ar_request = ar_valid;
+    ar_request[SME_DCLASS_DATA] = ar_valid[SME_DCLASS_DATA] && data_free;
   end
 
   assign r_class = sme_dclass_e'(r_id_q[SME_DRAM_ID_W-1-:SME_DRAM_CLASS_W]);
@@ -161,9 +167,11 @@ module sme_axi_out
     if (!rst_n) begin
       reads_total <= '0;
       reads_data  <= '0;
+      slot_free   <= 1'b1;
     end else begin
-      reads_total <= reads_total + READS_W'(ar_push) - READS_W'(r_take);
+      reads_total <= reads_total_d;
       reads_data  <= reads_data + READS_W'(ar_grant[SME_DCLASS_DATA]) - READS_W'(r_take_data);
+      slot_free   <= (reads_total_d < READS_W'(SME_DRAM_READS));
     end
   end
 
@@ -201,15 +209,16 @@ module sme_axi_out
       .out_valid(ar_pending),
       .out_ready(ar_pop),
       .out_data (ar_head),
-      // The read slot counters already bound the AR queue
+      // The AR queue's own room bounds the grants
       /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Valids and readys are masked in reset because the first reset edge has not yet
-  // cleared the queues behind them
-  assign m_axi_arvalid = rst_n && ar_pending;
+  // cleared the queues behind them. ARVALID waits for a free slot, and once it is up it
+  // stays up until accepted, because only an AR handshake takes a slot.
+  assign m_axi_arvalid = rst_n && ar_pending && slot_free;
   assign ar_pop        = m_axi_arvalid && m_axi_arready;
   assign m_axi_arid    = ar_head[ADDR_ENTRY_W-1-:SME_DRAM_ID_W];
   assign m_axi_araddr  = {ar_head[SME_LINE_W-1:0], SME_LINE_OFS_W'(0)};

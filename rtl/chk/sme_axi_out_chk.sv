@@ -56,6 +56,7 @@ module sme_axi_out_chk
   localparam int unsigned CLIENTS = 4;
   localparam int unsigned DATA_READS = SME_DRAM_READS - SME_DRAM_READS_META;
   localparam int unsigned COUNT_W = 16;
+  localparam int unsigned AR_QUEUE_DEPTH = 2;
   localparam logic [SME_SIZE_W-1:0] LINE_SIZE = SME_SIZE_W'(SME_LINE_OFS_W);
 
   logic                              ar_fire;
@@ -94,7 +95,7 @@ module sme_axi_out_chk
     end
   end
 
-  // Read slots from grant to R handshake
+  // Reads from grant to R handshake
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slots_total <= '0;
@@ -170,26 +171,29 @@ module sme_axi_out_chk
   a_w_after_aw :
   assert property (m_axi_wvalid |-> (aw_lead > 0) || ((aw_lead == 0) && m_axi_awvalid));
 
-  // Read slots. A read is refused a slot only when all are taken or, for data while
-  // metadata reads can happen, when data holds its share.
+  // Read slots. Only a data read is ever refused, for its share while metadata reads can
+  // happen. The AR queue holds at most two granted reads that wait for a slot.
   a_reads_total :
   assert property (reads_total <= COUNT_W'(SME_DRAM_READS));
+  a_ar_slot :
+  assert property (m_axi_arvalid |-> reads_total < COUNT_W'(SME_DRAM_READS));
   a_slots_total :
-  assert property (slots_total <= COUNT_W'(SME_DRAM_READS));
+  assert property (slots_total <= COUNT_W'(SME_DRAM_READS + AR_QUEUE_DEPTH));
   a_data_share :
   assert property (ar_grant[0] && cfg.cfg.meta_reads |-> slots_data < COUNT_W'(DATA_READS));
   a_data_refused :
-  assert property (ar_valid[0] && !ar_request[0] |-> (slots_total == COUNT_W'(SME_DRAM_READS))
-      || (cfg.cfg.meta_reads && (slots_data >= COUNT_W'(DATA_READS))));
+  assert property (ar_valid[0] && !ar_request[0] |->
+                   cfg.cfg.meta_reads && (slots_data >= COUNT_W'(DATA_READS)));
   for (genvar client = 1; client < CLIENTS; client++) begin : g_meta_refused
     a_meta_refused :
-    assert property (ar_valid[client] && !ar_request[client] |->
-                     slots_total == COUNT_W'(SME_DRAM_READS));
+    assert property (ar_valid[client] |-> ar_request[client]);
   end
   c_data_above_share :
   cover property (cfg.cfg.meta_reads && (slots_data > COUNT_W'(DATA_READS)));
   c_data_full :
-  cover property (!cfg.cfg.meta_reads && (slots_data == COUNT_W'(SME_DRAM_READS)));
+  cover property (!cfg.cfg.meta_reads && (reads_data == COUNT_W'(SME_DRAM_READS)));
+  c_slot_reuse :
+  cover property ((reads_total == COUNT_W'(SME_DRAM_READS)) && r_fire ##1 ar_fire);
 
   // Controller side, single beats and no response without a request
   a_r_single :
