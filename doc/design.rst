@@ -492,10 +492,16 @@ Master port (``sme_axi_out``)
 
 Four clients (the tracker and three metadata classes) share one AR queue and
 one AW+W queue. Every access is one beat whose ID carries the class and the
-client's index. A read slot is counted from the read's grant to its R
-handshake, so a slot comes back in the clock after the R. Of the 96 read
-slots, data may hold 88 while metadata reads can happen (``meta_reads`` from
-the registers), so metadata always finds 8. Otherwise data may hold all 96.
+client's index. A read holds one of the 96 read slots from its AR handshake
+to its R handshake. The slot free flag is a flop, so ARVALID waits while all
+slots are taken and a freed slot is used by the next AR in the clock after
+the R. We cannot use it in the R's own clock, because that needs a path from
+RVALID to ARVALID, and AXI allows no path from an input to an output. Data
+reads are also counted from their grant. While metadata reads can happen
+(``meta_reads`` from the registers), at most 88 data reads may be granted and
+not yet answered, so metadata always finds 8 slots. Otherwise data may hold
+all 96. The AR queue holds two granted reads, which is enough to keep ARVALID
+up in every clock of a stream.
 Metadata classes go first but data is never starved (it wins after three lost
 grants).
 

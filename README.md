@@ -95,7 +95,7 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | Bypass read stream, 60 cycles latency | 1 line per clock | 1.00 | `a_perf_bypass_lat60` |
-| Bypass read stream, 100 cycles latency | 1 line per clock | 0.94 (missed) | `a_perf_bypass_lat100` |
+| Bypass read stream, 100 cycles latency | 1 line per clock | 0.949 (missed), 96 slots over 101 cycles per read | `a_perf_bypass_lat100` |
 | Bypass write stream, 60 and 100 cycles | 1 line per clock | 1.00 | `a_perf_bypass_lat60`, `_lat100` |
 | XTS random 2:1 read:write mix, % of bypass, latency 60 | at least 95 % | 97.5 % | `a_perf_xts_mix_lat60` |
 | Same, random latency 60 to 100 with reordering | at least 95 % | 96.5 % | `a_perf_xts_mix_lat60_100` |
@@ -201,9 +201,15 @@ running.
 The list with one line per item is `dv/known_issues.txt`. Tests named there
 still run in `make test`, and their failures are reported but do not fail it.
 
-- `a_perf_bypass_lat100`: 96 read slots over a round trip of about 102
-  cycles give 0.94 lines per clock at 100 cycles of latency. While a key ID
-  is in GCM mode, 8 slots are kept for metadata and the figure is 0.86.
+- `a_perf_bypass_lat100`: a read holds its slot for 101 cycles (100 from
+  AR to R in the controller model, and the slot is taken again by the AR in
+  the clock after the R). 96 slots over 101 cycles give 0.950, and the test
+  measures 0.949 lines per clock with 95.05 reads outstanding on average.
+  The last cycle could only go with a path from RVALID to ARVALID, which AXI
+  forbids. Slots counted from the grant gave 0.94 (102 cycles). While
+  metadata reads can happen, data reads are still counted from their grant
+  for the 88 that data may hold, so by the same arithmetic a data stream
+  then gets 88 over 102 cycles, 0.86 (not measured).
 - Cold GCM streams miss 75 % (reads 15.8 %, writes 35.5 %, mix 23.9 %,
   `d_gcm_perf`). Cold streams wait for metadata fills and for dirty-line
   evictions, which run one eviction walk at a time, and a cold read also
