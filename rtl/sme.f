@@ -35,6 +35,7 @@ rtl/axi_in/sme_axi_in.sv
 rtl/trk/sme_trk_idxq.sv
 rtl/trk/sme_trk_lineq.sv
 rtl/trk/sme_trk_pick.sv
+rtl/trk/sme_trk_pick_dual.sv
 rtl/trk/sme_trk_link.sv
 rtl/trk/sme_trk_pwt.sv
 rtl/trk/sme_trk_bq.sv

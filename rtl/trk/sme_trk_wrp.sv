@@ -107,7 +107,7 @@ module sme_trk_wrp
   logic                                   take;
   logic                                   xts_ok;
   logic                                   rmw_ok;
-  logic       [              NUM_TRK-1:0] line_now;
+  logic       [              NUM_TRK-1:0] line_now_free;
   logic                                   line_take;
   logic                                   line_valid;
   logic       [              NUM_TRK-1:0] line_onehot;
@@ -201,23 +201,29 @@ module sme_trk_wrp
   assign rmw_take = take && rmw_ok;
   assign rmw_block = rmw_any && rmw_take;
   assign line_take = take && !rmw_block && !fwd_valid;
-  assign line_now = req_wsel_byp | (req_wsel_xts & {NUM_TRK{xts_ok}}) |
-      (req_wsel_gcm & {NUM_TRK{gcm_ok}});
 
-  sme_trk_pick #(
+  // The pad buffer grant comes late from the read side, so the line pick is worked out
+  // for both outcomes and the grant only selects at its end. Without the grant only
+  // bypass lines can go.
+  assign line_now_free = req_wsel_byp | (req_wsel_xts & {NUM_TRK{eir_ok}}) |
+      (req_wsel_gcm & {NUM_TRK{gq_ok}});
+
+  sme_trk_pick_dual #(
       .N(NUM_TRK)
   ) u_line_pick (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (req_wsel_byp | req_wsel_xts | req_wsel_gcm),
-      .req_now    (line_now),
-      .attr       (req_wsel_xts | req_wsel_gcm),
-      .take       (line_take),
-      .pick_valid (line_valid),
-      .pick_onehot(line_onehot),
-      .pick_idx   (line_idx),
-      .pick_attr  (line_xts),
-      .any_q      (line_any)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req         (req_wsel_byp | req_wsel_xts | req_wsel_gcm),
+      .req_now_high(line_now_free),
+      .req_now_low (req_wsel_byp),
+      .select_high (ptb_free_wr),
+      .attr        (req_wsel_xts | req_wsel_gcm),
+      .take        (line_take),
+      .pick_valid  (line_valid),
+      .pick_onehot (line_onehot),
+      .pick_idx    (line_idx),
+      .pick_attr   (line_xts),
+      .any_q       (line_any)
   );
 
   sme_trk_pick #(
