@@ -98,7 +98,7 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | Bypass read stream, 100 cycles latency | 1 line per clock | 0.949 (missed), 96 slots over 101 cycles per read | `a_perf_bypass_lat100` |
 | Bypass write stream, 60 and 100 cycles | 1 line per clock | 1.00 | `a_perf_bypass_lat60`, `_lat100` |
 | XTS random 2:1 read:write mix, % of bypass, latency 60 | at least 95 % | 97.5 % | `a_perf_xts_mix_lat60` |
-| Same, random latency 60 to 100 with reordering | at least 95 % | 96.5 % | `a_perf_xts_mix_lat60_100` |
+| Same, random latency 60 to 100 with reordering | at least 95 % | 96.6 % | `a_perf_xts_mix_lat60_100` |
 | XTS read latency over bypass | at most 18 cycles | 16 | `a_perf_xts_latency` |
 | GCM read latency over bypass, metadata hit, latency 100 | at most 8 cycles | 4 | `d_gcm_perf` |
 | GCM sequential 4 KiB reads, warm metadata, latency 100 | at least 75 % of bypass | 100 % | `d_gcm_perf` |
@@ -114,8 +114,9 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | Every unit of the integrated design alone, slow corner, 1667 ps | no negative slack | see the unit table below | `make synth_unit UNIT=<unit>` |
 | Re-encryption: hammer stream of writes to one line against a sequential write stream, latency 100 | none given | 0.020 against 0.674 lines per clock (3.0 %), 434 cycles of B gap at each overflow against 44 | `f_rekey_perf` |
 
-The XTS mix figure was measured after the tracker change that keeps the AES
-and GHASH grants off its picks. The GCM figures are from the current design, in which a
+The XTS mix figures were measured after the tracker change that keeps the AES
+and GHASH grants off its picks, and the one with random latency again after
+read slots were counted from the AR handshake (it was 96.5 % before). The GCM figures are from the current design, in which a
 read sends its counter and MAC slot requests together, and from a cold phase
 whose metadata sweep now writes every line offset of its pages. The earlier
 sweep wrote one offset per page, so it reached one bank M set in eight and
