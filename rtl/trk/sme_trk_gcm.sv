@@ -445,7 +445,8 @@ module sme_trk_gcm
   // MAC requests, slot writes first because a DRAM write waits on each. A read's slot
   // request leaves with its counter request, so a cold read waits for one metadata miss
   // instead of two in a row.
-  assign mrd_push = ctr_pick_valid && !inc_q[ctr_pick_idx];
+  // Taken from the one-hot pick, to keep the index encode and a 128-way mux off the path
+  assign mrd_push = |(ctr_pick_onehot & ~inc_q);
 
   sme_trk_idxq #(
       .DEPTH     (NUM_TRK),

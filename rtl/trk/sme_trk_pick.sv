@@ -32,6 +32,7 @@ module sme_trk_pick #(
   logic [N-1:0] second_q;
   logic [N-1:0] cand;
   logic [N-1:0] win;
+  logic [N-1:0] chosen;
   logic [GROUPS-1:0] group_any;
   logic [GROUPS-1:0] group_attr;
   logic [GROUPS-1:0] group_after;
@@ -115,6 +116,7 @@ module sme_trk_pick #(
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       win[g*GROUP+:GROUP] = cand[g*GROUP+:GROUP] & {GROUP{group_sel[g] && take}};
+      chosen[g*GROUP+:GROUP] = cand[g*GROUP+:GROUP] & {GROUP{group_sel[g]}};
     end
   end
 
@@ -122,22 +124,17 @@ module sme_trk_pick #(
   assign pick_valid  = take && (|group_any);
   assign pick_attr   = |(group_attr & group_sel);
 
+  // The index is encoded before the take, which often comes late, and gated after
   always_comb begin
-    pick_idx = '0;
-    for (int i = 0; i < N; i++) begin
-      if (win[i]) begin
-        pick_idx = pick_idx | IDX_W'(i);
-      end
-    end
-  end
-
-  always_comb begin
+    pick_idx   = '0;
     member_idx = '0;
     for (int i = 0; i < N; i++) begin
-      if (win[i]) begin
+      if (chosen[i]) begin
+        pick_idx   = pick_idx | IDX_W'(i);
         member_idx = member_idx | MEMBER_W'(i % GROUP);
       end
     end
+    pick_idx = pick_idx & {IDX_W{take}};
   end
 
   always_ff @(posedge clk) begin

@@ -633,8 +633,10 @@ module sme_trk_rdp
     end
   end
 
-  // Buffer read port, parked lines first and R last
-  assign rrb_free_wr = !rrb_hold && !redo_block;
+  // Buffer read port, parked lines first and R last. The write side asks for this port
+  // only together with the pad buffer, whose grant already excludes a parked line, so we
+  // leave redo_block out here to keep it off the write side's late path.
+  assign rrb_free_wr = !rrb_hold;
   assign rsp_take    = !rrb_hold && !redo_block && !rmw_block;
 
   always_comb begin
