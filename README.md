@@ -209,8 +209,9 @@ still run in `make test`, and their failures are reported but do not fail it.
   The last cycle could only go with a path from RVALID to ARVALID, which AXI
   forbids. Slots counted from the grant gave 0.94 (102 cycles). While
   metadata reads can happen, data reads are still counted from their grant
-  for the 88 that data may hold, so by the same arithmetic a data stream
-  then gets 88 over 102 cycles, 0.86 (not measured).
+  for the 88 that data may hold, so a data stream then gets 88 slots over
+  102 cycles (0.863). `d_gcm_perf` measures its bypass read stream at 0.859
+  lines per clock.
 - Cold GCM streams miss 75 % (reads 15.8 %, writes 35.5 %, mix 23.9 %,
   `d_gcm_perf`). Cold streams wait for metadata fills and for dirty-line
   evictions, which run one eviction walk at a time, and a cold read also
