@@ -146,7 +146,7 @@ budget beyond it, at the slow corner and 1667 ps, before placement.
 | Unit | Worst setup slack | Design measured |
 |---|---|---|
 | `sme_axi_in` | +828.9 ps | current |
-| `sme_trk` | -3.6 ps (missed), one endpoint | current |
+| `sme_trk` | -21.7 ps (missed), one endpoint | before the last tracker change, see below |
 | `sme_keys` | +419.6 ps | current |
 | `sme_aes` | +54.6 ps | current |
 | `sme_xts` | +1195.3 ps | current |
@@ -158,16 +158,24 @@ budget beyond it, at the slow corner and 1667 ps, before placement.
 | `sme_axi_out` | +1000.5 ps | current |
 | `sme_csr` | +765.4 ps | current |
 
-The tracker's miss is one endpoint, from the read side's GHASH input valid
-to the write side's pad buffer read address, and every other endpoint has at
-least +20.5 ps. It was -601.7 ps before every register-file macro got its
-own address and enable buffers and the read side's port grant was made from
-flops, and -4.8 ps before the credit check compared early terms against the
-late loads. A version with the read side's pass queue room check registered
-gave -87.6 ps, because ABC mapped the write side's pick and the counter
-request paths differently, and it was taken back. A closing change needs
-about 100 ps of margin on that path, for example a write side pick that
-computes both outcomes of the pad buffer grant and selects at its end.
+The tracker missed by -3.6 ps on one endpoint, from the read side's GHASH
+input valid to the write side's pad buffer read address. The write side's
+line pick now runs its second stage for the requests with and without the
+pad buffer grant side by side (`sme_trk_pick_dual`), and the grant only
+selects at the end. That version gave -21.7 ps worst and total slack, on
+one endpoint from the counter pick in `u_gcm` through its index encode and
+`inc_q[ctr_pick_idx]` to the MAC read queue, and +13.8 ps on the pad buffer
+address. Its run took 45 minutes on the shared machine (41 in Yosys, 1.9 GB)
+and gave 453,808 cells and 69,243 um² with the register-file macros. We then
+took the MAC read push from the one-hot pick, made every `sme_trk_pick`
+encode its index before the take and gate it after, and left the parked-line
+block out of the read return buffer's flag for the write side, which the pad
+buffer grant already carries. The current design, with those changes, has not been timed yet, because its run had not finished when the work stopped.
+Earlier, the tracker was at -601.7 ps before every register-file macro got
+its own address and enable buffers and the read side's port grant was made
+from flops, and at -4.8 ps before the credit check compared early terms
+against the late loads. A version with the read side's pass queue room check
+registered gave -87.6 ps and was taken back.
 
 The metadata cache misses by far. Its worst paths start at bank C's lookup
 input register and run through the tag compare and hit logic to the DRAM
@@ -219,8 +227,9 @@ still run in `make test`, and their failures are reported but do not fail it.
   slot together with its counter. Two attempts at the read figure were made.
 - Timing: `make synth` of the integrated design does not finish here, so it
   has no whole-design figure (the last is -729 ps in `sme_trk`, on the design
-  before integrity mode). Of the units synthesized alone, `sme_trk` misses by
-  3.6 ps on one endpoint (`make synth_unit UNIT=sme_trk`), and `sme_mcache`
+  before integrity mode). Of the units synthesized alone, `sme_trk` missed by
+  21.7 ps on one endpoint before its last change, which has no figure yet
+  (`make synth_unit UNIT=sme_trk`), and `sme_mcache`
   by 1120.5 ps (`make synth_unit UNIT=sme_mcache`), on its first run, with
   no attempt at its paths yet.
 - One eviction walk runs at a time.
