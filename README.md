@@ -158,7 +158,7 @@ budget beyond it, at the slow corner and 1667 ps, before placement.
 | `sme_axi_out` | +1000.5 ps | current |
 | `sme_csr` | +765.4 ps | current |
 
-The tracker missed by -3.6 ps on one endpoint, from the read side's GHASH
+The tracker missed by 3.6 ps on one endpoint, from the read side's GHASH
 input valid to the write side's pad buffer read address. The write side's
 line pick now runs its second stage for the requests with and without the
 pad buffer grant side by side (`sme_trk_pick_dual`), and the grant only
