@@ -95,10 +95,10 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | Bypass read stream, 60 cycles latency | 1 line per clock | 1.00 | `a_perf_bypass_lat60` |
-| Bypass read stream, 100 cycles latency | 1 line per clock | 0.94 (missed) | `a_perf_bypass_lat100` |
+| Bypass read stream, 100 cycles latency | 1 line per clock | 0.949 (missed), 96 slots over 101 cycles per read | `a_perf_bypass_lat100` |
 | Bypass write stream, 60 and 100 cycles | 1 line per clock | 1.00 | `a_perf_bypass_lat60`, `_lat100` |
 | XTS random 2:1 read:write mix, % of bypass, latency 60 | at least 95 % | 97.5 % | `a_perf_xts_mix_lat60` |
-| Same, random latency 60 to 100 with reordering | at least 95 % | 96.5 % | `a_perf_xts_mix_lat60_100` |
+| Same, random latency 60 to 100 with reordering | at least 95 % | 96.6 % | `a_perf_xts_mix_lat60_100` |
 | XTS read latency over bypass | at most 18 cycles | 16 | `a_perf_xts_latency` |
 | GCM read latency over bypass, metadata hit, latency 100 | at most 8 cycles | 4 | `d_gcm_perf` |
 | GCM sequential 4 KiB reads, warm metadata, latency 100 | at least 75 % of bypass | 100 % | `d_gcm_perf` |
@@ -114,8 +114,9 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | Every unit of the integrated design alone, slow corner, 1667 ps | no negative slack | see the unit table below | `make synth_unit UNIT=<unit>` |
 | Re-encryption: hammer stream of writes to one line against a sequential write stream, latency 100 | none given | 0.020 against 0.674 lines per clock (3.0 %), 434 cycles of B gap at each overflow against 44 | `f_rekey_perf` |
 
-The XTS mix figure was measured after the tracker change that keeps the AES
-and GHASH grants off its picks. The GCM figures are from the current design, in which a
+The XTS mix figures were measured after the tracker change that keeps the AES
+and GHASH grants off its picks, and the one with random latency again after
+read slots were counted from the AR handshake (it was 96.5 % before). The GCM figures are from the current design, in which a
 read sends its counter and MAC slot requests together, and from a cold phase
 whose metadata sweep now writes every line offset of its pages. The earlier
 sweep wrote one offset per page, so it reached one bank M set in eight and
@@ -145,7 +146,7 @@ budget beyond it, at the slow corner and 1667 ps, before placement.
 | Unit | Worst setup slack | Design measured |
 |---|---|---|
 | `sme_axi_in` | +828.9 ps | current |
-| `sme_trk` | -3.6 ps (missed), one endpoint | current |
+| `sme_trk` | -21.7 ps (missed), one endpoint | before the last tracker change, see below |
 | `sme_keys` | +419.6 ps | current |
 | `sme_aes` | +54.6 ps | current |
 | `sme_xts` | +1195.3 ps | current |
@@ -157,16 +158,24 @@ budget beyond it, at the slow corner and 1667 ps, before placement.
 | `sme_axi_out` | +1000.5 ps | current |
 | `sme_csr` | +765.4 ps | current |
 
-The tracker's miss is one endpoint, from the read side's GHASH input valid
-to the write side's pad buffer read address, and every other endpoint has at
-least +20.5 ps. It was -601.7 ps before every register-file macro got its
-own address and enable buffers and the read side's port grant was made from
-flops, and -4.8 ps before the credit check compared early terms against the
-late loads. A version with the read side's pass queue room check registered
-gave -87.6 ps, because ABC mapped the write side's pick and the counter
-request paths differently, and it was taken back. A closing change needs
-about 100 ps of margin on that path, for example a write side pick that
-computes both outcomes of the pad buffer grant and selects at its end.
+The tracker missed by 3.6 ps on one endpoint, from the read side's GHASH
+input valid to the write side's pad buffer read address. The write side's
+line pick now runs its second stage for the requests with and without the
+pad buffer grant side by side (`sme_trk_pick_dual`), and the grant only
+selects at the end. That version gave -21.7 ps worst and total slack, on
+one endpoint from the counter pick in `u_gcm` through its index encode and
+`inc_q[ctr_pick_idx]` to the MAC read queue, and +13.8 ps on the pad buffer
+address. Its run took 45 minutes on the shared machine (41 in Yosys, 1.9 GB)
+and gave 453,808 cells and 69,243 um² with the register-file macros. We then
+took the MAC read push from the one-hot pick, made every `sme_trk_pick`
+encode its index before the take and gate it after, and left the parked-line
+block out of the read return buffer's flag for the write side, which the pad
+buffer grant already carries. The current design, with those changes, has not been timed yet, because its run had not finished when the work stopped.
+Earlier, the tracker was at -601.7 ps before every register-file macro got
+its own address and enable buffers and the read side's port grant was made
+from flops, and at -4.8 ps before the credit check compared early terms
+against the late loads. A version with the read side's pass queue room check
+registered gave -87.6 ps and was taken back.
 
 The metadata cache misses by far. Its first run (752,132 cells, 2 hours
 35 minutes of Yosys) failed from bank C's lookup, which compared a request's
@@ -291,9 +300,16 @@ it sits in `sme_top`.
 The list with one line per item is `dv/known_issues.txt`. Tests named there
 still run in `make test`, and their failures are reported but do not fail it.
 
-- `a_perf_bypass_lat100`: 96 read slots over a round trip of about 102
-  cycles give 0.94 lines per clock at 100 cycles of latency. While a key ID
-  is in GCM mode, 8 slots are kept for metadata and the figure is 0.86.
+- `a_perf_bypass_lat100`: a read holds its slot for 101 cycles (100 from
+  AR to R in the controller model, and the slot is taken again by the AR in
+  the clock after the R). 96 slots over 101 cycles give 0.950, and the test
+  measures 0.949 lines per clock with 95.05 reads outstanding on average.
+  The last cycle could only go with a path from RVALID to ARVALID, which AXI
+  forbids. Slots counted from the grant gave 0.94 (102 cycles). While
+  metadata reads can happen, data reads are still counted from their grant
+  for the 88 that data may hold, so a data stream then gets 88 slots over
+  102 cycles (0.863). `d_gcm_perf` measures its bypass read stream at 0.859
+  lines per clock.
 - Cold GCM streams miss 75 % (reads 16.0 %, writes 33.6 %, mix 23.1 %,
   `d_gcm_perf`). Cold streams wait for metadata fills and for dirty-line
   evictions, which run one eviction walk at a time, and a cold read also
@@ -301,15 +317,12 @@ still run in `make test`, and their failures are reported but do not fail it.
   slot together with its counter. Two attempts at the read figure were made.
 - Timing: `make synth` of the integrated design does not finish here, so it
   has no whole-design figure (the last is -729 ps in `sme_trk`, on the design
-  before integrity mode). Of the units synthesized alone, `sme_trk` misses by
-  3.6 ps on one endpoint (`make synth_unit UNIT=sme_trk`), and `sme_mcache`
+  before integrity mode). Of the units synthesized alone, `sme_trk` missed by
+  21.7 ps on one endpoint before its last change, which has no figure yet
+  (`make synth_unit UNIT=sme_trk`), and `sme_mcache`
   by 1059.8 ps (`make synth_unit UNIT=sme_mcache`) with 411,610 cells, after
   its lookups were split into one line per pass.
 - One eviction walk runs at a time.
-- The `g_noisy` tests do not settle writes in flight at an overflow from
-  their DRAM writes as the other integrity tests do, so a test among them
-  that wrote another line of a page right behind an overflowing write could
-  fail falsely (found by reading, none does so today).
 - `make test` runs the first seed of each integrity test, the campaign's
   included (1,000 of its 20,000 faults), because each builds a 1 GiB region
   (300,000 cycles) and the simulation runs at about 1,500 cycles per second. `make long` runs
