@@ -72,13 +72,18 @@ unit:
 round:
 	syn/round/run.sh $(BUILD)/round 1 4
 
+# Every unit on its own, then sme_top on the joined netlists. SYNTH_JOBS sets the runs
+# side by side, and SYNTH_PREBUILT names a folder whose unit netlists are taken as built.
+SYNTH_JOBS ?=
+SYNTH_PREBUILT ?=
+SYNTH_SKIP ?=
 synth:
-	syn/synth/run.sh $(BUILD)/synth
+	SYNTH_JOBS=$(SYNTH_JOBS) SYNTH_PREBUILT=$(SYNTH_PREBUILT) SYNTH_SKIP="$(SYNTH_SKIP)" syn/synth/run.sh $(BUILD)/synth
 
-# One unit of sme_top on its own, for example make synth_unit UNIT=sme_trk
+# One or more units of sme_top on their own, for example make synth_unit UNIT=sme_trk
 UNIT ?= sme_trk
 synth_unit:
-	syn/synth/unit.sh $(BUILD)/synth_unit $(UNIT)
+	SYNTH_JOBS=$(SYNTH_JOBS) syn/synth/run.sh $(BUILD)/synth_unit $(UNIT)
 
 model:
 	dv/murphi/run.sh $(BUILD)/model

@@ -1,13 +1,12 @@
 #!/usr/bin/env python3
-"""Collect the synthesis and timing results of sme_top and check them."""
+"""Collect the unit and whole-design synthesis results of sme_top and check them."""
 
 import json
 import re
 import sys
+import time
 from pathlib import Path
 
-UNITS = ["sme_axi_in", "sme_trk", "sme_keys", "sme_aes", "sme_xts",
-         "sme_ghash", "sme_axi_out", "sme_csr"]
 FLOP_BITS_MAX = 4096
 
 
@@ -26,13 +25,15 @@ def liberty_areas(paths):
     return areas
 
 
-def unit_totals(modules, areas, name, missing):
+def module_totals(modules, areas, name, missing, skip=()):
     """Leaf cells, area, macros and macro area of a module and everything below it."""
     cells = area = macros = macro_area = 0
     for cell_type, count in modules[name]["num_cells_by_type"].items():
         key = "\\" + cell_type if ("\\" + cell_type) in modules else cell_type
+        if cell_type.lstrip("\\") in skip:
+            continue
         if key in modules:
-            sub = unit_totals(modules, areas, key, missing)
+            sub = module_totals(modules, areas, key, missing)
             cells += count * sub[0]
             area += count * sub[1]
             macros += count * sub[2]
@@ -62,6 +63,38 @@ def sections(text):
     return found
 
 
+def summary(found):
+    slack = tns = None
+    for line in found.get("summary", []):
+        match = re.match(r"worst slack max\s+(\S+)", line)
+        if match:
+            slack = float(match.group(1))
+        match = re.match(r"tns max\s+(\S+)", line)
+        if match:
+            tns = float(match.group(1))
+    return slack, tns
+
+
+def read_timing(build, top, wanted, errors):
+    log = build / f"sta_{top}.log"
+    if not log.exists():
+        errors.append(f"no timing report for {top}")
+        return {}
+    text = log.read_text()
+    found = sections(text)
+    for name in wanted:
+        if name not in found:
+            errors.append(f"timing report of {top} has no section '{name}'")
+    for line in text.splitlines():
+        if re.match(r"^(Error|\[ERROR)", line):
+            errors.append(f"sta on {top}: " + line.strip())
+    if summary(found)[0] is None:
+        errors.append(f"no worst slack in the timing report of {top}")
+    if "worst paths" in found and len([l for l in found["worst paths"] if l.strip()]) < 2:
+        errors.append(f"no worst path listed for {top}")
+    return found
+
+
 def port_groups(paths):
     """One line per pair of port names: path count and worst slack."""
     groups = {}
@@ -75,154 +108,200 @@ def port_groups(paths):
             for (start, end), (count, worst) in sorted(groups.items())]
 
 
-def check_timing(build, top, whole, out, detail, errors):
-    log = build / f"sta_{top}.log"
-    if not log.exists():
-        errors.append(f"no timing report for {top}")
-        return
-    text = log.read_text()
-    found = sections(text)
-    wanted = ["worst paths", "worst path", "summary", "end"]
-    if whole:
-        wanted += ["input to output paths", "reset to output paths", "unit slack"]
-    for name in wanted:
-        if name not in found:
-            errors.append(f"timing report of {top} has no section '{name}'")
-    for line in text.splitlines():
-        if re.match(r"^(Error|\[ERROR)", line):
-            errors.append(f"sta on {top}: " + line.strip())
+def listed(found, section, tag, count_line, errors):
+    lines = [line[len(tag) + 1:] for line in found.get(section, [])
+             if line.startswith(tag + " ") and not line.startswith(count_line)]
+    if not any(line.startswith(count_line) for line in found.get(section, [])):
+        errors.append(f"section '{section}' did not finish")
+    return lines
 
-    out.append("")
-    if whole:
-        comb = [line[5:] for line in found.get("input to output paths", [])
-                if line.startswith("comb ")]
-        if not any(line.startswith("input to output path count")
-                   for line in found.get("input to output paths", [])):
-            errors.append("input to output check did not finish")
-        out.append(f"Combinational paths from an input to an output port: {len(comb)}")
-        out.extend(port_groups(comb))
-        detail.append("Combinational paths from an input to an output port, slack in ps")
-        detail.extend("  " + line.strip() for line in comb)
-        if comb:
-            errors.append(f"{len(comb)} combinational input to output paths")
-        resets = [line[6:] for line in found.get("reset to output paths", [])
-                  if line.startswith("reset ") and not line.startswith("reset to")]
-        if not any(line.startswith("reset to output path count")
-                   for line in found.get("reset to output paths", [])):
-            errors.append("reset to output check did not finish")
-        out.append("")
-        out.append(f"Reset gates on output valids and readies (allowed): {len(resets)}")
-        out.extend(port_groups(resets))
-        out.append("")
-        out.append("Worst setup slack per unit (ps, endpoints inside the unit)")
-        for line in found.get("unit slack", []):
-            if line.startswith("unit "):
-                out.append("  " + line[5:])
-        out.append("")
-        out.append("Worst setup paths of sme_top at 1667 ps, ports with 333 ps outside")
-    else:
-        out.append(f"Worst setup paths of {top} at 1667 ps, ports flop to flop")
-    worst = [line for line in found.get("worst paths", []) if line.strip()]
-    out.extend(worst)
-    if "worst paths" in found and len(worst) < 2:
-        errors.append(f"no worst path listed for {top}")
 
-    slack = None
-    tns = None
-    for line in found.get("summary", []):
-        match = re.match(r"worst slack max\s+(\S+)", line)
-        if match:
-            slack = float(match.group(1))
-        match = re.match(r"tns max\s+(\S+)", line)
-        if match:
-            tns = match.group(1)
-    if slack is None:
-        errors.append(f"no worst slack in the timing report of {top}")
-    else:
-        out.append(f"Worst setup slack of {top}: {slack:.1f} ps, total negative slack {tns} ps")
-        if slack < 0:
-            errors.append(f"negative setup slack {slack:.1f} ps in {top}")
+def run_figures(build, unit):
+    usage = build / f"synth_{unit}.time"
+    text = usage.read_text() if usage.exists() else ""
+    wall = re.search(r"Elapsed \(wall clock\) time.*: (\S+)", text)
+    peak = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    if wall and peak:
+        return wall.group(1), f"{int(peak.group(1)) / 1e6:.2f}"
+    return None, None
 
 
 def main():
     build = Path(sys.argv[1])
     libs = sys.argv[2].split()
-    standalone = [entry.split(":") for entry in sys.argv[3].split()]
+    whole = sys.argv[3] == "yes"
+    start = int(sys.argv[4])
+    units = sys.argv[5:]
     errors = []
     out = []
     detail = []
-
-    # Cells and area per unit
+    version = (build / "version.txt").read_text().strip()
     areas = liberty_areas(libs)
     missing = set()
-    stats = {}
-    for top in ["sme_top"] + [entry[1] for entry in standalone]:
-        path = build / f"stat_{top}.json"
+
+    # Where each netlist came from
+    origins = {}
+    for unit in units + (["sme_top"] if whole else []):
+        path = build / f"origin_{unit}.txt"
         if path.exists():
-            stats[top] = json.loads(path.read_text())["modules"]
+            origins[unit] = path.read_text().split()
         else:
-            errors.append(f"no cell statistics for {top}")
-    own_run = {entry[0]: entry[1] for entry in standalone}
-    out.append("Cells and area per unit (um2, ASAP7 RVT slow corner)")
-    out.append(f"{'unit':<12} {'instance':<12} {'cells':>9} {'area':>11} {'macros':>7} {'macro area':>11}")
-    for unit in UNITS:
-        top = "sme_top"
-        if unit in own_run:
-            top = own_run[unit]
-        modules = stats.get(top, {})
-        names = [name for name in modules if name.lstrip("\\").startswith(unit + "$")]
-        if not names:
-            out.append(f"{unit:<12} {'-':<12} not found in {top}")
-            errors.append(f"{unit} not found in {top}")
+            errors.append(f"no netlist origin for {unit}")
+            origins[unit] = ["?"]
+    out.append(f"Design {version}, ASAP7 RVT slow corner, 1667 ps, before placement")
+    skipped = [unit for unit in units if origins[unit][0] == "skipped"]
+    if skipped:
+        out.append("NOT A WHOLE-DESIGN RESULT: left out as black boxes (SYNTH_SKIP): "
+                   + " ".join(skipped))
+        errors.append("units left out: " + " ".join(skipped))
+    prebuilt = [unit for unit in units if origins[unit][0] == "prebuilt"]
+    for unit in prebuilt:
+        rtl = {"same": "its RTL is the same as this design's",
+               "differs": "its RTL differs from this design's",
+               "unknown": "whether its RTL matches this design is unknown"}[origins[unit][2]]
+        out.append(f"{unit} was NOT synthesized in this run: its netlist is prebuilt from "
+                   f"design {origins[unit][1]}, and {rtl}")
+    if not prebuilt:
+        out.append("Every unit was synthesized in this run")
+
+    # Cells, area and run cost per unit
+    found = {unit: read_timing(build, unit, ["worst path", "worst paths", "summary", "end"], errors)
+             for unit in units if unit not in skipped}
+    top_found = {}
+    unit_slack = {}
+    if whole:
+        top_found = read_timing(build, "sme_top", [
+            "input to output paths", "reset to output paths", "worst path", "worst paths",
+            "paths between units", "unit slack", "summary", "end"], errors)
+        log = build / "sta_sme_top.log"
+        text = log.read_text() if log.exists() else ""
+        for module in re.findall(r"module (\S+) not found", text):
+            if module not in skipped:
+                errors.append(f"no netlist for {module} in the timing run of sme_top")
+        for line in top_found.get("unit slack", []):
+            fields = line.split()
+            if len(fields) > 3 and fields[0] == "unit":
+                unit_slack[fields[1]] = float(fields[3])
+    out.append("")
+    out.append("Cells and area (um2), Yosys run and worst setup slack (ps) per unit")
+    out.append(f"{'unit':<16} {'cells':>9} {'area':>10} {'macros':>6} {'macro area':>10} "
+               f"{'Yosys':>9} {'GB':>5} {'alone':>8} {'in top':>8}  netlist")
+    totals = [0, 0.0, 0, 0.0]
+    rows = list(units) + (["sme_top"] if whole else [])
+    for unit in rows:
+        if unit in skipped:
+            out.append(f"{unit:<16} left out")
             continue
-        instance = names[0].split("$", 1)[1].split(".", 1)[1]
-        cells, area, macros, macro_area = unit_totals(modules, areas, names[0], missing)
-        note = f"  (own run in {top})" if top != "sme_top" else ""
-        out.append(f"{unit:<12} {instance:<12} {cells:>9} {area:>11.1f} {macros:>7} {macro_area:>11.1f}{note}")
-    top = [name for name in stats.get("sme_top", {}) if name.lstrip("\\") == "sme_top"]
-    if top:
-        cells, area, macros, macro_area = unit_totals(stats["sme_top"], areas, top[0], missing)
-        out.append(f"{'sme_top':<12} {'':<12} {cells:>9} {area:>11.1f} {macros:>7} {macro_area:>11.1f}")
-    else:
-        errors.append("cell statistics have no sme_top")
+        path = build / f"stat_{unit}.json"
+        if not path.exists():
+            errors.append(f"no cell statistics for {unit}")
+            continue
+        modules = json.loads(path.read_text())["modules"]
+        name = "\\" + unit if "\\" + unit in modules else unit
+        if name not in modules:
+            errors.append(f"cell statistics of {unit} have no module {unit}")
+            continue
+        figures = module_totals(modules, areas, name, missing, skip=units)
+        totals = [total + figure for total, figure in zip(totals, figures)]
+        wall, peak = run_figures(build, unit)
+        if wall is None:
+            if origins.get(unit, ["?"])[0] == "own":
+                errors.append(f"no Yosys run figures for {unit}")
+            wall, peak = "-", "-"
+        alone = summary(found.get(unit, {}))[0]
+        alone = f"{alone:.1f}" if alone is not None else "-"
+        joined = f"{unit_slack[unit]:.1f}" if unit in unit_slack else "-"
+        origin = origins.get(unit, ["?"])
+        source = "this run" if origin[0] == "own" else f"prebuilt, {origin[1]}"
+        label = unit if unit != "sme_top" else "sme_top glue"
+        out.append(f"{label:<16} {figures[0]:>9} {figures[1]:>10.1f} {figures[2]:>6} "
+                   f"{figures[3]:>10.1f} {wall:>9} {peak:>5} {alone:>8} {joined:>8}  {source}")
+    out.append(f"{'total':<16} {totals[0]:>9} {totals[1]:>10.1f} {totals[2]:>6} {totals[3]:>10.1f}")
     if missing:
         errors.append("cells without area: " + " ".join(sorted(missing)))
+    for unit in units:
+        shared = build / f"shared_{unit}.txt"
+        if shared.exists():
+            stages = [line.split() for line in shared.read_text().splitlines() if line.strip()]
+            if stages:
+                copies = sum(int(fields[1]) for fields in stages)
+                out.append(f"{unit}: {copies} AES round stages mapped as {len(stages)} distinct modules")
 
     # Arrays left to flops
     big = []
-    for top in ["sme_top"] + [entry[1] for entry in standalone]:
-        memories = build / f"memories_{top}.txt"
+    for unit in rows:
+        memories = build / f"memories_{unit}.txt"
+        if unit in skipped:
+            continue
         if not memories.exists():
-            errors.append(f"memory list of {top} missing")
+            errors.append(f"memory list of {unit} missing")
             continue
         for cell in re.split(r"\n\s*cell ", memories.read_text()):
             size = re.search(r"parameter \\SIZE (\d+)", cell)
             width = re.search(r"parameter \\WIDTH (\d+)", cell)
             if size and width and int(size.group(1)) * int(width.group(1)) > FLOP_BITS_MAX:
-                big.append(f"{top} {cell.split()[1]} {size.group(1)}x{width.group(1)}")
+                big.append(f"{unit} {cell.split()[1]} {size.group(1)}x{width.group(1)}")
     out.append("")
     out.append(f"Arrays over {FLOP_BITS_MAX} bits left to flops: {len(big)}")
     out.extend("  " + line for line in big)
     if big:
         errors.append(f"{len(big)} arrays over {FLOP_BITS_MAX} bits became flops")
 
-    # Timing of the whole design, then of the units run on their own
-    for top in ["sme_top"] + [entry[1] for entry in standalone]:
-        check_timing(build, top, top == "sme_top", out, detail, errors)
+    # Whole design
+    if whole:
+        comb = listed(top_found, "input to output paths", "comb", "input to output path count", errors)
+        out.append("")
+        out.append(f"Combinational paths from an input to an output port: {len(comb)}")
+        out.extend(port_groups(comb))
+        detail.append("Combinational paths from an input to an output port, slack in ps")
+        detail.extend("  " + line.strip() for line in comb)
+        if comb:
+            errors.append(f"{len(comb)} combinational input to output paths")
+        resets = listed(top_found, "reset to output paths", "reset", "reset to output path count", errors)
+        out.append("")
+        out.append(f"Reset gates on output valids and readies (allowed): {len(resets)}")
+        out.extend(port_groups(resets))
 
-    # Run cost
+        out.append("")
+        out.append("Worst setup paths of sme_top, ports with 333 ps outside")
+        out.extend(line for line in top_found.get("worst paths", []) if line.strip())
+
+        between = listed(top_found, "paths between units", "between", "paths between units listed",
+                         errors)
+        worst = {}
+        for line in between:
+            fields = line.split()
+            worst.setdefault((fields[1], fields[3]), float(fields[0]))
+        ranked = sorted(worst.items(), key=lambda item: item[1])
+        failing = [item for item in ranked if item[1] < 0]
+        out.append("")
+        out.append(f"Worst paths into each unit from another unit or a port: {len(ranked)} listed, "
+                   f"{len(failing)} with negative slack")
+        out.extend(f"{slack:10.1f}  {start} -> {end}" for (start, end), slack in ranked[:20])
+
+        slack, tns = summary(top_found)
+        if slack is not None:
+            out.append("")
+            out.append(f"Worst setup slack of sme_top: {slack:.1f} ps, total negative slack {tns:.1f} ps")
+            if slack < 0:
+                errors.append(f"negative setup slack {slack:.1f} ps in sme_top")
+    else:
+        for unit in units:
+            if unit in skipped:
+                continue
+            slack, tns = summary(found.get(unit, {}))
+            out.append("")
+            out.append(f"Worst setup paths of {unit} alone, ports flop to flop")
+            out.extend(line for line in found.get(unit, {}).get("worst paths", []) if line.strip())
+            if slack is not None:
+                out.append(f"Worst setup slack of {unit}: {slack:.1f} ps, "
+                           f"total negative slack {tns:.1f} ps")
+                if slack < 0:
+                    errors.append(f"negative setup slack {slack:.1f} ps in {unit}")
+
+    elapsed = int(time.time()) - start
     out.append("")
-    for top in ["sme_top"] + [entry[1] for entry in standalone]:
-        usage = build / f"synth_{top}.time"
-        text = usage.read_text() if usage.exists() else ""
-        wall = re.search(r"Elapsed \(wall clock\) time.*: (\S+)", text)
-        peak = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
-        if wall and peak:
-            out.append(f"Yosys on {top}: wall time {wall.group(1)}, peak memory "
-                       f"{int(peak.group(1)) / 1e6:.2f} GB")
-        else:
-            errors.append(f"no Yosys run figures for {top}")
-
+    out.append(f"Run time {elapsed // 3600} h {elapsed % 3600 // 60:02d} min")
     out.append("")
     if errors:
         out.append("FAIL")

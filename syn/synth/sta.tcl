@@ -2,28 +2,41 @@
 suppress_msg 1212
 
 set build $::env(SME_BUILD)
+set top $::env(SME_TOP)
+set whole [expr {$top eq "sme_top"}]
 set period 1667
 set path_count 20
 
 foreach lib [concat $::env(SME_LIBS) $::env(SME_MACRO_LIBS)] {
   read_liberty $lib
 }
-read_verilog $build/sme_top.v
-link_design sme_top
+if {$whole} {
+  foreach netlist $::env(SME_NETLISTS) {
+    read_verilog $netlist
+  }
+}
+read_verilog $build/$top.v
+link_design $top
 
 create_clock -name clk -period $period [get_ports clk]
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_driving_cell -lib_cell DFFHQNx2_ASAP7_75t_R -pin QN -from_pin CLK $data_inputs
+set_load 4 [all_outputs]
 
 # Port budget
-# Both AXI partners are assumed to launch from and capture into their own
-# flops near our pins. We give them a fifth of the cycle (333 ps) on each side,
-# which covers their clock-to-output or setup plus a short wire, and leaves 80%
-# of the cycle to any logic between our pins and our flops.
-set io_delay [expr {round($period * 0.2)}]
-set_driving_cell -lib_cell DFFHQNx2_ASAP7_75t_R -pin QN -from_pin CLK $data_inputs
+# Both AXI partners, the key port and the APB host are assumed to launch from
+# and capture into their own flops near our pins. We give them a fifth of the
+# cycle (333 ps) on each side, which covers their clock-to-output or setup
+# plus a short wire, and leaves 80% of the cycle to any logic between our
+# pins and our flops. A unit timed alone sits between the flops of its
+# neighbours, so its ports get no budget beyond a flop's drive and load.
+if {$whole} {
+  set io_delay [expr {round($period * 0.2)}]
+} else {
+  set io_delay 0
+}
 set_input_delay $io_delay -clock clk $data_inputs
 set_output_delay $io_delay -clock clk [all_outputs]
-set_load 4 [all_outputs]
 
 proc path_line {path} {
   set start [get_full_name [get_property $path startpoint]]
@@ -43,16 +56,18 @@ proc port_paths {from tag} {
   return [llength $paths]
 }
 
-puts "== input to output paths"
-set comb_count [port_paths [delete_from_list $data_inputs [get_ports rst_n]] comb]
-puts "input to output path count $comb_count"
+if {$whole} {
+  puts "== input to output paths"
+  set comb_count [port_paths [delete_from_list $data_inputs [get_ports rst_n]] comb]
+  puts "input to output path count $comb_count"
 
-# The AXI and key ports must hold their valids and readies low for the whole
-# reset, and with a synchronous reset only a gate on rst_n does that from the
-# first reset cycle. These paths are listed apart and allowed.
-puts "== reset to output paths"
-set reset_count [port_paths [get_ports rst_n] reset]
-puts "reset to output path count $reset_count"
+  # The AXI and key ports must hold their valids and readies low for the
+  # whole reset, and with a synchronous reset only a gate on rst_n does that
+  # from the first reset cycle. These paths are listed apart and allowed.
+  puts "== reset to output paths"
+  set reset_count [port_paths [get_ports rst_n] reset]
+  puts "reset to output path count $reset_count"
+}
 
 # Resets
 # rst_n reaches every flop of every unit on one unbuffered net, so before
@@ -70,22 +85,43 @@ foreach path [find_timing_paths -path_delay max -group_path_count $path_count -e
   puts [path_line $path]
 }
 
-puts "== unit slack"
-foreach unit $::env(SME_UNIT_INSTANCES) {
-  set pins {}
-  foreach pin [all_registers -data_pins] {
-    if {[string match "$unit/*" [get_full_name $pin]]} {
-      lappend pins $pin
+if {$whole} {
+
+  # A path between units enters a unit through one of its input pins, from
+  # another unit or from a port. We list the worst ones into each unit.
+  puts "== paths between units"
+  set between 0
+  foreach unit [get_cells *] {
+    set inputs [get_pins -quiet [get_full_name $unit]/* -filter "direction == input"]
+    set inputs [delete_from_list $inputs [get_pins -quiet [get_full_name $unit]/clk]]
+    if {[llength $inputs] == 0} {
+      continue
+    }
+    foreach path [find_timing_paths -path_delay max -through $inputs \
+      -group_path_count $path_count -endpoint_path_count 1] {
+      puts "between [path_line $path]"
+      incr between
     }
   }
-  set paths {}
-  if {[llength $pins] > 0} {
-    set paths [find_timing_paths -path_delay max -to $pins -group_path_count 1]
-  }
-  if {[llength $paths] > 0} {
-    puts "unit $unit [path_line [lindex $paths 0]]"
-  } else {
-    puts "unit $unit none"
+  puts "paths between units listed $between"
+
+  puts "== unit slack"
+  set data_pins [all_registers -data_pins]
+  foreach unit [get_cells *] {
+    set name [get_full_name $unit]
+    set pins {}
+    foreach pin $data_pins {
+      if {[string match "$name/*" [get_full_name $pin]]} {
+        lappend pins $pin
+      }
+    }
+    set paths {}
+    if {[llength $pins] > 0} {
+      set paths [find_timing_paths -path_delay max -to $pins -group_path_count 1]
+    }
+    if {[llength $paths] > 0} {
+      puts "unit [get_property $unit ref_name] $name [path_line [lindex $paths 0]]"
+    }
   }
 }
 

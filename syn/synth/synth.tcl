@@ -5,6 +5,8 @@ set build $::env(SME_BUILD)
 set libs $::env(SME_LIBS)
 set macro_libs $::env(SME_MACRO_LIBS)
 set seq_lib [lsearch -inline $libs *SEQ*]
+set units $::env(SME_UNITS)
+set top $::env(SME_TOP)
 
 # Register file macros stay black boxes, and so do the buffers that the RAM
 # wrapper places in front of their address and enable pins
@@ -15,43 +17,100 @@ read_liberty -lib [lsearch -inline $libs *INVBUF*]
 
 # read_slang defines SYNTHESIS, which selects the macro branch of the RAM wrapper
 cd $root
-set top $::env(SME_TOP)
-read_slang --keep-hierarchy -f $::env(SME_FILES) --top $top
-hierarchy -top $top
+read_slang --keep-hierarchy -f rtl/sme.f --top sme_top
+hierarchy -top sme_top
 
-# A unit run makes one unit instance of the top, interfaces flattened to ports,
-# the new top
-if {[info exists ::env(SME_UNIT)] && $::env(SME_UNIT) ne ""} {
-  set unit $::env(SME_UNIT)
-  tee -q -o $build/modules_$unit.txt ls
-  set listing [open $build/modules_$unit.txt]
-  set unit_module ""
+proc module_list {file} {
+  tee -q -o $file ls
+  set listing [open $file]
+  set names {}
   foreach line [split [read $listing] "\n"] {
     set name [string trim $line]
-    if {[string match "$unit\$$top.*" $name]} {
-      set unit_module $name
+    if {[string match {*$*} $name]} {
+      lappend names $name
     }
   }
   close $listing
-  if {$unit_module eq ""} {
-    error "no instance of $unit in $top"
+  return $names
+}
+
+# read_slang derives one module per instance, named after its path
+proc unit_module {modules unit} {
+  set found [lsearch -all -inline -glob $modules "$unit\$sme_top.*"]
+  if {[llength $found] != 1} {
+    error "expected one instance of $unit in sme_top, found [llength $found]"
   }
-  hierarchy -top $unit_module
-  yosys rename -top $unit
-  set top $unit
+  return [lindex $found 0]
 }
 
-# Keep the units and the AES round stages as modules, flatten the rest into
-# them. ABC then runs per module, which bounds its memory.
-foreach unit $::env(SME_UNITS) {
-  setattr -mod -set keep_hierarchy 1 "$unit\$*"
+# Signature of a module's RTLIL, blind to its name and to the numbers that
+# Yosys gives new objects. Two copies with the same signature are the same
+# circuit.
+proc module_signature {build module} {
+  select -module $module *
+  write_rtlil -selected $build/share_$::top.il
+  select -clear
+  set file [open $build/share_$::top.il]
+  set text [read $file]
+  close $file
+  regsub -all -line {^(autoidx|module) .*$} $text {} text
+  set numbers [dict create]
+  set order {}
+  foreach number [regexp -all -inline {\$[0-9]+} $text] {
+    if {![dict exists $numbers $number]} {
+      dict set numbers $number [dict size $numbers]
+    }
+    lappend order [dict get $numbers $number]
+  }
+  regsub -all {\$[0-9]+} $text {$} text
+  return "$text\n$order"
 }
-setattr -mod -set keep_hierarchy 1 {sme_aes_round$*}
 
-# Arrays still inferred after the coarse steps become flops, so list them
-synth -top $top -flatten -run :map_ram
+set modules [module_list $build/modules_$top.txt]
+if {$top eq "sme_top"} {
+
+  # The units become black boxes under their own names, as in their netlists
+  foreach unit $units {
+    set module [unit_module $modules $unit]
+    yosys rename $module $unit
+    chtype -map $module $unit
+    blackbox $unit
+  }
+  hierarchy -top sme_top
+} else {
+
+  # Our unit becomes the top, interfaces flattened to ports
+  hierarchy -top [unit_module $modules $top]
+  yosys rename -top $top
+
+  # The AES round stages stay modules. Flatten what is below them, then map
+  # each distinct stage once and point every copy of it at that one.
+  setattr -mod -set keep_hierarchy 1 {sme_aes_round$*}
+  flatten -noscopeinfo
+  set groups [dict create]
+  foreach module [lsearch -all -inline -glob [module_list $build/modules_$top.txt] {sme_aes_round$*}] {
+    dict lappend groups [module_signature $build $module] $module
+  }
+  dict for {signature copies} $groups {
+    foreach copy [lrange $copies 1 end] {
+      chtype -map $copy [lindex $copies 0]
+    }
+  }
+  hierarchy -top $top
+  file delete $build/share_$top.il
+  set shared [open $build/shared_$top.txt w]
+  dict for {signature copies} $groups {
+    puts $shared "[lindex $copies 0] [llength $copies]"
+  }
+  close $shared
+}
+
+# Arrays still inferred after the coarse steps become flops, so list them.
+# The generic ABC pass of synth is left out, the liberty mapping below
+# does that work once.
+synth -top $top -flatten -noabc -run :map_ram
 tee -q -o $build/memories_$top.txt dump t:\$mem_v2
-synth -top $top -flatten -run map_ram:
+synth -top $top -flatten -noabc -run map_ram:
 opt_clean -purge
 
 # Map flops and logic to the slow-corner cells
@@ -65,15 +124,16 @@ foreach pattern {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
 }
 dfflibmap -liberty $seq_lib {*}$dont_use
 
-set constr [open $build/abc.constr w]
+set constr [open $build/abc_$top.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
 close $constr
+
 # The AES round stages get the deeper script of the round-stage run, the
 # rest a single mapping pass to keep the run time down
 set rounds {sme_aes_round$*}
-abc -D 1667 -script $root/syn/round/round.abc -constr $build/abc.constr {*}$lib_args {*}$dont_use $rounds
-abc -D 1667 -script $root/syn/synth/synth.abc -constr $build/abc.constr {*}$lib_args {*}$dont_use * $rounds %d
+abc -D 1667 -script $root/syn/round/round.abc -constr $build/abc_$top.constr {*}$lib_args {*}$dont_use $rounds
+abc -D 1667 -script $root/syn/synth/synth.abc -constr $build/abc_$top.constr {*}$lib_args {*}$dont_use * $rounds %d
 
 setundef -zero
 hilomap -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
@@ -82,10 +142,10 @@ opt_clean -purge
 # Name cells after their nets, so that paths read as registers
 autoname
 
-# Cells and area, whole design and per unit
+# Cells and area
 foreach lib $macro_libs {
   lappend lib_args -liberty $lib
 }
-tee -o $build/stat_$top.txt stat {*}$lib_args -top $top
+tee -q -o $build/stat_$top.txt stat {*}$lib_args -top $top
 tee -q -o $build/stat_$top.json stat -json {*}$lib_args -top $top
 write_verilog -noattr -noexpr $build/$top.v
