@@ -542,13 +542,29 @@ eviction walk writes straight through are not counted.
 Synthesis
 ---------
 
-``make synth`` reads ``sme_top`` with Yosys's slang frontend and maps it to
-the ASAP7 RVT cells at the slow corner. The units and the AES round stages
-stay modules and everything below them is flattened into them, so ABC runs
-on one module at a time. The hierarchy also gives the cells and area of each
-unit. The last complete run was made before the metadata units were wired
-in, when ``sme_ghash`` was still synthesized on its own. It fitted in about
-3.3 GB and took 80 minutes.
+``make synth`` builds the design bottom-up, as a block of this size is built
+for layout. Every unit of ``sme_top`` is synthesized in its own Yosys run at
+full size and mapped to the ASAP7 RVT cells at the slow corner. ``sme_top``
+itself is synthesized in one more run with the units as black boxes, so its
+netlist holds the real wiring between them. OpenSTA then reads the twelve
+unit netlists and the top together and times the whole design in one run.
+The unit runs go side by side, one per core and per 4 GB of free memory
+(``SYNTH_JOBS`` overrides the count), longest first.
+
+Each run elaborates the whole of ``sme_top`` with the slang frontend and then
+makes its unit instance the top, so a unit's interfaces come out as flat
+ports with the same names in the unit's netlist and in the top's. The slang
+frontend derives one module per instance, named after its path. Inside a unit
+everything is flattened but the AES round stages, and ABC runs on one module
+at a time. Before mapping, the round stages are compared by their RTLIL with
+Yosys' numbered names masked, and every copy is pointed at the first stage of
+its kind. The even rounds of a lane (2 to 12) differ only in their path
+name, so ``sme_aes`` maps 19 stages instead of 28. The comparison is strict
+and misses a copy whose numbered objects were created in another order (the
+mask lane's round 12 today), which costs run time only. Only the flops are
+named after their nets. Names built along whole logic cones reached
+thousands of characters and made the ``sme_aes`` netlist 2.3 GB, which the
+timing run of the whole design ran out of memory on them.
 
 Under the ``SYNTHESIS`` define (set by the slang frontend) the RAM wrapper
 builds every array of more than 4,096 bits from the platform's 1R1W register
@@ -563,20 +579,31 @@ every macro. Yosys hands ABC the logic in front of the macros with the load of
 one pin per net, so without these buffers a single small gate drove the read
 address of all ten macros behind the tracker's pad buffer port.
 
-OpenSTA times the netlist at 1667 ps. Both AXI partners, the key port and
-the APB host are assumed to launch from and capture into their own flops, so
-every port gets 333 ps (a fifth of the cycle) outside the engine. ``rst_n`` is
-excluded because before placement it is a single unbuffered net to every
-flop. Every combinational path from an input to an output port is listed and
-fails the run, except the reset gates that hold the output valids and readies
-low during reset. The report is ``build/synth/report.txt``.
+OpenSTA times the joined netlist at 1667 ps. Both AXI partners, the key port
+and the APB host are assumed to launch from and capture into their own
+flops, so every port gets 333 ps (a fifth of the cycle) outside the engine.
+``rst_n`` is excluded because before placement it is a single unbuffered net
+to every flop. Every combinational path from an input to an output port is
+listed and fails the run, except the reset gates that hold the output valids
+and readies low during reset. Each unit is also timed alone, with every port
+launched from and captured by a flop at zero delay. The report
+(``build/synth/report.txt``) gives per unit the cells, area, macros, Yosys
+time and memory and the worst slack alone and inside ``sme_top``, then the
+twenty worst paths of the whole design, the worst paths into each unit from
+another unit or a port, and the worst and total negative slack.
 
-``make synth_unit UNIT=sme_trk`` synthesizes one unit on its own, which takes
-far less time than the whole design. It elaborates ``sme_top`` so that the
-unit's interfaces come out as flat ports, makes that unit instance the top
-and times it with every port launched from and captured by a flop at zero
-delay (``syn/synth/sta_unit.tcl``). The report is
-``build/synth_unit/sta_<unit>.log``.
+A unit netlist can be taken as built from a folder, for example
+``make synth SYNTH_PREBUILT=build/synth_unit`` after
+``make synth_unit UNIT=sme_mcache``. Every unit run writes the design version
+it was made from next to its netlist (``<unit>.version``, the commit with
+``+changes`` when ``rtl/`` differs from it), and a prebuilt netlist without
+one is refused. The report names each prebuilt unit, its version and whether
+its RTL matches the design of the run. ``SYNTH_SKIP`` leaves units out as
+black boxes, so that the others can be joined while one is still being
+built. Such a run always fails.
+
+``make synth_unit UNIT="sme_trk sme_walk"`` runs only the named units and
+times each alone. Its report is ``build/synth_unit/report.txt``.
 
 Testbench
 ---------

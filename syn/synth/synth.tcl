@@ -45,7 +45,8 @@ proc unit_module {modules unit} {
 
 # Signature of a module's RTLIL, blind to its name and to the numbers that
 # Yosys gives new objects. Two copies with the same signature are the same
-# circuit.
+# circuit. A copy whose objects were numbered in another order is missed,
+# which costs run time only.
 proc module_signature {build module} {
   select -module $module *
   write_rtlil -selected $build/share_$::top.il
@@ -105,12 +106,10 @@ if {$top eq "sme_top"} {
   close $shared
 }
 
-# Arrays still inferred after the coarse steps become flops, so list them.
-# The generic ABC pass of synth is left out, the liberty mapping below
-# does that work once.
-synth -top $top -flatten -noabc -run :map_ram
+# Arrays still inferred after the coarse steps become flops, so list them
+synth -top $top -flatten -run :map_ram
 tee -q -o $build/memories_$top.txt dump t:\$mem_v2
-synth -top $top -flatten -noabc -run map_ram:
+synth -top $top -flatten -run map_ram:
 opt_clean -purge
 
 # Map flops and logic to the slow-corner cells
@@ -139,8 +138,10 @@ setundef -zero
 hilomap -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 opt_clean -purge
 
-# Name cells after their nets, so that paths read as registers
-autoname
+# Name the flops after their nets, so that paths read as registers. Naming
+# every cell gives names of thousands of characters (2.3 GB of netlist for
+# sme_aes), too much for the timing run of the whole design.
+autoname t:DFF*
 
 # Cells and area
 foreach lib $macro_libs {
