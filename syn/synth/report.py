@@ -162,7 +162,8 @@ def main():
         out.append(f"{unit} was NOT synthesized in this run: its netlist is prebuilt from "
                    f"design {origins[unit][1]}, and {rtl}")
     if not prebuilt:
-        out.append("Every unit was synthesized in this run")
+        out.append("Every other unit was synthesized in this run" if skipped
+                   else "Every unit was synthesized in this run")
 
     # Cells, area and run cost per unit
     found = {unit: read_timing(build, unit, ["worst path", "worst paths", "summary", "end"], errors)

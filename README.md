@@ -110,8 +110,9 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | Fault campaign, seeds 1 to 20 (20,000 faults in six classes) | at least 99.99 % of 20,000 detected | 100 % (0 missed) | `e_attack_campaign` (`make long` for all seeds) |
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
-| Whole design before integrity mode, slow corner, 1667 ps | no negative slack | -729 ps in `sme_trk` (missed), before placement | `make synth` |
-| Every unit of the integrated design alone, slow corner, 1667 ps | no negative slack | see the unit table below | `make synth_unit UNIT=<unit>` |
+| Whole design without `sme_mcache`, slow corner, 1667 ps, design `b42163f` | no negative slack | -348.7 ps (missed), total -32,340.5 ps, before placement | `make synth SYNTH_SKIP=sme_mcache` |
+| Every unit of the integrated design, alone and in `sme_top`, slow corner, 1667 ps | no negative slack | see the unit table below | `make synth` |
+| Whole design before integrity mode, slow corner, 1667 ps, earlier design | no negative slack | -729 ps in `sme_trk` (missed), before placement | `make synth` (flat flow) |
 | Re-encryption: hammer stream of writes to one line against a sequential write stream, latency 100 | none given | 0.020 against 0.674 lines per clock (3.0 %), 434 cycles of B gap at each overflow against 44 | `f_rekey_perf` |
 
 The XTS mix figure was measured after the tracker change that keeps the AES
@@ -128,58 +129,83 @@ log and timing changes, seed 1 on a version with the timing change, and seed
 
 ### Timing
 
-`make synth` of the whole integrated design does not finish on this machine.
-Two runs were stopped, one after three and a half hours in Yosys' second
-coarse synthesis step and one after about four hours in the generic ABC
-pass, both on a machine shared with the test runs. The last whole-design
-figure is from the design before the integrity units were wired in: -729 ps
-in `sme_trk`, 885,172 cells and 113,695 um² of logic plus 110 register-file
-macros (20,825 um²), of which `sme_aes` had 555,711 cells. Yosys took 80
-minutes and 3.3 GB for it.
+`make synth` builds the design bottom-up. Every unit of `sme_top` is
+synthesized alone at full size, several at once, and `sme_top` itself with
+the units as black boxes. One OpenSTA run then times the joined netlists at
+1667 ps at the slow corner, before placement, with 333 ps outside every
+port. `doc/design.rst` (Synthesis) describes the flow, and the report is
+`build/synth/report.txt`.
 
-The same synthesis script therefore runs each unit of `sme_top` on its own
-at full size (`make synth_unit UNIT=<unit>`). A unit alone has its ports
-timed flop to flop, with a flop's drive on every input and zero delay
-budget beyond it, at the slow corner and 1667 ps, before placement.
+The flow has not yet run whole. `sme_mcache` alone takes 2 hours 35 minutes
+in Yosys and is being reworked, so the last run left it out
+(`make synth SYNTH_SKIP=sme_mcache`), which fails the run by design. It ran
+on design `b42163f` (the RTL of `2168c33`) with three Yosys runs at once on
+the shared machine and took 52 minutes. Once a netlist of the cache exists,
+`make synth SYNTH_PREBUILT=<folder>` joins it, and the report names it as
+prebuilt together with its design version.
 
-| Unit | Worst setup slack | Design measured |
-|---|---|---|
-| `sme_axi_in` | +828.9 ps | current |
-| `sme_trk` | -3.6 ps (missed), one endpoint | current |
-| `sme_keys` | +419.6 ps | current |
-| `sme_aes` | +54.6 ps | current |
-| `sme_xts` | +1195.3 ps | current |
-| `sme_ghash` | +1065.8 ps | current |
-| `sme_mcache` | -1120.5 ps (missed), total -28,142,606 ps | current |
-| `sme_mcache_port` | +1457.5 ps | current |
-| `sme_walk` | +235.7 ps | current |
-| `sme_rekey` | +455.6 ps | current |
-| `sme_axi_out` | +1000.5 ps | current |
-| `sme_csr` | +765.4 ps | current |
+| Unit | Cells | Area (um²) | Macros | Yosys time | Worst slack alone | Worst slack in `sme_top` |
+|---|---|---|---|---|---|---|
+| `sme_aes` | 563,043 | 71,642.9 | 0 | 49:01.04 | +61.9 ps | +61.9 ps |
+| `sme_trk` | 447,206 | 57,256.1 | 59 | 47:19.35 | -75.0 ps (missed) | -348.7 ps (missed) |
+| `sme_ghash` | 77,722 | 9,789.0 | 0 | 9:09.12 | +1066.6 ps | +697.7 ps |
+| `sme_walk` | 48,131 | 6,778.6 | 0 | 4:16.96 | +166.8 ps | +166.8 ps |
+| `sme_rekey` | 110,798 | 15,276.6 | 8 | 6:12.28 | +438.6 ps | -142.4 ps (missed) |
+| `sme_keys` | 21,760 | 3,005.4 | 36 | 3:02.44 | +380.2 ps | +380.2 ps |
+| `sme_csr` | 11,386 | 1,509.8 | 0 | 2:49.67 | +779.1 ps | +415.4 ps |
+| `sme_axi_in` | 12,994 | 2,010.8 | 0 | 2:57.43 | +832.4 ps | +517.7 ps |
+| `sme_axi_out` | 9,411 | 1,415.1 | 0 | 2:18.44 | +1100.2 ps | +280.4 ps |
+| `sme_xts` | 3,724 | 426.0 | 24 | 1:48.64 | +1231.3 ps | +722.3 ps |
+| `sme_mcache_port` | 352 | 32.5 | 0 | 1:51.72 | +1457.5 ps | none |
+| `sme_top` wiring | 1 | 0.0 | 0 | 1:38.49 | none | none |
+| `sme_mcache` | 752,132 | not given | not given | 2:35 h (earlier flow) | -1120.5 ps (missed), design `2168c33` | not joined |
 
-The tracker's miss is one endpoint, from the read side's GHASH input valid
-to the write side's pad buffer read address, and every other endpoint has at
-least +20.5 ps. It was -601.7 ps before every register-file macro got its
-own address and enable buffers and the read side's port grant was made from
-flops, and -4.8 ps before the credit check compared early terms against the
-late loads. A version with the read side's pass queue room check registered
-gave -87.6 ps, because ABC mapped the write side's pick and the counter
-request paths differently, and it was taken back. A closing change needs
-about 100 ps of margin on that path, for example a write side pick that
-computes both outcomes of the pad buffer grant and selects at its end.
+All figures in the table are from `make synth SYNTH_SKIP=sme_mcache` on
+design `b42163f`, except those of `sme_mcache`, which are from
+`make synth_unit UNIT=sme_mcache` on design `2168c33` with the flow before
+the bottom-up rebuild. A unit alone has its ports timed flop to flop, with a
+flop's drive on every input and no delay budget beyond it. The slack in
+`sme_top` is that of the worst endpoint inside the unit in the joined run.
+
+Without the cache, `sme_top` has -348.7 ps worst setup slack and
+-32,340.5 ps in total. No path runs combinationally from an input to an
+output port. The worst paths cross units. The tracker's overflow ready flop
+(`rekey.ovf_ready`) feeds about 26 gates in `sme_trk`, 10 in `sme_rekey` and
+the tracker's counter response logic (`meta.ctr_rsp_valid`) again (-348.7
+ps), and reaches the rekey unit's queue tail (-142.4 ps). A flop in `sme_keys`
+on the run flag (`run.run`) reaches the tracker's pad buffer read address
+(-184.1 ps) and the read addresses of its pad, mask and slot macros
+(-144.4 ps). Of 185 worst paths into the units, 41 fail.
+
+The tracker's miss used to be one endpoint, from the read side's GHASH input
+valid to the write side's pad buffer read address. It was -601.7 ps before
+every register-file macro got its own address and enable buffers and the
+read side's port grant was made from flops, and -4.8 ps before the credit
+check compared early terms against the late loads. A version with the read
+side's pass queue room check registered gave -87.6 ps, because ABC mapped the
+write side's pick and the counter request paths differently, and it was
+taken back. With Yosys' generic ABC pass left out before the liberty mapping
+(`make synth SYNTH_SKIP=sme_mcache` with the flow of `b42163f`), the unit came out at
+-784.9 ps alone, so ABC's mapping of this unit swings by hundreds of
+picoseconds with its input, and the pass was kept.
 
 The metadata cache misses by far. Its worst paths start at bank C's lookup
 input register and run through the tag compare and hit logic to the DRAM
 read valid, the walker's release valid and bank M's parked flag, and most of
 its endpoints fail (752,132 cells, 2 hours 35 minutes of Yosys at low
 priority on the shared machine, 3.3 GB). The lookup needs to be split into
-more stages before the cache can run at 600 MHz. No change has been tried on
-it yet.
+more stages before the cache can run at 600 MHz.
 
 The walker met the clock only after its eviction walk registered the check
 and tag versions of every level (it had -48.1 ps on the mask lane request
 data) and a failing demand walk formed its log entry a clock after its
 decision (-10.6 ps).
+
+The last flat run of the whole design was made before the integrity units
+were wired in: -729 ps in `sme_trk`, 885,172 cells and 113,695 um² of logic
+plus 110 register-file macros (20,825 um²), 80 minutes and 3.3 GB of Yosys
+(`make synth` at that version). Two flat runs of the integrated design were
+stopped after three and a half and four hours.
 
 The mutant table (`dv/mutants.tsv`) has 30 rows, and `make mutants` runs each
 against its test. Rows 17 and 29 are loop bounds that run one pass past the
@@ -209,12 +235,12 @@ still run in `make test`, and their failures are reported but do not fail it.
   evictions, which run one eviction walk at a time, and a cold read also
   fetches the MAC lines of lines never written, because it asks for its MAC
   slot together with its counter. Two attempts at the read figure were made.
-- Timing: `make synth` of the integrated design does not finish here, so it
-  has no whole-design figure (the last is -729 ps in `sme_trk`, on the design
-  before integrity mode). Of the units synthesized alone, `sme_trk` misses by
-  3.6 ps on one endpoint (`make synth_unit UNIT=sme_trk`), and `sme_mcache`
-  by 1120.5 ps (`make synth_unit UNIT=sme_mcache`), on its first run, with
-  no attempt at its paths yet.
+- Timing: `make synth` has not yet run whole, because `sme_mcache` takes 2
+  hours 35 minutes of Yosys alone and is being reworked. Without it,
+  `sme_top` has -348.7 ps worst and -32,340.5 ps total setup slack, on paths that cross units (`make synth SYNTH_SKIP=sme_mcache`, design
+  `b42163f`). `sme_trk` alone misses by 75.0 ps (total -1,387.5 ps), and `sme_mcache` alone misses
+  by 1120.5 ps (`make synth_unit UNIT=sme_mcache`, design `2168c33`), with no
+  attempt at its paths yet.
 - One eviction walk runs at a time.
 - The `g_noisy` tests do not settle writes in flight at an overflow from
   their DRAM writes as the other integrity tests do, so a test among them
@@ -236,8 +262,8 @@ make test      # model self-test, unit testbenches, top-level suites (prints the
 make long      # every seed of the integrity tests, the fault campaign's 20,000 faults included
 make mutants   # one-line RTL faults from dv/mutants.tsv, each against its test or its eqy proof, rows side by side
 make round     # one AES round stage synthesized and timed at the ASAP7 slow corner
-make synth     # whole design synthesized and timed at the ASAP7 slow corner, report in build/synth
-make synth_unit UNIT=sme_trk  # one unit synthesized alone and timed flop to flop, report in build/synth_unit
+make synth     # every unit synthesized alone, then the joined design timed at the ASAP7 slow corner, report in build/synth
+make synth_unit UNIT=sme_trk  # named units synthesized alone and timed flop to flop, report in build/synth_unit
 make model     # Murphi model of the metadata protocol (needs the rumur package)
 ```
 
