@@ -26,7 +26,7 @@ if [ "$unit" = sme_aes_round ]; then
   cp "$build/cells.txt" "$build/stat_$unit.txt"
 else
   printf '%s\n' -GNUM_KEYS=16 -GNUM_TRK=32 -GMETA_KB=16 "-f $root/rtl/sme.f" >"$build/min.f"
-  SME_TOP=sme_top SME_UNIT=$unit SME_FILES=$build/min.f SME_UNITS="" \
+  SME_TOP=$unit SME_FILES=$build/min.f SME_UNITS="" \
     yosys -q -l "$build/yosys.log" -c "$root/syn/synth/synth.tcl" || fail "yosys failed, see $build/yosys.log"
 fi
 [ -s "$build/$unit.v" ] || fail "no netlist"

@@ -7,6 +7,10 @@ set macro_libs $::env(SME_MACRO_LIBS)
 set seq_lib [lsearch -inline $libs *SEQ*]
 set units $::env(SME_UNITS)
 set top $::env(SME_TOP)
+set files rtl/sme.f
+if {[info exists ::env(SME_FILES)] && $::env(SME_FILES) ne ""} {
+  set files $::env(SME_FILES)
+}
 
 # Register file macros stay black boxes, and so do the buffers that the RAM
 # wrapper places in front of their address and enable pins
@@ -17,7 +21,7 @@ read_liberty -lib [lsearch -inline $libs *INVBUF*]
 
 # read_slang defines SYNTHESIS, which selects the macro branch of the RAM wrapper
 cd $root
-read_slang --keep-hierarchy -f rtl/sme.f --top sme_top
+read_slang --keep-hierarchy -f $files --top sme_top
 hierarchy -top sme_top
 
 proc module_list {file} {
