@@ -146,7 +146,7 @@ budget beyond it, at the slow corner and 1667 ps, before placement.
 | Unit | Worst setup slack | Design measured |
 |---|---|---|
 | `sme_axi_in` | +828.9 ps | current |
-| `sme_trk` | -21.7 ps (missed), one endpoint | before the last tracker change, see below |
+| `sme_trk` | +117.0 ps | current |
 | `sme_keys` | +419.6 ps | current |
 | `sme_aes` | +54.6 ps | current |
 | `sme_xts` | +1195.3 ps | current |
@@ -170,7 +170,11 @@ and gave 453,808 cells and 69,243 um² with the register-file macros. We then
 took the MAC read push from the one-hot pick, made every `sme_trk_pick`
 encode its index before the take and gate it after, and left the parked-line
 block out of the read return buffer's flag for the write side, which the pad
-buffer grant already carries. The current design, with those changes, has not been timed yet, because its run had not finished when the work stopped.
+buffer grant already carries. With those changes the tracker meets the clock
+with +117.0 ps worst slack and no failing endpoint. Its worst paths run from
+the write side's read stage to the read addresses of the pad, mask and slot
+register files. The run took 32 minutes (31 in Yosys, 1.9 GB) and gave
+448,959 cells and 68,851 um² with the macros.
 Earlier, the tracker was at -601.7 ps before every register-file macro got
 its own address and enable buffers and the read side's port grant was made
 from flops, and at -4.8 ps before the credit check compared early terms
@@ -227,10 +231,8 @@ still run in `make test`, and their failures are reported but do not fail it.
   slot together with its counter. Two attempts at the read figure were made.
 - Timing: `make synth` of the integrated design does not finish here, so it
   has no whole-design figure (the last is -729 ps in `sme_trk`, on the design
-  before integrity mode). Of the units synthesized alone, `sme_trk` missed by
-  21.7 ps on one endpoint before its last change, which has no figure yet
-  (`make synth_unit UNIT=sme_trk`), and `sme_mcache`
-  by 1120.5 ps (`make synth_unit UNIT=sme_mcache`), on its first run, with
+  before integrity mode). Of the units synthesized alone, only `sme_mcache`
+  misses, by 1120.5 ps (`make synth_unit UNIT=sme_mcache`), on its first run, with
   no attempt at its paths yet.
 - One eviction walk runs at a time.
 - The `g_noisy` tests do not settle writes in flight at an overflow from
