@@ -148,7 +148,7 @@ prebuilt together with its design version.
 | Unit | Cells | Area (um²) | Macros | Yosys time | Worst slack alone | Worst slack in `sme_top` |
 |---|---|---|---|---|---|---|
 | `sme_aes` | 563,043 | 71,642.9 | 0 | 49:01.04 | +61.9 ps | +61.9 ps |
-| `sme_trk` | 447,206 | 57,256.1 | 59 | 47:19.35 | -75.0 ps (missed), design `2168c33` | -348.7 ps (missed) |
+| `sme_trk` | 448,959 | 68,851 (with macros) | 59 | 31:04 (earlier flow) | +117.0 ps, current RTL (earlier flow) | -348.7 ps (missed), RTL of `2168c33` |
 | `sme_ghash` | 77,722 | 9,789.0 | 0 | 9:09.12 | +1066.6 ps | +697.7 ps |
 | `sme_walk` | 48,131 | 6,778.6 | 0 | 4:16.96 | +166.8 ps | +166.8 ps |
 | `sme_rekey` | 110,798 | 15,276.6 | 8 | 6:12.28 | +438.6 ps | -142.4 ps (missed) |
@@ -165,8 +165,11 @@ All figures in the table are from `make synth SYNTH_SKIP=sme_mcache` on
 design `b42163f`, whose RTL is that of `2168c33`, except those of
 `sme_mcache`, which are from `make synth_unit UNIT=sme_mcache` on the
 single-line lookup (design `045c13a`) with the flow before the bottom-up
-rebuild. The tracker's line pick and the DRAM port's read slots have changed
-since, and those two units have not been synthesized in their current form. A unit alone has its ports timed flop to flop, with a
+rebuild, and the first five figures of `sme_trk`, which are from
+`make synth_unit UNIT=sme_trk` on its current RTL with that earlier flow.
+On the RTL of `2168c33` the bottom-up flow gave `sme_trk` 447,206 cells and
+-75.0 ps alone. The DRAM port's read slots have changed since `2168c33`, and
+no unit has been synthesized with the bottom-up flow in its current form. A unit alone has its ports timed flop to flop, with a
 flop's drive on every input and no delay budget beyond it. The slack in
 `sme_top` is that of the worst endpoint inside the unit in the joined run.
 
@@ -192,7 +195,16 @@ and gave 453,808 cells and 69,243 um² with the register-file macros. We then
 took the MAC read push from the one-hot pick, made every `sme_trk_pick`
 encode its index before the take and gate it after, and left the parked-line
 block out of the read return buffer's flag for the write side, which the pad
-buffer grant already carries. The current design, with those changes, has not been timed yet.
+buffer grant already carries. With those changes the tracker meets the clock
+with +117.0 ps worst slack and no failing endpoint. Its worst paths run from
+the write side's read stage to the read addresses of the pad, mask and slot
+register files. The run took 32 minutes (31 in Yosys, 1.9 GB) and gave
+448,959 cells and 68,851 um² with the macros.
+Earlier, the tracker was at -601.7 ps before every register-file macro got
+its own address and enable buffers and the read side's port grant was made
+from flops, and at -4.8 ps before the credit check compared early terms
+against the late loads. A version with the read side's pass queue room check
+registered gave -87.6 ps and was taken back.
 
 The tracker's miss used to be one endpoint, from the read side's GHASH input
 valid to the write side's pad buffer read address. It was -601.7 ps before
@@ -353,11 +365,11 @@ still run in `make test`, and their failures are reported but do not fail it.
 - Timing: `make synth` has not yet run whole, because the metadata cache was
   being reworked while it ran. Without it, `sme_top` has -348.7 ps worst and
   -32,340.5 ps total setup slack, on paths that cross units
-  (`make synth SYNTH_SKIP=sme_mcache`, RTL of `2168c33`). `sme_trk` alone
-  misses by 75.0 ps there, and its current line pick has no figure yet.
-  `sme_mcache` alone misses by 1059.8 ps with 411,610 cells
-  (`make synth_unit UNIT=sme_mcache`, design `045c13a`), after its lookups
-  were split into one line per pass.
+  (`make synth SYNTH_SKIP=sme_mcache`, RTL of `2168c33`). `sme_mcache` alone
+  misses by 1059.8 ps with 411,610 cells (`make synth_unit UNIT=sme_mcache`,
+  design `045c13a`), after its lookups were split into one line per pass.
+  `sme_trk` alone meets the clock with +117.0 ps on its current RTL, with the
+  flow before the bottom-up rebuild.
 - One eviction walk runs at a time.
 - `make test` runs the first seed of each integrity test, the campaign's
   included (1,000 of its 20,000 faults), because each builds a 1 GiB region
