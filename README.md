@@ -54,7 +54,10 @@ Working and tested at the top level:
   as zeros. Partial writes are read-modify-write.
 - Metadata cache of 64 KiB in two 8-way banks (counter lines and nodes, MAC
   lines), 32 MSHRs, write-back buffer, MAC write-validate (MAC writes of one
-  line land in age order), and a tree walker
+  line land in age order). Each bank looks up one line per pass, with set
+  read, compare and decision in separate stages and its tags in RAM rows.
+  A counter line miss starts its fetch at once and searches its ancestors
+  one level per pass. A tree walker runs
   with eight demand walks and one eviction walk under an on-chip top of 64
   versions. Metadata tags are checked and written under the internal key.
 - Page re-encryption on minor overflow: the page's requests that have not
@@ -79,6 +82,11 @@ Working and tested at the top level:
   counters. The C header is `include/sme_regs.h`.
 - Two shipped builds, the default and `min` (16 key IDs, 32 tracker entries,
   16 KiB metadata cache), both linted and run by `make test`.
+- Checks beside the scoreboard: bound checkers of every unit, a checker of
+  trusted metadata (every verified or installed counter line and node equals
+  the engine's last DRAM write of it, checked against a trusted parent),
+  eleven SymbiYosys proofs (`make formal`) and 30 mutant rows
+  (`make mutants`), all run in CI.
 
 Top-level integrity tests use 1 GiB regions, and 16 GiB regions run in the
 metadata unit testbench and in `make long` (`g_size_region`, on the default
@@ -137,8 +145,9 @@ the units as black boxes. One OpenSTA run then times the joined netlists at
 port. `doc/design.rst` (Synthesis) describes the flow, and the report is
 `build/synth/report.txt`.
 
-The flow has not yet run whole. `sme_mcache` alone takes 2 hours 35 minutes
-in Yosys and is being reworked, so the last run left it out
+The flow has not yet run whole. The metadata cache was reworked while it
+ran (its single-line lookup takes 44 minutes of Yosys alone, against 2 hours
+35 minutes before), so the last run left it out
 (`make synth SYNTH_SKIP=sme_mcache`), which fails the run by design. It ran
 on design `b42163f` (the RTL of `2168c33`) with three Yosys runs at once on
 the shared machine and took 52 minutes. Once a netlist of the cache exists,
@@ -412,9 +421,7 @@ response and the DRAM image are compared against the reference model in
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, one module per file; `rtl/sme.f` lists the design, `rtl/chk/sme_chk.f` the bound checkers |
-| `dv/` | Testbench (`tb`), reference model (`ref`), top-level tests (`tests`), unit testbenches (`unit`), Murphi models (`murphi`), mutant table and the eqy proofs of its equivalent rows (`formal/mutants`), SymbiYosys proofs (`formal/proofs`) |
-
-| `dv/` | Testbench (`tb`), reference model (`ref`), top-level tests (`tests`), unit testbenches (`unit`), the gate-level check (`gls`), Murphi models (`murphi`), mutant table and the eqy proofs of its equivalent rows (`formal/mutants`) |
+| `dv/` | Testbench (`tb`), reference model (`ref`), top-level tests (`tests`), unit testbenches (`unit`), the gate-level check (`gls`), Murphi models (`murphi`), mutant table and the eqy proofs of its equivalent rows (`formal/mutants`), SymbiYosys proofs (`formal/proofs`), the planted walk bug of the trusted metadata checker (`planted`) |
 | `doc/` | Interface specification, microarchitecture, design review, metadata protocol, test plan |
 | `syn/` | Elaboration check, the round-stage timing run, the whole-design synthesis and the layout of the reduced sizes (`pnr`) |
 | `include/` | Register header |
