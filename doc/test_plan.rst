@@ -1016,7 +1016,7 @@ write side's split. The other twins were not run against their test bugs.
 
 ``dv/unit/meta/run.sh`` lists its checkers by name and does not include the
 new ones, and it was not run.
-=======
+
 Layout checks
 -------------
 
@@ -1064,7 +1064,7 @@ check says nothing about timing, which the layout's own timing reports cover.
 To see that the compare can fail, one AND2 cell of the routed netlist was
 changed to an OR2 by hand, and the traces then differed in 906 of the 1,314
 traced clocks.
-=======
+
 ``make coverage`` has not been run to the end yet. The figures below come
 from a partial run read by ``scripts/coverage.py --suites
 top_default,unit_aes,unit_ghash,unit_rekey,unit_meta``: the four unit
@@ -1114,7 +1114,7 @@ Uncovered bins
 
 No bin is waived yet. A bin that a complete ``make coverage`` never hits gets
 a row here, with its reason, or a new test.
-=======
+
 Planted bugs
 ------------
 
@@ -1171,13 +1171,4 @@ Tests still to write
 These cover parts that are not built or not yet tested. Each comes from a requirement, a
 review finding (``design_review.rst``) or the metadata protocol model.
 
-* A monitor of the third invariant (every cached metadata line with a
-  verified ancestor chain). It is not visible at the ports, so it needs a
-  bound checker inside the design.
-
-* A dirty counter line evicted while its parent sits unverified in a demand
-  walk's MSHR (design review, row R4). ``e_node_evict_under_walk`` covers the
-  converse, a dirty node written back over a walk beneath it.
-* A partial GCM write whose read half fails on its counter line or node
-  (CTR_TAG, NODE_TAG), where ``d_gcm_rmw_fail`` fails only the data tag.
 * The IV monitor beside the retried eviction walk of ``e_evict_parent_*``.

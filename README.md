@@ -392,6 +392,15 @@ still run in `make test`, and their failures are reported but do not fail it.
   `sme_ghash`, `sme_aes` and `sme_mcache` are too large to lay out here.
 - `make gls` checks one unit (`sme_csr`) and not the whole synthesized
   design, which does not finish synthesis here.
+- `make coverage` has not run to the end. Its partial figures (the unit
+  testbenches and 98 of the default build's 173 runs) and their shortfalls
+  are in the test plan, and it is not part of CI, because its build costs
+  two to four times the CPU time of a plain run.
+- `e_evict_dirty_at_lookup` passes, but no run has reached counterexample 8
+  of the metadata protocol model at the ports.
+- `sme_grant` keeps its wait bound only while its age limit is at least its
+  requester count less one. Both instances meet that, and its checker stops
+  elaboration for any that does not.
 
 ## Using it
 
