@@ -850,8 +850,7 @@ line, branch, toggle and cover-property counters, and every run writes its own
 data file into ``cov`` of its suite's build folder, with the functional bins of
 the top-level harness beside it. ``scripts/coverage.py`` merges the data files
 with ``verilator_coverage``, counts the points of each unit and reads the bins
-back. CI runs ``make coverage`` in place of ``make test``, so the suite runs
-once.
+back. CI does not run it yet (see below).
 
 A unit is its ``rtl/<unit>`` folder and the modules of ``rtl/common`` that it
 instantiates. Verilator gives a point to every statement block (type line) and
@@ -964,8 +963,9 @@ alone and toggles to 32 bits cost nothing measurable (0.96 s plain, 0.84 s and
 0.88 s). The top level was not measured with line coverage alone, and the
 metadata unit testbench was not measured plain (its coverage runs took 33.7 s
 and 39.8 s for the second 16 GiB seed and the 1 GiB seed). ``make coverage``
-in CI is therefore expected to take well over the time of ``make test``, and
-this stands in ``dv/known_issues.txt``.
+would take well over the time of ``make test``, so CI runs the plain
+``make test`` and ``make coverage`` stays outside it until a whole run has been
+timed. This stands in ``dv/known_issues.txt``.
 
 Results
 ~~~~~~~
