@@ -444,6 +444,16 @@ module sme_mcache_bankm
     end
   end
 
+  // Slots lost to a poisoned MAC fill that failed a re-encryption read. The rekey
+  // unit reads a page's slots faster than the pending table takes them, so a read can
+  // arrive after the failed MSHR has been released. We fail it here instead of letting
+  // it fetch the line again, and every lost slot is cleared when a write reaches it.
+  logic            lost_valid;
+  sme_line_t       lost_line;
+  logic      [7:0] lost_slots;
+  logic            lost_hit;
+  logic            rekey_fail;
+  assign lost_hit = lost_valid && lost_line == d_line && lost_slots[slot] && d_req.entry[ENTRY_W-1];
   logic      [SME_MAC_SLOT_W-1:0] value;
   op_e                            op;
   logic                           rd;
@@ -515,6 +525,9 @@ module sme_mcache_bankm
               op = OP_MSHR;
               pend_free = d_pend;
             end else if (mshr_hit && mshr_state[mshr_hit_idx] == SME_MSHR_FAILED) begin
+              op = OP_FAIL;
+              pend_free = d_pend;
+            end else if (lost_hit) begin
               op = OP_FAIL;
               pend_free = d_pend;
             end else if (mshr_hit) begin
@@ -593,6 +606,29 @@ module sme_mcache_bankm
         default: ;
       endcase
     end
+  end
+
+  // Lost slot record
+  assign rekey_fail = d_valid && d_in != IN_INSTALL && d_req.entry[ENTRY_W-1] &&
+      (d_in == IN_FAIL || op == OP_FAIL);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      lost_valid <= 1'b0;
+    end else if (rekey_fail && !(lost_valid && lost_line == d_line)) begin
+      lost_valid <= 1'b1;
+      lost_slots <= ~(8'd1 << slot);
+    end else if (rekey_fail) begin
+      lost_slots <= lost_slots & ~(8'd1 << slot);
+    end else if (d_valid && d_in == IN_REQ && d_req.write && lost_valid && lost_line == d_line &&
+                 (wr != '0 || mshr_write)) begin
+      lost_slots <= lost_slots & ~(8'd1 << slot);
+      lost_valid <= lost_slots != (8'd1 << slot);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rekey_fail && !(lost_valid && lost_line == d_line)) lost_line <= d_line;
   end
 
   assign pend_write_req = REQ_W'(d_req);
