@@ -495,6 +495,15 @@ tag. So bank M compares a read in L against the lines of the writes in its
 pending table, and D also checks the write that the previous decision parked.
 A read that matches waits in the table until that entry is gone.
 
+A re-encryption asks for the MAC slot of every line of its page, and these
+reads can fill the pending table. So when a poisoned MAC fill fails a
+re-encryption read, the later reads of the same MAC line may reach D only
+after its MSHR has been released, and a second fetch would come back clean.
+Bank M therefore keeps one record of the MAC line and its slots that such a
+fill lost, fails re-encryption reads of those slots in D, and clears a slot
+when a write reaches it. Other reads are not affected. The record holds one
+MAC line, and a failure on another line replaces it.
+
 A later write to the same data line can arrive in the same way, because the
 tracker only holds it until the DRAM B of the first one. If the later write
 reached the slot first (for example by write-validating a fresh way once the

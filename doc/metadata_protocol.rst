@@ -68,7 +68,10 @@ Requests
    written back with byte strobes on its valid slots only.
 10. A poisoned MAC fill merges nothing. The line's valid slots, which may be
     dirty, are installed, and a read waiting on a missing slot fails with
-    SLVERR and poison.
+    SLVERR and poison. When a re-encryption read fails this way, the other
+    slots of that MAC line stay failed for re-encryption reads until each is
+    written, because the rest of the page's reads may reach bank M only after
+    the MSHR is released, and a second fetch of the line would pass.
 
 Dirty evictions
 ---------------
