@@ -57,9 +57,8 @@ Working and tested at the top level:
   line land in age order). Each bank looks up one line per pass, with set
   read, compare and decision in separate stages and its tags in RAM rows.
   A counter line miss starts its fetch at once and searches its ancestors
-  one level per pass. A tree walker runs
-  with eight demand walks and one eviction walk under an on-chip top of 64
-  versions. Metadata tags are checked and written under the internal key.
+  one level per pass. A tree walker runs eight demand walks and one
+  eviction walk under an on-chip top of 64 versions. Metadata tags are checked and written under the internal key.
 - Page re-encryption on minor overflow: the page's requests that have not
   taken a counter are held, every other line is checked and re-encrypted
   under major + 1 with the key ID in its slot, failed lines are rewritten as
