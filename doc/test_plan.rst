@@ -1172,33 +1172,32 @@ Continuous integration
 there, and then runs ``make lint``, ``make elab``, ``make test`` with
 ``make formal`` beside it, and ``make mutants``, stopping at the first that
 fails. The times below are from one run on a clean clone with an empty HOME,
-on an 8-core machine with nothing else running during ``make test`` (design
-``957df30``). Its mutant step was run after ``make test`` on the same clone,
-with another job using up to four cores during its first half.
+on an otherwise idle 8-core machine (design ``653cd3e``).
 
-=========================================  ===========  =============
-Step                                       Wall time    CPU time
-=========================================  ===========  =============
-Packages, tool check and ``make lint``     1.0 min
-``make elab``                              1.2 min
-``make test``, ``make formal`` beside it   26.7 min     198 min for
-                                                        these three
+=========================================  ===========
+Step                                       Wall time
+=========================================  ===========
+Packages, tool check and ``make lint``     0.8 min
+``make elab``                              1.1 min
+``make test``, ``make formal`` beside it   28.2 min
 ``make formal`` alone                      24 s
-``make mutants`` (30 rows, 4 side by side) 22.5 min     99 min
-Total                                      about 52 min
-=========================================  ===========  =============
+``make mutants`` (30 rows, 4 side by side) 12.4 min
+Total                                      42.6 min
+=========================================  ===========
 
-The aim is 45 minutes, so CI misses it by about 7. ``make test`` is bound by
-CPU time, and about 80 of its 198 CPU minutes are the 1 GiB region builds
-that each of its 50 or so integrity runs starts with (``d_gcm_build`` takes
-about 95 CPU seconds for its 301,396 cycles). Two changes were tried. The
-metadata mutant rows now run ``dv/unit/meta/run.sh --quick``, one build of the
-16 KiB cache and one 16 GiB seed, which killed all eight rows (the full run
-builds two models and runs three seeds). Compiling the testbench at -O2
-instead of -O1 gave the same speed (94.0 against 95.6 CPU seconds on
-``d_gcm_build``), so it was not taken. Sharing one region build among the
-integrity tests of one simulation is the change that would bring CI under
-the aim, and it has not been made.
+The run used 260 CPU minutes. ``make test`` is bound by CPU time, and about
+80 of its CPU minutes are the 1 GiB region builds that each of its 50 or so
+integrity runs starts with (``d_gcm_build`` takes about 95 CPU seconds for
+its 301,396 cycles). Two changes were tried to keep the run under 45 minutes
+with this session's new tests. The metadata mutant rows now run
+``dv/unit/meta/run.sh --quick``, one build of the 16 KiB cache and one 16 GiB
+seed, which killed all eight rows (the full run builds two models and runs
+three seeds). Compiling the testbench at -O2 instead of -O1 gave the same
+speed (94.0 against 95.6 CPU seconds on ``d_gcm_build``), so it was not
+taken. An earlier run of the mutant step, with another job on four cores
+beside it, took 22.5 minutes, so the margin depends on an idle machine.
+Sharing one region build among the integrity tests of one simulation is the
+next saving, and it has not been made.
 
 Tests still to write
 --------------------

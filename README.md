@@ -253,13 +253,14 @@ end of an array, and eqy proves each mutated unit equivalent to the original
 (`dv/formal/mutants`), so `make mutants` runs those proofs instead of their
 tests. Rows 5 and 6 are waived as equivalent, which uses the two waivers
 allowed. The test plan describes how rows are settled. Rows 26 and 28 moved
-with their jobs when bank C's lookup was rebuilt. On a clean clone of design
-`957df30`, every row ended: 26 killed, 2 proved (17 and 29) and 2 waived (5
-and 6).
+with their jobs when bank C's lookup was rebuilt. In a `.ci/run` on a clean
+clone of design `653cd3e`, every row ended: 26 killed, 2 proved (17 and 29)
+and 2 waived (5 and 6). That whole run took 42.6 minutes on an idle 8-core
+machine, and the test plan gives each step's time.
 
 | Rows run | Result | Time per row | Command |
 |---|---|---|---|
-| All 30 | 26 killed, 2 proved, 2 waived, 0 failed | 22.5 minutes for the 30 rows, 4 side by side | `make mutants` |
+| All 30 | 26 killed, 2 proved, 2 waived, 0 failed | 12.4 minutes for the 30 rows, 4 side by side | `make mutants` |
 | 17, 29 | 2 proved, 0 failed | about 2 minutes of eqy on one core, after the copy's build check | `MUTANT_IDS=17,29 scripts/mutants.py run build/mutants_proof` |
 
 `make formal` runs eleven SymbiYosys proofs on small units: the
@@ -391,8 +392,6 @@ still run in `make test`, and their failures are reported but do not fail it.
   `sme_ghash`, `sme_aes` and `sme_mcache` are too large to lay out here.
 - `make gls` checks one unit (`sme_csr`) and not the whole synthesized
   design, which does not finish synthesis here.
-- CI (`.ci/run`) takes about 52 minutes on an idle 8-core machine against
-  an aim of 45. The test plan gives each step's time.
 - `make coverage` has not run to the end. Its partial figures (the unit
   testbenches and 98 of the default build's 173 runs) and their shortfalls
   are in the test plan, and it is not part of CI, because its build costs
