@@ -8,11 +8,16 @@ set output_min [expr {0.00 * $clock_period}]
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 20 [get_clocks clk]
 
+# Port delays count from the clock as it reaches a register of the block. The
+# neighbouring units sit on the same clock tree, so their data leaves one
+# insertion delay after the root edge. Against the ideal root edge, every port
+# path of a block with a deep tree failed hold by about its insertion delay.
+set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 set inputs [all_inputs -no_clocks]
-set_input_delay -max $input_max -clock clk $inputs
-set_input_delay -min $input_min -clock clk $inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay -max $input_max -clock clk -reference_pin $reference $inputs
+set_input_delay -min $input_min -clock clk -reference_pin $reference $inputs
+set_output_delay -max $output_max -clock clk -reference_pin $reference [all_outputs]
+set_output_delay -min $output_min -clock clk -reference_pin $reference [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 3.898 [all_outputs]
