@@ -706,14 +706,15 @@ error or a proof that runs past its limit of 300 s fails it.
        ``sme_walk``
      - ``sme_fifo_d2``, ``sme_fifo_d3``, ``sme_fifo_d4``, ``sme_fifo_d32``
      - prove, abc pdr, unbounded (depth 32: smtbmc yices, depth 4)
-     - ``a_fifo_no_overflow``, ``a_fifo_no_underflow``, ``a_fifo_order``
-       (``sme_fifo_chk``)
+     - ``a_fifo_no_overflow``, ``a_fifo_no_underflow`` (``sme_fifo_chk``),
+       ``a_order`` (``sme_order_chk`` inside it)
    * - The same for the two-entry slice, and a stalled output holds its entry
      - ``sme_axi_in_skid``, 4-bit entries
      - ``sme_axi_in_skid``
      - prove, abc pdr, unbounded
-     - ``a_skid_no_overflow``, ``a_skid_no_underflow``, ``a_skid_order``,
-       ``a_skid_stall_hold`` (``sme_axi_in_skid_chk``)
+     - ``a_skid_no_overflow``, ``a_skid_no_underflow``,
+       ``a_skid_stall_hold`` (``sme_axi_in_skid_chk``), ``a_order``
+       (``sme_order_chk`` inside it)
    * - No request waits more than AGE_LIMIT + REQUESTERS - 1 cycles without
        a grant, at most one grant, only to a requester
      - ``sme_grant`` with 5 requesters and AGE_LIMIT 48 (``sme_aes_sched``)

@@ -18,29 +18,21 @@ module sme_axi_in_skid_chk #(
 
   default disable iff (!rst_n);
 
-  logic                    push;
-  logic                    pop;
-  logic        [WIDTH-1:0] entries[$];
-  logic        [WIDTH-1:0] head;
-  int unsigned             held;
+  int unsigned held;
 
-  assign push = in_valid && in_ready;
-  assign pop  = out_valid && out_ready;
-
-  always_comb begin
-    held = entries.size();
-    head = (held != 0) ? entries[0] : '0;
-  end
-
-  // Reference queue of the entries inside
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      entries.delete();
-    end else begin
-      if (pop && held != 0) void'(entries.pop_front());
-      if (push) entries.push_back(in_data);
-    end
-  end
+  sme_order_chk #(
+      .WIDTH(WIDTH)
+  ) u_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_ready (in_ready),
+      .in_data  (in_data),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (out_data),
+      .held     (held)
+  );
 
   // No overflow or underflow
   a_skid_no_overflow :
@@ -48,9 +40,7 @@ module sme_axi_in_skid_chk #(
   a_skid_no_underflow :
   assert property (held == int'(out_valid) + int'(spare_valid));
 
-  // Entries leave in order, each exactly once, and a stalled output holds
-  a_skid_order :
-  assert property (out_valid |-> out_data == head);
+  // A stalled output holds
   a_skid_stall_hold :
   assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
 

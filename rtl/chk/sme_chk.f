@@ -11,6 +11,7 @@ rtl/chk/sme_walk_chk.sv
 rtl/chk/sme_walk_evict_chk.sv
 rtl/chk/sme_xts_chk.sv
 rtl/chk/sme_rekey_chk.sv
+rtl/chk/sme_order_chk.sv
 rtl/chk/sme_fifo_chk.sv
 rtl/chk/sme_axi_in_skid_chk.sv
 rtl/chk/sme_axi_in_split_chk.sv

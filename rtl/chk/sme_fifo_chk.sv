@@ -20,39 +20,27 @@ module sme_fifo_chk #(
 
   default disable iff (!rst_n);
 
-  logic                    push;
-  logic                    pop;
-  logic        [WIDTH-1:0] entries[$];
-  logic        [WIDTH-1:0] head;
-  int unsigned             held;
+  int unsigned held;
 
-  assign push = in_valid && in_ready;
-  assign pop  = out_valid && out_ready;
-
-  always_comb begin
-    held = entries.size();
-    head = (held != 0) ? entries[0] : '0;
-  end
-
-  // Reference queue of the entries inside
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      entries.delete();
-    end else begin
-      if (pop && held != 0) void'(entries.pop_front());
-      if (push) entries.push_back(in_data);
-    end
-  end
+  sme_order_chk #(
+      .WIDTH(WIDTH)
+  ) u_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_ready (in_ready),
+      .in_data  (in_data),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (out_data),
+      .held     (held)
+  );
 
   // No overflow or underflow
   a_fifo_no_overflow :
   assert property (int'(count) == held && held <= DEPTH && in_ready == (held != DEPTH));
   a_fifo_no_underflow :
   assert property (out_valid == (held != 0));
-
-  // Entries leave in order, each exactly once
-  a_fifo_order :
-  assert property (out_valid |-> out_data == head);
 
 endmodule
 
