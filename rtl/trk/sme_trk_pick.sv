@@ -26,125 +26,68 @@ module sme_trk_pick #(
   localparam int unsigned GSEL_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam int unsigned MEMBER_W = (GROUP > 1) ? $clog2(GROUP) : 1;
 
-  logic [N-1:0] first_d;
-  logic [N-1:0] second_d;
   logic [N-1:0] first_q;
   logic [N-1:0] second_q;
+  logic [GSEL_W-1:0] ptr_q;
   logic [N-1:0] cand;
   logic [N-1:0] win;
-  logic [N-1:0] chosen;
-  logic [GROUPS-1:0] group_any;
-  logic [GROUPS-1:0] group_attr;
-  logic [GROUPS-1:0] group_after;
+  logic chosen_any;
+  logic chosen_attr;
   logic [GROUPS-1:0] group_sel;
   logic [GSEL_W-1:0] group_idx;
-  logic [GSEL_W-1:0] ptr_q;
-  logic [GROUPS-1:0][MEMBER_W-1:0] member_ptr_q;
+  logic [IDX_W-1:0] chosen_idx;
   logic [MEMBER_W-1:0] member_idx;
 
-  if ((N % GROUP != 0) || (GROUP & (GROUP - 1)) != 0) begin : g_size_check
-    $error("sme_trk_pick: GROUP must be a power of two that divides N");
-  end
+  sme_trk_pick_first #(
+      .N    (N),
+      .GROUP(GROUP)
+  ) u_first (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req           (req),
+      .advance       (pick_valid),
+      .advance_group (group_idx),
+      .advance_member(member_idx),
+      .first_q       (first_q),
+      .second_q      (second_q),
+      .any_q         (any_q),
+      .ptr_q         (ptr_q)
+  );
 
-  function automatic logic [GROUP-1:0] lowest_in_group(logic [GROUP-1:0] bits);
-    return bits & (~bits + GROUP'(1));
-  endfunction
+  sme_trk_pick_second #(
+      .N    (N),
+      .GROUP(GROUP)
+  ) u_second (
+      .first_q      (first_q),
+      .second_q     (second_q),
+      .ptr_q        (ptr_q),
+      .req_now      (req_now),
+      .attr         (attr),
+      .cand         (cand),
+      .group_sel    (group_sel),
+      // The one-hot is formed with the take below
+      /* verilator lint_off PINCONNECTEMPTY */
+      .chosen       (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .chosen_any   (chosen_any),
+      .chosen_attr  (chosen_attr),
+      .chosen_idx   (chosen_idx),
+      .chosen_group (group_idx),
+      .chosen_member(member_idx)
+  );
 
-  // Rotations by the group's pointer, so that "lowest" means "next after the last winner"
-  function automatic logic [GROUP-1:0] rotate_down(logic [GROUP-1:0] bits, logic [MEMBER_W-1:0] by);
-    return GROUP'({bits, bits} >> by);
-  endfunction
-
-  function automatic logic [GROUP-1:0] rotate_up(logic [GROUP-1:0] bits, logic [MEMBER_W-1:0] by);
-    return rotate_down(bits, MEMBER_W'(0) - by);
-  endfunction
-
-  function automatic logic [GROUPS-1:0] lowest_group(logic [GROUPS-1:0] bits);
-    return bits & (~bits + GROUPS'(1));
-  endfunction
-
-  // Stage one
-  always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      logic [GROUP-1:0] turned;
-      logic [GROUP-1:0] first_turned;
-      turned = rotate_down(req[g*GROUP+:GROUP], member_ptr_q[g]);
-      first_turned = lowest_in_group(turned);
-      first_d[g*GROUP+:GROUP] = rotate_up(first_turned, member_ptr_q[g]);
-      second_d[g*GROUP+:GROUP] =
-          rotate_up(lowest_in_group(turned & ~first_turned), member_ptr_q[g]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      first_q  <= '0;
-      second_q <= '0;
-      any_q    <= 1'b0;
-    end else begin
-      first_q  <= first_d;
-      second_q <= second_d;
-      any_q    <= |req;
-    end
-  end
-
-  // Stage two
-  always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      if (|(first_q[g*GROUP+:GROUP] & req_now[g*GROUP+:GROUP])) begin
-        cand[g*GROUP+:GROUP] = first_q[g*GROUP+:GROUP] & req_now[g*GROUP+:GROUP];
-      end else begin
-        cand[g*GROUP+:GROUP] = second_q[g*GROUP+:GROUP] & req_now[g*GROUP+:GROUP];
-      end
-      group_any[g]   = |cand[g*GROUP+:GROUP];
-      group_attr[g]  = |(cand[g*GROUP+:GROUP] & attr[g*GROUP+:GROUP]);
-      group_after[g] = group_any[g] && (GSEL_W'(g) >= ptr_q);
-    end
-  end
-
-  assign group_sel = (|group_after) ? lowest_group(group_after) : lowest_group(group_any);
-
-  always_comb begin
-    group_idx = '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      if (group_sel[g]) begin
-        group_idx = group_idx | GSEL_W'(g);
-      end
-    end
-  end
-
+  // Take
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       win[g*GROUP+:GROUP] = cand[g*GROUP+:GROUP] & {GROUP{group_sel[g] && take}};
-      chosen[g*GROUP+:GROUP] = cand[g*GROUP+:GROUP] & {GROUP{group_sel[g]}};
     end
   end
 
   assign pick_onehot = win;
-  assign pick_valid  = take && (|group_any);
-  assign pick_attr   = |(group_attr & group_sel);
+  assign pick_valid  = take && chosen_any;
+  assign pick_attr   = chosen_attr;
 
   // The index is encoded before the take, which often comes late, and gated after
-  always_comb begin
-    pick_idx   = '0;
-    member_idx = '0;
-    for (int i = 0; i < N; i++) begin
-      if (chosen[i]) begin
-        pick_idx   = pick_idx | IDX_W'(i);
-        member_idx = member_idx | MEMBER_W'(i % GROUP);
-      end
-    end
-    pick_idx = pick_idx & {IDX_W{take}};
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ptr_q        <= '0;
-      member_ptr_q <= '0;
-    end else if (pick_valid) begin
-      ptr_q <= (group_idx == GSEL_W'(GROUPS - 1)) ? '0 : group_idx + 1'b1;
-      member_ptr_q[group_idx] <= member_idx + 1'b1;
-    end
-  end
+  assign pick_idx    = chosen_idx & {IDX_W{take}};
 
 endmodule
