@@ -52,11 +52,16 @@ module sme_trk_hold
   logic [NUM_TRK-1:0] busy_e;
   logic [NUM_PWT-1:0] busy_p;
 
-  // Overflow queue
+  // Overflow queue and its output register
   logic [0:0][IDX_W-1:0] ovf_head;
   logic [CNT_W-1:0] ovf_count;
-  logic ovf_present;
   logic ovf_pop;
+  logic out_valid_q;
+  logic [IDX_W-1:0] out_idx_q;
+  sme_line_t out_line_q;
+  sme_keyid_t out_keyid_q;
+  logic out_live;
+  logic out_free;
 
   // Entries on a held page, a cycle late
   always_comb begin
@@ -135,13 +140,34 @@ module sme_trk_hold
       .count     (ovf_count)
   );
 
-  assign ovf_present = held[ovf_head[0]] && !armed_q[ovf_head[0]];
-  assign ovf_pop = (ovf_count != '0) && (!ovf_present || rekey.ovf_ready);
+  // The head goes through a register before the rekey unit, whose ready compares the line
+  // against its queued pages. A write that no longer waits (armed or released) is dropped
+  // there instead of at the head, and it stays at most one clock, so its entry cannot be
+  // reused behind it. Only the register's load waits on the ready, so nothing is lost.
+  assign out_live = out_valid_q && held[out_idx_q] && !armed_q[out_idx_q];
+  assign out_free = !out_live || rekey.ovf_ready;
+  assign ovf_pop  = (ovf_count != '0) && out_free;
 
-  assign rekey.ovf_valid = (ovf_count != '0) && ovf_present;
-  assign rekey.ovf_line = e_line[ovf_head[0]];
-  assign rekey.ovf_keyid = e_keyid[ovf_head[0]];
-  assign rekey.ovf_entry = SME_TRK_IDX_W'(ovf_head[0]);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (out_free) begin
+      out_valid_q <= (ovf_count != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ovf_pop) begin
+      out_idx_q   <= ovf_head[0];
+      out_line_q  <= e_line[ovf_head[0]];
+      out_keyid_q <= e_keyid[ovf_head[0]];
+    end
+  end
+
+  assign rekey.ovf_valid = out_live;
+  assign rekey.ovf_line  = out_line_q;
+  assign rekey.ovf_keyid = out_keyid_q;
+  assign rekey.ovf_entry = SME_TRK_IDX_W'(out_idx_q);
 
   // Drain of the page: nothing started on it may be left. A line counts as started once
   // it is past its link and hazard wait, and finished once its result is in the line
