@@ -220,6 +220,11 @@ def main():
     out.append(f"{'total':<16} {totals[0]:>9} {totals[1]:>10.1f} {totals[2]:>6} {totals[3]:>10.1f}")
     if missing:
         errors.append("cells without area: " + " ".join(sorted(missing)))
+    for unit in rows:
+        crash = build / f"synth_{unit}.crash"
+        if crash.exists():
+            signal = crash.read_text().splitlines()[0] if crash.read_text().strip() else "a signal"
+            out.append(f"{unit}: the first Yosys run died on {signal} and was run again")
     for unit in units:
         shared = build / f"shared_{unit}.txt"
         if shared.exists():

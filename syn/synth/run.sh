@@ -78,16 +78,27 @@ take_prebuilt() {
 
 synthesize() {
   top=$1
-  rm -f "$build/$top.v" "$build/synth_$top.time"
-  (
-    ulimit -v 8000000
-    cd "$root"
-    SME_TOP=$top /usr/bin/time -v -o "$build/synth_$top.time" \
-      yosys -q -l "$build/yosys_$top.log" -c "$here/synth.tcl"
-  ) >"$build/yosys_$top.out" 2>&1 || {
+  rm -f "$build/$top.v" "$build/synth_$top.time" "$build/synth_$top.crash"
+  for attempt in 1 2; do
+    (
+      ulimit -v 8000000
+      cd "$root"
+      SME_TOP=$top /usr/bin/time -v -o "$build/synth_$top.time" \
+        yosys -q -l "$build/yosys_$top.log" -c "$here/synth.tcl"
+    ) >"$build/yosys_$top.out" 2>&1 && break
+
+    # Yosys has died on a signal part way through a unit (sme_trk, signal 11 in
+    # opt_clean) and passed on the same RTL the next time. Such a run goes once
+    # more, and the report names it.
+    if [ "$attempt" = 1 ] && grep -q "terminated by signal" "$build/synth_$top.time"; then
+      { grep -o "signal [0-9]*" "$build/synth_$top.time"; tail -n 3 "$build/yosys_$top.log"; } \
+        >"$build/synth_$top.crash"
+      echo "synth: yosys died on $top ($(head -n 1 "$build/synth_$top.crash")), running it again"
+      continue
+    fi
     echo "yosys failed on $top, see $build/yosys_$top.log" >"$build/synth_$top.fail"
     return 1
-  }
+  done
   [ -s "$build/$top.v" ] || {
     echo "no netlist for $top" >"$build/synth_$top.fail"
     return 1
