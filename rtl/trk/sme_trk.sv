@@ -94,7 +94,6 @@ module sme_trk
   logic [1:0][IDX_W-1:0] free_head;
   logic [3:0] free_push;
   logic [3:0][IDX_W-1:0] free_push_idx;
-  logic run_q;
   logic rd_acc;
   logic wr_acc;
   logic wr_alloc;
@@ -262,20 +261,9 @@ module sme_trk
   assign wr_rmw = ((wr_req.req.mode == SME_MODE_XTS) || (wr_req.req.mode == SME_MODE_GCM)) &&
       (wr_req.req.strb != '1);
 
-  // The run flag rises once after reset and comes from sme_keys with every unit on its
-  // net, too late for the accept paths. We take a copy a clock late, so the tracker starts
-  // accepting one clock after the slave port.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      run_q <= 1'b0;
-    end else begin
-      run_q <= run.run;
-    end
-  end
-
   // Two free entries are kept back so that both ports can allocate without a priority
-  assign rd_req.ready = run_q && (free_count >= FREE_CNT_W'(2));
-  assign wr_req.ready = run_q && (free_count >= FREE_CNT_W'(2)) && bq_space;
+  assign rd_req.ready = run.run && (free_count >= FREE_CNT_W'(2));
+  assign wr_req.ready = run.run && (free_count >= FREE_CNT_W'(2)) && bq_space;
 
   assign rd_acc = rd_req.valid && rd_req.ready;
   assign wr_acc = wr_req.valid && wr_req.ready;

@@ -380,9 +380,12 @@ module sme_trk_wrp
     end
   end
 
+  // The entry index sits in flops, because the W valid looks up the entry's MAC state
+  // by it and goes through sme_axi_out's grant and back as the W ready in one clock
   sme_trk_lineq #(
-      .DEPTH(WOQ_DEPTH),
-      .WIDTH(WOQ_W)
+      .DEPTH (WOQ_DEPTH),
+      .WIDTH (WOQ_W),
+      .FLOP_W(IDX_W)
   ) u_woq (
       .clk       (clk),
       .rst_n     (rst_n),
