@@ -93,7 +93,11 @@ lands in the read-return buffer. A line that beats its tweaks (possible only
 with a very short DRAM latency) lands first and takes a second pass. A write
 is picked for the cipher only when the DRAM write queue has a place reserved
 for its result, because the cipher never stalls. A partial XTS write reads,
-decrypts, merges and re-encrypts inside its entry.
+decrypts, merges and re-encrypts inside its entry. The DRAM write queue keeps
+each line's entry index in flops beside its RAM. The W valid looks up the
+entry's MAC state by that index, and the W ready comes back through
+``sme_axi_out``'s grant in the same clock, which leaves no time for the
+macro's read delay.
 
 A GCM line asks the metadata cache for its counter in the cycle it may go,
 and a read sends its DRAM fetch and its MAC slot request in the same cycle, so
@@ -219,7 +223,13 @@ When a write's increment comes back with overflow, nothing has changed in the
 counter line, and bank C pins the line's way so that it stays on chip until the
 page is released. The tracker keeps the write's entry and queues it at the
 rekey unit. The unit keeps up to four pages in order and re-encrypts one at a
-time. A second overflow on a page that is already queued only waits.
+time. A second overflow on a page that is already queued only waits. The
+tracker offers each overflowing write from a register, and the unit's ready,
+which compares the write's page against its queue, only loads that register
+with the next write. The tracker's queue lookup and the unit's page compare
+therefore sit in separate clocks. A write whose page shows up in the queue
+while it waits in the register is dropped from it and waits for the release
+like any other held line.
 
 From the clock a page enters the queue, ``sme_trk_hold`` compares every GCM
 entry's page against the queued pages and registers the result. A line of a
