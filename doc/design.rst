@@ -662,7 +662,10 @@ itself is synthesized in one more run with the units as black boxes, so its
 netlist holds the real wiring between them. OpenSTA then reads the twelve
 unit netlists and the top together and times the whole design in one run.
 The unit runs go side by side, one per core and per 4 GB of free memory
-(``SYNTH_JOBS`` overrides the count), longest first.
+(``SYNTH_JOBS`` overrides the count), longest first. A Yosys run that dies on
+a signal is started once more, because one such crash (a segmentation fault
+in ``sme_trk``'s run) otherwise costs the joined timing of the whole run. The
+report names every unit that needed the second run.
 
 Each run elaborates the whole of ``sme_top`` with the slang frontend and then
 makes its unit instance the top, so a unit's interfaces come out as flat
