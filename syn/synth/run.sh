@@ -91,7 +91,7 @@ synthesize() {
     # opt_clean) and passed on the same RTL the next time. Such a run goes once
     # more, and the report names it.
     if [ "$attempt" = 1 ] && grep -q "terminated by signal" "$build/synth_$top.time"; then
-      { grep -o "signal [0-9]*" "$build/synth_$top.time"; tail -n 3 "$build/yosys_$top.log"; } \
+      { grep -o "signal [0-9]*" "$build/synth_$top.time"; tail -n 3 "$build/yosys_$top.log" 2>/dev/null; } \
         >"$build/synth_$top.crash"
       echo "synth: yosys died on $top ($(head -n 1 "$build/synth_$top.crash")), running it again"
       continue
