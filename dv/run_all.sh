@@ -98,6 +98,8 @@ tally_top() {
 # The suite runs the first HEAVY_SEEDS seeds of each and the first CAMPAIGN_SEEDS of the
 # fault campaign's twenty, and starts them first; `make long` runs every seed of them.
 heavy='^(d_gcm_|e_attack_campaign|e_node_|e_mac_|e_evict_|e_rebuild_|e_reset_mid_|g_noisy_|g_stat_|f_rekey_)'
+# The eviction tests steer lines into the 16 KiB cache's sets and run on the min build only
+min_only='^e_evict_(siblings|join_gap|wb_bump|grandparent|demand_meets|slots_full)$'
 heavy_seeds=${HEAVY_SEEDS:-1}
 campaign_seeds=${CAMPAIGN_SEEDS:-1}
 run_top default "$jobs" a_smoke
@@ -108,6 +110,7 @@ while read -r test seed; do
   [ "$test" = a_smoke ] && continue
   # every region size test runs past ten minutes, so they run in make long only
   [ "$test" = g_size_region ] && continue
+  [[ "$test" =~ $min_only ]] && continue
   if [ "$test" = e_attack_campaign ]; then
     [ "$seed" -le "$campaign_seeds" ] && heavy_list+=("$test:$seed")
   elif [[ "$test" =~ $heavy ]]; then
@@ -123,7 +126,8 @@ default_list=("${heavy_list[@]}" "${light_list[@]}")
 # otherwise leave most cores idle at its end
 min_list=(a_smoke "${light_list[@]}")
 min_jobs=$(((jobs + 3) / 4))
-run_top min "$min_jobs" d_gcm_traffic:1 d_gcm_hammer:1 e_evict_node_behind_b:1 "${min_list[@]}" &
+run_top min "$min_jobs" e_evict_slots_full:1 e_evict_join_gap:1 e_evict_wb_bump:1 e_evict_grandparent:1 \
+  e_evict_demand_meets:1 e_evict_siblings:1 d_gcm_traffic:1 d_gcm_hammer:1 e_evict_node_behind_b:1 "${min_list[@]}" &
 min_pid=$!
 # e_mac_partial_writeback runs 4 of its 24 rounds here (about 40 CPU minutes for all 24) and
 # every round in make long

@@ -1,0 +1,449 @@
+// Dirty victims evicted together under shared off-chip ancestors, and the tree left in DRAM
+#include <algorithm>
+#include <string>
+
+#include "e_evict.h"
+
+using namespace sme_tb;
+using namespace d_tests;
+using namespace bank_c;
+using namespace evict;
+
+namespace {
+
+// Each victim set gets eight clean lines first, so that the seven fills that later bury the
+// victim evict nothing dirty
+void prefill(EvictBench& eb, const std::vector<uint64_t>& victims) {
+  for (uint64_t victim : victims) eb.fill_set(victim, kWays, victims);
+}
+
+// Seven fills after a victim's own install make it the oldest line of its set, so that the
+// next fill there takes its way
+void bury(EvictBench& eb, const std::vector<uint64_t>& victims) {
+  for (uint64_t victim : victims) eb.fill_set(victim, kWays - 1, victims);
+}
+
+// Clean nodes pushed out of bank C, and pages under them kept out of later fills
+void push_off_chip(EvictBench& eb, const std::vector<uint64_t>& nodes, const std::vector<uint64_t>& keep) {
+  for (uint64_t node : nodes) eb.off_chip.insert(node);
+  for (uint64_t node : nodes) eb.fill_set(node, 3 * kWays, keep);
+}
+
+bool all_apart(const std::vector<uint64_t>& lines) {
+  for (size_t i = 0; i < lines.size(); ++i)
+    for (size_t j = i + 1; j < lines.size(); ++j)
+      if (!apart(lines[i], lines[j])) return false;
+  return true;
+}
+
+bool subtree_fresh(const Pages& pages, uint64_t first_page, uint64_t count) {
+  for (uint64_t page = first_page; page < first_page + count; ++page)
+    if (pages.used.count(page)) return false;
+  return true;
+}
+
+// Two buried victims, each evicted by the counter-line fill of its own trigger, the second
+// trigger read gap clocks after the first (a negative gap swaps them). Returns the clock the
+// first trigger was issued.
+struct Cue {
+  uint64_t start = 0;
+  int64_t fill_gap = 0;  // clocks between the trigger counter lines' returns
+};
+
+Cue evict_pair(EvictBench& eb, uint64_t first, uint64_t second, int gap) {
+  Tb& tb = eb.tb;
+  std::vector<uint64_t> victims{first, second};
+  EvictBench::Trigger trigger_first = eb.trigger_for(first, victims);
+  EvictBench::Trigger trigger_second = eb.trigger_for(second, victims);
+  eb.read(trigger_first.warm);
+  eb.read(trigger_second.warm);
+  tb.drain();
+  bury(eb, victims);
+
+  Cue cue;
+  cue.start = tb.cycle();
+  if (gap < 0) std::swap(trigger_first, trigger_second);
+  eb.read(trigger_first.page);
+  tb.tick(std::abs(gap));
+  eb.read(trigger_second.page);
+  tb.drain();
+
+  const MetaPortLog::Access* fill_first =
+      eb.port->read_of(eb.pages->counter(trigger_first.page), MetaPortLog::kAnyClass, cue.start);
+  const MetaPortLog::Access* fill_second =
+      eb.port->read_of(eb.pages->counter(trigger_second.page), MetaPortLog::kAnyClass, cue.start);
+  tb.check(fill_first && fill_second, "a trigger's counter line was not fetched");
+  cue.fill_gap = int64_t(fill_second->done) - int64_t(fill_first->done);
+  if (gap < 0) cue.fill_gap = -cue.fill_gap;
+  return cue;
+}
+
+// Victims must leave after the cue, never during the burial
+void expect_evicted(EvictBench& eb, const std::vector<uint64_t>& victims, uint64_t round_start, uint64_t cue) {
+  for (uint64_t victim : victims) {
+    const MetaPortLog::Access* early = eb.port->write_of(victim, MetaPortLog::kAnyClass, round_start);
+    eb.tb.check(early != nullptr, "victim 0x%010llx was not written back after its trigger",
+                (unsigned long long)victim);
+    eb.tb.check(early->issue >= cue, "victim 0x%010llx was written back at %llu, before its trigger at %llu",
+                (unsigned long long)victim, (unsigned long long)early->issue, (unsigned long long)cue);
+  }
+}
+
+// Eviction-walk fetches of a line since a clock
+int eviction_fetches(EvictBench& eb, uint64_t line, uint64_t since) {
+  int count = 0;
+  for (uint64_t after = since;;) {
+    const MetaPortLog::Access* access = eb.port->read_of(line, kEviction, after);
+    if (!access) return count;
+    ++count;
+    after = access->issue + 1;
+  }
+}
+
+}  // namespace
+
+// Every page under one level-1 node is written, the node is pushed out clean, and a burst of
+// reads in the eight counter-line sets then evicts the eight dirty siblings together, so their
+// eviction walks all meet the off-chip parent. Odd rounds push the level-2 node out as well.
+SME_TEST(e_evict_siblings, 1, 2) {
+  EvictBench eb(tb, 2, 3000000);
+  Pages& pages = *eb.pages;
+
+  for (int round = 0; round < 4; ++round) {
+    uint64_t node_index = 0;
+    std::vector<uint64_t> counters;
+    for (;;) {
+      node_index = tb.rand(0, kPages / 8 - 1);
+      if (!subtree_fresh(pages, node_index * 8, 8)) continue;
+      counters.clear();
+      for (uint64_t page = node_index * 8; page < node_index * 8 + 8; ++page) counters.push_back(pages.counter(page));
+      if (pages.clear_of(node_index * 8, counters)) break;
+    }
+    uint64_t first_page = node_index * 8;
+    uint64_t node = pages.node(first_page, 1);
+    uint64_t round_start = tb.cycle();
+
+    for (uint64_t page = first_page; page < first_page + 8; ++page) {
+      eb.write(page);
+      eb.write(page);
+    }
+    tb.drain();
+    std::vector<uint64_t> off{node};
+    if (round % 2) off.push_back(pages.node(first_page, 2));
+    push_off_chip(eb, off, counters);
+
+    uint64_t burst = tb.cycle();
+    for (int n = 0; n < kWays; ++n)
+      for (uint64_t counter : counters) {
+        while (tb.cache.pending() >= 24) tb.tick();
+        eb.read(eb.fresh_in_set(counter, {}));
+      }
+    tb.drain();
+
+    expect_evicted(eb, counters, round_start, burst);
+    uint64_t first_write = ~uint64_t{0}, last_write = 0;
+    for (uint64_t counter : counters) {
+      uint64_t issue = eb.port->write_of(counter, MetaPortLog::kAnyClass, burst)->issue;
+      first_write = std::min(first_write, issue);
+      last_write = std::max(last_write, issue);
+    }
+    tb.note("round %d: node 0x%010llx%s off chip, eight siblings written back within %llu clocks, %d eviction "
+            "fetches of the node",
+            round, (unsigned long long)node, round % 2 ? " and its parent" : "",
+            (unsigned long long)(last_write - first_write), eviction_fetches(eb, node, burst));
+  }
+  eb.finish_all();
+}
+
+// Fault E1. Two dirty siblings under one off-chip node are evicted by fills 0 to 200 clocks
+// apart, so the second victim's walk comes up while the first one's fetch, check, hash or
+// write of the node is under way. A join after the hash loses the second bump.
+SME_TEST(e_evict_join_gap, 1, 2) {
+  EvictBench eb(tb, 3, 4000000);
+  Pages& pages = *eb.pages;
+  std::vector<int> gaps;
+  for (int gap = 0; gap <= 40; gap += 2) gaps.push_back(gap);
+  for (int gap = 60; gap <= 200; gap += 35) gaps.push_back(gap);
+
+  std::string seen;
+  for (int gap : gaps) {
+    uint64_t node_index = 0, page_a = 0, page_b = 0;
+    for (;;) {
+      node_index = tb.rand(0, kPages / 8 - 1);
+      unsigned a = unsigned(tb.rand(0, 7)), b = unsigned(tb.rand(0, 6));
+      if (b >= a) ++b;
+      page_a = node_index * 8 + a;
+      page_b = node_index * 8 + b;
+      std::vector<uint64_t> victims{pages.counter(page_a), pages.counter(page_b)};
+      if (subtree_fresh(pages, node_index * 8, 8) && pages.clear_of(page_a, victims)) break;
+    }
+    uint64_t counter_a = pages.counter(page_a), counter_b = pages.counter(page_b);
+    uint64_t node = pages.node(page_a, 1);
+    std::vector<uint64_t> victims{counter_a, counter_b};
+    uint64_t round_start = tb.cycle();
+
+    prefill(eb, victims);
+    eb.write(page_a);
+    eb.write(page_b);
+    tb.drain();
+    push_off_chip(eb, {node}, victims);
+    Cue cue = evict_pair(eb, counter_a, counter_b, gap);
+
+    expect_evicted(eb, victims, round_start, cue.start);
+    int fetches = eviction_fetches(eb, node, cue.start);
+    seen += strf(" %d/%lld/%d", gap, (long long)cue.fill_gap, fetches);
+  }
+  tb.note("gap asked / fill gap seen / eviction fetches of the node:%s", seen.c_str());
+  eb.finish_all();
+}
+
+// Fault E2. A level-1 node made dirty by a sibling's eviction and a dirty child of it are evicted
+// -40 to +40 clocks apart while the controller holds AW and W back, so the child's walk finds
+// the node's write-back entry before or after the node's own walk has hashed it. Odd rounds
+// push the level-2 node out first, so the node's walk must fetch its parent.
+SME_TEST(e_evict_wb_bump, 1, 2) {
+  EvictBench eb(tb, 4, 4000000);
+  Pages& pages = *eb.pages;
+
+  std::string seen;
+  int round = 0;
+  for (int gap = -40; gap <= 40; gap += 4, ++round) {
+    uint64_t node_index = 0, page_c2 = 0, page_c3 = 0;
+    std::vector<uint64_t> path;
+    for (;;) {
+      node_index = tb.rand(0, kPages / 8 - 1);
+      unsigned c2 = unsigned(tb.rand(0, 7)), c3 = unsigned(tb.rand(0, 6));
+      if (c3 >= c2) ++c3;
+      page_c2 = node_index * 8 + c2;
+      page_c3 = node_index * 8 + c3;
+      path = pages.path(page_c3);
+      std::vector<uint64_t> lines{pages.counter(page_c2), pages.counter(page_c3), path[1]};
+      if (!subtree_fresh(pages, node_index * 8, 8) || !all_apart(lines)) continue;
+      bool clear = true;
+      for (size_t level = 2; level < path.size(); ++level)
+        clear = clear && apart(path[level], path[1]) && apart(path[level], path[0]);
+      if (clear) break;
+    }
+    uint64_t node = path[1], counter_c3 = path[0], counter_c2 = pages.counter(page_c2);
+    std::vector<uint64_t> victims{node, counter_c3};
+    uint64_t round_start = tb.cycle();
+
+    // node and both children cached, then the node made dirty by C2's eviction
+    prefill(eb, victims);
+    eb.write(page_c2);
+    tb.drain();
+    eb.write(page_c3);
+    tb.drain();
+    eb.off_chip.insert(node);
+    eb.fill_set(counter_c2, 3 * kWays, victims);
+    const MetaPortLog::Access* c2_out = eb.port->write_of(counter_c2, MetaPortLog::kAnyClass, round_start);
+    tb.check(c2_out != nullptr, "counter line 0x%010llx was not written back after %d fills in its set",
+             (unsigned long long)counter_c2, 3 * kWays);
+    tb.check(eviction_fetches(eb, node, round_start) == 0,
+             "the eviction of 0x%010llx fetched its parent 0x%010llx, which should have been cached",
+             (unsigned long long)counter_c2, (unsigned long long)node);
+    if (round % 2) push_off_chip(eb, {path[2]}, victims);
+
+    // slow write channel while the two walks run
+    tb.dram.config.aw_stall = 0.6;
+    tb.dram.config.w_stall = 0.3;
+    tb.dram.config.write_lat_min = 40;
+    tb.dram.config.write_lat_max = 150;
+    Cue cue = evict_pair(eb, node, counter_c3, gap);
+    tb.dram.config.aw_stall = 0;
+    tb.dram.config.w_stall = 0;
+    tb.dram.config.write_lat_min = 2;
+    tb.dram.config.write_lat_max = 10;
+
+    expect_evicted(eb, victims, round_start, cue.start);
+    int64_t write_gap = int64_t(eb.port->write_of(counter_c3, MetaPortLog::kAnyClass, cue.start)->issue) -
+                        int64_t(eb.port->write_of(node, MetaPortLog::kAnyClass, cue.start)->issue);
+    seen += strf(" %d/%lld/%lld", gap, (long long)cue.fill_gap, (long long)write_gap);
+  }
+  tb.note("gap asked / fill gap seen / child write minus node write:%s", seen.c_str());
+  eb.finish_all();
+}
+
+// Fault E3. Two dirty counter lines under different off-chip level-1 nodes that share an
+// off-chip level-2 node are evicted 0 to 200 clocks apart, so both walks climb to the shared
+// node. A second copy of it fetched from DRAM would carry a stale version and repeat its IV.
+SME_TEST(e_evict_grandparent, 1, 2) {
+  EvictBench eb(tb, 6, 4000000);
+  Pages& pages = *eb.pages;
+  std::vector<int> gaps;
+  for (int gap = 0; gap <= 40; gap += 4) gaps.push_back(gap);
+  for (int gap = 60; gap <= 200; gap += 35) gaps.push_back(gap);
+
+  std::string seen;
+  for (int gap : gaps) {
+    uint64_t page_a = 0, page_b = 0;
+    for (;;) {
+      uint64_t grand = tb.rand(0, kPages / 64 - 1);
+      unsigned i = unsigned(tb.rand(0, 7)), j = unsigned(tb.rand(0, 6));
+      if (j >= i) ++j;
+      page_a = grand * 64 + i * 8 + tb.rand(0, 7);
+      page_b = grand * 64 + j * 8 + tb.rand(0, 7);
+      std::vector<uint64_t> victims{pages.counter(page_a), pages.counter(page_b)};
+      std::vector<uint64_t> lines{victims[0], victims[1], pages.node(page_a, 1), pages.node(page_b, 1),
+                                  pages.node(page_a, 2)};
+      if (subtree_fresh(pages, grand * 64, 64) && all_apart(lines) && pages.clear_of(page_a, victims) &&
+          pages.clear_of(page_b, victims))
+        break;
+    }
+    uint64_t counter_a = pages.counter(page_a), counter_b = pages.counter(page_b);
+    uint64_t grandparent = pages.node(page_a, 2);
+    std::vector<uint64_t> victims{counter_a, counter_b};
+    uint64_t round_start = tb.cycle();
+
+    prefill(eb, victims);
+    eb.write(page_a);
+    eb.write(page_b);
+    tb.drain();
+    push_off_chip(eb, {pages.node(page_a, 1), pages.node(page_b, 1), grandparent}, victims);
+    Cue cue = evict_pair(eb, counter_a, counter_b, gap);
+
+    expect_evicted(eb, victims, round_start, cue.start);
+    seen += strf(" %d/%lld/%d", gap, (long long)cue.fill_gap, eviction_fetches(eb, grandparent, cue.start));
+  }
+  tb.note("gap asked / fill gap seen / eviction fetches of the shared level-2 node:%s", seen.c_str());
+  eb.finish_all();
+}
+
+// Fault E4. A dirty counter line under an off-chip node is evicted, and 0 to 240 clocks after
+// its eviction walk fetches the node, a read of a never-written sibling page starts a demand
+// walk that needs the node, beside a read of the victim's own page. Neither may fetch a line
+// that the eviction walk holds. Every eighth round the attacker then puts the victim's old
+// image back, and the next read of its page must fail with CTR_TAG.
+SME_TEST(e_evict_demand_meets, 1, 2) {
+  EvictBench eb(tb, 7, 4000000);
+  GcmBench& bench = eb.bench;
+  Pages& pages = *eb.pages;
+
+  std::string seen;
+  int round = 0, replays = 0;
+  for (int gap = 0; gap <= 240; gap += 8, ++round) {
+    uint64_t node_index = 0, page_a = 0, page_s = 0;
+    for (;;) {
+      node_index = tb.rand(0, kPages / 8 - 1);
+      unsigned a = unsigned(tb.rand(0, 7)), s = unsigned(tb.rand(0, 6));
+      if (s >= a) ++s;
+      page_a = node_index * 8 + a;
+      page_s = node_index * 8 + s;
+      if (subtree_fresh(pages, node_index * 8, 8) && pages.clear_of(page_a, {pages.counter(page_a)})) break;
+    }
+    uint64_t counter_a = pages.counter(page_a);
+    uint64_t node = pages.node(page_a, 1);
+    std::vector<uint64_t> victims{counter_a};
+    uint64_t round_start = tb.cycle();
+
+    prefill(eb, victims);
+    BurstPtr written = eb.write(page_a);
+    tb.drain();
+    uint64_t victim_line = written->addr;
+    push_off_chip(eb, {node}, victims);
+    pages.take(page_s);
+    Line old_image = tb.dram.peek(counter_a);
+
+    EvictBench::Trigger trigger = eb.trigger_for(counter_a, victims);
+    eb.read(trigger.warm);
+    tb.drain();
+    bury(eb, victims);
+    uint64_t cue = tb.cycle();
+    eb.read(trigger.page);
+    tb.run_until([&] { return eb.port->read_of(node, kEviction, cue) != nullptr; }, 3000,
+                 "the eviction walk's fetch of the victim's parent");
+    uint64_t walk_fetch = eb.port->read_of(node, kEviction, cue)->issue;
+    tb.tick(gap);
+    uint64_t reads_at = tb.cycle();
+    tb.cache.read(eb.id(), page_addr(page_s) + tb.rand(0, 63) * 64, 0, eb.key);
+    tb.cache.read(eb.id(), victim_line, 0, eb.key);
+    tb.drain();
+
+    expect_evicted(eb, victims, round_start, cue);
+    const MetaPortLog::Access* node_write = eb.port->write_of(node, MetaPortLog::kAnyClass, walk_fetch);
+    const MetaPortLog::Access* demand = eb.port->read_of(node, kMetaMiss, walk_fetch);
+    tb.check(node_write != nullptr, "the eviction walk that fetched node 0x%010llx at %llu never wrote it back",
+             (unsigned long long)node, (unsigned long long)walk_fetch);
+    seen += strf(" %d/%lld/%s", gap, (long long)(node_write->done) - (long long)reads_at,
+                 demand ? strf("%lld", (long long)demand->issue - (long long)node_write->done).c_str() : "none");
+
+    if (round % 8 == 0) {
+      // the victim's image from before its eviction, replayed once its page is off chip again
+      eb.fill_set(counter_a, 3 * kWays, {node});
+      Line current = tb.dram.peek(counter_a);
+      tb.check(current != old_image, "counter line 0x%010llx in DRAM did not change with its eviction",
+               (unsigned long long)counter_a);
+      tb.dram.poke(counter_a, old_image);
+      bench.model.expect_meta_failure(victim_line, sme_ref::LogClass::CtrTag, counter_a);
+      uint64_t replay = tb.cycle();
+      tb.cache.read(eb.id(), victim_line, 0, eb.key);
+      tb.drain();
+      tb.check(tb.dram.last_read(counter_a) > replay, "counter line 0x%010llx was not fetched after the replay",
+               (unsigned long long)counter_a);
+      tb.dram.poke(counter_a, current);
+      bench.score.check_log();
+      ++replays;
+    }
+  }
+  tb.note("gap after the walk's fetch / node write B minus sibling read / demand fetch of the node minus that B:%s",
+          seen.c_str());
+  tb.note("%d replays of an evicted counter line failed with CTR_TAG", replays);
+  eb.finish_all();
+}
+
+// Fault E5. Bank C is filled with dirty counter lines whose parents are mostly off chip, then
+// rounds of twelve cold reads in different level-3 subtrees, issued a few clocks apart, start
+// demand walks whose installs need victims while writes to fresh pages keep making more. Half
+// the rounds hold the write channel back, so the write-back buffer stays full. A walk slot that
+// no eviction walk can get hangs the engine, which the hang limit and the watchdog catch.
+SME_TEST(e_evict_slots_full, 1, 2) {
+  EvictBench eb(tb, 8, 3000000);
+  Pages& pages = *eb.pages;
+  tb.dram.config.read_lat_min = 100;
+  tb.dram.config.read_lat_max = 100;
+
+  for (int n = 0; n < 256; ++n) {
+    while (tb.cache.pending() >= 24) tb.tick();
+    eb.write(pages.fresh());
+  }
+  tb.drain();
+
+  std::set<uint64_t> subtrees;
+  uint64_t loaded_evictions = 0;
+  for (int round = 0; round < 8; ++round) {
+    std::vector<uint64_t> cold;
+    while (cold.size() < 12) {
+      uint64_t page = pages.fresh();
+      if (subtrees.insert(page / 512).second) cold.push_back(page);
+    }
+    std::vector<uint64_t> dirty;
+    for (int n = 0; n < 12; ++n) dirty.push_back(pages.fresh());
+
+    tb.dram.config.aw_stall = round % 2 ? 0.7 : 0;
+    tb.dram.config.write_lat_min = round % 2 ? 50 : 2;
+    tb.dram.config.write_lat_max = round % 2 ? 200 : 10;
+    uint64_t before = eb.watch->eviction_fetches;
+    for (size_t n = 0; n < cold.size(); ++n) {
+      eb.read(cold[n]);
+      eb.write(dirty[n]);
+      tb.tick(round % 4);
+    }
+    while (tb.cache.pending() > 0) {
+      if (eb.watch->counter_fetches_out >= 8) loaded_evictions += eb.watch->eviction_fetches - before;
+      before = eb.watch->eviction_fetches;
+      tb.tick();
+    }
+    tb.drain();
+  }
+  tb.dram.config.aw_stall = 0;
+  tb.dram.config.write_lat_min = 2;
+  tb.dram.config.write_lat_max = 10;
+
+  tb.note("at most %llu counter-line fetches out at once, %llu eviction-walk fetches issued while eight or more "
+          "were out",
+          (unsigned long long)eb.watch->max_counter_fetches_out, (unsigned long long)loaded_evictions);
+  tb.check(eb.watch->max_counter_fetches_out >= 8,
+           "at most %llu counter-line fetches were out at once, so eight demand walks never ran together",
+           (unsigned long long)eb.watch->max_counter_fetches_out);
+  eb.finish_all();
+}
