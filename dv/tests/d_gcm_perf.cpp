@@ -1,7 +1,11 @@
 // Integrity-mode throughput and latency against bypass, measured in one simulation
 #include <algorithm>
+#include <array>
+#include <deque>
+#include <memory>
 
 #include "d_gcm_common.h"
+#include "sme_tb_port.h"
 
 using namespace sme_tb;
 using namespace d_tests;
@@ -19,6 +23,117 @@ void fixed_dram(Tb& tb) {
   tb.dram.config.reorder = false;
 }
 
+// Where a stream's cycles go, as seen at the two AXI ports while the meter runs
+struct PhaseMeter {
+  enum Kind : unsigned { kCounter = 0, kNode = 1, kMac = 2, kKinds = 3 };
+
+  const sme_ref::RegionMap* region = nullptr;
+  bool running = false;
+  uint64_t dram_reads_out = 0;
+
+  // Host read bursts per ID, oldest first: AR cycle and beats still to come
+  struct HostRead {
+    uint64_t ar_cycle;
+    int beats_left;
+    bool first;
+  };
+  std::map<uint16_t, std::deque<HostRead>> host_reads;
+
+  // Counts of the phase that runs
+  uint64_t cycles = 0;
+  std::array<uint64_t, kKinds> meta_reads{};
+  std::array<uint64_t, kKinds> meta_writes{};
+  uint64_t eviction_reads = 0;   // master-port reads of ID class 2
+  uint64_t eviction_writes = 0;  // master-port writes of ID class 2
+  uint64_t occupancy = 0;
+  uint64_t no_r_beat = 0;
+  uint64_t no_w_beat = 0;
+  uint64_t latency_sum = 0;
+  uint64_t latency_max = 0;
+  uint64_t latency_count = 0;
+
+  explicit PhaseMeter(const sme_ref::RegionMap& map) : region(&map) {}
+
+  void start() {
+    PhaseMeter fresh(*region);
+    fresh.dram_reads_out = dram_reads_out;
+    fresh.host_reads = host_reads;
+    *this = fresh;
+    running = true;
+  }
+
+  int kind_of(uint64_t addr) const {
+    switch (region->meta_kind(addr)) {
+      case sme_ref::MetaKind::Counter:
+        return kCounter;
+      case sme_ref::MetaKind::Node:
+        return kNode;
+      case sme_ref::MetaKind::Mac:
+        return kMac;
+      default:
+        return -1;
+    }
+  }
+
+  void cycle(const Snapshot& snap, const CacheDriver& cache) {
+    if (snap.m.ar.fire()) ++dram_reads_out;
+    if (snap.m.r.fire() && dram_reads_out > 0) --dram_reads_out;
+    if (!running) return;
+
+    ++cycles;
+    occupancy += dram_reads_out;
+    if (snap.m.ar.fire()) {
+      int kind = kind_of(snap.m.ar.addr);
+      if (kind >= 0) ++meta_reads[unsigned(kind)];
+      if ((snap.m.ar.id >> 7) == 2) ++eviction_reads;
+    }
+    if (snap.m.aw.fire()) {
+      int kind = kind_of(snap.m.aw.addr);
+      if (kind >= 0) ++meta_writes[unsigned(kind)];
+      if ((snap.m.aw.id >> 7) == 2) ++eviction_writes;
+    }
+
+    if (snap.s.ar.fire()) host_reads[snap.s.ar.id].push_back({snap.cycle, int(snap.s.ar.len) + 1, true});
+    if (snap.s.r.fire()) {
+      auto found = host_reads.find(snap.s.r.id);
+      if (found != host_reads.end() && !found->second.empty()) {
+        HostRead& read = found->second.front();
+        if (read.first) {
+          uint64_t latency = snap.cycle - read.ar_cycle;
+          latency_sum += latency;
+          latency_max = std::max(latency_max, latency);
+          ++latency_count;
+          read.first = false;
+        }
+        if (--read.beats_left == 0) found->second.pop_front();
+      }
+    }
+    if (cache.pending_reads() > 0 && !snap.s.r.fire()) ++no_r_beat;
+    if (cache.pending_writes() > 0 && !snap.s.w.fire()) ++no_w_beat;
+  }
+
+  void print(Tb& tb, const std::string& phase, int pages, bool reads, bool writes) const {
+    static const char* kNames[kKinds] = {"counter", "node", "mac"};
+    std::string prefix = "gcm_" + phase + "_";
+    tb.measure(prefix + "cycles", double(cycles));
+    for (unsigned kind = 0; kind < kKinds; ++kind) {
+      tb.measure(prefix + "meta_reads_" + kNames[kind] + "_per_page", double(meta_reads[kind]) / pages);
+      tb.measure(prefix + "meta_writes_" + kNames[kind] + "_per_page", double(meta_writes[kind]) / pages);
+    }
+    tb.measure(prefix + "writebacks_per_page",
+               double(meta_writes[kCounter] + meta_writes[kNode] + meta_writes[kMac]) / pages);
+    tb.measure(prefix + "eviction_walk_reads_per_page", double(eviction_reads) / pages);
+    tb.measure(prefix + "eviction_walk_writes_per_page", double(eviction_writes) / pages);
+    tb.measure(prefix + "dram_reads_outstanding_avg_of_96", cycles ? double(occupancy) / double(cycles) : 0.0);
+    if (reads) {
+      tb.measure(prefix + "host_read_latency_avg", latency_count ? double(latency_sum) / double(latency_count) : 0.0);
+      tb.measure(prefix + "host_read_latency_max", double(latency_max));
+      tb.measure(prefix + "no_r_beat_cycles", double(no_r_beat));
+    }
+    if (writes) tb.measure(prefix + "no_w_beat_cycles", double(no_w_beat));
+  }
+};
+
 // Sequential 4 KiB bursts over consecutive pages; a mix reads two pages for every one it writes
 enum class Stream { Read, Write, Mix };
 
@@ -27,8 +142,9 @@ bool is_write(Stream stream, int burst) {
 }
 
 // Lines per clock between the first and last quarter of the beats
-double stream_rate(Tb& tb, Stream stream, uint8_t keyid, uint64_t base, int pages) {
+double stream_rate(Tb& tb, Stream stream, uint8_t keyid, uint64_t base, int pages, PhaseMeter* meter = nullptr) {
   tb.drain();
+  if (meter) meter->start();
   std::vector<uint64_t> cycles;
   auto old_r = tb.cache.on_r;
   auto old_w = tb.cache.on_w;
@@ -54,6 +170,7 @@ double stream_rate(Tb& tb, Stream stream, uint8_t keyid, uint64_t base, int page
     tb.tick();
   }
   tb.drain();
+  if (meter) meter->running = false;
   tb.cache.on_r = old_r;
   tb.cache.on_w = old_w;
 
@@ -89,6 +206,8 @@ SME_TEST(d_gcm_perf, 1) {
   build_region(bench, tb.seed());
   commit_gcm(bench, key, 20);
   fixed_dram(tb);
+  auto meter = std::make_shared<PhaseMeter>(bench.monitor.region());
+  tb.on_cycle.push_back([meter, &tb](const Snapshot& snap) { meter->cycle(snap, tb.cache); });
 
   struct Figure {
     std::string name;
@@ -98,6 +217,12 @@ SME_TEST(d_gcm_perf, 1) {
   std::vector<Figure> figures;
   const Stream kinds[] = {Stream::Read, Stream::Write, Stream::Mix};
   const char* names[] = {"read", "write", "mix"};
+  struct Breakdown {
+    std::string name;
+    PhaseMeter meter;
+    Stream stream;
+  };
+  std::vector<Breakdown> breakdowns;
 
   for (int k = 0; k < 3; ++k) {
     uint64_t plain = kPlainBase + uint64_t(k) * 0x100000;
@@ -107,10 +232,13 @@ SME_TEST(d_gcm_perf, 1) {
     // cold: pages written once long ago, metadata pushed out since
     if (kinds[k] != Stream::Write) stream_rate(tb, Stream::Write, key, protect, kStreamPages);
     sweep_metadata(bench, key, 100000 + uint64_t(k) * 4096, 2048);
-    double cold = stream_rate(tb, kinds[k], key, protect, kStreamPages);
+    double cold = stream_rate(tb, kinds[k], key, protect, kStreamPages, meter.get());
+    PhaseMeter cold_meter = *meter;
 
     // warm: the same pages again, their metadata now in the cache
-    double warm = stream_rate(tb, kinds[k], key, protect, kStreamPages);
+    double warm = stream_rate(tb, kinds[k], key, protect, kStreamPages, meter.get());
+    breakdowns.push_back({std::string(names[k]) + "_cold", cold_meter, kinds[k]});
+    breakdowns.push_back({std::string(names[k]) + "_warm", *meter, kinds[k]});
     figures.push_back({std::string(names[k]) + "_cold", cold, bypass_rate});
     figures.push_back({std::string(names[k]) + "_warm", warm, bypass_rate});
   }
@@ -136,6 +264,9 @@ SME_TEST(d_gcm_perf, 1) {
   tb.measure("bypass_read_latency_lat100", bypass_latency);
   tb.measure("gcm_read_latency_hit_lat100", gcm_latency);
   tb.measure("gcm_added_latency_hit_lat100", gcm_latency - bypass_latency);
+  for (const Breakdown& breakdown : breakdowns)
+    breakdown.meter.print(tb, breakdown.name, kStreamPages, breakdown.stream != Stream::Write,
+                          breakdown.stream != Stream::Read);
 
   if (tb.num_trk() < 128) {
     tb.note("NUM_TRK %d: figures printed, targets not checked", tb.num_trk());
