@@ -14,6 +14,9 @@ seed, and of the fault campaign only seed 1, because each builds a
 In ``make test`` the min build (16 key IDs, 32 tracker entries, 16 KiB
 metadata cache) runs every test that the default build runs on all its seeds,
 and seed 1 of ``d_gcm_traffic``, ``d_gcm_hammer`` and ``e_evict_node_behind_b``.
+The six tests of "Eviction walks that meet" run on the min build only, seed 1
+in ``make test`` and every seed in ``make long``, which also runs
+``d_gcm_perf`` on the min build.
 Tests that name key IDs or wait for tracker occupancy take them from the
 build's sizes (``SME_TB_NUM_KEYS`` and ``SME_TB_NUM_TRK``). For example,
 ``r_reenc_owners`` uses key IDs 21 to 23 on the default build and 5 to 7 on
@@ -144,7 +147,8 @@ Test                          What it checks
                               and REKEY_KEY logged, every line reads back as the model predicts
 ``d_gcm_perf``                Sequential 4 KiB reads, writes and a 2:1 mix at 100 cycles of
                               latency, cold and warm, against 75 % of bypass; read latency with
-                              a metadata hit against 8 cycles over bypass
+                              a metadata hit against 8 cycles over bypass; a breakdown of each
+                              stream's cycles from the ports (see "Cold stream breakdown")
 ============================  ==================================================================
 
 A metadata failure in a directed test is predicted by the test, not the
@@ -161,6 +165,71 @@ build. Seed 1 of each also passes on the min build, where one round of
 ``e_node_evict_under_walk`` gives 18 such write-backs. Neither is in the min
 list of ``make test``. ``d_gcm_perf`` misses its cold-stream targets
 and stands in ``dv/known_issues.txt``.
+
+Cold stream breakdown
+~~~~~~~~~~~~~~~~~~~~~
+
+Beside its throughput figures, ``d_gcm_perf`` prints for every cold and warm
+phase where the stream's cycles went, as the testbench sees them at the two
+AXI ports between the phase's first request and its drain. Metadata accesses
+on the master port are sorted into counter lines, nodes and MAC lines by the
+carve-out layout of the interface specification and divided by the stream's
+32 pages. Eviction-walk traffic is the master-port traffic of ID class 2, and
+write-backs are all metadata writes. The host read latency runs from a
+burst's AR handshake to its first R beat, so it includes the wait behind the
+24 bursts that the stream keeps in flight. The DRAM reads outstanding are
+averaged over the phase's cycles, against the 96 read slots. The last rows
+count the cycles in which the stream had reads (or writes) pending and no R
+(or W) beat was taken. Each figure is a ``MEASURE`` line of the test, named
+``gcm_<stream>_<phase>_<figure>``, printed with four significant digits.
+
+The table gives the cold phases of one run of ``d_gcm_perf`` seed 1 on each
+build (``dv/tb/run_tests.sh d_gcm_perf:1``, with ``--config min`` for the
+min build). The min build runs it in ``make long`` only, where it takes about
+350 CPU seconds (1,273,551 cycles). The default run took 277 CPU seconds.
+
+=========================================  =======  =======  =======  =======  =======  =======
+Cold phase                                 Default                    Min
+-----------------------------------------  -------------------------  -------------------------
+Figure                                     Read     Write    Mix      Read     Write    Mix
+=========================================  =======  =======  =======  =======  =======  =======
+Lines per clock                            0.137    0.336    0.215    0.131    0.277    0.176
+Percent of bypass                          16.0     33.6     23.1     47.8     27.7     42.8
+Cycles                                     13,890   6,594    10,230   15,960   7,647    12,350
+Counter line reads per page                1.00     1.00     1.00     1.00     1.00     1.00
+Node reads per page                        0.28     2.03     0.38     1.91     2.06     4.09
+MAC line reads per page                    8.00     0        5.50     8.00     0        5.50
+Counter line writes per page               1.25     1.16     1.25     1.16     1.03     1.06
+Node writes per page                       0        1.88     0.13     1.69     2.00     4.00
+MAC line writes per page                   8.00     8.00     8.00     4.00     8.00     6.00
+Eviction-walk reads per page               0        1.81     0.13     1.63     1.84     3.84
+Eviction-walk writes per page              0        1.81     0.13     1.63     1.84     3.84
+DRAM reads outstanding (of 96)             17.1     1.47     16.1     15.1     1.29     14.2
+Host read latency, average (cycles)        1,610             1,579    1,213             1,350
+Host read latency, maximum (cycles)        2,191             2,191    1,282             1,508
+Cycles with reads pending and no R beat    11,780            8,761    13,840            10,880
+Cycles with writes pending and no W beat            4,155    3,111             5,466    5,393
+=========================================  =======  =======  =======  =======  =======  =======
+
+In every warm phase of the default build no metadata line moved on the master
+port, and the warm read stream kept 80 reads outstanding on average. The min
+build's 32 tracker entries hold its bypass read stream to 0.27 lines per clock,
+so its percentages compare against a slower bypass, and its warm phases still
+fetch MAC lines (8 per page in the read stream), which its 8 KiB bank M cannot
+keep for 32 pages.
+
+Read the figures this way. The cold read stream of the default build uses
+about 17 of the 96 read slots and takes no R beat in 85 % of its cycles, and
+it runs no eviction walk, because the parents of the counter lines it pushes
+out are still cached. So neither the read slots nor the eviction walk bound
+it. Per page it moves about 18 metadata lines (its counter line, all eight MAC
+lines and the nine lines it pushes out) beside its 64 data lines, and what
+holds each burst for about 1,600 cycles is not visible at the ports. The cold
+write stream is different. It keeps 1.5 reads outstanding, leaves the W
+channel idle in 63 % of its cycles and needs 1.8 eviction-walk fetches and
+writes per page, which run one walk at a time. On the min build every cold
+stream needs eviction walks (1.6 to 3.8 fetches per page), because its 16 KiB
+cache does not keep the parents.
 
 Trusted metadata checker
 ------------------------
@@ -421,6 +490,93 @@ the hold, so installs in the victim's set waited for the parent's check too.
 the way of the line just installed, and that test has not shown the case it
 was written for. ``d_gcm_ctr_forward`` had its three W beats in consecutive
 clocks in all 31 rounds.
+
+Eviction walks that meet
+------------------------
+
+Today ``sme_walk`` runs one eviction walk at a time. Once several run side by
+side, two walks can meet on a shared ancestor, a walk can meet a parent that
+waits in the write-back buffer, and a demand walk can meet a line that an
+eviction walk holds. The tests below drive exactly those meetings. Concurrency
+changes only the order of events, not the end state, so each test must pass on
+today's design and checks the same end state on the new one. They run on the
+min build (bank C has 16 sets of 8 ways) with the 1 GiB region of the
+``d_gcm_*`` tests, at a fixed read latency of 80 cycles.
+
+The tests steer lines into sets by the rule of "Bank C placement" above. A
+victim is made the oldest line of its set by eight clean fills, then its own
+install, then seven more clean fills, so the next fill in that set evicts it.
+That fill comes from a trigger, a read of a never-written line in a fresh page
+of the victim's set whose nodes were warmed by a read of a sibling page, so the
+trigger fetches only its counter line and the fill follows the read by a
+fixed time. Two triggers issued a set number of clocks apart then evict two
+victims that far apart, and each test prints the gap between the two fills
+that it saw on the master port. Ancestors are pushed off chip while still
+clean, by 24 fills in their set, and later fills never use pages beneath them.
+A round fails if a victim was not written back after its trigger.
+
+A watch on the master port checks the one-copy rule from outside. No counter
+line or node may be fetched while an earlier fetch of it is still out, or
+between an eviction walk's fetch of it (ID class 2) and the B of the write
+that puts it back.
+
+Every test ends the same way. It reads never-written lines of 512 fresh
+pages, eight for each counter-line residue modulo 64, which replaces every
+way of bank C several times over on the min build. It then audits the tree in
+DRAM through the testbench's DRAM model. Every counter line and node on the
+path of a written page, below the top level, must carry a tag that is valid
+under the version its parent holds in DRAM, and every such counter line must
+hold the model's major and minors. A bump still on chip climbs one level per
+flush, so the flush is repeated until the audit holds, six times at most, and
+a mismatch that is left after that is a lost update. The top level's versions
+are on chip, so the read-back checks them: every written line is read through
+the engine and must return its data with OKAY, and the error log must hold
+nothing that the model does not expect. The integrity monitor checks every
+metadata write on the way, so a repeated metadata IV fails at once.
+
+========================  ======  ====================================================================
+Test                      Fault   Stimulus
+========================  ======  ====================================================================
+``e_evict_siblings``              All eight pages under a level-1 node written (two lines each), the
+                                  node pushed off chip (and its level-2 parent in odd rounds), then
+                                  64 reads in the eight siblings' sets at once, so the eight dirty
+                                  counter lines are evicted together. Four rounds
+``e_evict_join_gap``      E1      Two dirty siblings under one off-chip node, their fills 0 to 40
+                                  clocks apart in steps of 2, then 60 to 200 in steps of 35
+``e_evict_wb_bump``       E2      A level-1 node made dirty by one child's eviction, and another dirty
+                                  child of it, evicted -40 to +40 clocks apart in steps of 4 while the
+                                  controller stalls AW (60 %) and W (30 %) and answers writes 40 to
+                                  150 cycles late. Odd rounds push the level-2 node off chip first
+``e_evict_grandparent``   E3      Two dirty counter lines under different off-chip level-1 nodes that
+                                  share an off-chip level-2 node, their fills 0 to 40 clocks apart in
+                                  steps of 4, then 60 to 200 in steps of 35
+``e_evict_demand_meets``  E4      A dirty counter line under an off-chip node evicted, and 0 to 240
+                                  clocks after its eviction walk fetches the node (steps of 8), a
+                                  read of a never-written sibling page and a read of the victim's own
+                                  line. Every eighth round the victim's old image is then put back
+                                  and its next read must fail with CTR_TAG
+``e_evict_slots_full``    E5      256 fresh pages written so bank C fills with dirty counter lines,
+                                  then eight rounds of twelve cold reads in different level-3
+                                  subtrees interleaved with twelve writes to fresh pages, 0 to 3
+                                  clocks apart, at 100 cycles of latency, with AW stalled 70 % and
+                                  writes answered 50 to 200 cycles late in odd rounds. At least
+                                  eight counter-line fetches must have been out at once. The cycle
+                                  watchdog and the hang limit of 20,000 quiet cycles catch a hang
+========================  ======  ====================================================================
+
+The faults of the concurrent eviction walks map to the tests as follows.
+
+=====  =======================================================  ===========================
+Fault  Case                                                     Test
+=====  =======================================================  ===========================
+E1     A victim joins a walk after the shared line was hashed   ``e_evict_join_gap``
+E2     A bump into a write-back entry after its hash            ``e_evict_wb_bump``
+E3     An ancestor in another walk's buffer fetched again       ``e_evict_grandparent``
+E4     A demand walk meets a line in an eviction walk's buffer  ``e_evict_demand_meets``
+E5     Every walk slot held by demand walks                     ``e_evict_slots_full``
+=====  =======================================================  ===========================
+
+RESULTS_PLACEHOLDER
 
 Bad input, statistics and region sizes
 --------------------------------------

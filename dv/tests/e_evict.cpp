@@ -175,7 +175,9 @@ SME_TEST(e_evict_join_gap, 1, 2) {
       page_a = node_index * 8 + a;
       page_b = node_index * 8 + b;
       std::vector<uint64_t> victims{pages.counter(page_a), pages.counter(page_b)};
-      if (subtree_fresh(pages, node_index * 8, 8) && pages.clear_of(page_a, victims)) break;
+      if (subtree_fresh(pages, node_index * 8, 8) && pages.clear_of(page_a, victims) &&
+          eb.placeable({victims[0], victims[1], pages.node(page_a, 1)}, victims))
+        break;
     }
     uint64_t counter_a = pages.counter(page_a), counter_b = pages.counter(page_b);
     uint64_t node = pages.node(page_a, 1);
@@ -222,7 +224,7 @@ SME_TEST(e_evict_wb_bump, 1, 2) {
       bool clear = true;
       for (size_t level = 2; level < path.size(); ++level)
         clear = clear && apart(path[level], path[1]) && apart(path[level], path[0]);
-      if (clear) break;
+      if (clear && eb.placeable({path[0], path[1], pages.counter(page_c2), path[2]}, {path[1], path[0]})) break;
     }
     uint64_t node = path[1], counter_c3 = path[0], counter_c2 = pages.counter(page_c2);
     std::vector<uint64_t> victims{node, counter_c3};
@@ -287,7 +289,7 @@ SME_TEST(e_evict_grandparent, 1, 2) {
       std::vector<uint64_t> lines{victims[0], victims[1], pages.node(page_a, 1), pages.node(page_b, 1),
                                   pages.node(page_a, 2)};
       if (subtree_fresh(pages, grand * 64, 64) && all_apart(lines) && pages.clear_of(page_a, victims) &&
-          pages.clear_of(page_b, victims))
+          pages.clear_of(page_b, victims) && eb.placeable(lines, victims))
         break;
     }
     uint64_t counter_a = pages.counter(page_a), counter_b = pages.counter(page_b);
@@ -329,7 +331,10 @@ SME_TEST(e_evict_demand_meets, 1, 2) {
       if (s >= a) ++s;
       page_a = node_index * 8 + a;
       page_s = node_index * 8 + s;
-      if (subtree_fresh(pages, node_index * 8, 8) && pages.clear_of(page_a, {pages.counter(page_a)})) break;
+      std::vector<uint64_t> victims{pages.counter(page_a)};
+      if (subtree_fresh(pages, node_index * 8, 8) && pages.clear_of(page_a, victims) &&
+          eb.placeable({victims[0], pages.node(page_a, 1)}, victims))
+        break;
     }
     uint64_t counter_a = pages.counter(page_a);
     uint64_t node = pages.node(page_a, 1);
@@ -392,10 +397,13 @@ SME_TEST(e_evict_demand_meets, 1, 2) {
 }
 
 // Fault E5. Bank C is filled with dirty counter lines whose parents are mostly off chip, then
-// rounds of twelve cold reads in different level-3 subtrees, issued a few clocks apart, start
-// demand walks whose installs need victims while writes to fresh pages keep making more. Half
-// the rounds hold the write channel back, so the write-back buffer stays full. A walk slot that
-// no eviction walk can get hangs the engine, which the hang limit and the watchdog catch.
+// rounds of twelve cold demand walks in different subtrees start a few clocks apart, while
+// writes to fresh pages keep making dirty victims. Deep rounds take pages in different level-3
+// subtrees, so each walk holds MSHRs for most of its chain. Shallow rounds take pages under
+// different level-1 nodes whose level-2 parents were warmed, so each walk needs two MSHRs and
+// eight of them can hold every walk slot. Half the rounds hold the write channel back, so the
+// write-back buffer stays full. A dirty victim that can get no walk slot hangs the engine, which
+// the hang limit and the watchdog catch.
 SME_TEST(e_evict_slots_full, 1, 2) {
   EvictBench eb(tb, 8, 3000000);
   Pages& pages = *eb.pages;
@@ -410,23 +418,37 @@ SME_TEST(e_evict_slots_full, 1, 2) {
 
   std::set<uint64_t> subtrees;
   uint64_t loaded_evictions = 0;
+  std::string seen;
   for (int round = 0; round < 8; ++round) {
-    std::vector<uint64_t> cold;
+    bool shallow = round % 2 == 1;
+    std::vector<uint64_t> cold, warm;
     while (cold.size() < 12) {
       uint64_t page = pages.fresh();
-      if (subtrees.insert(page / 512).second) cold.push_back(page);
+      if (!shallow) {
+        if (subtrees.insert(page / 512).second) cold.push_back(page);
+        continue;
+      }
+      uint64_t partner = (page & ~uint64_t{63}) + (page + 8 + tb.rand(0, 6) * 8) % 64;
+      if (pages.used.count(partner) || !subtrees.insert(page / 8).second) continue;
+      cold.push_back(page);
+      warm.push_back(pages.take(partner));
     }
+    for (uint64_t page : warm) eb.read(page);
+    tb.drain();
     std::vector<uint64_t> dirty;
     for (int n = 0; n < 12; ++n) dirty.push_back(pages.fresh());
 
-    tb.dram.config.aw_stall = round % 2 ? 0.7 : 0;
-    tb.dram.config.write_lat_min = round % 2 ? 50 : 2;
-    tb.dram.config.write_lat_max = round % 2 ? 200 : 10;
+    bool slow = round % 4 >= 2;
+    tb.dram.config.aw_stall = slow ? 0.7 : 0;
+    tb.dram.config.write_lat_min = slow ? 50 : 2;
+    tb.dram.config.write_lat_max = slow ? 200 : 10;
+    eb.watch->max_counter_fetches_out = 0;
     uint64_t before = eb.watch->eviction_fetches;
     for (size_t n = 0; n < cold.size(); ++n) {
-      eb.read(cold[n]);
+      if (round % 4 == 1) eb.write(cold[n]);
+      else eb.read(cold[n]);
       eb.write(dirty[n]);
-      tb.tick(round % 4);
+      tb.tick(int(n % 3));
     }
     while (tb.cache.pending() > 0) {
       if (eb.watch->counter_fetches_out >= 8) loaded_evictions += eb.watch->eviction_fetches - before;
@@ -434,16 +456,20 @@ SME_TEST(e_evict_slots_full, 1, 2) {
       tb.tick();
     }
     tb.drain();
+    seen += strf(" %s%s/%llu", shallow ? "shallow" : "deep", slow ? " slow" : "",
+                 (unsigned long long)eb.watch->max_counter_fetches_out);
+    if (shallow)
+      tb.check(eb.watch->max_counter_fetches_out >= 8,
+               "round %d: at most %llu counter-line fetches were out at once, so eight demand walks never ran "
+               "together",
+               round, (unsigned long long)eb.watch->max_counter_fetches_out);
   }
   tb.dram.config.aw_stall = 0;
   tb.dram.config.write_lat_min = 2;
   tb.dram.config.write_lat_max = 10;
 
-  tb.note("at most %llu counter-line fetches out at once, %llu eviction-walk fetches issued while eight or more "
-          "were out",
-          (unsigned long long)eb.watch->max_counter_fetches_out, (unsigned long long)loaded_evictions);
-  tb.check(eb.watch->max_counter_fetches_out >= 8,
-           "at most %llu counter-line fetches were out at once, so eight demand walks never ran together",
-           (unsigned long long)eb.watch->max_counter_fetches_out);
+  tb.note("rounds and the most counter-line fetches out at once:%s; %llu eviction-walk fetches issued while eight "
+          "or more were out",
+          seen.c_str(), (unsigned long long)loaded_evictions);
   eb.finish_all();
 }

@@ -157,6 +157,23 @@ struct EvictBench {
     }
   }
 
+  // Whether fresh pages in the set of every target can keep their nodes clear of the sets of
+  // avoid. The pages of one counter-line residue have only two level-1 nodes modulo 16, and a
+  // pick whose victims block both has no such page.
+  bool placeable(const std::vector<uint64_t>& targets, const std::vector<uint64_t>& avoid) const {
+    for (uint64_t target : targets) {
+      uint64_t residue = ((target >> 6) - (pages->counter(0) >> 6)) % kSetsDefault;
+      bool found = false;
+      for (uint64_t page : {residue, residue + kSetsDefault}) {
+        bool clear = true;
+        for (uint64_t other : avoid) clear = clear && apart(pages->node(page, 1), other);
+        found = found || clear;
+      }
+      if (!found) return false;
+    }
+    return true;
+  }
+
   // Never-written lines of count fresh pages in target's set, read at once. Each read installs
   // a clean counter line there.
   void fill_set(uint64_t target, int count, const std::vector<uint64_t>& avoid) {
@@ -267,6 +284,21 @@ struct EvictBench {
     tb.check(mismatches.empty(), "%zu tree lines in DRAM disagree after %d flushes:%s", mismatches.size(), passes,
              listing.c_str());
     tb.note("tree in DRAM whole after %d flushes: %zu pages audited", passes + 1, audited.size());
+
+    // The audit itself must fail on a parent slot raised by one in DRAM, which is then put back
+    // before the engine can read it
+    uint64_t page = *audited.begin();
+    std::vector<uint64_t> path = pages->path(page);
+    Line saved = tb.dram.peek(path[1]);
+    sme_ref::TreeNode raised = sme_ref::unpack_node(saved);
+    raised.version[slot_of(page, 0)] += 1;
+    tb.dram.poke(path[1], sme_ref::pack(raised));
+    std::vector<std::string> planted = audit_tree();
+    tb.dram.poke(path[1], saved);
+    std::string planted_line = strf("0x%010llx", (unsigned long long)path[0]);
+    tb.check(std::any_of(planted.begin(), planted.end(),
+                         [&](const std::string& text) { return text.find(planted_line) != std::string::npos; }),
+             "the audit missed counter line %s under a parent slot raised in DRAM", planted_line.c_str());
 
     read_back(bench, written);
     std::string errors;
