@@ -183,10 +183,12 @@ count the cycles in which the stream had reads (or writes) pending and no R
 (or W) beat was taken. Each figure is a ``MEASURE`` line of the test, named
 ``gcm_<stream>_<phase>_<figure>``, printed with four significant digits.
 
-The table gives the cold phases of one run of ``d_gcm_perf`` seed 1 on each
-build (``dv/tb/run_tests.sh d_gcm_perf:1``, with ``--config min`` for the
-min build). The min build runs it in ``make long`` only, where it takes about
-350 CPU seconds (1,273,551 cycles). The default run took 277 CPU seconds.
+The table gives the cold phases of seed 1 on each build. ``make test`` prints
+the default build's figures and ``make long`` the min build's, and the runs
+below were made with the script behind both (``dv/tb/run_tests.sh
+d_gcm_perf:1``, with ``--config min`` for the min build) on the shared
+machine. The default run took 277 CPU seconds and the min run 347 CPU seconds
+(1,273,551 cycles), which is why the min run stays in ``make long``.
 
 =========================================  =======  =======  =======  =======  =======  =======
 Cold phase                                 Default                    Min

@@ -42,6 +42,12 @@ bool subtree_fresh(const Pages& pages, uint64_t first_page, uint64_t count) {
   return true;
 }
 
+// A round's own pages are taken before any fill, because a fill that read a victim's page would
+// install the victim's counter line early and spoil the count that makes it the oldest
+void take_subtree(Pages& pages, uint64_t first_page, uint64_t count) {
+  for (uint64_t page = first_page; page < first_page + count; ++page) pages.take(page);
+}
+
 // Two buried victims, each evicted by the counter-line fill of its own trigger, the second
 // trigger read gap clocks after the first (a negative gap swaps them). Returns the clock the
 // first trigger was issued.
@@ -78,14 +84,36 @@ Cue evict_pair(EvictBench& eb, uint64_t first, uint64_t second, int gap) {
   return cue;
 }
 
+// Tree-line reads and writes in a victim's set since a clock, for a failure message
+std::string set_history(EvictBench& eb, uint64_t victim, uint64_t since) {
+  std::multimap<uint64_t, std::string> events;
+  auto collect = [&](const std::map<uint64_t, std::vector<MetaPortLog::Access>>& table, const char* what) {
+    for (auto& [line, accesses] : table) {
+      if (apart(line, victim) || !eb.watch->tree_line(line)) continue;
+      for (const MetaPortLog::Access& access : accesses)
+        if (access.issue >= since)
+          events.emplace(access.issue, strf("\n  %llu %s 0x%010llx class %u done %llu",
+                                            (unsigned long long)access.issue, what, (unsigned long long)line,
+                                            access.id_class, (unsigned long long)access.done));
+    }
+  };
+  collect(eb.port->reads, "read ");
+  collect(eb.port->writes, "write");
+  std::string text;
+  for (auto& [issue, event] : events) text += event;
+  return text;
+}
+
 // Victims must leave after the cue, never during the burial
 void expect_evicted(EvictBench& eb, const std::vector<uint64_t>& victims, uint64_t round_start, uint64_t cue) {
   for (uint64_t victim : victims) {
     const MetaPortLog::Access* early = eb.port->write_of(victim, MetaPortLog::kAnyClass, round_start);
-    eb.tb.check(early != nullptr, "victim 0x%010llx was not written back after its trigger",
-                (unsigned long long)victim);
-    eb.tb.check(early->issue >= cue, "victim 0x%010llx was written back at %llu, before its trigger at %llu",
-                (unsigned long long)victim, (unsigned long long)early->issue, (unsigned long long)cue);
+    if (early && early->issue >= cue) continue;
+    eb.tb.fail("victim 0x%010llx was %s its trigger at %llu; tree lines of its set since the round began at %llu:%s",
+               (unsigned long long)victim,
+               early ? strf("written back at %llu, before", (unsigned long long)early->issue).c_str()
+                     : "not written back after",
+               (unsigned long long)cue, (unsigned long long)round_start, set_history(eb, victim, round_start).c_str());
   }
 }
 
@@ -121,6 +149,7 @@ SME_TEST(e_evict_siblings, 1, 2) {
     }
     uint64_t first_page = node_index * 8;
     uint64_t node = pages.node(first_page, 1);
+    take_subtree(pages, first_page, 8);
     uint64_t round_start = tb.cycle();
 
     for (uint64_t page = first_page; page < first_page + 8; ++page) {
@@ -182,6 +211,7 @@ SME_TEST(e_evict_join_gap, 1, 2) {
     uint64_t counter_a = pages.counter(page_a), counter_b = pages.counter(page_b);
     uint64_t node = pages.node(page_a, 1);
     std::vector<uint64_t> victims{counter_a, counter_b};
+    take_subtree(pages, node_index * 8, 8);
     uint64_t round_start = tb.cycle();
 
     prefill(eb, victims);
@@ -228,6 +258,7 @@ SME_TEST(e_evict_wb_bump, 1, 2) {
     }
     uint64_t node = path[1], counter_c3 = path[0], counter_c2 = pages.counter(page_c2);
     std::vector<uint64_t> victims{node, counter_c3};
+    take_subtree(pages, node_index * 8, 8);
     uint64_t round_start = tb.cycle();
 
     // node and both children cached, then the node made dirty by C2's eviction
@@ -278,9 +309,9 @@ SME_TEST(e_evict_grandparent, 1, 2) {
 
   std::string seen;
   for (int gap : gaps) {
-    uint64_t page_a = 0, page_b = 0;
+    uint64_t page_a = 0, page_b = 0, grand = 0;
     for (;;) {
-      uint64_t grand = tb.rand(0, kPages / 64 - 1);
+      grand = tb.rand(0, kPages / 64 - 1);
       unsigned i = unsigned(tb.rand(0, 7)), j = unsigned(tb.rand(0, 6));
       if (j >= i) ++j;
       page_a = grand * 64 + i * 8 + tb.rand(0, 7);
@@ -295,6 +326,7 @@ SME_TEST(e_evict_grandparent, 1, 2) {
     uint64_t counter_a = pages.counter(page_a), counter_b = pages.counter(page_b);
     uint64_t grandparent = pages.node(page_a, 2);
     std::vector<uint64_t> victims{counter_a, counter_b};
+    take_subtree(pages, grand * 64, 64);
     uint64_t round_start = tb.cycle();
 
     prefill(eb, victims);
@@ -339,6 +371,7 @@ SME_TEST(e_evict_demand_meets, 1, 2) {
     uint64_t counter_a = pages.counter(page_a);
     uint64_t node = pages.node(page_a, 1);
     std::vector<uint64_t> victims{counter_a};
+    take_subtree(pages, node_index * 8, 8);
     uint64_t round_start = tb.cycle();
 
     prefill(eb, victims);
@@ -346,7 +379,6 @@ SME_TEST(e_evict_demand_meets, 1, 2) {
     tb.drain();
     uint64_t victim_line = written->addr;
     push_off_chip(eb, {node}, victims);
-    pages.take(page_s);
     Line old_image = tb.dram.peek(counter_a);
 
     EvictBench::Trigger trigger = eb.trigger_for(counter_a, victims);
@@ -355,8 +387,15 @@ SME_TEST(e_evict_demand_meets, 1, 2) {
     bury(eb, victims);
     uint64_t cue = tb.cycle();
     eb.read(trigger.page);
-    tb.run_until([&] { return eb.port->read_of(node, kEviction, cue) != nullptr; }, 3000,
-                 "the eviction walk's fetch of the victim's parent");
+    while (!eb.port->read_of(node, kEviction, cue))
+      if (tb.cycle() - cue < 3000) {
+        tb.tick();
+      } else {
+        tb.fail("no eviction-walk fetch of node 0x%010llx within 3000 clocks of the trigger; tree lines of the "
+                "victim's set since the round began at %llu:%s",
+                (unsigned long long)node, (unsigned long long)round_start,
+                set_history(eb, counter_a, round_start).c_str());
+      }
     uint64_t walk_fetch = eb.port->read_of(node, kEviction, cue)->issue;
     tb.tick(gap);
     uint64_t reads_at = tb.cycle();

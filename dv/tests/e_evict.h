@@ -1,5 +1,4 @@
-// Dirty counter lines and nodes evicted on cue, a watch on tree fetches, and the tree in DRAM
-// checked against the reference model
+// Helpers of the e_evict tests: victims evicted on cue, a watch on tree fetches, the DRAM tree audit
 #pragma once
 
 #include <algorithm>
