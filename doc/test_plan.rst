@@ -578,7 +578,50 @@ E4     A demand walk meets a line in an eviction walk's buffer  ``e_evict_demand
 E5     Every walk slot held by demand walks                     ``e_evict_slots_full``
 =====  =======================================================  ===========================
 
-RESULTS_PLACEHOLDER
+The runs below were made with ``dv/tb/run_tests.sh --config min``, two at a
+time, on the shared machine. Each run builds its region first (299,730
+cycles, about 95 of its CPU seconds). CPU time is user time. Seed 1 of the six
+adds about 12 CPU minutes to ``make test``, and ``make test`` has not been
+timed as a whole with them.
+
+========================  ================================  ================================
+Test                      Seed 1                            Seed 2
+========================  ================================  ================================
+``e_evict_siblings``      pass, 334,905 cycles, 101.9 s     pass, 334,621 cycles, 100.0 s
+``e_evict_join_gap``      pass, 415,590 cycles, 123.4 s     pass, 414,909 cycles, 120.6 s
+``e_evict_wb_bump``       pass, 413,062 cycles, 119.9 s     pass, 413,623 cycles, 125.0 s
+``e_evict_grandparent``   pass, 407,887 cycles, 111.4 s     pass, 408,239 cycles, 108.4 s
+``e_evict_demand_meets``  pass, 413,213 cycles, 120.9 s     pass, 412,749 cycles, 115.9 s
+``e_evict_slots_full``    pass, 450,965 cycles, 132.8 s     pass, 454,851 cycles, 137.1 s
+========================  ================================  ================================
+
+Here is what the runs showed on the master port. In ``e_evict_join_gap`` and
+``e_evict_grandparent`` the fills came within 6 clocks of the gap asked, and
+every victim's walk fetched the shared node itself, two fetches per round, as
+one eviction walk at a time must. In ``e_evict_siblings`` the eight siblings
+were written back within 1,222 to 1,445 clocks, with one fetch of their node
+per sibling. In ``e_evict_wb_bump`` a child whose fill came first was written
+back 140 to 166 clocks before its node (32 clocks once), which fits a bump of
+the node in its way, and a child whose fill came later was written back 233 to
+323 clocks after the node, once the node's own walk had finished.
+In ``e_evict_demand_meets`` the sibling's read was issued from 151 clocks
+before to 93 clocks after the B of the eviction walk's node write, and its
+demand fetch of the node came 15 to 125 clocks after that B in every round,
+and all four replays failed with CTR_TAG. In ``e_evict_slots_full`` every
+shallow round had eight counter-line fetches out at once and the deep rounds
+five to seven. Every audit held after the first flush, and in every run the
+audit also reported the parent slot that the test raises in DRAM on purpose.
+
+These runs do not show that the tests catch the faults, because the current
+walker cannot make them. The ports show neither when a walk hashes a line nor
+when a victim takes a write-back entry, so which gaps fall inside each
+fault's window on the new walker is not known. On the current walker a child
+evicted after its node always waited for the node's own walk, so the bump
+into an unsent write-back entry (rule 11) was probably never reached, and
+``e_evict_slots_full`` saw no eviction-walk fetch while eight counter-line
+fetches were out. ``dv/known_issues.txt`` lists this. The grandparent case
+runs on 1 GiB rather than 16 GiB, because it needs only two off-chip levels
+and a 16 GiB build alone is about 4.8 million cycles.
 
 Bad input, statistics and region sizes
 --------------------------------------

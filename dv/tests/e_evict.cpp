@@ -48,14 +48,13 @@ void take_subtree(Pages& pages, uint64_t first_page, uint64_t count) {
   for (uint64_t page = first_page; page < first_page + count; ++page) pages.take(page);
 }
 
-// Two buried victims, each evicted by the counter-line fill of its own trigger, the second
-// trigger read gap clocks after the first (a negative gap swaps them). Returns the clock the
-// first trigger was issued.
 struct Cue {
-  uint64_t start = 0;
+  uint64_t start = 0;    // clock of the first trigger read
   int64_t fill_gap = 0;  // clocks between the trigger counter lines' returns
 };
 
+// Two buried victims, each evicted by the counter-line fill of its own trigger, the second
+// trigger read gap clocks after the first (a negative gap swaps them)
 Cue evict_pair(EvictBench& eb, uint64_t first, uint64_t second, int gap) {
   Tb& tb = eb.tb;
   std::vector<uint64_t> victims{first, second};
