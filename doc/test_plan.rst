@@ -546,9 +546,10 @@ Test                      Fault   Stimulus
 ``e_evict_join_gap``      E1      Two dirty siblings under one off-chip node, their fills 0 to 40
                                   clocks apart in steps of 2, then 60 to 200 in steps of 35
 ``e_evict_wb_bump``       E2      A level-1 node made dirty by one child's eviction, and another dirty
-                                  child of it, evicted -40 to +40 clocks apart in steps of 4 while the
-                                  controller stalls AW (60 %) and W (30 %) and answers writes 40 to
-                                  150 cycles late. Odd rounds push the level-2 node off chip first
+                                  child of it, evicted -40 to +40 clocks apart in steps of 4 (of 1
+                                  from -16 to 0) while the controller stalls AW (60 %) and W (30 %)
+                                  and answers writes 40 to 150 cycles late. Every other round pushes
+                                  the level-2 node off chip first
 ``e_evict_grandparent``   E3      Two dirty counter lines under different off-chip level-1 nodes that
                                   share an off-chip level-2 node, their fills 0 to 40 clocks apart in
                                   steps of 4, then 60 to 200 in steps of 35
@@ -581,7 +582,7 @@ E5     Every walk slot held by demand walks                     ``e_evict_slots_
 The runs below were made with ``dv/tb/run_tests.sh --config min``, two at a
 time, on the shared machine. Each run builds its region first (299,730
 cycles, about 95 of its CPU seconds). CPU time is user time. Seed 1 of the six
-adds about 12 CPU minutes to ``make test``, and ``make test`` has not been
+adds about 12 CPU minutes (733 s) to ``make test``, and ``make test`` has not been
 timed as a whole with them.
 
 ========================  ================================  ================================
@@ -589,7 +590,7 @@ Test                      Seed 1                            Seed 2
 ========================  ================================  ================================
 ``e_evict_siblings``      pass, 334,905 cycles, 101.9 s     pass, 334,621 cycles, 100.0 s
 ``e_evict_join_gap``      pass, 415,590 cycles, 123.4 s     pass, 414,909 cycles, 120.6 s
-``e_evict_wb_bump``       pass, 413,062 cycles, 119.9 s     pass, 413,623 cycles, 125.0 s
+``e_evict_wb_bump``       pass, 469,621 cycles, 142.3 s     pass, 468,883 cycles, 143.6 s
 ``e_evict_grandparent``   pass, 407,887 cycles, 111.4 s     pass, 408,239 cycles, 108.4 s
 ``e_evict_demand_meets``  pass, 413,213 cycles, 120.9 s     pass, 412,749 cycles, 115.9 s
 ``e_evict_slots_full``    pass, 450,965 cycles, 132.8 s     pass, 454,851 cycles, 137.1 s
@@ -600,10 +601,13 @@ Here is what the runs showed on the master port. In ``e_evict_join_gap`` and
 every victim's walk fetched the shared node itself, two fetches per round, as
 one eviction walk at a time must. In ``e_evict_siblings`` the eight siblings
 were written back within 1,222 to 1,445 clocks, with one fetch of their node
-per sibling. In ``e_evict_wb_bump`` a child whose fill came first was written
-back 140 to 166 clocks before its node (32 clocks once), which fits a bump of
-the node in its way, and a child whose fill came later was written back 233 to
-323 clocks after the node, once the node's own walk had finished.
+per sibling. In ``e_evict_wb_bump`` the child was written back 30 to 176
+clocks before its node or 222 to 324 clocks after it, and from 9 clocks of
+gap down to 1 either order came. In 18 and 16 of the 33 rounds the child's
+write came between the fill that evicted the node and the node's own write,
+which is the only order in which the child's walk can have met the node in
+the write-back buffer. The ports cannot tell that from a bump of the node in
+its way just before.
 In ``e_evict_demand_meets`` the sibling's read was issued from 151 clocks
 before to 93 clocks after the B of the eviction walk's node write, and its
 demand fetch of the node came 15 to 125 clocks after that B in every round,
@@ -615,9 +619,8 @@ audit also reported the parent slot that the test raises in DRAM on purpose.
 These runs do not show that the tests catch the faults, because the current
 walker cannot make them. The ports show neither when a walk hashes a line nor
 when a victim takes a write-back entry, so which gaps fall inside each
-fault's window on the new walker is not known. On the current walker a child
-evicted after its node always waited for the node's own walk, so the bump
-into an unsent write-back entry (rule 11) was probably never reached, and
+fault's window on the new walker is not known. Whether any round reached the
+bump into an unsent write-back entry (rule 11) is not known either, and
 ``e_evict_slots_full`` saw no eviction-walk fetch while eight counter-line
 fetches were out. ``dv/known_issues.txt`` lists this. The grandparent case
 runs on 1 GiB rather than 16 GiB, because it needs only two off-chip levels

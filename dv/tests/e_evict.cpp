@@ -49,8 +49,9 @@ void take_subtree(Pages& pages, uint64_t first_page, uint64_t count) {
 }
 
 struct Cue {
-  uint64_t start = 0;    // clock of the first trigger read
-  int64_t fill_gap = 0;  // clocks between the trigger counter lines' returns
+  uint64_t start = 0;       // clock of the first trigger read
+  int64_t fill_gap = 0;     // clocks between the trigger counter lines' returns
+  uint64_t first_fill = 0;  // return of the counter line that evicts the first victim
 };
 
 // Two buried victims, each evicted by the counter-line fill of its own trigger, the second
@@ -79,7 +80,11 @@ Cue evict_pair(EvictBench& eb, uint64_t first, uint64_t second, int gap) {
       eb.port->read_of(eb.pages->counter(trigger_second.page), MetaPortLog::kAnyClass, cue.start);
   tb.check(fill_first && fill_second, "a trigger's counter line was not fetched");
   cue.fill_gap = int64_t(fill_second->done) - int64_t(fill_first->done);
-  if (gap < 0) cue.fill_gap = -cue.fill_gap;
+  cue.first_fill = fill_first->done;
+  if (gap < 0) {
+    cue.fill_gap = -cue.fill_gap;
+    cue.first_fill = fill_second->done;
+  }
   return cue;
 }
 
@@ -229,16 +234,22 @@ SME_TEST(e_evict_join_gap, 1, 2) {
 }
 
 // Fault E2. A level-1 node made dirty by a sibling's eviction and a dirty child of it are evicted
-// -40 to +40 clocks apart while the controller holds AW and W back, so the child's walk finds
+// -40 to +40 clocks apart (in single clocks from -16 to 0) while the controller holds AW and W back, so the child's walk finds
 // the node's write-back entry before or after the node's own walk has hashed it. Odd rounds
 // push the level-2 node out first, so the node's walk must fetch its parent.
 SME_TEST(e_evict_wb_bump, 1, 2) {
   EvictBench eb(tb, 4, 4000000);
   Pages& pages = *eb.pages;
 
+  std::vector<int> gaps;
+  for (int gap = -40; gap < -16; gap += 4) gaps.push_back(gap);
+  for (int gap = -16; gap <= 0; ++gap) gaps.push_back(gap);
+  for (int gap = 4; gap <= 40; gap += 4) gaps.push_back(gap);
+
   std::string seen;
-  int round = 0;
-  for (int gap = -40; gap <= 40; gap += 4, ++round) {
+  int round = 0, between = 0;
+  for (int gap : gaps) {
+    ++round;
     uint64_t node_index = 0, page_c2 = 0, page_c3 = 0;
     std::vector<uint64_t> path;
     for (;;) {
@@ -288,11 +299,17 @@ SME_TEST(e_evict_wb_bump, 1, 2) {
     tb.dram.config.write_lat_max = 10;
 
     expect_evicted(eb, victims, round_start, cue.start);
-    int64_t write_gap = int64_t(eb.port->write_of(counter_c3, MetaPortLog::kAnyClass, cue.start)->issue) -
-                        int64_t(eb.port->write_of(node, MetaPortLog::kAnyClass, cue.start)->issue);
-    seen += strf(" %d/%lld/%lld", gap, (long long)cue.fill_gap, (long long)write_gap);
+    uint64_t child_write = eb.port->write_of(counter_c3, MetaPortLog::kAnyClass, cue.start)->issue;
+    uint64_t node_write = eb.port->write_of(node, MetaPortLog::kAnyClass, cue.start)->issue;
+    seen += strf(" %d/%lld/%lld", gap, (long long)cue.fill_gap, (long long)child_write - (long long)node_write);
+
+    // Only in these rounds can the child's walk have met the node in the write-back buffer,
+    // though the ports cannot tell that from a bump of the node in its way just before
+    if (cue.first_fill < child_write && child_write < node_write) ++between;
   }
   tb.note("gap asked / fill gap seen / child write minus node write:%s", seen.c_str());
+  tb.note("%d of %d rounds wrote the child back between the node's eviction fill and the node's own write", between,
+          round);
   eb.finish_all();
 }
 
