@@ -21,7 +21,7 @@ run() {
   local name=$1 model=$2 expect=$3
   shift 3
   local spec="$out/$name.m" log="$out/$name.log"
-  local setting key value start rc took states verdict reason
+  local setting key value start rc took counts states fired verdict reason
 
   cp "$src/$model.m" "$spec"
   for setting in "$@"; do
@@ -46,7 +46,9 @@ run() {
   timeout "$limit" "$out/$name" > "$log" 2>&1
   rc=$?
   took=$(($(date +%s) - start))
-  states=$(grep -o '[0-9]* states, [0-9]* rules fired' "$log" | tail -n 1 | cut -d ' ' -f 1)
+  counts=$(grep -o '[0-9]* states, [0-9]* rules fired' "$log" | tail -n 1)
+  states=$(echo "$counts" | cut -d ' ' -f 1)
+  fired=$(echo "$counts" | cut -d ' ' -f 3)
 
   # A cover that is never hit counts as an error but leaves the exit code 0.
   verdict=FAIL
@@ -67,7 +69,8 @@ run() {
   fi
 
   [ "$verdict" = PASS ] || failures=$((failures + 1))
-  printf '%-4s %-26s %9s states %4d s  %s\n' "$verdict" "$name" "${states:-?}" "$took" "$reason"
+  printf '%-4s %-26s %9s states %10s rules %4d s  %s\n' "$verdict" "$name" "${states:-?}" \
+    "${fired:-?}" "$took" "$reason"
 }
 
 # Messages
@@ -89,6 +92,18 @@ run msg_build_keep_cache sme_meta_msg "trusted counter lines hold the committed 
   CFG=6 BUILDS=1 ATTACKS=0 BUILD_RULE=2
 run msg_evict_drop_dirty sme_meta_msg "trusted counter lines hold the committed value" \
   CFG=3 ATTACKS=2 NUM_TRACKERS=1 EVICT_FAIL_RULE=1
+
+# Eviction walks
+run evict sme_meta_evict pass
+run evict_one_level sme_meta_evict pass DEPTH=1 NUM_WAYS=2 NUM_EVICT=3 NUM_SLOTS=4
+
+# Rejected eviction rules
+run evict_join_after_hash sme_meta_evict "no version bump lost" DEPTH=1 NUM_WAYS=2 NUM_EVICT=3 \
+  NUM_SLOTS=4 JOIN_RULE=1
+run evict_bump_hashed_entry sme_meta_evict "no version bump lost" WB_BUMP_RULE=1
+run evict_second_copy sme_meta_evict "one on-chip copy" EVICT_COPY_RULE=1
+run evict_demand_fetch sme_meta_evict "one on-chip copy" DEMAND_RULE=1
+run evict_demand_all_slots sme_meta_evict "deadlock" SLOT_RULE=1
 
 # Pipeline
 run pipe sme_meta_pipe pass
