@@ -7,7 +7,7 @@ tree nodes above the counter line. These lines move between DRAM, the two banks
 of ``sme_mcache`` (bank C for counter lines and nodes, bank M for MAC lines),
 the MSHRs, the write-back buffer and the buffers of ``sme_walk``, while
 ``sme_rekey`` re-encrypts pages and ``sme_keys`` swaps keys under traffic. The
-rules below keep that traffic safe. We checked them with two Murphi models in
+rules below keep that traffic safe. We checked them with Murphi models in
 ``dv/murphi`` before writing the RTL, and each choice that the models settled is
 given with the case that decided it.
 
@@ -251,6 +251,31 @@ Decisions
      - Write stage plus two earlier writes, dirty at lookup.
      - Fewer sources lose updates (counterexample 7). A late dirty bit drops a
        dirty victim (counterexample 8).
+   * - Walk slots shared by demand and eviction walks
+     - Demand walks leave a slot for every eviction walk that can run (4 of
+       8, one per bank C write-back entry).
+     - One spare slot deadlocks (counterexample 10), and all slots to demand
+       walks deadlock too (counterexample 15). Keeping one spare slot and
+       making a waiting eviction walk give its slot back also passes the
+       model, and would leave 7 slots to demand walks.
+   * - Victim whose first off-chip ancestor is in another eviction walk's
+       buffer
+     - Join once that copy has passed its check and until its hash starts,
+       otherwise wait for its B.
+     - A join after the hash loses the bump (counterexample 11). The model
+       joins only after the check, because the rules do not say what becomes
+       of a joined victim when the shared line fails.
+   * - Bump into a node's write-back entry
+     - Only until the entry's own walk takes it for its tag, then wait for
+       the B.
+     - The old limit, until the write is sent, loses the bump
+       (counterexample 12).
+   * - Ancestor higher up in another eviction walk's buffer
+     - Join or wait, never a second fetch.
+     - A second fetch makes two copies (counterexample 13).
+   * - Demand walk meeting a line in an eviction buffer
+     - Wait for its B.
+     - Fetching it from DRAM makes a second, stale copy (counterexample 14).
 
 Models
 ------
@@ -262,7 +287,7 @@ error, misses a cover point, does not build or does not finish, and it also
 fails if a rejected rule is not caught. The whole run takes about 20 minutes
 on two cores and stays outside CI.
 
-Both models keep values relative to the committed ones rather than as numbers. A
+All three models keep values relative to the committed ones rather than as numbers. A
 counter line copy is either current or stale, a data image or MAC slot is
 current, stale, written for the next major by a running re-encryption, or junk,
 and a node version is equal to, behind or one ahead of its child's newest DRAM
@@ -342,6 +367,149 @@ value, that a line has one copy, that a line off chip or clean in a way is
 current in DRAM, that write-back entries are current, and that a drained bank
 holds current lines. The deadlock check is the same as in the message model.
 
+Eviction model
+~~~~~~~~~~~~~~
+
+The eviction model (``sme_meta_evict.m``) runs several eviction walks at once,
+side by side with demand walks that share their walk slots. It has no requests,
+MAC lines, re-encryption or keys. A write just makes a cached counter line
+dirty and its DRAM image stale, and DRAM always answers honestly. The model
+has these parts:
+
+* one of the three trees below, with N0's version in the on-chip top,
+* bank C with one set of one way, a 3-entry write-back buffer and 2 eviction
+  walks, each with a buffer for every node of its chain,
+* one MSHR per line for demand walks, which are granted all their missing
+  levels at once and wait on a line in the write-back buffer or in an eviction
+  buffer,
+* demand walks for lines of other subtrees, which hold a walk slot until they
+  install a clean line into the set and so push victims out,
+* 3 walk slots shared by demand and eviction walks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 50
+
+   * - Tree
+     - Lines
+     - What it shows
+   * - one level
+     - C0 and C1 under N0
+     - Victims that share an off-chip parent join one walk.
+   * - fork
+     - C0 under N1, C1 under N2, N1 and N2 under N0
+     - Victims with different parents meet at N0 in another walk's buffer. A
+       walk holds two fetched levels, and a child bumps a node's write-back
+       entry while that node's own walk climbs.
+   * - chain
+     - C0, C1 and C2 under N1, N1 under N0
+     - An eviction walk waits for a demand walk's check of N1 while that check
+       waits for N0's write-back.
+
+An eviction walk climbs one level per step. Its bump goes into the first
+ancestor it finds in a way, a verified MSHR, a write-back entry whose own walk
+has not yet taken it for its tag, or another walk's buffer that has passed its
+check and is not hashed yet (a join). Any other copy on chip makes it wait. An
+ancestor that is nowhere on chip is fetched into the walk's own buffer, and
+the walk looks one level higher. Once the bump has a place, the walk checks its
+fetched levels top down, bumps each one in the level above and sends the
+victim. Its buffered levels take joiners until it hashes them, one at a time in
+any order. A node victim's entry is taken for its tag in that step and sent in
+a later one, so the model has the window between hash and send that
+counterexample 12 needs.
+
+Demand walks leave a walk slot for every eviction walk that can run, so with
+3 slots and 2 eviction walks one demand walk runs at a time. Counterexample 10
+shows why a single spare slot is not enough. The ``SLOT_RULE`` setting 3 keeps
+the single spare slot and instead makes an eviction walk that has to wait give
+back its slot, its fetched levels and its walk, while its victim waits in the
+write-back buffer.
+
+Besides the checks of the message model that apply here (one on-chip copy,
+trusted counter lines, clean lines, versions never going back, a bumped
+version with its child write in flight, verified ancestor chains and no tag
+under a used version), the eviction model checks these:
+
+* one on-chip copy counts every eviction walk's buffer,
+* no version bump is lost: once a line's tag is taken, the copy of its parent
+  that will reach DRAM next carries the line's bump,
+* walk slots are never overbooked,
+* deadlock: rumur's check, and a proof that every state can drain to one with
+  no walk, MSHR or write-back entry,
+* a cover point for each case of the rules: a join, a wait for another walk's
+  fetch, a wait for a hashed buffer, a bump into a node's write-back entry
+  before its hash (also while its own walk climbs), a wait for a hashed entry,
+  a wait for a demand walk's check, a demand walk waiting for an eviction
+  buffer, an eviction walk running while demand walks hold every slot they may,
+  and a victim waiting for a slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 58
+
+   * - Run
+     - Tree
+     - Setting
+   * - evict
+     - fork
+     - Defaults
+   * - evict_chain
+     - chain
+     - Defaults
+   * - evict_chain_slot_back
+     - chain
+     - One spare slot, given back by a waiting eviction walk, so two demand
+       walks run
+   * - evict_one_level
+     - one level
+     - 2 ways, 3 eviction walks and 5 slots, so two demand walks run
+
+Each rejected rule below must stop the model on the named check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 34 24
+
+   * - Run
+     - Tree
+     - Rejected rule
+     - Caught by
+   * - evict_join_after_hash
+     - one level
+     - A victim joins a shared line after its hash.
+     - no version bump lost
+   * - evict_bump_hashed_entry
+     - fork
+     - A bump goes into a node's write-back entry until it is sent, even
+       after its own walk hashed it.
+     - no version bump lost
+   * - evict_second_copy
+     - fork
+     - An eviction walk does not look in the other walks' buffers.
+     - one on-chip copy
+   * - evict_demand_fetch
+     - fork
+     - A demand walk does not look in the eviction buffers.
+     - one on-chip copy
+   * - evict_demand_all_slots
+     - fork
+     - Demand walks may take every walk slot.
+     - deadlock
+   * - evict_one_spare_slot
+     - chain
+     - Demand walks leave one slot, as the draft rules had it.
+     - deadlock
+
+The eviction model was cut down to run in 5 minutes. A second way and a fourth
+walk slot in the two-level trees each ran past the limit, so those trees have
+one way, 2 eviction walks and 3 slots (the engine has 8 slots and 4 eviction
+walks). With one demand walk the chain cannot reach the case of
+counterexample 10 under the settled split, and only ``evict_chain_slot_back``
+reaches it with a rule that passes. A run of the chain with 4 slots and a
+2-entry write-back buffer under the settled split (two demand walks) passed
+with every cover point once by hand, but took 199 s under load and is not in
+``run.sh``.
+
 The models leave these out:
 
 * partial writes and their read-modify-write,
@@ -351,8 +519,16 @@ The models leave these out:
 * the hold from the clock a page is queued (the models hold from the clock
   ``sme_rekey`` takes it, which is later), and the overflowing write taking
   minor 0 after the release instead of inside the re-encryption,
-* deeper trees, more sets, several eviction walks, and more than one page
-  waiting for re-encryption,
+* deeper trees, more sets, and more than one page waiting for re-encryption,
+* in the message and pipeline models, several eviction walks,
+* in the eviction model, attacks and poison (so retry and lockdown with several
+  walks are not checked, and a victim joins only a line that has passed its
+  check), MSHR limits, requests, MAC lines, re-encryption and keys,
+* in the eviction model, the order of installs (any order, not top down) and
+  the release of a demand walk's slot, which comes when its counter line is
+  installed,
+* arbitration between waiting walks (the drain proof shows that each state can
+  drain, not that a given arbiter drains it),
 * reset in mid-operation,
 * MAC and counter evictions in one run,
 * traffic after the first key update or build, and a key update together with
@@ -497,3 +673,49 @@ page under the same node.
    it. The victim copy is read before the increment is written. Expected: the
    write-back carries the increment, as seen when the line is read back after
    it lands.
+
+Counterexamples 10 to 15 come from the eviction model. In them pages P0, P1
+and P2 have counter lines C0, C1 and C2, and N0 is the node whose version is
+kept in the on-chip top.
+
+10. **One spare walk slot.** Found in the draft rules for concurrent eviction
+    walks. P0, P1 and P2 share a level-1 node N1 under N0. C2 waits dirty in
+    the write-back buffer, N1 is off chip, and N0 is cached and dirty. A miss on P0 anchors its demand walk on N0 and fetches C0 and N1.
+    Before N1 is checked, an install from another subtree evicts N0 into the
+    write-back buffer. C2's eviction walk starts in the spare slot, finds N1
+    unchecked in P0's walk and waits for that check. A miss on P1 merges on N1
+    and takes the last slot that demand walks may use. The check of N1 waits
+    for N0's write-back, and N0's eviction walk finds no free slot, so nothing
+    moves. With 8 slots the same needs seven demand walks held up under N0.
+    Expected: N0's walk starts, N0 is written, N1 is checked against the
+    fetched N0, and all three pages finish.
+11. **Join after the hash.** C0 and C1 share N0, which is off chip, and both
+    are evicted dirty. C1's walk fetches N0, checks it, bumps C1 in it, sends
+    C1 and starts N0's tag. C0's walk then joins and bumps C0 in that copy, but
+    N0 lands with the content its tag was computed over, without C0's bump,
+    while C0 is written under the new version. Expected: C0's walk waits for
+    N0's B, fetches the new N0 and writes it again, and both pages read back.
+12. **Bump into a hashed write-back entry.** C0 sits under N1. N1 is dirty in
+    the write-back buffer, and its own walk has bumped N1 in N0 and taken the
+    entry for its tag, but the write is held (for example by AW
+    backpressure). C0 is evicted dirty, and its walk finds N1's entry unsent
+    and bumps C0 there. N1 lands without the bump. Expected: C0's walk waits
+    for N1's B, then fetches N1 and bumps it in its own buffer.
+13. **Second copy of an ancestor.** C0 under N1 and C1 under N2 are evicted
+    dirty while N1, N2 and N0 are off chip. C0's walk fetches N1 and then N0.
+    C1's walk fetches N2 and, not seeing C0's buffer, fetches N0 as well. Two
+    copies of N0 are then bumped and written under the same parent version.
+    Expected: C1's walk joins C0's copy of N0 before its hash, or waits for its
+    B.
+14. **Demand fetch of a line in an eviction buffer.** C0 is evicted dirty,
+    and its walk fetches N1 and bumps C0 in it, so C0 is written under the new
+    version. A read of P0 then misses and its demand walk fetches N1 from
+    DRAM, which still has C0's old version. C0's check then fails without an
+    attack, or an old C0 replayed with its old tag passes. Expected: the demand
+    walk waits for N1's B and fetches N1 afterwards.
+15. **Demand walks in every walk slot.** Three walks of other subtrees hold
+    all the slots and wait for the one way of the set, whose dirty N2 needs a
+    write-back entry. The write-back buffer is full of N1, C1 and C0, whose
+    eviction walks cannot start without a slot. Expected: demand walks are
+    refused the slots kept for eviction walks, the victims are written and the
+    installs go on.

@@ -95,15 +95,18 @@ run msg_evict_drop_dirty sme_meta_msg "trusted counter lines hold the committed 
 
 # Eviction walks
 run evict sme_meta_evict pass
-run evict_one_level sme_meta_evict pass DEPTH=1 NUM_WAYS=2 NUM_EVICT=3 NUM_SLOTS=4
+run evict_chain sme_meta_evict pass TREE=3
+run evict_chain_slot_back sme_meta_evict pass TREE=3 SLOT_RULE=3
+run evict_one_level sme_meta_evict pass TREE=1 NUM_WAYS=2 NUM_EVICT=3 NUM_SLOTS=5
 
 # Rejected eviction rules
-run evict_join_after_hash sme_meta_evict "no version bump lost" DEPTH=1 NUM_WAYS=2 NUM_EVICT=3 \
-  NUM_SLOTS=4 JOIN_RULE=1
+run evict_join_after_hash sme_meta_evict "no version bump lost" TREE=1 NUM_WAYS=2 NUM_EVICT=3 \
+  NUM_SLOTS=5 JOIN_RULE=1
 run evict_bump_hashed_entry sme_meta_evict "no version bump lost" WB_BUMP_RULE=1
 run evict_second_copy sme_meta_evict "one on-chip copy" EVICT_COPY_RULE=1
 run evict_demand_fetch sme_meta_evict "one on-chip copy" DEMAND_RULE=1
 run evict_demand_all_slots sme_meta_evict "deadlock" SLOT_RULE=1
+run evict_one_spare_slot sme_meta_evict "deadlock" TREE=3 SLOT_RULE=2
 
 # Pipeline
 run pipe sme_meta_pipe pass

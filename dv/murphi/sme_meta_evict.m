@@ -1,9 +1,9 @@
 -- Sangamon-MEE concurrent eviction walks: joins, write-back bumps and shared walk slots
 
 const
-  -- Defaults are the two-level tree. run.sh overrides them for the other
-  -- configuration and for the rejected rules.
-  DEPTH : 2;              -- 1: C0 and C1 under N0, 2: C0 under N1, C1 under N2, both under N0
+  -- Defaults are the fork. run.sh overrides them for the other trees and
+  -- for the rejected rules.
+  TREE : 2;               -- 1: C0, C1 under N0. 2: C0 under N1, C1 under N2. 3: C0 to C2 under N1
   NUM_WAYS : 1;
   NUM_WB : 3;
   NUM_EVICT : 2;
@@ -14,16 +14,18 @@ const
   WB_BUMP_RULE : 0;     -- 1: bump into a write-back entry until it is sent
   EVICT_COPY_RULE : 0;  -- 1: eviction walk does not look in the other eviction buffers
   DEMAND_RULE : 0;      -- 1: demand walk does not look in the eviction buffers
-  SLOT_RULE : 0;        -- 1: demand walks may take every walk slot
+  SLOT_RULE : 0;        -- 1: demand walks may take every walk slot, 2: they leave one,
+                        -- 3: they leave one and a waiting eviction walk gives its slot back
 
   -- metadata lines
   C0 : 0;
   C1 : 1;
-  N1 : 2;
-  N2 : 3;
-  N0 : 4;
-  FOREIGN : 5;
-  TOP : 6;
+  C2 : 2;
+  N1 : 3;
+  N2 : 4;
+  N0 : 5;
+  FOREIGN : 6;
+  TOP : 7;
 
 type
   way_t : scalarset(NUM_WAYS);
@@ -33,7 +35,7 @@ type
   node_t : N1..N0;
   line_t : C0..FOREIGN;
   above_t : N1..TOP;
-  child_t : 0..1;
+  child_t : 0..2;
   slot_count_t : 0..NUM_SLOTS;
 
   -- Counter lines are current or stale against the committed counters. A
@@ -102,30 +104,39 @@ var
 
 function is_ctr(x : line_t) : boolean;
 begin
-  return x = C0 | x = C1;
+  return x <= C2;
 end;
 
 function in_tree(x : line_t) : boolean;
 begin
-  return x != FOREIGN & (DEPTH = 2 | (x != N1 & x != N2));
+  if x = FOREIGN then
+    return false;
+  elsif TREE = 1 then
+    return x = C0 | x = C1 | x = N0;
+  elsif TREE = 2 then
+    return x != C2;
+  endif;
+  return x != N2;
 end;
 
 function parent_of(x : tline_t) : above_t;
 begin
   if x = N0 then
     return TOP;
-  elsif DEPTH = 1 | x = N1 | x = N2 then
+  elsif TREE = 1 | x = N1 | x = N2 then
     return N0;
-  elsif x = C0 then
-    return N1;
+  elsif TREE = 2 & x = C1 then
+    return N2;
   endif;
-  return N2;
+  return N1;
 end;
 
 function slot_of(x : tline_t) : child_t;
 begin
-  if DEPTH = 2 & is_ctr(x) then
+  if TREE = 2 & is_ctr(x) then
     return 0;
+  elsif x = C2 then
+    return 2;
   endif;
   return ((x = C1 | x = N2) ? 1 : 0);
 end;
@@ -317,8 +328,8 @@ end;
 ------------------------------------------------------------------------
 -- Walk slots
 
-function demand_walks() : 0..2 + NUM_SLOTS;
-var n : 0..2 + NUM_SLOTS;
+function demand_walks() : 0..3 + NUM_SLOTS;
+var n : 0..3 + NUM_SLOTS;
 begin
   n := foreign_walks;
   for x : tline_t do
@@ -346,11 +357,23 @@ begin
   return demand_walks() + evict_walks() < NUM_SLOTS;
 end;
 
--- One slot stays out of reach of demand walks, so a dirty victim can
--- always start its walk.
+-- Demand walks leave a slot for every eviction walk that can run. One
+-- spare slot is not enough, because an eviction walk can hold it while it
+-- waits for a demand walk's check, and that check can wait for a node whose
+-- own eviction walk then finds no slot.
+function demand_limit() : 0..NUM_SLOTS;
+begin
+  if SLOT_RULE = 1 then
+    return NUM_SLOTS;
+  elsif SLOT_RULE = 2 | SLOT_RULE = 3 then
+    return NUM_SLOTS - 1;
+  endif;
+  return NUM_SLOTS - NUM_EVICT;
+end;
+
 function demand_slot_free() : boolean;
 begin
-  return slot_free() & (SLOT_RULE = 1 | demand_walks() < NUM_SLOTS - 1);
+  return slot_free() & demand_walks() < demand_limit();
 end;
 
 ------------------------------------------------------------------------
@@ -406,7 +429,7 @@ end;
 
 ruleset c : tline_t do
   rule "demand walk starts"
-    is_ctr(c) & !on_chip(c) & demand_slot_free()
+    in_tree(c) & is_ctr(c) & !on_chip(c) & demand_slot_free()
   ==>
   begin
     mshr[c].st := MS_WAIT;
@@ -637,6 +660,19 @@ begin
     ev[e].buf[p].st := BUF_WAIT;
   elsif a != ANC_WAIT then
     climb_done(e, a);
+  elsif SLOT_RULE = 3 then
+    for n : node_t do
+      if ev[e].buf[n].st = BUF_ARRIVED then
+        undefine ev[e].buf[n].val;
+        ev[e].buf[n].st := BUF_FREE;
+      endif;
+    endfor;
+    wb[ev[e].victim].st := WB_WAIT;
+    undefine ev[e];
+    ev[e].st := EV_IDLE;
+    for n : node_t do
+      ev[e].buf[n].st := BUF_FREE;
+    endfor;
   endif;
 end;
 
@@ -769,8 +805,8 @@ invariant "clean cached lines match DRAM"
   forall w : way_t do
     (way[w].valid & !way[w].dirty & way[w].line != FOREIGN) ->
       ((is_ctr(way[w].line) -> dram[way[w].line].cur)
-       & (!is_ctr(way[w].line) -> (way[w].val.ver[0] = dram[way[w].line].ver[0]
-                                   & way[w].val.ver[1] = dram[way[w].line].ver[1])))
+       & (!is_ctr(way[w].line) -> forall c : child_t do
+                                     way[w].val.ver[c] = dram[way[w].line].ver[c] endforall))
   endforall;
 
 invariant "versions never go back"
@@ -797,55 +833,56 @@ cover "two eviction walks at once"
 
 cover "two victims bumped in one eviction buffer"
   exists e : ev_t do exists n : node_t do
-    ev[e].buf[n].st = BUF_OPEN & ev[e].buf[n].val.ver[0] = GT & ev[e].buf[n].val.ver[1] = GT
+    ev[e].buf[n].st = BUF_OPEN & exists c : child_t do exists d : child_t do
+      c != d & ev[e].buf[n].val.ver[c] = GT & ev[e].buf[n].val.ver[d] = GT endexists endexists
   endexists endexists;
 
 cover "walk joins another walk at a shared grandparent"
-  DEPTH != 2 | exists e : ev_t do exists f : ev_t do
+  TREE != 2 | exists e : ev_t do exists f : ev_t do
     e != f & ev[e].buf[N1].st = BUF_OPEN & ev[f].buf[N2].st = BUF_OPEN
   endexists endexists;
 
 cover "walk holds two levels in its buffer"
-  DEPTH != 2 | exists e : ev_t do
+  TREE = 1 | exists e : ev_t do
     ev[e].buf[N0].st != BUF_FREE & (ev[e].buf[N1].st != BUF_FREE | ev[e].buf[N2].st != BUF_FREE)
   endexists;
 
 cover "walk waits for another walk's fetch"
-  exists e : ev_t do exists f : ev_t do
+  SLOT_RULE = 3 | exists e : ev_t do exists f : ev_t do
     ev[e].st = EV_CLIMB & !own_fetch_out(e) & parent_of(frontier(e)) != TOP
     & (ev[f].buf[parent_of(frontier(e))].st = BUF_WAIT
        | ev[f].buf[parent_of(frontier(e))].st = BUF_ARRIVED) endexists endexists;
 
 cover "walk waits for a hashed eviction buffer"
-  exists e : ev_t do exists f : ev_t do
+  SLOT_RULE = 3 | exists e : ev_t do exists f : ev_t do
     ev[e].st = EV_CLIMB & !own_fetch_out(e) & parent_of(frontier(e)) != TOP
     & ev[f].buf[parent_of(frontier(e))].st = BUF_WRITE endexists endexists;
 
 cover "victim bumps a node in the write-back buffer"
   exists b : wb_t do
     (wb[b].st = WB_WAIT | wb[b].st = WB_WALK) & !is_ctr(wb[b].line)
-    & (wb[b].val.ver[0] = GT | wb[b].val.ver[1] = GT)
+    & exists c : child_t do wb[b].val.ver[c] = GT endexists
   endexists;
 
 cover "victim bumps a node whose own walk is climbing"
-  DEPTH != 2 | exists b : wb_t do
-    wb[b].st = WB_WALK & !is_ctr(wb[b].line) & (wb[b].val.ver[0] = GT | wb[b].val.ver[1] = GT)
+  TREE = 1 | exists b : wb_t do
+    wb[b].st = WB_WALK & !is_ctr(wb[b].line) & exists c : child_t do wb[b].val.ver[c] = GT endexists
   endexists;
 
 cover "walk waits for a hashed write-back entry"
-  exists e : ev_t do exists b : wb_t do
+  SLOT_RULE = 3 | exists e : ev_t do exists b : wb_t do
     ev[e].st = EV_CLIMB & !own_fetch_out(e) & wb[b].st = WB_HASH
     & wb[b].line = parent_of(frontier(e)) endexists endexists;
 
 cover "walk waits for a demand walk's check"
-  exists e : ev_t do
+  SLOT_RULE = 3 | exists e : ev_t do
     ev[e].st = EV_CLIMB & !own_fetch_out(e) & parent_of(frontier(e)) != TOP
     & (mshr[parent_of(frontier(e))].st = MS_WAIT | mshr[parent_of(frontier(e))].st = MS_ARRIVED)
   endexists;
 
 cover "victim bumps a verified MSHR copy"
   exists x : tline_t do
-    !is_ctr(x) & mshr[x].st = MS_VERIFIED & (mshr[x].val.ver[0] = GT | mshr[x].val.ver[1] = GT)
+    !is_ctr(x) & mshr[x].st = MS_VERIFIED & exists c : child_t do mshr[x].val.ver[c] = GT endexists
   endexists;
 
 cover "demand walk waits for an eviction buffer"
@@ -853,8 +890,14 @@ cover "demand walk waits for an eviction buffer"
     in_tree(x) & (mshr[x].st = MS_WAIT | mshr[x].st = MS_ARRIVED) & chain_missing(x)
     & in_ebuf(parent_of(x)) endexists;
 
-cover "eviction walk runs in the slot that demand walks leave"
-  demand_walks() = NUM_SLOTS - 1 & evict_walks() = 1;
+cover "eviction walk runs while demand walks hold all they may"
+  demand_walks() = demand_limit() & evict_walks() > 0;
+
+cover "victim's parent waits in a demand walk for a node in the write-back buffer"
+  TREE != 3 | demand_limit() < 2 | exists b : wb_t do
+    (wb[b].st = WB_WAIT | wb[b].st = WB_WALK) & is_ctr(wb[b].line)
+    & mshr[parent_of(wb[b].line)].st = MS_ARRIVED & in_wb(N0)
+  endexists;
 
 cover "dirty victim waits for a walk slot"
   !slot_free() & exists b : wb_t do wb[b].st = WB_WAIT endexists;
