@@ -284,7 +284,7 @@ Models
 with ``cc -O2 -mcx16`` and runs it on two threads with a 5-minute limit. ``make
 model`` calls it with ``build/model``. The script fails if a model reports an
 error, misses a cover point, does not build or does not finish, and it also
-fails if a rejected rule is not caught. The whole run takes about 20 minutes
+fails if a rejected rule is not caught. The whole run takes about 35 minutes
 on two cores and stays outside CI.
 
 All three models keep values relative to the committed ones rather than as numbers. A
@@ -384,7 +384,8 @@ has these parts:
   buffer,
 * demand walks for lines of other subtrees, which hold a walk slot until they
   install a clean line into the set and so push victims out,
-* 3 walk slots shared by demand and eviction walks.
+* 3 walk slots shared by demand and eviction walks (the one-level tree has
+  2 ways, 3 eviction walks and 5 slots).
 
 .. list-table::
    :header-rows: 1
@@ -441,7 +442,8 @@ under a used version), the eviction model checks these:
   before its hash (also while its own walk climbs), a wait for a hashed entry,
   a wait for a demand walk's check, a demand walk waiting for an eviction
   buffer, an eviction walk running while demand walks hold every slot they may,
-  and a victim waiting for a slot.
+  and a victim waiting for a slot. Where two demand walks run in the chain,
+  the case of counterexample 10 has a cover point too.
 
 .. list-table::
    :header-rows: 1
@@ -505,10 +507,11 @@ walk slot in the two-level trees each ran past the limit, so those trees have
 one way, 2 eviction walks and 3 slots (the engine has 8 slots and 4 eviction
 walks). With one demand walk the chain cannot reach the case of
 counterexample 10 under the settled split, and only ``evict_chain_slot_back``
-reaches it with a rule that passes. A run of the chain with 4 slots and a
-2-entry write-back buffer under the settled split (two demand walks) passed
-with every cover point once by hand, but took 199 s under load and is not in
-``run.sh``.
+reaches it with a rule that passes. The chain with 4 slots and a 2-entry
+write-back buffer under the settled split (two demand walks, so the case of
+counterexample 10 is reached) was run once by hand on the same model and
+passed with every cover point hit (1,327,557 states, 179 s). It is not in
+``run.sh`` because it comes too close to the limit on a loaded machine.
 
 The models leave these out:
 
@@ -541,81 +544,150 @@ The models leave these out:
 Results
 -------
 
-All runs were made with rumur 2025.02.02 on two threads, and the whole script
-took 21 minutes. A rejected rule passes when the model stops on the expected
-error. Its state count is where the first thread stopped, so it changes from
-run to run.
+These figures come from one ``make model`` run with rumur 2025.02.02 on two
+threads. The whole script took 34 minutes on a machine shared with other
+jobs (load average 15 to 29 on 8 cores), and ``msg_tree`` came within 15 s of
+the limit. A rejected rule
+passes when the model stops on the expected error. Its state count is where
+the first thread stopped, so it changes from run to run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 16 12 42
+   :widths: 28 14 16 10 32
 
    * - Run
      - States
+     - Rules fired
      - Time (s)
      - Result
    * - msg_tree
      - 3,244,250
-     - 201
+     - 11,289,649
+     - 285
      - pass
    * - msg_evict
      - 1,090,396
-     - 67
+     - 4,134,763
+     - 123
      - pass
    * - msg_evict_takeover
      - 1,304,512
-     - 77
+     - 5,065,029
+     - 136
      - pass (the alternative to rule 12)
    * - msg_lockdown
      - 313,694
-     - 23
+     - 830,637
+     - 32
      - pass, drain proved
    * - msg_mac
      - 1,964,990
-     - 135
+     - 6,483,767
+     - 164
      - pass
    * - msg_update
      - 2,832,103
-     - 168
+     - 10,419,831
+     - 178
      - pass
    * - msg_build
      - 2,832,111
-     - 158
+     - 10,420,076
+     - 264
      - pass
    * - msg_hold_until_sent
-     - 157,347
-     - 6
+     - 180,115
+     - 494,949
+     - 11
      - caught, counterexample 1
    * - msg_hold_until_counter
-     - 623,133
-     - 29
+     - 592,802
+     - 1,779,800
+     - 41
      - caught, counterexample 2
    * - msg_build_no_drain
-     - 17,250
-     - 0
+     - 21,206
+     - 56,303
+     - 1
      - caught, counterexample 3
    * - msg_build_keep_cache
-     - 7,564
+     - 9,509
+     - 24,184
      - 1
      - caught, counterexample 4
    * - msg_evict_drop_dirty
-     - 2,846
-     - 0
+     - 3,294
+     - 6,062
+     - 1
      - caught, counterexample 5
+   * - evict
+     - 486,620
+     - 2,100,520
+     - 85
+     - pass, drain proved
+   * - evict_chain
+     - 587,639
+     - 2,400,338
+     - 93
+     - pass, drain proved
+   * - evict_chain_slot_back
+     - 815,689
+     - 3,448,054
+     - 114
+     - pass, drain proved (the alternative to the slot split)
+   * - evict_one_level
+     - 82,780
+     - 483,528
+     - 18
+     - pass, drain proved
+   * - evict_join_after_hash
+     - 4,089
+     - 14,063
+     - 0
+     - caught, counterexample 11
+   * - evict_bump_hashed_entry
+     - 6,059
+     - 16,547
+     - 1
+     - caught, counterexample 12
+   * - evict_second_copy
+     - 16,753
+     - 51,408
+     - 2
+     - caught, counterexample 13
+   * - evict_demand_fetch
+     - 1,394
+     - 3,199
+     - 0
+     - caught, counterexample 14
+   * - evict_demand_all_slots
+     - 186,976
+     - 742,800
+     - 23
+     - caught, counterexample 15
+   * - evict_one_spare_slot
+     - 183,318
+     - 670,049
+     - 20
+     - caught, counterexample 10
    * - pipe
      - 4,326,041
-     - 192
+     - 40,036,170
+     - 238
      - pass
    * - pipe_forward_write_only
-     - 348
+     - 87
+     - 126
      - 0
      - caught, counterexample 7
    * - pipe_dirty_at_write
      - 63
+     - 99
      - 0
      - caught, counterexample 8
    * - pipe_fill_no_forward
-     - 3,775
+     - 2,867
+     - 4,545
      - 0
      - caught, counterexample 9
 

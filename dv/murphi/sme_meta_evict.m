@@ -548,8 +548,8 @@ begin
 end;
 
 -- A bump may go into a way, a verified MSHR, a write-back entry whose own
--- walk has not taken it for its tag, or another walk's buffer that is not
--- hashed yet. Any other copy on chip is waited for.
+-- walk has not taken it for its tag, or another walk's buffer that has been
+-- checked and is not hashed yet. Any other copy on chip is waited for.
 function anchor(e : ev_t; p : above_t) : anchor_t;
 begin
   if p = TOP then
