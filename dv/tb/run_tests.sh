@@ -2,12 +2,13 @@
 # Builds the top-level testbench and runs its tests
 #
 #   dv/tb/run_tests.sh [--config default|min] [--build DIR] [--jobs N]
-#                      [--timeout SECONDS] [--rtl FILELIST] [--no-build] [--plusarg +NAME=VALUE]
-#                      [TEST[:SEED] ...]
+#                      [--timeout SECONDS] [--rtl FILELIST] [--no-build] [--no-share]
+#                      [--plusarg +NAME=VALUE] [TEST[:SEED] ...]
 #
 # Without TEST arguments every registered test runs on each of its seeds. BUILD_JOBS and
 # RUN_JOBS, when set, give the build threads and the default for --jobs. COVERAGE=1 builds
-# with coverage and writes each run's data to DIR/cov.
+# with coverage and writes each run's data to DIR/cov. Tests of one fixture and seed share
+# one region build unless --no-share is given.
 
 set -u
 
@@ -18,6 +19,7 @@ jobs=${RUN_JOBS:-2}
 timeout=900
 rtl_list=""
 rebuild=1
+share=1
 selected=()
 plusargs=()
 
@@ -29,8 +31,9 @@ while [ $# -gt 0 ]; do
     --timeout) timeout=$2; shift 2 ;;
     --rtl) rtl_list=$2; shift 2 ;;
     --no-build) rebuild=0; shift ;;
+    --no-share) share=0; shift ;;
     --plusarg) plusargs+=("$2"); shift 2 ;;
-    -h|--help) sed -n '2,10p' "$0"; exit 0 ;;
+    -h|--help) sed -n '2,11p' "$0"; exit 0 ;;
     *) selected+=("$1"); shift ;;
   esac
 done
@@ -128,6 +131,23 @@ fi
 
 export SME_REGS_HEADER=$root/include/sme_regs.h
 
+# Verdict of one run from its exit code and log
+verdict() {
+  local name=$1 seed=$2 rc=$3 log=$4
+  local result
+  result=$(grep -E '^(PASS|FAIL) ' "$log" 2>/dev/null | tail -1)
+  if [ "$rc" -eq 0 ] && [[ "$result" == PASS* ]]; then
+    echo "$result"
+  elif [ "$rc" -eq 124 ]; then
+    echo "FAIL $name seed=$seed: killed after ${timeout} s"
+  elif [[ "$result" == FAIL* ]]; then
+    echo "$result"
+  else
+    echo "FAIL $name seed=$seed: exit code $rc without a result ($(tail -1 "$log" 2>/dev/null))"
+  fi
+  grep '^MEASURE ' "$log" 2>/dev/null
+}
+
 run_one() {
   local name=$1 seed=$2
   local log=$build/logs/${name}_${seed}.log
@@ -139,37 +159,153 @@ run_one() {
   local TIMEFORMAT='%R %U %S'
   { time timeout "$timeout" "$build/sme_tb" +test="$name" +seed="$seed" +verilator+rand+reset+2 \
     "${plusargs[@]}" "${cov_args[@]}" >"$log" 2>&1; } 2>"$build/logs/${name}_${seed}.time"
-  local rc=$?
-  local result
-  result=$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)
-  if [ $rc -eq 0 ] && [[ "$result" == PASS* ]]; then
-    echo "$result"
-  elif [ $rc -eq 124 ]; then
-    echo "FAIL $name seed=$seed: killed after ${timeout} s"
-  elif [[ "$result" == FAIL* ]]; then
-    echo "$result"
-  else
-    echo "FAIL $name seed=$seed: exit code $rc without a result ($(tail -1 "$log"))"
-  fi
-  grep '^MEASURE ' "$log"
+  verdict "$name" "$seed" $? "$log"
 }
+
+# Shared region builds. A fixture server (sme_tb +serve) runs the fixture's constructor once,
+# region build included, and then forks the whole simulation for each test that the FIFO names,
+# so each test goes on from exactly the state it would have built for itself. The server writes
+# each test's time and exit code beside its log, and the build's own time to shared/GROUP.time.
+shared=$build/shared
+declare -A group_of=()
+declare -A fixture_of=()
+declare -A members=()
+declare -A started=()
+if [ $share -eq 1 ]; then
+  while read -r name seed fixture; do
+    fixture_of["$name $seed"]=$fixture
+  done < <("$build/sme_tb" +list_shared)
+  # a fixture with one test in this run builds inside that test, as before
+  for entry in "${list[@]}"; do
+    [ -n "${fixture_of[$entry]:-}" ] || continue
+    group="${fixture_of[$entry]}_${entry#* }"
+    members[$group]=$((${members[$group]:-0} + 1))
+  done
+  for entry in "${list[@]}"; do
+    [ -n "${fixture_of[$entry]:-}" ] || continue
+    group="${fixture_of[$entry]}_${entry#* }"
+    [ "${members[$group]}" -gt 1 ] && group_of[$entry]=$group
+  done
+  if [ ${#group_of[@]} -gt 0 ]; then
+    mkdir -p "$shared"
+    rm -f "$shared"/*
+  fi
+fi
+
+# Starts a group's server and returns once its build has ended, so that it holds a job slot
+# while it builds. The group's tests start after that, and fail if the server has died.
+start_group() {
+  local group=$1 fixture=$2 seed=$3
+  local fifo=$shared/$group.fifo
+  local bins=()
+  [ "${COVERAGE:-0}" = 1 ] && bins=(+bins="$cov_dir/$group.bins")
+  mkfifo "$fifo"
+  "$build/sme_tb" +serve="$fifo" +fixture="$fixture" +seed="$seed" +group_log="$shared/$group.log" \
+    +verilator+rand+reset+2 "${plusargs[@]}" "${bins[@]}" >"$shared/$group.log" 2>&1 &
+  local pid=$!
+  echo "$pid" >"$shared/$group.pid"
+  local waited=0
+  while [ ! -e "$fifo.ready" ] && kill -0 "$pid" 2>/dev/null; do
+    sleep 1
+    waited=$((waited + 1))
+    if [ "$waited" -ge "$timeout" ]; then
+      kill "$pid"
+      break
+    fi
+  done
+  touch "$shared/$group.started"
+}
+
+server_alive() {
+  local pid
+  pid=$(cat "$shared/$1.pid" 2>/dev/null) && kill -0 "$pid" 2>/dev/null
+}
+
+run_shared() {
+  local name=$1 seed=$2 group=$3
+  local log=$build/logs/${name}_${seed}.log
+  local rc_file=$build/logs/${name}_${seed}.rc
+  local cov=- bins=-
+  if [ "${COVERAGE:-0}" = 1 ]; then
+    cov=$cov_dir/${name}_${seed}.dat
+    bins=$cov_dir/${name}_${seed}.bins
+  fi
+  rm -f "$rc_file" "$log"
+  local request="run $name $log $build/logs/${name}_${seed}.time $rc_file $timeout $cov $bins"
+  if ! server_alive "$group" ||
+    ! timeout 10 bash -c 'echo "$1" >"$2"' _ "$request" "$shared/$group.fifo"; then
+    echo "FAIL $name seed=$seed: the server of the shared build $group is not running (log $shared/$group.log)"
+    return
+  fi
+  while [ ! -e "$rc_file" ] && server_alive "$group"; do
+    sleep 0.5
+  done
+  if [ ! -e "$rc_file" ]; then
+    echo "FAIL $name seed=$seed: the server of the shared build $group ended during the test (log $shared/$group.log)"
+    return
+  fi
+  verdict "$name" "$seed" "$(cat "$rc_file")" "$log"
+}
+
+# A test of a group runs once its server has built, and a group's server starts the first time
+# one of its tests could take a job slot
+pending=("${list[@]}")
+running=0
+while [ ${#pending[@]} -gt 0 ]; do
+  rest=()
+  for entry in "${pending[@]}"; do
+    [ -n "$entry" ] || continue
+    if [ $running -ge "$jobs" ]; then
+      rest+=("$entry")
+      continue
+    fi
+    set -- $entry
+    group=${group_of[$entry]:-}
+    if [ -z "$group" ]; then
+      run_one "$1" "$2" >"$build/logs/.result_${1}_${2}" &
+      running=$((running + 1))
+    elif [ -e "$shared/$group.started" ]; then
+      run_shared "$1" "$2" "$group" >"$build/logs/.result_${1}_${2}" &
+      running=$((running + 1))
+    else
+      if [ -z "${started[$group]:-}" ]; then
+        start_group "$group" "${fixture_of[$entry]}" "$2" &
+        started[$group]=1
+        running=$((running + 1))
+      fi
+      rest+=("$entry")
+    fi
+  done
+  pending=("${rest[@]}")
+  if [ ${#pending[@]} -gt 0 ]; then
+    if [ $running -gt 0 ]; then
+      wait -n
+      running=$((running - 1))
+    else
+      sleep 1
+    fi
+  fi
+done
+wait
+
+# Servers end once their last test has ended
+for group in "${!started[@]}"; do
+  if server_alive "$group"; then
+    timeout 10 bash -c 'echo quit >"$1"' _ "$shared/$group.fifo" || true
+    for _ in $(seq 1 50); do
+      server_alive "$group" || break
+      sleep 0.2
+    done
+    server_alive "$group" && kill "$(cat "$shared/$group.pid")"
+  fi
+  rm -f "$shared/$group.fifo"
+  echo "SHARED $group: build $(cut -d' ' -f1-2 "$shared/$group.fifo.time" 2>/dev/null || echo none) s (wall, user), log $shared/$group.log"
+done
 
 passed=0
 failed=0
 results=$build/results.txt
 : >"$results"
-running=0
-for entry in "${list[@]}"; do
-  [ -n "$entry" ] || continue
-  set -- $entry
-  run_one "$1" "$2" >"$build/logs/.result_${1}_${2}" &
-  running=$((running + 1))
-  if [ $running -ge "$jobs" ]; then
-    wait -n
-    running=$((running - 1))
-  fi
-done
-wait
 
 for entry in "${list[@]}"; do
   [ -n "$entry" ] || continue

@@ -2,6 +2,7 @@
 #include "sme_tb.h"
 
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 
 #include "Vsme_top.h"
@@ -426,7 +427,16 @@ std::vector<TestInfo>& test_registry() {
 
 TestRegistrar::TestRegistrar(const char* name, TestFn fn, std::vector<uint64_t> seeds) {
   if (seeds.empty()) seeds.push_back(1);
-  test_registry().push_back({name, fn, seeds});
+  test_registry().push_back({name, fn, seeds, "", nullptr, nullptr});
+}
+
+void register_fixture(const std::string& fixture, const std::type_info& type) {
+  static std::map<std::string, const std::type_info*> types;
+  auto [it, fresh] = types.emplace(fixture, &type);
+  if (!fresh && *it->second != type) {
+    fprintf(stderr, "fixture name %s is used by two types\n", fixture.c_str());
+    abort();
+  }
 }
 
 }  // namespace sme_tb

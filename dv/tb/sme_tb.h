@@ -12,6 +12,7 @@
 #include <set>
 #include <stdexcept>
 #include <string>
+#include <typeinfo>
 #include <vector>
 
 class Vsme_top;
@@ -503,6 +504,7 @@ class Tb {
   uint64_t cycle() const { return cycle_; }
   uint64_t seed() const { return seed_; }
   const std::string& test_name() const { return test_name_; }
+  void set_test_name(const std::string& name) { test_name_ = name; }
   std::mt19937_64& rng() { return rng_; }
   uint64_t rand(uint64_t lo, uint64_t hi);  // inclusive
   bool chance(double p);
@@ -564,8 +566,9 @@ class Tb {
   uint64_t protocol_errors() const { return protocol_errors_; }
   [[noreturn]] void protocol_error(const std::string& msg);
 
-  // Coverage data of the run, when it was asked for
+  // Coverage data of the run, when it was asked for. A forked run names its own file.
   void write_coverage();
+  void set_coverage_file(const std::string& path) { coverage_file_ = path; }
 
  private:
   friend class CacheDriver;
@@ -596,21 +599,49 @@ class Tb {
   bool in_reset_ = true;
   int reset_edges_ = 0;
   bool running_ = false;
+  std::string coverage_file_;
 };
 
 // Test registry, selected by +test=NAME +seed=N
-using TestFn = void (*)(Tb&);
+using TestFn = std::function<void(Tb&)>;
+
+// A shared test starts from a fixture, an object whose constructor programs the engine and
+// builds the region. A run of several such tests builds the fixture once and forks a copy of
+// the whole simulation for each of them (dv/tb/sme_tb_shared.cpp).
+using FixtureMake = std::function<std::shared_ptr<void>(Tb&)>;
+using FixtureBody = std::function<void(Tb&, void*)>;
 
 struct TestInfo {
   std::string name;
   TestFn fn;
   std::vector<uint64_t> seeds;
+  std::string fixture;  // empty for a test that does not share its start
+  FixtureMake make;
+  FixtureBody body;
 };
 
 std::vector<TestInfo>& test_registry();
 
 struct TestRegistrar {
   TestRegistrar(const char* name, TestFn fn, std::vector<uint64_t> seeds);
+};
+
+// Fails at start-up when two fixture types carry one name
+void register_fixture(const std::string& fixture, const std::type_info& type);
+
+template <class Fixture>
+struct SharedRegistrar {
+  SharedRegistrar(const char* name, const char* fixture, void (*body)(Tb&, Fixture&), std::vector<uint64_t> seeds) {
+    if (seeds.empty()) seeds.push_back(1);
+    register_fixture(fixture, typeid(Fixture));
+    FixtureMake make = [](Tb& tb) { return std::shared_ptr<void>(std::make_shared<Fixture>(tb)); };
+    FixtureBody run = [body](Tb& tb, void* fixture_object) { body(tb, *static_cast<Fixture*>(fixture_object)); };
+    TestFn fn = [make, run](Tb& tb) {
+      std::shared_ptr<void> fixture_object = make(tb);
+      run(tb, fixture_object.get());
+    };
+    test_registry().push_back({name, fn, seeds, fixture, make, run});
+  }
 };
 
 }  // namespace sme_tb
@@ -620,3 +651,10 @@ struct TestRegistrar {
   static void name(::sme_tb::Tb& tb);                                                    \
   static ::sme_tb::TestRegistrar registrar_##name(#name, name, {__VA_ARGS__});           \
   static void name(::sme_tb::Tb& tb)
+
+// SME_SHARED_TEST(name, Fixture, var, seed, ...) defines a test that starts from a built
+// Fixture, named var in its body
+#define SME_SHARED_TEST(name, Fixture, var, ...)                                          \
+  static void name(::sme_tb::Tb& tb, Fixture& var);                                      \
+  static ::sme_tb::SharedRegistrar<Fixture> registrar_##name(#name, #Fixture, name, {__VA_ARGS__}); \
+  static void name(::sme_tb::Tb& tb, Fixture& var)

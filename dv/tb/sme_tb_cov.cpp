@@ -226,7 +226,10 @@ void FunctionalCoverage::reset_case(Tb& tb) {
 
 void Tb::write_coverage() {
 #if VM_COVERAGE
-  context_->coveragep()->write();
+  if (coverage_file_.empty())
+    context_->coveragep()->write();
+  else
+    context_->coveragep()->write(coverage_file_);
 #endif
   if (collector && !bins_path.empty()) collector->write(bins_path);
 }
@@ -235,5 +238,7 @@ void enable_functional_coverage(const std::string& path) {
   bins_path = path;
   collector.reset(new FunctionalCoverage);
 }
+
+void set_functional_coverage_file(const std::string& path) { bins_path = path; }
 
 }  // namespace sme_tb

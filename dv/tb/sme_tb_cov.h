@@ -61,5 +61,7 @@ class FunctionalCoverage {
 // The collector, or nullptr when the run writes no bins (+bins=FILE)
 FunctionalCoverage* functional_coverage();
 void enable_functional_coverage(const std::string& path);
+// Keeps the counts and writes them to another file, for a forked run
+void set_functional_coverage_file(const std::string& path);
 
 }  // namespace sme_tb

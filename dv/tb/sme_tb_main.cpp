@@ -1,4 +1,5 @@
-// Simulation entry: +test=NAME +seed=N, or +list for the registered tests
+// Simulation entry: +test=NAME +seed=N, +list for the registered tests, +list_shared for the
+// tests that start from a fixture, or +serve=FIFO +fixture=NAME +seed=N +group_log=FILE
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -6,6 +7,7 @@
 
 #include "sme_tb.h"
 #include "sme_tb_cov.h"
+#include "sme_tb_shared.h"
 #include "verilated.h"
 
 using namespace sme_tb;
@@ -20,10 +22,29 @@ static const char* plusarg(int argc, char** argv, const char* name) {
 int main(int argc, char** argv) {
   set_args(argc, argv);
 
+  if (plusarg(argc, argv, "+list_shared")) {
+    for (const TestInfo& info : test_registry())
+      if (!info.fixture.empty())
+        for (uint64_t seed : info.seeds)
+          printf("%s %llu %s\n", info.name.c_str(), (unsigned long long)seed, info.fixture.c_str());
+    return 0;
+  }
   if (plusarg(argc, argv, "+list")) {
     for (const TestInfo& info : test_registry())
       for (uint64_t seed : info.seeds) printf("%s %llu\n", info.name.c_str(), (unsigned long long)seed);
     return 0;
+  }
+
+  if (const char* fifo = plusarg(argc, argv, "+serve=")) {
+    const char* fixture = plusarg(argc, argv, "+fixture=");
+    const char* seed_arg = plusarg(argc, argv, "+seed=");
+    const char* group_log = plusarg(argc, argv, "+group_log=");
+    if (!fixture || !seed_arg || !group_log) {
+      fprintf(stderr, "usage: %s +serve=FIFO +fixture=NAME +seed=N +group_log=FILE\n", argv[0]);
+      return 2;
+    }
+    if (const char* bins = plusarg(argc, argv, "+bins=")) enable_functional_coverage(bins);
+    return serve_fixture(fifo, fixture, strtoull(seed_arg, nullptr, 0), group_log);
   }
 
   const char* name = plusarg(argc, argv, "+test=");
@@ -44,23 +65,9 @@ int main(int argc, char** argv) {
   if (const char* bins = plusarg(argc, argv, "+bins=")) enable_functional_coverage(bins);
 
   Tb tb(seed, name);
-  try {
+  return run_test(tb, name, seed, [&] {
     tb.reset();
     tb.wait_running();
     info->fn(tb);
-    if (tb.checks() == 0) tb.fail("the test made no checks");
-  } catch (const Failure& failure) {
-    printf("FAIL %s seed=%llu: %s\n", name, (unsigned long long)seed, failure.what());
-    tb.write_coverage();
-    return 1;
-  } catch (const std::exception& e) {
-    printf("FAIL %s seed=%llu: cycle %llu: exception: %s\n", name, (unsigned long long)seed,
-           (unsigned long long)tb.cycle(), e.what());
-    tb.write_coverage();
-    return 1;
-  }
-  tb.write_coverage();
-  printf("PASS %s seed=%llu cycles=%llu checks=%llu\n", name, (unsigned long long)seed,
-         (unsigned long long)tb.cycle(), (unsigned long long)tb.checks());
-  return 0;
+  });
 }

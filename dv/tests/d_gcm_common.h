@@ -90,6 +90,20 @@ inline void build_region(GcmBench& bench, uint64_t seed) {
   bench.monitor.build(3);
 }
 
+// A bench with the region built, the start that tests of one seed share. start_cycle is the
+// cycle before the build, from which each test sets its own watchdog.
+template <class BenchType>
+struct Built : BenchType {
+  uint64_t start_cycle;
+
+  explicit Built(Tb& bench_tb) : BenchType(bench_tb), start_cycle(bench_tb.cycle()) {
+    bench_tb.set_watchdog(start_cycle + 3000000);
+    build_region(*this, bench_tb.seed());
+  }
+};
+
+using BuiltGcmBench = Built<GcmBench>;
+
 inline std::vector<Line> random_lines(Tb& tb, int count) {
   std::vector<Line> lines;
   for (int k = 0; k < count; k++) lines.push_back(tb.random_line());

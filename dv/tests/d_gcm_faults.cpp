@@ -72,10 +72,8 @@ SME_TEST(d_gcm_poison, 1) {
 }
 
 // A partial write whose read-modify-write read fails: tampered ciphertext, poison, error response
-SME_TEST(d_gcm_rmw_fail, 1) {
-  GcmBench bench(tb);
-  tb.set_watchdog(tb.cycle() + 3000000);
-  build_region(bench, tb.seed());
+SME_SHARED_TEST(d_gcm_rmw_fail, BuiltGcmBench, bench, 1) {
+  tb.set_watchdog(bench.start_cycle + 3000000);
   const uint8_t key = 17;
   commit_gcm(bench, key, 170);
 
@@ -118,10 +116,8 @@ SME_TEST(d_gcm_rmw_fail, 1) {
 }
 
 // COMMIT and ZEROIZE of a GCM key ID while its reads wait for DRAM
-SME_TEST(d_gcm_key_update, 1, 2) {
-  GcmBench bench(tb);
-  tb.set_watchdog(tb.cycle() + 3000000);
-  build_region(bench, tb.seed());
+SME_SHARED_TEST(d_gcm_key_update, BuiltGcmBench, bench, 1, 2) {
+  tb.set_watchdog(bench.start_cycle + 3000000);
   const uint8_t key = 21, other = 22;
   commit_gcm(bench, key, 210);
   commit_gcm(bench, other, 220);

@@ -6,10 +6,8 @@ using namespace d_tests;
 
 // One line written 130 times under one key ID while two neighbours on its page hold data of
 // another key ID and of the same one; every line reads back its last data
-SME_TEST(d_gcm_hammer, 1) {
-  GcmBench bench(tb);
-  tb.set_watchdog(tb.cycle() + 3000000);
-  build_region(bench, tb.seed());
+SME_SHARED_TEST(d_gcm_hammer, BuiltGcmBench, bench, 1) {
+  tb.set_watchdog(bench.start_cycle + 3000000);
   // 33 and 34 on the default build, 1 and 2 with 16 key IDs
   const uint8_t key = uint8_t(33 % tb.num_keys());
   const uint8_t neighbour_key = uint8_t(34 % tb.num_keys());

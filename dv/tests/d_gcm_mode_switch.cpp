@@ -26,10 +26,8 @@ uint64_t page_for(uint8_t mode, uint64_t index) {
 // mode (GCM to XTS or bypass, and back to GCM with a new key). Bursts of K queued behind the
 // command address both the region and plain memory, so the area check of the new mode refuses
 // one of them. Another GCM key ID and an XTS key ID run beside it.
-SME_TEST(d_gcm_mode_switch, 1, 2) {
-  GcmBench bench(tb);
-  tb.set_watchdog(tb.cycle() + 3000000);
-  build_region(bench, tb.seed());
+SME_SHARED_TEST(d_gcm_mode_switch, BuiltGcmBench, bench, 1, 2) {
+  tb.set_watchdog(bench.start_cycle + 3000000);
   const uint8_t key = 3, other = 4, xts = 6;
   commit_gcm(bench, key, 30 + tb.seed());
   commit_gcm(bench, other, 40 + tb.seed());

@@ -10,14 +10,12 @@ namespace {
 constexpr uint64_t kPartial = 0x0000FFFF0000ull;
 
 struct RmwMetaBench {
-  GcmBench bench;
+  GcmBench& bench;
   Tb& tb;
   const uint8_t key = 9;
   std::unique_ptr<Pages> pages;
 
-  explicit RmwMetaBench(Tb& bench_tb) : bench(bench_tb), tb(bench_tb) {
-    tb.set_watchdog(tb.cycle() + 3000000);
-    build_region(bench, tb.seed());
+  explicit RmwMetaBench(BuiltGcmBench& built) : bench(built), tb(built.tb) {
     commit_gcm(bench, key, 90 + tb.seed());
     pages = std::make_unique<Pages>(tb, bench.monitor.region());
   }
@@ -59,8 +57,8 @@ struct RmwMetaBench {
 
 // A cold page's counter line, the level-1 node of another cold subtree, and then the same two on
 // pages whose lines were written and whose metadata was pushed back to DRAM
-SME_TEST(d_gcm_rmw_meta_fail, 1, 2) {
-  RmwMetaBench meta(tb);
+SME_SHARED_TEST(d_gcm_rmw_meta_fail, BuiltGcmBench, built, 1, 2) {
+  RmwMetaBench meta(built);
   Pages& pages = *meta.pages;
 
   // never-written lines: the read half finds no data, but its counter lookup still walks

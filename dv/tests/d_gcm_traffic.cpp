@@ -21,10 +21,8 @@ std::vector<uint8_t> pick_keyids(Tb& tb, unsigned count) {
 
 // Bursts of every shape and partial strobes on three key IDs, reads of lines never written, two
 // key IDs on one line, then a sweep that pushes the metadata out and a read-back of every line
-SME_TEST(d_gcm_traffic, 1, 2) {
-  GcmBench bench(tb);
-  tb.set_watchdog(tb.cycle() + 4000000);
-  build_region(bench, tb.seed());
+SME_SHARED_TEST(d_gcm_traffic, BuiltGcmBench, bench, 1, 2) {
+  tb.set_watchdog(bench.start_cycle + 4000000);
   noisy_ports(tb);
 
   std::vector<uint8_t> keyids = pick_keyids(tb, 3);

@@ -15,15 +15,14 @@ constexpr uint64_t kParentDelay = 3000;
 constexpr int kLatency = 80;
 
 struct MetaBench {
-  GcmBench bench;
+  GcmBench& bench;
   Tb& tb;
   uint8_t key = 0;
   std::unique_ptr<Pages> pages;
   std::shared_ptr<MetaPortLog> port;
 
-  MetaBench(Tb& bench_tb, uint8_t keyid, uint64_t watchdog) : bench(bench_tb), tb(bench_tb), key(keyid) {
-    tb.set_watchdog(tb.cycle() + watchdog);
-    build_region(bench, tb.seed());
+  MetaBench(BuiltGcmBench& built, uint8_t keyid, uint64_t watchdog) : bench(built), tb(built.tb), key(keyid) {
+    tb.set_watchdog(built.start_cycle + watchdog);
     commit_gcm(bench, key, 300 + key + tb.seed());
     pages = std::make_unique<Pages>(tb, bench.monitor.region());
     port = MetaPortLog::attach(tb, bench.monitor.region());
@@ -77,8 +76,8 @@ struct MetaBench {
 // N sits unverified in the walk's MSHR, so C's eviction walk must wait for that check and bump
 // the verified copy, without a fetch of its own. Afterwards C's page must read back through the
 // bumped version, and C's old image, put back by the attacker, must fail with CTR_TAG.
-SME_TEST(e_evict_under_demand_walk, 1, 2) {
-  MetaBench meta(tb, 11, 3000000);
+SME_SHARED_TEST(e_evict_under_demand_walk, BuiltGcmBench, built, 1, 2) {
+  MetaBench meta(built, 11, 3000000);
   GcmBench& bench = meta.bench;
   Pages& pages = *meta.pages;
   MetaPortLog& port = *meta.port;
@@ -218,8 +217,8 @@ SME_TEST(e_evict_under_demand_walk, 1, 2) {
 // of the page, lines 11 and 13 (second column) then line 2 (first column), follow with their W
 // beats in consecutive clocks. The writes are swept across the clock the counter line returns,
 // so that their increments meet the install in the bank C pipeline.
-SME_TEST(d_gcm_ctr_forward, 1, 2) {
-  MetaBench meta(tb, 12, 3000000);
+SME_SHARED_TEST(d_gcm_ctr_forward, BuiltGcmBench, built, 1, 2) {
+  MetaBench meta(built, 12, 3000000);
   Pages& pages = *meta.pages;
   MetaPortLog& port = *meta.port;
   tb.dram.config.read_lat_min = kLatency;
@@ -322,8 +321,8 @@ void dirty_victim_rounds(MetaBench& meta, bool a_old, int& written_back, std::ve
 // installed into the same set a few clocks before or after. Which way the second fill takes is not
 // visible at the ports, so the rounds count how often A was written back, and every increment
 // must reach DRAM.
-SME_TEST(e_evict_dirty_at_lookup, 1, 2) {
-  MetaBench meta(tb, 13, 3000000);
+SME_SHARED_TEST(e_evict_dirty_at_lookup, BuiltGcmBench, built, 1, 2) {
+  MetaBench meta(built, 13, 3000000);
   tb.dram.config.read_lat_min = kLatency;
   tb.dram.config.read_lat_max = kLatency;
   std::vector<uint64_t> touched;
@@ -341,8 +340,8 @@ SME_TEST(e_evict_dirty_at_lookup, 1, 2) {
 // Counterexample 9. Counter line A is written and then becomes the oldest line of a full set.
 // A cold read in the set fills B over a victim, and a write of another line of A's page is swept
 // across that fill, so that an increment of A is in flight while A's victim copy is taken.
-SME_TEST(e_evict_victim_forward, 1, 2) {
-  MetaBench meta(tb, 14, 3000000);
+SME_SHARED_TEST(e_evict_victim_forward, BuiltGcmBench, built, 1, 2) {
+  MetaBench meta(built, 14, 3000000);
   tb.dram.config.read_lat_min = kLatency;
   tb.dram.config.read_lat_max = kLatency;
   std::vector<uint64_t> touched;

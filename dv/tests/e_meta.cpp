@@ -85,8 +85,7 @@ struct IntegrityBench {
 
 // Controller poison on a tree node: every line waiting on the walk fails with META_POISON logged,
 // nothing locks down, and the lines read back once the poison is gone
-SME_TEST(e_node_poison, 1, 2) {
-  IntegrityBench bench(tb);
+SME_SHARED_TEST(e_node_poison, IntegrityBench, bench, 1, 2) {
   bench.bench.score.write_reg(REG_CTRL, 2);
   bench.pressure.setup(tb, bench.poller, 2048);
 
@@ -141,8 +140,7 @@ SME_TEST(e_node_poison, 1, 2) {
 // A MAC line that only the newest write made partly valid is pushed out while a sibling's read
 // needs another slot of it. The sibling must read its own data, sweeping the read across the eviction.
 // +mac_rounds=N runs N of the 24 rounds, as make test does.
-SME_TEST(e_mac_partial_writeback, 1, 2) {
-  IntegrityBench bench(tb);
+SME_SHARED_TEST(e_mac_partial_writeback, IntegrityBench, bench, 1, 2) {
   std::string arg = tb.top().contextp()->commandArgsPlusMatch("mac_rounds=");
   int rounds = 24;
   if (!arg.empty()) rounds = int(std::strtol(arg.c_str() + arg.find('=') + 1, nullptr, 0));
@@ -187,8 +185,7 @@ namespace {
 // A dirty counter line whose eviction walk finds its level-1 parent poisoned or tampered with.
 // failures is how many parent fetches of eviction walks fail: 1 must be retried and pass, 2 must
 // lock integrity mode down with EVICT_FAIL.
-void evict_parent_fail(Tb& tb, bool tamper, int failures) {
-  IntegrityBench bench(tb);
+void evict_parent_fail(Tb& tb, IntegrityBench& bench, bool tamper, int failures) {
   bench.pressure.setup(tb, bench.poller, 3072);
   std::vector<uint64_t> pressure = bench.pressure.lines;
 
@@ -290,16 +287,15 @@ void evict_parent_fail(Tb& tb, bool tamper, int failures) {
 }  // namespace
 
 // Counterexample 5 of the metadata protocol, and the retry rule behind it
-SME_TEST(e_evict_parent_poison_once, 1) { evict_parent_fail(tb, false, 1); }
-SME_TEST(e_evict_parent_tamper_once, 1) { evict_parent_fail(tb, true, 1); }
-SME_TEST(e_evict_parent_fail_twice, 1) { evict_parent_fail(tb, false, 2); }
+SME_SHARED_TEST(e_evict_parent_poison_once, IntegrityBench, bench, 1) { evict_parent_fail(tb, bench, false, 1); }
+SME_SHARED_TEST(e_evict_parent_tamper_once, IntegrityBench, bench, 1) { evict_parent_fail(tb, bench, true, 1); }
+SME_SHARED_TEST(e_evict_parent_fail_twice, IntegrityBench, bench, 1) { evict_parent_fail(tb, bench, false, 2); }
 
 namespace {
 
 // Rebuild of the region without reset. Counterexample 3 keeps an eviction write-back in flight
 // when the build starts, counterexample 4 leaves a dirty counter line in the cache.
-void rebuild(Tb& tb, bool write_back_in_flight) {
-  IntegrityBench bench(tb);
+void rebuild(Tb& tb, IntegrityBench& bench, bool write_back_in_flight) {
   bench.pressure.setup(tb, bench.poller, 2048);
   uint64_t line = data_line(tb.rand(0, 131071), static_cast<unsigned>(tb.rand(0, 63)));
   bench.write(line);
@@ -370,13 +366,12 @@ void rebuild(Tb& tb, bool write_back_in_flight) {
 
 }  // namespace
 
-SME_TEST(e_rebuild_write_back_in_flight, 1) { rebuild(tb, true); }
-SME_TEST(e_rebuild_dirty_cache, 1) { rebuild(tb, false); }
+SME_SHARED_TEST(e_rebuild_write_back_in_flight, IntegrityBench, bench, 1) { rebuild(tb, bench, true); }
+SME_SHARED_TEST(e_rebuild_dirty_cache, IntegrityBench, bench, 1) { rebuild(tb, bench, false); }
 
 // Counterexample 6: a dirty counter line and then its node evicted as the write-back B comes
 // back. The write latency is swept so the B lands at different clocks; nothing may hang.
-SME_TEST(e_evict_node_behind_b, 1) {
-  IntegrityBench bench(tb);
+SME_SHARED_TEST(e_evict_node_behind_b, IntegrityBench, bench, 1) {
   bench.pressure.setup(tb, bench.poller, 2048);
   const int latencies[][2] = {{2, 2}, {3, 3}, {5, 5}, {2, 10}, {30, 40}, {100, 150}};
   for (auto& latency : latencies) {

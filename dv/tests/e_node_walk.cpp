@@ -90,10 +90,8 @@ struct NodeWalkWatch {
 // demand walks beneath those nodes. Reads return the last data, every metadata write carries a
 // new version (integrity monitor), and a cached node's write-back over a pending walk must be
 // seen on the master port.
-SME_TEST(e_node_evict_under_walk, 1, 2) {
-  GcmBench bench(tb);
-  tb.set_watchdog(tb.cycle() + 4000000);
-  build_region(bench, tb.seed());
+SME_SHARED_TEST(e_node_evict_under_walk, BuiltGcmBench, bench, 1, 2) {
+  tb.set_watchdog(bench.start_cycle + 4000000);
   const uint8_t key = 7;
   commit_gcm(bench, key, 70 + tb.seed());
   tb.dram.config.read_lat_min = 100;

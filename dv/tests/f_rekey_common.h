@@ -22,6 +22,8 @@ struct RekeyBench : GcmBench {
   uint64_t sweep_page = kSweepPage;
 };
 
+using BuiltRekeyBench = Built<RekeyBench>;
+
 inline BurstPtr write_line(Tb& tb, uint16_t id, uint64_t addr, uint8_t keyid, uint64_t strobes = kAllStrobes) {
   return tb.cache.write(id, addr, 0, keyid, random_lines(tb, 1), {strobes});
 }

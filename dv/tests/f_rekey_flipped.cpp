@@ -8,10 +8,8 @@ using namespace f_tests;
 // LOCKDOWN_EN set) and rewritten as zeros with a zero tag. The attacker then complements the
 // stored tag, writes other data under it and replays the line's last valid ciphertext and tag;
 // every read fails until the line is written again.
-SME_TEST(f_rekey_flipped, 1, 2) {
-  RekeyBench bench(tb);
-  tb.set_watchdog(tb.cycle() + 6000000);
-  build_region(bench, tb.seed());
+SME_SHARED_TEST(f_rekey_flipped, BuiltRekeyBench, bench, 1, 2) {
+  tb.set_watchdog(bench.start_cycle + 6000000);
   const uint8_t key = 50;
   commit_gcm(bench, key, 500 + tb.seed());
   const sme_ref::RegionMap& region = bench.monitor.region();
@@ -98,10 +96,8 @@ SME_TEST(f_rekey_flipped, 1, 2) {
 // The MAC line of eight lines of the page is out of the cache and comes back poisoned when the
 // re-encryption fetches it. The poison is logged once, as META_POISON with key ID 0, and those
 // lines are rewritten as zeros with a zero tag under key ID 0 until they are written again.
-SME_TEST(f_rekey_mac_poison, 1, 2) {
-  RekeyBench bench(tb);
-  tb.set_watchdog(tb.cycle() + 6000000);
-  build_region(bench, tb.seed());
+SME_SHARED_TEST(f_rekey_mac_poison, BuiltRekeyBench, bench, 1, 2) {
+  tb.set_watchdog(bench.start_cycle + 6000000);
   const uint8_t key = 51;
   commit_gcm(bench, key, 510 + tb.seed());
   const sme_ref::RegionMap& region = bench.monitor.region();

@@ -6,10 +6,8 @@ using namespace f_tests;
 
 // Three blocks of 64 writes to one line and five more: exactly one re-encryption per block,
 // seen in SME_STAT_REKEYS, in the line's counter and in the number of data writes at DRAM
-SME_TEST(f_rekey_hammer_count, 1, 2) {
-  RekeyBench bench(tb);
-  tb.set_watchdog(tb.cycle() + 4000000);
-  build_region(bench, tb.seed());
+SME_SHARED_TEST(f_rekey_hammer_count, BuiltRekeyBench, bench, 1, 2) {
+  tb.set_watchdog(bench.start_cycle + 4000000);
   const uint8_t key = 21, other = 22;
   commit_gcm(bench, key, 210 + tb.seed());
   commit_gcm(bench, other, 220 + tb.seed());

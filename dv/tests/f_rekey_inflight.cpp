@@ -17,10 +17,8 @@ void to_minor_63(Tb& tb, uint64_t line, uint8_t keyid, int written_before) {
 
 // Counterexample 1 of the metadata protocol model, a read whose fetch is out at the overflow,
 // then random reads and writes of the page around three overflows on noisy ports
-SME_TEST(f_rekey_inflight, 1, 2, 3) {
-  RekeyBench bench(tb);
-  tb.set_watchdog(tb.cycle() + 4000000);
-  build_region(bench, tb.seed());
+SME_SHARED_TEST(f_rekey_inflight, BuiltRekeyBench, bench, 1, 2, 3) {
+  tb.set_watchdog(bench.start_cycle + 4000000);
   const uint8_t key = 23, other = 24;
   commit_gcm(bench, key, 230 + tb.seed());
   commit_gcm(bench, other, 240 + tb.seed());
@@ -103,10 +101,8 @@ SME_TEST(f_rekey_inflight, 1, 2, 3) {
 
 // A same-ID read burst across a page waits on an older write to one of its lines while another
 // line of the page overflows, with RREADY backpressure so finished lines wait for their turn
-SME_TEST(f_rekey_read_burst, 1, 2) {
-  RekeyBench bench(tb);
-  tb.set_watchdog(tb.cycle() + 4000000);
-  build_region(bench, tb.seed());
+SME_SHARED_TEST(f_rekey_read_burst, BuiltRekeyBench, bench, 1, 2) {
+  tb.set_watchdog(bench.start_cycle + 4000000);
   const uint8_t key = 25;
   commit_gcm(bench, key, 250 + tb.seed());
 
@@ -140,10 +136,8 @@ SME_TEST(f_rekey_read_burst, 1, 2) {
 
 // Counterexample 2 of the metadata protocol model: a read whose counter line misses, right ahead
 // of an overflow of its page; the same with a partial write, and with both
-SME_TEST(f_rekey_ctr_miss, 1, 2) {
-  RekeyBench bench(tb);
-  tb.set_watchdog(tb.cycle() + 6000000);
-  build_region(bench, tb.seed());
+SME_SHARED_TEST(f_rekey_ctr_miss, BuiltRekeyBench, bench, 1, 2) {
+  tb.set_watchdog(bench.start_cycle + 6000000);
   const uint8_t key = 26;
   commit_gcm(bench, key, 260 + tb.seed());
   const sme_ref::RegionMap& region = bench.monitor.region();
@@ -196,10 +190,8 @@ SME_TEST(f_rekey_ctr_miss, 1, 2) {
 // Two lines of one page at minor 63 written back to back with the controller's write channels
 // stalled. The page is re-encrypted once and the second line's write then takes minor 1. Two
 // other lines come back from the re-encryption's fetch with poison and an error response.
-SME_TEST(f_rekey_double, 1, 2) {
-  RekeyBench bench(tb);
-  tb.set_watchdog(tb.cycle() + 4000000);
-  build_region(bench, tb.seed());
+SME_SHARED_TEST(f_rekey_double, BuiltRekeyBench, bench, 1, 2) {
+  tb.set_watchdog(bench.start_cycle + 4000000);
   const uint8_t key = 27;
   commit_gcm(bench, key, 270 + tb.seed());
 

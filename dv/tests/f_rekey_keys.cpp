@@ -22,10 +22,8 @@ void expect_rekeys(GcmBench& bench, uint32_t expected) {
 // Two key IDs on one page. The second overflows a line that the first wrote last, so the line
 // takes the new data under the second key ID, and each key ID reads its own lines and gets
 // SLVERR on the other's.
-SME_TEST(f_rekey_two_keys, 1, 2) {
-  RekeyBench bench(tb);
-  tb.set_watchdog(tb.cycle() + 4000000);
-  build_region(bench, tb.seed());
+SME_SHARED_TEST(f_rekey_two_keys, BuiltRekeyBench, bench, 1, 2) {
+  tb.set_watchdog(bench.start_cycle + 4000000);
   const uint8_t first = 40, second = 41;
   commit_gcm(bench, first, 400 + tb.seed());
   commit_gcm(bench, second, 410 + tb.seed());
@@ -75,10 +73,8 @@ SME_TEST(f_rekey_two_keys, 1, 2) {
 // COMMIT of the overflowing key ID issued right after the overflowing W beat, then ZEROIZE of
 // the overflowing key ID the same way on a page shared with a second key ID, whose next overflow
 // finds the zeroized key ID's lines
-SME_TEST(f_rekey_key_update, 1, 2) {
-  RekeyBench bench(tb);
-  tb.set_watchdog(tb.cycle() + 4000000);
-  build_region(bench, tb.seed());
+SME_SHARED_TEST(f_rekey_key_update, BuiltRekeyBench, bench, 1, 2) {
+  tb.set_watchdog(bench.start_cycle + 4000000);
   const uint8_t key = 60, other = 61;
   commit_gcm(bench, key, 600 + tb.seed());
   commit_gcm(bench, other, 610 + tb.seed());

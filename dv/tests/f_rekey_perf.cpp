@@ -32,10 +32,8 @@ double lines_per_clock(const std::vector<uint64_t>& cycles) {
 
 // A hammer stream of writes to one line against a sequential write stream over warm pages; the
 // B gap at each overflow against the median gap gives the cycles one re-encryption costs
-SME_TEST(f_rekey_perf, 1) {
-  RekeyBench bench(tb);
-  tb.set_watchdog(tb.cycle() + 4000000);
-  build_region(bench, tb.seed());
+SME_SHARED_TEST(f_rekey_perf, BuiltRekeyBench, bench, 1) {
+  tb.set_watchdog(bench.start_cycle + 4000000);
   const uint8_t key = 28;
   commit_gcm(bench, key, 280 + tb.seed());
   tb.dram.config.read_lat_min = kLatency;

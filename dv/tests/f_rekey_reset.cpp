@@ -7,10 +7,8 @@ using namespace f_tests;
 // Reset once the re-encryption has written a seed-dependent number of the page's lines, with a
 // GCM read and write, a key command and a register read waiting for the first cycle after it.
 // The engine comes back with nothing programmed, and a new build re-encrypts the same page.
-SME_TEST(f_rekey_reset, 1, 2, 3) {
-  RekeyBench bench(tb);
-  tb.set_watchdog(tb.cycle() + 3000000);
-  build_region(bench, tb.seed());
+SME_SHARED_TEST(f_rekey_reset, BuiltRekeyBench, bench, 1, 2, 3) {
+  tb.set_watchdog(bench.start_cycle + 3000000);
   const uint8_t key = 27;
   commit_gcm(bench, key, 270 + tb.seed());
 

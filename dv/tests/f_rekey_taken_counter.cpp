@@ -59,10 +59,8 @@ void consecutive_round(RekeyBench& bench, uint8_t key, uint64_t page, bool x_fir
 // Review row R3: the full write has taken its minor when the page overflows, so it finishes
 // first and nothing is logged. Both orders, with and without the controller's write channels
 // stalled, on two pages.
-SME_TEST(f_rekey_taken_counter, 1, 2) {
-  RekeyBench bench(tb);
-  tb.set_watchdog(tb.cycle() + 4000000);
-  build_region(bench, tb.seed());
+SME_SHARED_TEST(f_rekey_taken_counter, BuiltRekeyBench, bench, 1, 2) {
+  tb.set_watchdog(bench.start_cycle + 4000000);
   const uint8_t key = 10;
   commit_gcm(bench, key, 100 + tb.seed());
   tb.cache.w_early = true;

@@ -30,6 +30,8 @@ struct WriteErrorBench : RekeyBench {
   std::vector<uint64_t> meta_errors;
 };
 
+using BuiltWriteErrorBench = Built<WriteErrorBench>;
+
 // Pops the whole error log in queue order and matches it against the model. The key ID of a
 // DRAM_WRERR at a data line is only noted, because the specification does not say which key ID a
 // re-encryption write carries. Failures of reads that the model leaves open are accepted through
@@ -164,10 +166,8 @@ void fail_meta_write_back(WriteErrorBench& bench, uint64_t page, unsigned hammer
 // fail the re-encryption's check. The log holds the REKEY_TAG entries in line order and the three
 // DRAM_WRERR entries after them, and every line whose write failed then fails its check until it
 // is written again.
-SME_TEST(f_rekey_write_error, 1, 2) {
-  WriteErrorBench bench(tb);
-  tb.set_watchdog(tb.cycle() + 6000000);
-  build_region(bench, tb.seed());
+SME_SHARED_TEST(f_rekey_write_error, BuiltWriteErrorBench, bench, 1, 2) {
+  tb.set_watchdog(bench.start_cycle + 6000000);
   const uint8_t key = 60, other = 61;
   commit_gcm(bench, key, 600 + tb.seed());
   commit_gcm(bench, other, 610 + tb.seed());
@@ -225,10 +225,8 @@ SME_TEST(f_rekey_write_error, 1, 2) {
 // a second page the write-back of a MAC line, with SLVERR. Each is logged once as DRAM_WRERR at
 // the metadata line with key ID 0. What the lines under it read afterwards is not settled, so
 // each of their reads must return its data or fail with a log entry.
-SME_TEST(f_rekey_meta_write_error, 1, 2) {
-  WriteErrorBench bench(tb);
-  tb.set_watchdog(tb.cycle() + 8000000);
-  build_region(bench, tb.seed());
+SME_SHARED_TEST(f_rekey_meta_write_error, BuiltWriteErrorBench, bench, 1, 2) {
+  tb.set_watchdog(bench.start_cycle + 8000000);
   const uint8_t key = 62;
   commit_gcm(bench, key, 620 + tb.seed());
 

@@ -217,8 +217,7 @@ void after_reset_traffic(Noisy& noisy) {
 
 // Malformed requests of every refused kind and WLAST errors mixed into legal traffic of all three
 // modes, then lockdown after a tag failure, with GCM bursts refused from then on
-SME_TEST(g_noisy_refusals, 1, 2) {
-  Noisy noisy(tb);
+SME_SHARED_TEST(g_noisy_refusals, Noisy, noisy, 1, 2) {
   noisy.bench.score.program_key(kZeroizedKey, MODE_XTS, make_key(60), make_key(61));
   tb.key_cmd(KCMD_ZEROIZE, kZeroizedKey);
 
@@ -267,8 +266,7 @@ SME_TEST(g_noisy_refusals, 1, 2) {
 
 // Controller poison and error responses on data lines of all three modes and on counter lines and
 // nodes, beside data, counter and node tag failures, each in its own log class
-SME_TEST(g_noisy_poison, 1) {
-  Noisy noisy(tb);
+SME_SHARED_TEST(g_noisy_poison, Noisy, noisy, 1) {
   sme_ref::Model& model = noisy.bench.model;
   const sme_ref::RegionMap map = noisy.bench.monitor.region();
 
@@ -377,8 +375,7 @@ SME_TEST(g_noisy_poison, 1) {
 
 // One GCM line written 200 times while traffic of all three modes runs: its page is re-encrypted
 // at the 64th, 128th and 192nd write
-SME_TEST(g_noisy_hammer, 1) {
-  Noisy noisy(tb);
+SME_SHARED_TEST(g_noisy_hammer, Noisy, noisy, 1) {
   uint64_t page = noisy.region.page(100);
   uint64_t hammered = page + 0x5C0;
   tb.cache.write(1, page, 15, kGcmKey, random_lines(tb, 16));
@@ -403,8 +400,7 @@ SME_TEST(g_noisy_hammer, 1) {
 
 // Reset while demand walks fetch metadata, an access in the first cycle after, then log and
 // statistics from zero
-SME_TEST(g_noisy_reset_walk, 1, 2) {
-  Noisy noisy(tb);
+SME_SHARED_TEST(g_noisy_reset_walk, Noisy, noisy, 1, 2) {
   noisy.run(100);
   noisy.bench.score.finish(800000);
 
@@ -429,8 +425,7 @@ SME_TEST(g_noisy_reset_walk, 1, 2) {
 
 // Reset while a page is re-encrypted, an access in the first cycle after, then log and statistics
 // from zero
-SME_TEST(g_noisy_reset_rekey, 1, 2) {
-  Noisy noisy(tb);
+SME_SHARED_TEST(g_noisy_reset_rekey, Noisy, noisy, 1, 2) {
   uint64_t page = noisy.region.page(200);
   uint64_t hammered = page + 0x80;
   // the burst takes minor 1 of the hammered line and 62 more writes take it to 63

@@ -8,10 +8,8 @@ using namespace d_tests;
 // line of A is tampered in DRAM. Hammering a line of A overflows the page while reads of
 // both owners run. Every line then reads back what the model predicts: A and B their
 // data, the tampered line a tag failure, C refused. REKEY_TAG and REKEY_KEY are logged.
-SME_TEST(r_reenc_owners, 1) {
-  GcmBench bench(tb);
-  tb.set_watchdog(tb.cycle() + 3000000);
-  build_region(bench, tb.seed());
+SME_SHARED_TEST(r_reenc_owners, BuiltGcmBench, bench, 1) {
+  tb.set_watchdog(bench.start_cycle + 3000000);
   // 21 to 23 on the default build, 5 to 7 with 16 key IDs
   const uint8_t key_a = uint8_t(21 % tb.num_keys());
   const uint8_t key_b = uint8_t(22 % tb.num_keys());
