@@ -35,14 +35,18 @@ cov_file() {
   if [ "${COVERAGE:-0}" = 1 ]; then echo "+verilator+coverage+file+$build/cov/$1.dat"; fi
 }
 
-# The default run fits CI on one core. The stress run is for use outside CI.
+# Requests per seed before the rebuild, and half as many after it. The default run is part of
+# make test and runs META_JOBS seeds side by side. The stress run is for use outside CI.
 if [ $stress -eq 1 ]; then
   requests=${META_REQUESTS:-40000}
   seeds_16g="1 2 4 5 6 7"
-else
+elif [ $quick -eq 1 ]; then
   requests=${META_REQUESTS:-2000}
-  seeds_16g="1 2"
+else
+  requests=${META_REQUESTS:-20000}
+  seeds_16g="1 2 4"
 fi
+jobs=${META_JOBS:-2}
 
 build_one() {
   local name=$1 kb=$2
@@ -111,21 +115,54 @@ fi
 build_one kb16 16
 build_one kb64 64
 
-# A run also fails when the trust checker saw no verification or no install
+# Each run writes its own log, and a run also fails when the trust checker saw no verification
+# or no install
 run_one() {
-  local log=$build/run.log
-  "$@" | tee "$log" || { status=1; return; }
-  grep -Eq "META_TRUST .* [1-9][0-9]* verified lines, [1-9][0-9]* installs" "$log" ||
-    { echo "FAIL trust checker saw no verified line or no install"; status=1; }
+  local name=$1
+  shift
+  local log=$build/$name.log
+  local status=0
+  local TIMEFORMAT="$name: %R s wall, %U s user"
+  { time "$@" >"$log" 2>&1 || status=1; } 2>"$build/$name.time"
+  if ! grep -Eq "META_TRUST .* [1-9][0-9]* verified lines, [1-9][0-9]* installs" "$log"; then
+    echo "FAIL trust checker saw no verified line or no install" >>"$log"
+    status=1
+  fi
+  echo "$status" >"$build/$name.status"
 }
 
-status=0
+runs=()
+titles=()
 for seed in $seeds_16g; do
-  echo "16 GiB, 16 KiB cache, seed $seed"
-  run_one "$build/kb16/Vsme_meta_tb" +seed="$seed" +size=4 +requests="$requests" +verilator+rand+reset+2 \
-    $(cov_file "kb16_seed$seed")
+  runs+=("kb16_seed$seed")
+  titles+=("16 GiB, 16 KiB cache, seed $seed")
 done
-echo "1 GiB, 64 KiB cache, seed 3"
-run_one "$build/kb64/Vsme_meta_tb" +seed=3 +size=0 +requests="$((requests * 2))" +verilator+rand+reset+2 \
-  $(cov_file kb64_seed3)
+runs+=(kb64_seed3)
+titles+=("1 GiB, 64 KiB cache, seed 3")
+
+running=0
+for name in "${runs[@]}"; do
+  rm -f "$build/$name.status"
+  seed=${name##*seed}
+  if [ "${name%%_*}" = kb16 ]; then
+    run_one "$name" "$build/kb16/Vsme_meta_tb" +seed="$seed" +size=4 +requests="$requests" \
+      +verilator+rand+reset+2 $(cov_file "$name") &
+  else
+    run_one "$name" "$build/kb64/Vsme_meta_tb" +seed="$seed" +size=0 +requests="$((requests * 2))" \
+      +verilator+rand+reset+2 $(cov_file "$name") &
+  fi
+  running=$((running + 1))
+  if [ $running -ge "$jobs" ]; then
+    wait -n || true
+    running=$((running - 1))
+  fi
+done
+wait
+
+status=0
+for k in "${!runs[@]}"; do
+  echo "${titles[$k]}"
+  cat "$build/${runs[$k]}.log" "$build/${runs[$k]}.time"
+  [ "$(cat "$build/${runs[$k]}.status" 2>/dev/null)" = 0 ] || status=1
+done
 exit $status

@@ -367,7 +367,11 @@ class Bench {
     if (ctr_hold_ && top_->ctr_req_ready) ctr_hold_ = false;
     if (mac_hold_ && top_->mac_req_ready) {
       mac_hold_ = false;
+      // A MAC write counts from its handshake, since a write-back of its line may go out
+      // while the request still waits for ready
       if (mac_req_.op == Op::MacWrite) {
+        slots_[mac_req_.addr] = mac_value_;
+        slot_writes_[mac_req_.addr].taken = cycle_;
         entries_[mac_entry_].busy = false;
         // The data write's B can come a few clocks after the cache took its MAC write, and a
         // read of the line may start right then
@@ -513,6 +517,15 @@ class Bench {
       uint64_t value = get_bits(data, 64 * s, 64);
       uint64_t expect = slots_.count(data_line) ? slots_[data_line] : get_bits(line, 64 * s, 64);
       check(value == expect, "written MAC slot holds the last write", cycle_);
+      if (value != expect && failed < 30) {
+        const SlotWrite& history = slot_writes_[data_line];
+        std::printf("  MAC line %llx slot %u (data line %llx): written %016llx, expected %016llx, the write "
+                    "before it %016llx; last write presented at cycle %llu, %s %llu\n",
+                    (unsigned long long)addr, s, (unsigned long long)data_line, (unsigned long long)value,
+                    (unsigned long long)expect, (unsigned long long)history.before,
+                    (unsigned long long)history.presented, history.taken ? "taken at cycle" : "not taken by cycle",
+                    (unsigned long long)(history.taken ? history.taken : cycle_));
+      }
       set_bits(line, 64 * s, 64, value);
     }
   }
@@ -556,7 +569,10 @@ class Bench {
       mac_hold_ = true;
       if (mac_req_.op == Op::MacWrite) {
         mac_value_ = (rng_() & ((uint64_t{1} << 56) - 1)) | (uint64_t(rng_() % 128) << 56);
-        slots_[mac_req_.addr] = mac_value_;
+        SlotWrite& history = slot_writes_[mac_req_.addr];
+        history.before = slots_.count(mac_req_.addr) ? slots_[mac_req_.addr] : 0;
+        history.presented = cycle_;
+        history.taken = 0;
       }
     }
     if (!ctr_hold_ && more) {
@@ -887,6 +903,13 @@ class Bench {
   std::array<Entry, kEntries> entries_{};
   std::map<uint64_t, std::array<uint8_t, 64>> minors_;
   std::map<uint64_t, uint64_t> slots_;
+  // The last write of each MAC slot, for the report of a wrong write-back
+  struct SlotWrite {
+    uint64_t before = 0;
+    uint64_t presented = 0;
+    uint64_t taken = 0;
+  };
+  std::map<uint64_t, SlotWrite> slot_writes_;
   std::map<uint64_t, uint64_t> busy_until_;
   std::set<uint64_t> failed_pages_;
   std::deque<uint64_t> probe_pages_;
