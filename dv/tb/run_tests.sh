@@ -221,6 +221,17 @@ server_alive() {
   pid=$(cat "$shared/$1.pid" 2>/dev/null) && kill -0 "$pid" 2>/dev/null
 }
 
+# A server outlives the subshell that started it, so a stopped run stops its servers too
+stop_servers() {
+  local pidfile
+  for pidfile in "$shared"/*.pid; do
+    [ -e "$pidfile" ] && kill "$(cat "$pidfile")" 2>/dev/null
+  done
+}
+if [ ${#group_of[@]} -gt 0 ]; then
+  trap 'stop_servers; exit 143' TERM INT
+fi
+
 run_shared() {
   local name=$1 seed=$2 group=$3
   local log=$build/logs/${name}_${seed}.log

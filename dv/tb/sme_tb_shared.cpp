@@ -4,6 +4,7 @@
 #include <fcntl.h>
 #include <poll.h>
 #include <signal.h>
+#include <sys/prctl.h>
 #include <sys/resource.h>
 #include <sys/time.h>
 #include <sys/wait.h>
@@ -195,6 +196,7 @@ int serve_fixture(const std::string& fifo, const std::string& fixture, uint64_t 
       fflush(stdout);
       fflush(stderr);
       Clock::time_point start = Clock::now();
+      pid_t server = getpid();
       pid_t child = fork();
       if (child < 0) {
         write_file(request.log, build_log + strf("FAIL %s seed=%llu: fork failed\n", request.name.c_str(),
@@ -208,7 +210,10 @@ int serve_fixture(const std::string& fifo, const std::string& fixture, uint64_t 
         continue;
       }
 
-      // The forked test: its own log, which starts with the build's lines, and its own limit
+      // The forked test: its own log, which starts with the build's lines, and its own limit.
+      // It ends with the server, so that a stopped run leaves no test behind.
+      prctl(PR_SET_PDEATHSIG, SIGKILL);
+      if (getppid() != server) _exit(1);
       close(fd);
       int log = open(request.log.c_str(), O_WRONLY | O_CREAT | O_TRUNC, 0644);
       if (log < 0) _exit(2);
