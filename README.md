@@ -256,7 +256,9 @@ allowed. The test plan describes how rows are settled. Rows 26 and 28 moved
 with their jobs when bank C's lookup was rebuilt. In a `.ci/run` on a clean
 clone of design `653cd3e`, every row ended: 26 killed, 2 proved (17 and 29)
 and 2 waived (5 and 6). That whole run took 42.6 minutes on an idle 8-core
-machine, and the test plan gives each step's time.
+machine, before the integrity tests shared their region builds and the
+metadata unit testbench ran ten times deeper. The test plan gives each step's
+time and what the two changes cost and saved since.
 
 | Rows run | Result | Time per row | Command |
 |---|---|---|---|
