@@ -288,17 +288,20 @@ The default run now has four cases: 16 GiB seeds 1, 2 and 4 with a 16 KiB
 cache and 30,000 requests each (20,000, then 10,000 after an invalidate and a
 rebuild), and the 1 GiB seed 3 with a 64 KiB cache and 60,000. That is
 150,000 requests against 12,000 before. Two cases run at a time
-(``META_JOBS``), and each prints its wall and CPU seconds. Seed 1 alone took
-7,581,360 cycles, and its checker saw 125,009 image writes, 144,390 verified
+(``META_JOBS``), and each prints its wall and CPU seconds. In ``make test``
+the four cases took 202, 205, 199 and 232 CPU seconds (838 in all, against
+174 s for the three earlier cases). Seed 1 took 7,581,360 cycles, and its
+checker saw 125,009 image writes, 144,390 verified
 lines and as many installs (1,557 dirty), 1,919 bumps into MSHRs and anchors
 of 15,384 ways, 2,277 MSHRs and 8,635 tops. The bench used to enter a MAC
 write into its slot model when it presented the write, so a write-back of
 the line while the write waited for ready failed its check. It now counts
-the write from its handshake. In that run, before the change, seed 1 failed
-the check three times. Two were writes still waiting for ready, and the third
-(a write-back five cycles after the write was taken) is listed as
-``meta_mac_writeback`` in ``dv/known_issues.txt`` with the slot's values and
-cycles. ``make test`` reports a metadata unit run
+the write from its handshake. Before the change, seed 1 failed the check
+three times. Two were writes still waiting for ready. The third (a write-back
+five cycles after the write was taken) is still seen, as the only failure of
+seed 1 in ``make test``. The 1 GiB seed 3 shows three more of that kind and
+seeds 2 and 4 pass. They are listed as ``meta_mac_writeback`` in
+``dv/known_issues.txt`` with the slots' values and cycles. ``make test`` reports a metadata unit run
 whose only failures are that check as the known issue, and any other
 failure fails it.
 
