@@ -289,8 +289,9 @@ cache and 30,000 requests each (20,000, then 10,000 after an invalidate and a
 rebuild), and the 1 GiB seed 3 with a 64 KiB cache and 60,000. That is
 150,000 requests against 12,000 before. Two cases run at a time
 (``META_JOBS``), and each prints its wall and CPU seconds. In ``make test``
-the four cases took 202, 205, 199 and 232 CPU seconds (838 in all, against
-174 s for the three earlier cases). Seed 1 took 7,581,360 cycles, and its
+the four cases took 202, 205, 199 and 232 CPU seconds, 838 in all. The
+three earlier cases had taken 174 s of wall time, and their CPU time was not
+recorded. Seed 1 took 7,581,360 cycles, and its
 checker saw 125,009 image writes, 144,390 verified
 lines and as many installs (1,557 dirty), 1,919 bumps into MSHRs and anchors
 of 15,384 ways, 2,277 MSHRs and 8,635 tops. The bench used to enter a MAC
