@@ -302,7 +302,9 @@ three times. Two were writes still waiting for ready. The third (a write-back
 five cycles after the write was taken) is still seen, as the only failure of
 seed 1 in ``make test``. The 1 GiB seed 3 shows three more of that kind and
 seeds 2 and 4 pass. They are listed as ``meta_mac_writeback`` in
-``dv/known_issues.txt`` with the slots' values and cycles. ``make test`` reports a metadata unit run
+``dv/known_issues.txt`` with the slots' values and cycles. The stress run
+(``run.sh --stress``) ran once to the end with the bench as it was before
+the fix, and all seven of its runs failed only this check, 38 times. ``make test`` reports a metadata unit run
 whose only failures are that check as the known issue, and any other
 failure fails it.
 
