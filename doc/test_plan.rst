@@ -1239,6 +1239,27 @@ CPU seconds (294 s wall) at ``73b76de``. With sharing, the region build of
 alone (311,547 cycles, 1,501,211 checks). The build of ``IntegrityBench``
 took 70.3 CPU seconds.
 
+A whole ``make test JOBS=2`` on ``f8ce8a0`` (the shared builds and the deeper
+metadata run, before the servers were stopped on a signal) passed 316 tests
+with 0 failures, and reported
+``d_gcm_perf``, ``a_perf_bypass_lat100`` and the metadata unit run
+(``meta_mac_writeback``) as known issues. Its top-level runs took the CPU
+time below, from each run's time file and each shared build's. The column
+without sharing adds the fixture's build to every test that shared it, which
+is what each of them spent building alone.
+
+=======================  ======  ============  ===============  ===================
+Build                    Runs    Shared        CPU with         CPU without
+                                 builds        sharing          sharing
+=======================  ======  ============  ===============  ===================
+default                  179     5 (39 tests)  83.0 min         134.3 min
+min                      135     1 (3 tests)   17.9 min         21.3 min
+=======================  ======  ============  ===============  ===================
+
+So sharing saved 54.7 CPU minutes, and the metadata unit run's four cases
+used 14.0. The run took 98 minutes of wall time with the load average of the
+machine between 5 and 28, so it says nothing about CI on an idle machine.
+
 Tests still to write
 --------------------
 
