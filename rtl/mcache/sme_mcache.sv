@@ -51,6 +51,7 @@ module sme_mcache
   sme_level_t                                           m_level            [SME_MSHRS];
   sme_data_t                                            m_data             [SME_MSHRS];
   logic            [               7:0]                 m_mask             [SME_MSHRS];
+  sme_version_t                                         m_bumped;
   logic            [     SME_MSHRS-1:0]                 m_dirty;
   logic            [     SME_MSHRS-1:0]                 m_poison;
   logic            [    SME_DEPS_W-1:0]                 m_deps             [SME_MSHRS];
@@ -78,6 +79,7 @@ module sme_mcache
   sme_page_t                                            w_page             [   SME_WB];
   sme_data_t                                            w_data             [   SME_WB];
   logic            [               7:0]                 w_mask             [   SME_WB];
+  sme_version_t                                         w_bumped;
   logic            [        SME_WB-1:0]                 w_ok;
   logic            [        SME_WB-1:0]                 w_free;
   logic                                                 wc_hit;
@@ -295,7 +297,8 @@ module sme_mcache
       .wb_new           (wc_new),
       .wb_state         (w_state),
       .wb_ok            (w_ok),
-      .wb_data          (w_data),
+      .mshr_bumped      (m_bumped),
+      .wb_bumped        (w_bumped),
       .alloc            (c_alloc),
       .alloc_level      (c_alloc_level),
       .alloc_idx        (c_alloc_idx),
@@ -499,6 +502,7 @@ module sme_mcache
       .c_bump       (c_mshr_bump),
       .c_bump_idx   (c_mshr_bump_idx),
       .c_bump_slot  (c_bump_slot),
+      .c_bumped     (m_bumped),
       .m_alloc      (b_alloc),
       .m_alloc_idx  (b_alloc_idx),
       .m_alloc_move (b_alloc_move),
@@ -603,7 +607,8 @@ module sme_mcache
       .evict_pick   (w_evict_pick),
       .send_valid   (w_send_valid),
       .send_pick    (w_send_pick),
-      .any_sent     (w_any_sent)
+      .any_sent     (w_any_sent),
+      .c_bumped     (w_bumped)
   );
 
   always_comb begin
@@ -648,9 +653,20 @@ module sme_mcache
     assign walk.mshr_failed[x] = m_failed[x];
   end
 
-  assign walk.rd0_data = m_data[walk.rd0_idx];
-  assign walk.rd1_data = m_data[walk.rd1_idx];
-  assign walk.wb_rd_data = w_data[walk.wb_rd_idx];
+  // Line reads, AND-OR of one-hot selects
+  always_comb begin
+    walk.rd0_data = '0;
+    walk.rd1_data = '0;
+    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+      walk.rd0_data = walk.rd0_data | (m_data[x] & {SME_DATA_W{walk.rd0_idx == SME_MSHR_W'(x)}});
+      walk.rd1_data = walk.rd1_data | (m_data[x] & {SME_DATA_W{walk.rd1_idx == SME_MSHR_W'(x)}});
+    end
+    walk.wb_rd_data = '0;
+    for (int unsigned e = 0; e < SME_WB; e++) begin
+      walk.wb_rd_data = walk.wb_rd_data |
+          (w_data[e] & {SME_DATA_W{walk.wb_rd_idx == sme_wb_idx_t'(e)}});
+    end
+  end
 
   assign walk.log_valid = r_valid && m_mac[r_mshr] && r_bad;
   assign walk.log_line = m_line[r_mshr];

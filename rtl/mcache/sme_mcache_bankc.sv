@@ -105,7 +105,8 @@ module sme_mcache_bankc
     input  sme_wb_idx_t                                      wb_new,
     input  sme_wb_state_e                                    wb_state       [   SME_WB],
     input  logic            [    SME_WB-1:0]                 wb_ok,
-    input  sme_data_t                                        wb_data        [   SME_WB],
+    input  sme_version_t                                     mshr_bumped,
+    input  sme_version_t                                     wb_bumped,
 
     // MSHR and write-back updates
     output logic                                          alloc,
@@ -1098,20 +1099,29 @@ module sme_mcache_bankc
     end
   end
 
-  // A bump in an MSHR or write-back entry lands at the end of D, so R reads the bumped
-  // version there
+  // MSHR line of an install, an AND-OR of one-hot selects
+  sme_data_t install_read;
+  always_comb begin
+    install_read = '0;
+    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+      install_read = install_read | (mshr_data[x] & {SME_DATA_W{d_mshr == SME_MSHR_W'(x)}});
+    end
+  end
+
+  // A bump in an MSHR or write-back entry lands at the end of D, and the entry registers
+  // the new version for R
   sme_version_t r_version;
   always_comb begin
     case (r_stage.src)
-      SRC_MSHR: r_version = sme_node_version(mshr_data[r_stage.anchor_mshr], r_stage.slot);
-      SRC_WB:   r_version = sme_node_version(wb_data[r_stage.wb], r_stage.slot);
+      SRC_MSHR: r_version = mshr_bumped;
+      SRC_WB:   r_version = wb_bumped;
       default:  r_version = r_stage.version;
     endcase
   end
 
   always_ff @(posedge clk) begin
     r_stage <= d_out;
-    r_install <= mshr_data[d_mshr];
+    r_install <= install_read;
     m_stage <= r_stage;
     m_stage.version <= r_version;
     m_install <= r_install;

@@ -405,6 +405,19 @@ module sme_mcache_bankm
   assign set  = set_of(d_line);
   assign slot = 3'(d_req.line);
 
+  // One MSHR read serves the install of D and the slot of a request that hits an MSHR. It
+  // is an AND-OR of one-hot selects, which maps to half the cells of a mux tree.
+  sme_mshr_idx_t mshr_read_idx;
+  sme_data_t     mshr_line_read;
+  assign mshr_read_idx = (d_in == IN_INSTALL) ? d_mshr : mshr_hit_idx;
+  always_comb begin
+    mshr_line_read = '0;
+    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+      mshr_line_read = mshr_line_read |
+          (mshr_data[x] & {SME_DATA_W{mshr_read_idx == SME_MSHR_W'(x)}});
+    end
+  end
+
   // Victim: a free way first, then round robin
   always_comb begin
     vic = d_ways.rr;
@@ -595,7 +608,7 @@ module sme_mcache_bankm
             way_mask = install_mask;
             way_dirty = mshr_dirty[d_mshr];
             wr = '1;
-            wr_data = mshr_data[d_mshr];
+            wr_data = mshr_line_read;
             rd = vic_dirty;
             wb_alloc = vic_dirty;
             op = vic_dirty ? OP_VICTIM : OP_NONE;
@@ -711,7 +724,7 @@ module sme_mcache_bankm
   always_ff @(posedge clk) begin
     s_entry <= d_req.entry;
     s_slot <= slot;
-    s_mshr_slot <= mshr_data[mshr_hit_idx][SME_MAC_SLOT_W*slot+:SME_MAC_SLOT_W];
+    s_mshr_slot <= mshr_line_read[SME_MAC_SLOT_W*slot+:SME_MAC_SLOT_W];
     s_wb <= wb_new;
     s_mshr <= mshr_pick;
   end

@@ -62,7 +62,12 @@ module sme_mcache_dram
   assign dram.w_valid = wr_busy;
   assign dram.w_idx = SME_DRAM_IDX_W'(wr_cur);
   assign dram.w_line = wb_line[wr_cur];
-  assign dram.w_data = wb_data[wr_cur];
+  always_comb begin
+    dram.w_data = '0;
+    for (int unsigned e = 0; e < SME_WB; e++) begin
+      dram.w_data = dram.w_data | (wb_data[e] & {SME_DATA_W{wr_cur == sme_wb_idx_t'(e)}});
+    end
+  end
   assign dram.w_poison = 1'b0;
   always_comb begin
     for (int unsigned s = 0; s < SME_MAC_SLOTS; s++) begin

@@ -1,7 +1,8 @@
 // MSHR file of the metadata cache. Each bank looks up one line per clock against every
 // busy MSHR in flops and gets its answer a clock later. The free MSHRs for bank C are
 // picked from the previous clock's state, so bank C checks that they are still free
-// before it takes them.
+// before it takes them. Line data stays in flops because the walker reads it in the same
+// clock, and each write lands per column or per version field from one-hot selects.
 module sme_mcache_mshr
   import sme_pkg::*;
   import sme_meta_pkg::*;
@@ -32,17 +33,18 @@ module sme_mcache_mshr
     output logic                                          m_room,
 
     // Bank C, one MSHR per level of a chain
-    input logic                                          c_alloc,
-    input logic          [SME_CHAIN-1:0]                 c_alloc_level,
-    input logic          [SME_CHAIN-1:0][SME_MSHR_W-1:0] c_alloc_idx,
-    input sme_line_t                                     c_alloc_chain[SME_CHAIN],
-    input logic                                          c_dep,
-    input sme_mshr_idx_t                                 c_dep_idx,
-    input logic                                          c_install,
-    input sme_mshr_idx_t                                 c_install_idx,
-    input logic                                          c_bump,
-    input sme_mshr_idx_t                                 c_bump_idx,
-    input logic          [          2:0]                 c_bump_slot,
+    input  logic                                          c_alloc,
+    input  logic          [SME_CHAIN-1:0]                 c_alloc_level,
+    input  logic          [SME_CHAIN-1:0][SME_MSHR_W-1:0] c_alloc_idx,
+    input  sme_line_t                                     c_alloc_chain[SME_CHAIN],
+    input  logic                                          c_dep,
+    input  sme_mshr_idx_t                                 c_dep_idx,
+    input  logic                                          c_install,
+    input  sme_mshr_idx_t                                 c_install_idx,
+    input  logic                                          c_bump,
+    input  sme_mshr_idx_t                                 c_bump_idx,
+    input  logic          [          2:0]                 c_bump_slot,
+    output sme_version_t                                  c_bumped,
 
     // Bank M
     input logic                               m_alloc,
@@ -127,23 +129,51 @@ module sme_mcache_mshr
     end
   end
 
-  // Bank C picks, registered from this clock's free vector
+  // Bank C picks, registered from this clock's free vector. Every entry's rank among the
+  // free ones comes from a prefix count that saturates at RANK_MAX, so the pick is a few
+  // adder levels deep instead of a walk through all entries.
+  localparam int unsigned RANK_W = $clog2(SME_CHAIN + 2);
+  localparam int unsigned RANK_MAX = SME_CHAIN + 1;
+  localparam int unsigned PREFIX_STEPS = $clog2(SME_MSHRS);
+
+  function automatic logic [RANK_W-1:0] rank_add(logic [RANK_W-1:0] a, logic [RANK_W-1:0] b);
+    logic [RANK_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return (sum > (RANK_W + 1)'(RANK_MAX)) ? RANK_W'(RANK_MAX) : RANK_W'(sum);
+  endfunction
+
   logic [SME_CHAIN-1:0][SME_MSHR_W-1:0] pick_next;
   logic [SME_CHAIN-1:0]                 pick_valid_next;
   logic [SME_MSHRS-1:0]                 pick_mask_next;
   logic [SME_MSHRS-1:0]                 c_pick_mask;
+  logic [   RANK_W-1:0]                 free_rank       [SME_MSHRS];
+
   always_comb begin
-    int unsigned taken;
-    taken = 0;
+    logic [RANK_W-1:0] prefix[PREFIX_STEPS+1][SME_MSHRS];
+    for (int unsigned x = 0; x < SME_MSHRS; x++) prefix[0][x] = RANK_W'(free[x]);
+    for (int unsigned step = 0; step < PREFIX_STEPS; step++) begin
+      for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+        if (x >= (1 << step)) begin
+          prefix[step+1][x] = rank_add(prefix[step][x], prefix[step][x-(1<<step)]);
+        end else begin
+          prefix[step+1][x] = prefix[step][x];
+        end
+      end
+    end
+    for (int unsigned x = 0; x < SME_MSHRS; x++) free_rank[x] = prefix[PREFIX_STEPS][x];
+  end
+
+  always_comb begin
     pick_next = '0;
     pick_valid_next = '0;
     pick_mask_next = '0;
     for (int unsigned x = 0; x < SME_MSHRS; x++) begin
-      if (free[x] && taken < SME_CHAIN) begin
-        pick_next[taken] = SME_MSHR_W'(x);
-        pick_valid_next[taken] = 1'b1;
-        pick_mask_next[x] = 1'b1;
-        taken = taken + 1;
+      pick_mask_next[x] = free[x] && free_rank[x] <= RANK_W'(SME_CHAIN);
+    end
+    for (int unsigned j = 0; j < SME_CHAIN; j++) begin
+      pick_valid_next[j] = free_rank[SME_MSHRS-1] > RANK_W'(j);
+      for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+        if (free[x] && free_rank[x] == RANK_W'(j + 1)) pick_next[j] = pick_next[j] | SME_MSHR_W'(x);
       end
     end
   end
@@ -235,7 +265,7 @@ module sme_mcache_mshr
     end
   end
 
-  // Lines, levels, masks and data
+  // Lines, levels and masks
   always_ff @(posedge clk) begin
     if (c_alloc) begin
       for (int unsigned j = 0; j < SME_CHAIN; j++) begin
@@ -252,21 +282,87 @@ module sme_mcache_mshr
     end
 
     for (int unsigned x = 0; x < SME_MSHRS; x++) begin
-      if (r_valid && r_idx == SME_MSHR_W'(x) && !(mac[x] && r_bad)) begin
-        if (mac[x]) mask[x] <= '1;
-        for (int unsigned s = 0; s < SME_MAC_SLOTS; s++) begin
-          if (!mac[x] || !mask[x][s]) begin
-            data[x][SME_MAC_SLOT_W*s+:SME_MAC_SLOT_W] <= r_data[SME_MAC_SLOT_W*s+:SME_MAC_SLOT_W];
-          end
-        end
+      if (r_valid && r_idx == SME_MSHR_W'(x) && mac[x] && !r_bad) mask[x] <= '1;
+    end
+    if (m_write) mask[m_write_idx][m_write_slot] <= 1'b1;
+  end
+
+  // Write selects per entry and MAC slot, and per version field for a bump. A slot write
+  // can meet a fill or a move of its own entry and wins over both. Bumps go to verified
+  // node lines only, so they never meet another write in one entry.
+  logic [SME_MSHRS-1:0][ SME_MAC_SLOTS-1:0] fill_slot;
+  logic [SME_MSHRS-1:0]                     move_entry;
+  logic [SME_MSHRS-1:0][ SME_MAC_SLOTS-1:0] write_slot;
+  logic [SME_MSHRS-1:0][SME_TREE_ARITY-1:0] bump_field;
+  logic [SME_MSHRS-1:0]                     bump_entry;
+
+  always_comb begin
+    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+      move_entry[x] = m_move && m_move_idx == SME_MSHR_W'(x);
+      bump_entry[x] = c_bump && c_bump_idx == SME_MSHR_W'(x);
+      for (int unsigned s = 0; s < SME_MAC_SLOTS; s++) begin
+        fill_slot[x][s] = r_valid && r_idx == SME_MSHR_W'(x) && !(mac[x] && r_bad) &&
+            !(mac[x] && mask[x][s]);
+        write_slot[x][s] = m_write && m_write_idx == SME_MSHR_W'(x) && m_write_slot == 3'(s);
       end
-      if (m_move && m_move_idx == SME_MSHR_W'(x)) data[x] <= m_move_data;
+      for (int unsigned f = 0; f < SME_TREE_ARITY; f++) begin
+        bump_field[x][f] = bump_entry[x] && c_bump_slot == 3'(f);
+      end
     end
-    if (m_write) begin
-      mask[m_write_idx][m_write_slot] <= 1'b1;
-      data[m_write_idx][SME_MAC_SLOT_W*m_write_slot+:SME_MAC_SLOT_W] <= m_write_value;
+  end
+
+  // Bump, read with the index alone because the bump itself is decided late in D
+  logic         [SME_NODE_RSVD_LSB-1:0] bump_line;
+  sme_version_t                         bump_value;
+
+  always_comb begin
+    bump_line = '0;
+    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+      bump_line = bump_line |
+          (data[x][SME_NODE_RSVD_LSB-1:0] & {SME_NODE_RSVD_LSB{c_bump_idx == SME_MSHR_W'(x)}});
     end
-    if (c_bump) data[c_bump_idx] <= sme_node_bump(data[c_bump_idx], c_bump_slot);
+  end
+  assign bump_value = bump_line[SME_VERSION_W*c_bump_slot+:SME_VERSION_W] + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (c_bump) c_bumped <= bump_value;
+  end
+
+  // Data. The cells have no enable flop, so each bit is one AND-OR of its writers and its
+  // own value, which maps smaller than a chain of muxes.
+  sme_data_t write_line;
+  sme_data_t bump_bus;
+  assign write_line = {SME_MAC_SLOTS{m_write_value}};
+  assign bump_bus   = sme_data_t'({SME_TREE_ARITY{bump_value}});
+
+  sme_data_t data_next[SME_MSHRS];
+
+  always_comb begin
+    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+      sme_data_t write_mask;
+      sme_data_t bump_mask;
+      sme_data_t move_mask;
+      sme_data_t fill_mask;
+      write_mask = '0;
+      bump_mask  = '0;
+      fill_mask  = '0;
+      for (int unsigned s = 0; s < SME_MAC_SLOTS; s++) begin
+        write_mask[SME_MAC_SLOT_W*s+:SME_MAC_SLOT_W] = {SME_MAC_SLOT_W{write_slot[x][s]}};
+        fill_mask[SME_MAC_SLOT_W*s+:SME_MAC_SLOT_W]  = {SME_MAC_SLOT_W{fill_slot[x][s]}};
+      end
+      for (int unsigned f = 0; f < SME_TREE_ARITY; f++) begin
+        bump_mask[SME_VERSION_W*f+:SME_VERSION_W] = {SME_VERSION_W{bump_field[x][f]}};
+      end
+      move_mask = {SME_DATA_W{move_entry[x]}} & ~write_mask;
+      fill_mask = fill_mask & ~write_mask & ~{SME_DATA_W{move_entry[x]}};
+      data_next[x] = (data[x] & ~(write_mask | bump_mask | move_mask | fill_mask)) |
+          (r_data & fill_mask) | (m_move_data & move_mask) | (write_line & write_mask) |
+          (bump_bus & bump_mask);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned x = 0; x < SME_MSHRS; x++) data[x] <= data_next[x];
   end
 
 endmodule

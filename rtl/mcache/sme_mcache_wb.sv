@@ -83,7 +83,8 @@ module sme_mcache_wb
     output sme_wb_idx_t                evict_pick,
     output logic                       send_valid,
     output sme_wb_idx_t                send_pick,
-    output logic                       any_sent
+    output logic                       any_sent,
+    output sme_version_t               c_bumped
 );
 
   logic      [SME_CHAIN-1:0] e_valid;
@@ -203,7 +204,7 @@ module sme_mcache_wb
     end
   end
 
-  // Lines and data
+  // Lines
   always_ff @(posedge clk) begin
     if (c_alloc) begin
       line[c_alloc_idx]  <= c_alloc_line;
@@ -217,13 +218,62 @@ module sme_mcache_wb
       page[m_alloc_idx]  <= '0;
       mask[m_alloc_idx]  <= m_alloc_mask;
     end
-    if (c_fill) data[c_fill_idx] <= c_fill_data;
-    if (m_fill) data[m_fill_idx] <= m_fill_data;
-    if (c_bump) data[c_bump_idx] <= sme_node_bump(data[c_bump_idx], c_bump_slot);
-    if (tag_valid) data[tag_idx][SME_META_TAG_LSB+:SME_TAG_W] <= tag;
     for (int unsigned j = 1; j < SME_CHAIN; j++) begin
       if (evb_alloc[j]) e_line[j] <= evb_line;
     end
+  end
+
+  // Data, written per entry, version field and tag as AND-OR terms of one-hot selects. Each
+  // bank fills only its own half. A fill, a bump and a new tag each need their own state of
+  // the entry, so they never meet.
+  logic         [SME_NODE_RSVD_LSB-1:0] bump_line;
+  sme_version_t                         bump_value;
+
+  always_comb begin
+    bump_line = '0;
+    for (int unsigned e = 0; e < SME_WB; e++) begin
+      bump_line = bump_line | (data[e][SME_NODE_RSVD_LSB-1:0] &
+          {SME_NODE_RSVD_LSB{c_bump_idx == sme_wb_idx_t'(e)}});
+    end
+  end
+  assign bump_value = bump_line[SME_VERSION_W*c_bump_slot+:SME_VERSION_W] + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (c_bump) c_bumped <= bump_value;
+  end
+
+  sme_data_t bump_bus;
+  sme_data_t tag_bus;
+  sme_data_t data_next[SME_WB];
+  assign bump_bus = sme_data_t'({SME_TREE_ARITY{bump_value}});
+  assign tag_bus  = {tag, SME_META_TAG_LSB'(0)};
+
+  always_comb begin
+    for (int unsigned e = 0; e < SME_WB; e++) begin
+      sme_data_t fill_mask;
+      sme_data_t bump_mask;
+      sme_data_t tag_mask;
+      sme_data_t fill_data;
+      if (e < SME_WB_BANK) begin
+        fill_mask = {SME_DATA_W{c_fill && c_fill_idx == sme_wb_idx_t'(e)}};
+        fill_data = c_fill_data;
+      end else begin
+        fill_mask = {SME_DATA_W{m_fill && m_fill_idx == sme_wb_idx_t'(e)}};
+        fill_data = m_fill_data;
+      end
+      bump_mask = '0;
+      for (int unsigned f = 0; f < SME_TREE_ARITY; f++) begin
+        bump_mask[SME_VERSION_W*f+:SME_VERSION_W] =
+            {SME_VERSION_W{c_bump && c_bump_idx == sme_wb_idx_t'(e) && c_bump_slot == 3'(f)}};
+      end
+      tag_mask = {{SME_TAG_W{tag_valid && tag_idx == sme_wb_idx_t'(e)}}, SME_META_TAG_LSB'(0)};
+      data_next[e] = (data[e] & ~(fill_mask | bump_mask | tag_mask)) | (fill_data & fill_mask) |
+          (bump_bus & bump_mask) | (tag_bus & tag_mask);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < SME_WB; e++) data[e] <= data_next[e];
   end
 
 endmodule
