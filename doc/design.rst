@@ -386,7 +386,8 @@ pin. Every pass goes through seven stages:
        eviction buffer. The dirty bit is set here and the column read is
        issued.
    * - R
-     - RAM read. A bump in an MSHR or write-back copy reads its new version.
+     - RAM read. A bump in an MSHR or write-back copy takes its new version,
+       which that entry registered at D.
    * - M
      - Forward the youngest of the last three writes, then increment, bump or
        assemble an install. Responses and walk starts leave here.
@@ -413,7 +414,26 @@ first one's node MSHR.
 Bank C's free MSHRs (the lowest seven) are picked one clock ahead from the
 registered free vector, and D takes them only if they are all still free. Bank
 M picks the highest free MSHR outside that set, so the two banks never take
-the same one.
+the same one. Each entry's rank among the free ones comes from a prefix count
+over the 32 entries that saturates at 8, five adder levels deep, and pick j is
+the free entry of rank j + 1. A loop that counted through the entries in
+series made this pick the slowest path of the cache.
+
+The line data of the MSHRs and of the write-back buffer stays in flops. The
+walker reads two MSHR lines and one write-back line in the clock it presents
+their index, and a RAM would answer a clock later. Every data bit is one
+AND-OR of its writers and its own value, from one-hot selects per entry and
+MAC slot (a DRAM fill, a moved line, a MAC slot write) or per version field (a
+bump). A slot write wins over a fill or a move of its own entry. A bump only
+reaches a verified node line, or a write-back entry that waits for its walk,
+so it never meets another write. The bump reads only the eight version fields
+of its entry and registers the new version, which bank C takes at R. Every
+read of a line is an AND-OR of one-hot selects as well, because ABC maps it
+to about half the cells of a mux tree on the index. Bank M serves the install of D and the MAC slot of a request that
+hits an MSHR from one read, since a pass is only ever one of the two. That
+leaves four 512-bit MSHR reads (two for the walker, bank C's install and bank
+M) and three on the write-back buffer (the walker, the DRAM write and the
+bump).
 
 Misses and ancestor searches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
