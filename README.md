@@ -167,12 +167,12 @@ prebuilt together with its design version.
 | `sme_xts` | 3,724 | 426.0 | 24 | 1:48.64 | +1231.3 ps | +722.3 ps |
 | `sme_mcache_port` | 352 | 32.5 | 0 | 1:51.72 | +1457.5 ps | none |
 | `sme_top` wiring | 1 | 0.0 | 0 | 1:38.49 | none | none |
-| `sme_mcache` | 287,479 | 40,035.4 | 72 (19,446.6 um²) | 1:11:32 (24 min of CPU) | -619.3 ps (missed), design `7e302e0` | not joined |
+| `sme_mcache` | 286,237 | 40,015.7 | 72 (19,446.6 um²) | 24:05.46 | -523.4 ps (missed), design `5512fe2` | not joined |
 
 All figures in the table are from `make synth SYNTH_SKIP=sme_mcache` on
 design `b42163f`, whose RTL is that of `2168c33`, except those of
 `sme_mcache`, which are from `make synth_unit UNIT=sme_mcache` on design
-`7e302e0` with the bottom-up flow, and the first five figures of `sme_trk`, which are from
+`5512fe2` with the bottom-up flow, and the first five figures of `sme_trk`, which are from
 `make synth_unit UNIT=sme_trk` on its current RTL with that earlier flow.
 On the RTL of `2168c33` the bottom-up flow gave `sme_trk` 447,206 cells and
 -75.0 ps alone. The DRAM port's read slots have changed since `2168c33`, and
@@ -237,23 +237,26 @@ MSHR and write-back data entries and their read ports.
 
 The pick now ranks the free MSHRs with a prefix count, and the line data is
 written and read through AND-OR terms of one-hot selects (`doc/design.rst`,
-metadata cache). On design `7e302e0` the unit has 287,479 cells and 72
-register file macros, 40,035.4 um² of cells and 19,446.6 um² of macros
-(`make synth_unit UNIT=sme_mcache`). Yosys took 24 minutes of CPU and 1 hour
-12 minutes on the clock, because the machine was shared with other runs
-(33 % of a core on average). The worst slack is -619.3 ps and the total
--4,099,617.5 ps. The aim of 200,000 cells is missed, because the line data
+metadata cache). On design `5512fe2` the unit has 286,237 cells and 72
+register file macros, 40,015.7 um² of cells and 19,446.6 um² of macros, and
+Yosys takes 24 minutes and 2.0 GB (`make synth_unit UNIT=sme_mcache`). The
+worst setup slack is -523.4 ps and the total -2,238,033.5 ps. The aim of
+200,000 cells is missed, because the line data
 of 32 MSHRs and 8 write-back entries (20,480 bits) stays in flops, with up to
 four writers per bit and six 512-bit reads. The walker reads two MSHR lines
 and one write-back line in the clock it gives their index, and up to four
 MSHR writes land in one clock, so the data cannot move to a 1R1W register
 file without a change to the walker's timing.
 
-Most failing endpoints of that run were the data bits of the MSHR file and the
-write-back buffer, behind the bump. Its read used the index that bank C
-decides late in D, and its 56-bit increment became a ripple carry. Behind
-them come bank C's decisions in D (-596.6 ps), then those of bank M and the
-write data of bank C's column RAMs.
+The run before (design `7e302e0`, 287,479 cells) missed by 619.3 ps, with
+-4,099,617.5 ps in total, and most of its failing endpoints were the data bits
+of the MSHR file and the write-back buffer behind the bump. The bump's read
+used the index that bank C decides late in D, and its 56-bit increment became
+a ripple carry. Both are fixed in `5512fe2`. The worst paths now run from bank
+C's M stage into the write data of its column RAMs (-523.4 ps), through the
+forwarding of the last three writes and the 56-bit increment of a node bump
+in bank C itself. The data bits of the MSHR file and the write-back buffer
+still fail behind them, and so do decisions in D of both banks.
 
 The walker met the clock only after its eviction walk registered the check
 and tag versions of every level (it had -48.1 ps on the mask lane request
@@ -394,9 +397,9 @@ still run in `make test`, and their failures are reported but do not fail it.
   being reworked while it ran. Without it, `sme_top` has -348.7 ps worst and
   -32,340.5 ps total setup slack, on paths that cross units
   (`make synth SYNTH_SKIP=sme_mcache`, RTL of `2168c33`). `sme_mcache` alone
-  misses by 619.3 ps with 287,479 cells (`make synth_unit UNIT=sme_mcache`,
-  design `7e302e0`), against an aim of 200,000 cells, on its bump and on the
-  decisions of both banks.
+  misses by 523.4 ps with 286,237 cells (`make synth_unit UNIT=sme_mcache`,
+  design `5512fe2`), against an aim of 200,000 cells, on bank C's M stage and
+  on the decisions of both banks.
   `sme_trk` alone meets the clock with +117.0 ps on its current RTL, with the
   flow before the bottom-up rebuild.
 - One eviction walk runs at a time.
