@@ -252,11 +252,14 @@ The run before (design `7e302e0`, 287,479 cells) missed by 619.3 ps, with
 -4,099,617.5 ps in total, and most of its failing endpoints were the data bits
 of the MSHR file and the write-back buffer behind the bump. The bump's read
 used the index that bank C decides late in D, and its 56-bit increment became
-a ripple carry. Both are fixed in `5512fe2`. The worst paths now run from bank
+a ripple carry. In `5512fe2` the read takes the registered lookup index and
+each carry is written as its own AND tree, but ABC folds the trees back into
+one chain, so those data bits still fail. The worst paths now run from bank
 C's M stage into the write data of its column RAMs (-523.4 ps), through the
 forwarding of the last three writes and the 56-bit increment of a node bump
-in bank C itself. The data bits of the MSHR file and the write-back buffer
-still fail behind them, and so do decisions in D of both banks.
+in bank C itself. Decisions in D of both banks fail as well. Every one of
+these paths ends in a 56-bit increment or a bank decision, so the next step
+is to take the increments out of the clock that uses them.
 
 The walker met the clock only after its eviction walk registered the check
 and tag versions of every level (it had -48.1 ps on the mask lane request
