@@ -432,7 +432,7 @@ them with the registered lookup index, because bank C only bumps the entry its
 lookup hit and the bump index itself is decided late in D. Each carry of the
 56-bit increment is written as an AND of the bits below it, since a ripple
 carry of that length does not fit the clock. ABC still maps the carries to
-one chain, so the bump misses the clock (README, timing). Every
+one chain, so the bump misses the clock (see the README). Every
 read of a line is an AND-OR of one-hot selects as well, because ABC maps it
 to about half the cells of a mux tree on the index. Bank M serves the install of D and the MAC slot of a request that
 hits an MSHR from one read, since a pass is only ever one of the two. That
