@@ -372,6 +372,7 @@ class Bench {
       if (mac_req_.op == Op::MacWrite) {
         slots_[mac_req_.addr] = mac_value_;
         slot_writes_[mac_req_.addr].taken = cycle_;
+        slot_writes_[mac_req_.addr].landing = true;
         entries_[mac_entry_].busy = false;
         // The data write's B can come a few clocks after the cache took its MAC write, and a
         // read of the line may start right then
@@ -461,6 +462,7 @@ class Bench {
     check(!top_->mac_rsp_fail, "MAC read without poison", cycle_);
     uint64_t expect = slots_.count(entry.addr) ? slots_[entry.addr] : 0;
     check(top_->mac_rsp_slot == expect, "MAC slot read back", cycle_);
+    if (top_->mac_rsp_slot == expect) slot_writes_[entry.addr].landing = false;
     if (top_->mac_rsp_slot != expect && failed < 30) {
       std::printf("  line %llx slot %016llx expected %016llx\n", (unsigned long long)entry.addr,
                   (unsigned long long)top_->mac_rsp_slot, (unsigned long long)expect);
@@ -516,8 +518,13 @@ class Bench {
       uint64_t data_line = region_.prot_base + ((addr - region_.meta_base) / 64 * 8 + s) * 64;
       uint64_t value = get_bits(data, 64 * s, 64);
       uint64_t expect = slots_.count(data_line) ? slots_[data_line] : get_bits(line, 64 * s, 64);
-      check(value == expect, "written MAC slot holds the last write", cycle_);
-      if (value != expect && failed < 30) {
+      // A write that meets its line in the write-back buffer waits for that write's B, so
+      // the line may go out once more with the old slot before the new value is seen
+      SlotWrite& landing = slot_writes_[data_line];
+      bool stale_ok = landing.landing && value == landing.before;
+      if (value == expect) landing.landing = false;
+      check(value == expect || stale_ok, "written MAC slot holds the last write", cycle_);
+      if (value != expect && !stale_ok && failed < 30) {
         const SlotWrite& history = slot_writes_[data_line];
         std::printf("  MAC line %llx slot %u (data line %llx): written %016llx, expected %016llx, the write "
                     "before it %016llx; last write presented at cycle %llu, %s %llu\n",
@@ -555,6 +562,12 @@ class Bench {
     return -1;
   }
 
+  // The slot of a data line in the DRAM image of its MAC line
+  uint64_t dram_slot(uint64_t data_line) {
+    uint64_t index = (data_line - region_.prot_base) / 64;
+    return get_bits(dram(region_.meta_base + index / 8 * 64), 64 * (index % 8), 64);
+  }
+
   uint64_t pick_page() {
     if (rng_() % 4 == 0) return hot_page_ + rng_() % 16;
     return working_[rng_() % working_.size()];
@@ -570,7 +583,7 @@ class Bench {
       if (mac_req_.op == Op::MacWrite) {
         mac_value_ = (rng_() & ((uint64_t{1} << 56) - 1)) | (uint64_t(rng_() % 128) << 56);
         SlotWrite& history = slot_writes_[mac_req_.addr];
-        history.before = slots_.count(mac_req_.addr) ? slots_[mac_req_.addr] : 0;
+        history.before = slots_.count(mac_req_.addr) ? slots_[mac_req_.addr] : dram_slot(mac_req_.addr);
         history.presented = cycle_;
         history.taken = 0;
       }
@@ -908,6 +921,7 @@ class Bench {
     uint64_t before = 0;
     uint64_t presented = 0;
     uint64_t taken = 0;
+    bool landing = false;
   };
   std::map<uint64_t, SlotWrite> slot_writes_;
   std::map<uint64_t, uint64_t> busy_until_;
