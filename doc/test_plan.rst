@@ -368,16 +368,16 @@ lines and as many installs (1,557 dirty), 1,919 bumps into MSHRs and anchors
 of 15,384 ways, 2,277 MSHRs and 8,635 tops. The bench used to enter a MAC
 write into its slot model when it presented the write, so a write-back of
 the line while the write waited for ready failed its check. It now counts
-the write from its handshake. Before the change, seed 1 failed the check
-three times. Two were writes still waiting for ready. The third (a write-back
-five cycles after the write was taken) is still seen, as the only failure of
-seed 1 in ``make test``. The 1 GiB seed 3 shows three more of that kind and
-seeds 2 and 4 pass. They are listed as ``meta_mac_writeback`` in
-``dv/known_issues.txt`` with the slots' values and cycles. The stress run
-(``run.sh --stress``) ran once to the end with the bench as it was before
-the fix, and all seven of its runs failed only this check, 38 times. ``make test`` reports a metadata unit run
-whose only failures are that check as the known issue, and any other
-failure fails it.
+the write from its handshake. A write that meets its line in bank M's
+write-back buffer then waits for that write-back's B (rule 2 of the metadata
+protocol), so the line may go out once more with the slot's old value a few
+clocks after the write was taken. The bench accepts the old value only while
+the new one has been seen neither in a write-back nor in a read of the slot,
+so a lost write still fails the next read or write-back of its slot. Before
+this, seed 1 failed the check once and the 1 GiB seed 3 three times, each two
+to five cycles after the write was taken. With it, all four runs pass on the
+design before the MSHR data rework (31,891,216, 31,740,956, 31,624,759 and
+39,435,455 checks, 0 failed).
 
 
 Integrity tests with the bus attacker
@@ -1447,8 +1447,9 @@ took 70.3 CPU seconds.
 A whole ``make test JOBS=2`` on ``f8ce8a0`` (the shared builds and the deeper
 metadata run, before the servers were stopped on a signal) passed 316 tests
 with 0 failures, and reported
-``d_gcm_perf``, ``a_perf_bypass_lat100`` and the metadata unit run
-(``meta_mac_writeback``) as known issues. Its top-level runs took the CPU
+``d_gcm_perf``, ``a_perf_bypass_lat100`` and the metadata unit run as known
+issues (the unit run's failures were the old-value write-backs described
+under the metadata unit testbench, which the bench now accepts). Its top-level runs took the CPU
 time below, from each run's time file and each shared build's. The column
 without sharing adds the fixture's build to every test that shared it, which
 is what each of them spent building alone.

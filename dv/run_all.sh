@@ -24,30 +24,9 @@ checks_failed=0
 known_failed=()
 unexpected=()
 
-# Checks of a unit testbench that fail by an issue listed in dv/known_issues.txt, as suite,
-# issue and the check's text. A suite whose every failed check is of its listed check, each
-# printed, is reported as that known issue. Any other failure still fails the run.
-known_checks=("unit_meta|meta_mac_writeback|written MAC slot holds the last write")
-
-known_check_issue() {
-  local key=$1 log=$2 fails=$3
-  local entry suite issue text total matching
-  for entry in "${known_checks[@]}"; do
-    IFS='|' read -r suite issue text <<<"$entry"
-    [ "$suite" = "$key" ] && grep -q "^$issue " "$known" 2>/dev/null || continue
-    total=$(grep -c '^FAIL ' "$log")
-    matching=$(grep -cF "FAIL $text (cycle" "$log")
-    if [ "$fails" -gt 0 ] && [ "$total" -eq "$fails" ] && [ "$matching" -eq "$fails" ]; then
-      echo "$issue"
-      return 0
-    fi
-  done
-  return 1
-}
-
 # Add one suite's counts from its closing line
 tally() {
-  local name=$1 log=$2 status=$3 key=$4
+  local name=$1 log=$2 status=$3
   local line
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" |
     awk '{p += $1; f += $3} END {if (NR) printf "%d passed, %d failed\n", p, f}')
@@ -62,10 +41,7 @@ tally() {
   suite_fail=$(awk '{print $3}' <<<"$line" | tr -d ,)
   checks_passed=$((checks_passed + suite_pass))
   checks_failed=$((checks_failed + suite_fail))
-  local issue
-  if [ "$suite_fail" -ne 0 ] && issue=$(known_check_issue "$key" "$log" "$suite_fail"); then
-    known_failed+=("$name: $suite_fail failed checks of $issue")
-  elif [ "$suite_fail" -ne 0 ] || [ "$status" -ne 0 ]; then
+  if [ "$suite_fail" -ne 0 ] || [ "$status" -ne 0 ]; then
     failed=$((failed + 1))
     unexpected+=("$name")
   else
@@ -163,7 +139,7 @@ tally_top min "$build/top_min/run.log"
 wait
 for k in "${!side_names[@]}"; do
   name=${side_names[$k]}
-  tally "${side_titles[$k]}" "$build/$name.log" "$(cat "$build/$name.status" 2>/dev/null || echo 1)" "$name"
+  tally "${side_titles[$k]}" "$build/$name.log" "$(cat "$build/$name.status" 2>/dev/null || echo 1)"
 done
 
 for entry in "${known_failed[@]}"; do
