@@ -355,7 +355,7 @@ The cache has two banks, C for counter lines and tree nodes and M for MAC
 lines, each 8-way with half of the capacity and its data in eight 64-bit
 column RAMs. Both banks share a file of 32 MSHRs, an 8-entry write-back
 buffer (four entries per bank) and one master-port client, and each bank has
-a 16-entry pending table for requests that must wait. Every part is its own
+a 32-entry pending table for requests that must wait. Every part is its own
 module under ``rtl/mcache``, and ``sme_mcache`` only holds the geometry, the
 invalidation of a region build and the wiring.
 

@@ -13,7 +13,7 @@ package sme_meta_pkg;
   localparam int unsigned SME_WB = 8;
   localparam int unsigned SME_WB_BANK = SME_WB / 2;
   localparam int unsigned SME_WB_W = $clog2(SME_WB);
-  localparam int unsigned SME_PEND = 16;
+  localparam int unsigned SME_PEND = 32;
   localparam int unsigned SME_PEND_W = $clog2(SME_PEND);
   localparam int unsigned SME_COLS = SME_DATA_W / 64;
   localparam int unsigned SME_TOP_W = $clog2(SME_TOP_VERSIONS);
