@@ -371,7 +371,10 @@ Eviction model
 ~~~~~~~~~~~~~~
 
 The eviction model (``sme_meta_evict.m``) runs several eviction walks at once,
-side by side with demand walks that share their walk slots. It has no requests,
+side by side with demand walks that share their walk slots. The walker of this
+version still runs one eviction walk at a time, so the model checks the rules
+for concurrent walks ahead of the RTL. Its counterexample 10 decides how the
+walk slots must be split when they come. It has no requests,
 MAC lines, re-encryption or keys. A write just makes a cached counter line
 dirty and its DRAM image stale, and DRAM always answers honestly. The model
 has these parts:

@@ -110,14 +110,15 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | GCM read latency over bypass, metadata hit, latency 100 | at most 8 cycles | 4 | `d_gcm_perf` |
 | GCM sequential 4 KiB reads, warm metadata, latency 100 | at least 75 % of bypass | 100 % | `d_gcm_perf` |
 | GCM sequential 4 KiB writes, warm | at least 75 % | 100 % | `d_gcm_perf` |
-| GCM sequential 2:1 mix, warm | at least 75 % | 94.5 % | `d_gcm_perf` |
-| GCM sequential reads, cold metadata | at least 75 % | 16.0 % (missed) | `d_gcm_perf` |
-| GCM sequential writes, cold | at least 75 % | 33.6 % (missed) | `d_gcm_perf` |
-| GCM sequential 2:1 mix, cold | at least 75 % | 23.1 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, warm | at least 75 % | 97.8 % | `d_gcm_perf` |
+| GCM sequential reads, cold metadata | at least 75 % | 41.5 % (missed) | `d_gcm_perf` |
+| GCM sequential writes, cold | at least 75 % | 31.1 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, cold | at least 75 % | 47.0 % (missed) | `d_gcm_perf` |
 | Fault campaign, seeds 1 to 20 (20,000 faults in six classes) | at least 99.99 % of 20,000 detected | 100 % (0 missed) | `e_attack_campaign` (`make long` for all seeds) |
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
-| Whole design without `sme_mcache`, slow corner, 1667 ps, design `b42163f` | no negative slack | -348.7 ps (missed), total -32,340.5 ps, before placement | `make synth SYNTH_SKIP=sme_mcache` |
+| Whole design, slow corner, 1667 ps, design `5f368b5` (unit netlists as in the unit table) | no negative slack | -502.3 ps (missed), total -2,682,410 ps, before placement | `make synth SYNTH_PREBUILT=<folder>` |
+| Same without `sme_mcache` | no negative slack | +61.9 ps | `make synth SYNTH_SKIP=sme_mcache SYNTH_PREBUILT=<folder>` |
 | Every unit of the integrated design, alone and in `sme_top`, slow corner, 1667 ps | no negative slack | see the unit table below | `make synth` |
 | Whole design before integrity mode, slow corner, 1667 ps, earlier design | no negative slack | -729 ps in `sme_trk` (missed), before placement | `make synth` (flat flow) |
 | Re-encryption: hammer stream of writes to one line against a sequential write stream, latency 100 | none given | 0.020 against 0.674 lines per clock (3.0 %), 434 cycles of B gap at each overflow against 44 | `f_rekey_perf` |
@@ -142,135 +143,75 @@ synthesized alone at full size, several at once, and `sme_top` itself with
 the units as black boxes. One OpenSTA run then times the joined netlists at
 1667 ps at the slow corner, before placement, with 333 ps outside every
 port. `doc/design.rst` (Synthesis) describes the flow, and the report is
-`build/synth/report.txt`.
+`build/synth/report.txt`. `SYNTH_PREBUILT=<folder>` takes unit netlists
+built earlier, and the report names each with its design version.
 
-The flow has not yet run whole. The metadata cache was reworked while it
-ran (its single-line lookup takes 44 minutes of Yosys alone, against 2 hours
-35 minutes before), so the last run left it out
-(`make synth SYNTH_SKIP=sme_mcache`), which fails the run by design. It ran
-on design `b42163f` (the RTL of `2168c33`) with three Yosys runs at once on
-the shared machine and took 52 minutes. Once a netlist of the cache exists,
-`make synth SYNTH_PREBUILT=<folder>` joins it, and the report names it as
-prebuilt together with its design version.
+The whole design misses the clock. The last joined run (`make synth
+SYNTH_JOBS=3 SYNTH_PREBUILT=<folder>`, design `5f368b5`) took each unit's
+netlist from its last run and gave -502.3 ps worst and -2,682,410 ps total
+setup slack over 1,596,550 cells, 209,567 um² of logic and 199 register-file
+macros (44,583 um²). Its joining step took 4 minutes. The worst paths start
+in bank C of `sme_mcache` (its M stage and `last_set` flops, which drive a
+long buffer chain) and end in the tracker's counter response, its rekey
+quiet flag and its read side's grant, and in the walker. No path runs
+combinationally from an input to an output port. The units were built in two
+runs on the shared machine: the first (`make synth SYNTH_JOBS=3`, design
+`73b76de`) took about an hour for all units but `sme_trk`, whose Yosys died on
+a signal and now gets one retry, and the unit runs below took the Yosys
+times in the table. Without `sme_mcache` the joined design has +61.9 ps
+worst and no failing endpoint (`make synth SYNTH_SKIP=sme_mcache` with the
+same netlists), so every failing path of the whole design starts or ends in
+the metadata cache.
 
-| Unit | Cells | Area (um²) | Macros | Yosys time | Worst slack alone | Worst slack in `sme_top` |
-|---|---|---|---|---|---|---|
-| `sme_aes` | 563,043 | 71,642.9 | 0 | 49:01.04 | +61.9 ps | +61.9 ps |
-| `sme_trk` | 448,959 | 68,851 (with macros) | 59 | 31:04 (earlier flow) | +117.0 ps, current RTL (earlier flow) | -348.7 ps (missed), RTL of `2168c33` |
-| `sme_ghash` | 77,722 | 9,789.0 | 0 | 9:09.12 | +1066.6 ps | +697.7 ps |
-| `sme_walk` | 48,131 | 6,778.6 | 0 | 4:16.96 | +166.8 ps | +166.8 ps |
-| `sme_rekey` | 110,798 | 15,276.6 | 8 | 6:12.28 | +438.6 ps | -142.4 ps (missed) |
-| `sme_keys` | 21,760 | 3,005.4 | 36 | 3:02.44 | +380.2 ps | +380.2 ps |
-| `sme_csr` | 11,386 | 1,509.8 | 0 | 2:49.67 | +779.1 ps | +415.4 ps |
-| `sme_axi_in` | 12,994 | 2,010.8 | 0 | 2:57.43 | +832.4 ps | +517.7 ps |
-| `sme_axi_out` | 9,411 | 1,415.1 | 0 | 2:18.44 | +1100.2 ps | +280.4 ps |
-| `sme_xts` | 3,724 | 426.0 | 24 | 1:48.64 | +1231.3 ps | +722.3 ps |
-| `sme_mcache_port` | 352 | 32.5 | 0 | 1:51.72 | +1457.5 ps | none |
-| `sme_top` wiring | 1 | 0.0 | 0 | 1:38.49 | none | none |
-| `sme_mcache` | 286,237 | 40,015.7 | 72 (19,446.6 um²) | 24:05.46 | -523.4 ps (missed), design `5512fe2` | not joined |
+| Unit | Design | Cells | Area (um²) | Macros | Yosys time | Worst slack alone | Worst slack in `sme_top` |
+|---|---|---|---|---|---|---|---|
+| `sme_aes` | `73b76de` | 563,043 | 71,642.9 | 0 | 27:38 | +61.9 ps | +61.9 ps |
+| `sme_trk` | `767022f` | 451,000 | 57,655.4 | 59 | 12:50 | +140.7 ps | -502.3 ps (missed) |
+| `sme_mcache` | `5512fe2` | 286,237 | 40,015.7 | 72 | 24:05 | -523.4 ps (missed) | -482.1 ps (missed) |
+| `sme_rekey` | `73b76de` | 110,798 | 15,276.6 | 8 | 2:53 | +438.6 ps | +228.0 ps |
+| `sme_ghash` | `73b76de` | 77,722 | 9,789.0 | 0 | 2:36 | +1066.6 ps | +710.0 ps |
+| `sme_walk` | `73b76de` | 48,131 | 6,778.6 | 0 | 2:15 | +166.8 ps | -461.1 ps (missed) |
+| `sme_keys` | `73b76de` | 21,760 | 3,005.4 | 36 | 2:01 | +380.2 ps | +380.2 ps |
+| `sme_axi_in` | `73b76de` | 12,994 | 2,010.8 | 0 | 1:40 | +832.4 ps | +482.5 ps |
+| `sme_csr` | `73b76de` | 11,386 | 1,509.8 | 0 | 1:27 | +779.1 ps | +415.4 ps |
+| `sme_axi_out` | `73b76de` | 9,402 | 1,424.7 | 0 | 1:46 | +1097.3 ps | +479.9 ps |
+| `sme_xts` | `73b76de` | 3,724 | 426.0 | 24 | 1:17 | +1231.3 ps | +722.3 ps |
+| `sme_mcache_port` | `73b76de` | 352 | 32.5 | 0 | 1:11 | +1457.5 ps | none |
 
-All figures in the table are from `make synth SYNTH_SKIP=sme_mcache` on
-design `b42163f`, whose RTL is that of `2168c33`, except those of
-`sme_mcache`, which are from `make synth_unit UNIT=sme_mcache` on design
-`5512fe2` with the bottom-up flow, and the first five figures of `sme_trk`, which are from
-`make synth_unit UNIT=sme_trk` on its current RTL with that earlier flow.
-On the RTL of `2168c33` the bottom-up flow gave `sme_trk` 447,206 cells and
--75.0 ps alone. The DRAM port's read slots have changed since `2168c33`, and
-no unit has been synthesized with the bottom-up flow in its current form. A unit alone has its ports timed flop to flop, with a
-flop's drive on every input and no delay budget beyond it. The slack in
-`sme_top` is that of the worst endpoint inside the unit in the joined run.
+A unit alone has its ports timed flop to flop, with a flop's drive on every
+input and no delay budget beyond it. The slack in `sme_top` is that of the
+worst endpoint inside the unit in the joined run. Each unit's RTL in the
+design of the run is that of the version named, except `sme_mcache`, whose
+pending tables have since grown from 16 to 32 entries. The report prints
+"RTL differs" for every prebuilt unit, because it compares the whole `rtl`
+folder.
 
-Without the cache, `sme_top` has -348.7 ps worst setup slack and
--32,340.5 ps in total. No path runs combinationally from an input to an
-output port. The worst paths cross units. The tracker's overflow ready flop
-(`rekey.ovf_ready`) feeds about 26 gates in `sme_trk`, 10 in `sme_rekey` and
-the tracker's counter response logic (`meta.ctr_rsp_valid`) again (-348.7
-ps), and reaches the rekey unit's queue tail (-142.4 ps). A flop in `sme_keys`
-on the run flag (`run.run`) reaches the tracker's pad buffer read address
-(-184.1 ps) and the read addresses of its pad, mask and slot macros
-(-144.4 ps). Of 185 worst paths into the units, 41 fail.
+`sme_walk`'s netlist cannot be trusted. With its hierarchy kept, Yosys warns
+of conflicting drivers on the walk interface bits that both of its walkers
+connect to (191 bits). The likely cause is that each walker drives only part
+of the shared modport, and the part it leaves alone counts as a second,
+undriven driver, which flattening turns into x. Wiring the walkers to the
+interface signal by signal should remove it (listed as `synth_walk_drivers`).
 
-The tracker missed by 3.6 ps on one endpoint, from the read side's GHASH
-input valid to the write side's pad buffer read address. The write side's
-line pick now runs its second stage for the requests with and without the
-pad buffer grant side by side (`sme_trk_pick_dual`), and the grant only
-selects at the end. That version gave -21.7 ps worst and total slack, on
-one endpoint from the counter pick in `u_gcm` through its index encode and
-`inc_q[ctr_pick_idx]` to the MAC read queue, and +13.8 ps on the pad buffer
-address. Its run took 45 minutes on the shared machine (41 in Yosys, 1.9 GB)
-and gave 453,808 cells and 69,243 um² with the register-file macros. We then
-took the MAC read push from the one-hot pick, made every `sme_trk_pick`
-encode its index before the take and gate it after, and left the parked-line
-block out of the read return buffer's flag for the write side, which the pad
-buffer grant already carries. With those changes the tracker meets the clock
-with +117.0 ps worst slack and no failing endpoint. Its worst paths run from
-the write side's read stage to the read addresses of the pad, mask and slot
-register files. The run took 32 minutes (31 in Yosys, 1.9 GB) and gave
-448,959 cells and 68,851 um² with the macros.
-Earlier, the tracker was at -601.7 ps before every register-file macro got
-its own address and enable buffers and the read side's port grant was made
-from flops, and at -4.8 ps before the credit check compared early terms
-against the late loads. A version with the read side's pass queue room check
-registered gave -87.6 ps and was taken back.
+The tracker met the clock alone once its write side's pick worked out both
+outcomes of the pad buffer grant (`sme_trk_pick_dual`) and the overflow queue
+got an output register in front of `sme_rekey`, which took away the paths
+from the tracker through the rekey unit and back (-363.1 ps before). The
+write queue keeps each line's entry index in flops beside its RAM, which took
+away a path through the DRAM port's W grant (-61.9 ps). ABC's mapping of the
+tracker moves by tens of picoseconds between runs.
 
-The tracker's miss used to be one endpoint, from the read side's GHASH input
-valid to the write side's pad buffer read address. It was -601.7 ps before
-every register-file macro got its own address and enable buffers and the
-read side's port grant was made from flops, and -4.8 ps before the credit
-check compared early terms against the late loads. A version with the read
-side's pass queue room check registered gave -87.6 ps, because ABC mapped the
-write side's pick and the counter request paths differently, and it was
-taken back. With Yosys' generic ABC pass left out before the liberty mapping
-(`make synth SYNTH_SKIP=sme_mcache` with the flow of `b42163f`), the unit came out at
--784.9 ps alone, so ABC's mapping of this unit swings by hundreds of
-picoseconds with its input, and the pass was kept.
-
-The metadata cache misses by far. Its first run (752,132 cells, 2 hours
-35 minutes of Yosys) failed from bank C's lookup, which compared a request's
-whole chain against flop tag arrays in one clock. Both banks now look up one
-line per pass, with set read, compare and decision in separate stages and the
-tags in RAM rows. That run gave 411,610 cells, an area of 70,785 and 44
-minutes of Yosys (design `045c13a`, flow before the bottom-up rebuild). Its
-worst paths (-1059.8 ps) ended in the MSHR file's pick of seven free MSHRs,
-which counted through all 32 in series, and most of its cells were the 512-bit
-MSHR and write-back data entries and their read ports.
-
-The pick now ranks the free MSHRs with a prefix count, and the line data is
-written and read through AND-OR terms of one-hot selects (`doc/design.rst`,
-metadata cache). On design `5512fe2` the unit has 286,237 cells and 72
-register file macros, 40,015.7 um² of cells and 19,446.6 um² of macros, and
-Yosys takes 24 minutes and 2.0 GB (`make synth_unit UNIT=sme_mcache`). The
-worst setup slack is -523.4 ps and the total -2,238,033.5 ps. The aim of
-200,000 cells is missed, because the line data
-of 32 MSHRs and 8 write-back entries (20,480 bits) stays in flops, with up to
-four writers per bit and six 512-bit reads. The walker reads two MSHR lines
-and one write-back line in the clock it gives their index, and up to four
-MSHR writes land in one clock, so the data cannot move to a 1R1W register
-file without a change to the walker's timing.
-
-The run before (design `7e302e0`, 287,479 cells) missed by 619.3 ps, with
--4,099,617.5 ps in total, and most of its failing endpoints were the data bits
-of the MSHR file and the write-back buffer behind the bump. The bump's read
-used the index that bank C decides late in D, and its 56-bit increment became
-a ripple carry. In `5512fe2` the read takes the registered lookup index and
-each carry is written as its own AND tree, but ABC folds the trees back into
-one chain, so those data bits still fail. The worst paths now run from bank
-C's M stage into the write data of its column RAMs (-523.4 ps), through the
-forwarding of the last three writes and the 56-bit increment of a node bump
-in bank C itself. Decisions in D of both banks fail as well. Every one of
-these paths ends in a 56-bit increment or a bank decision, so the next step
-is to take the increments out of the clock that uses them.
-
-The walker met the clock only after its eviction walk registered the check
-and tag versions of every level (it had -48.1 ps on the mask lane request
-data) and a failing demand walk formed its log entry a clock after its
-decision (-10.6 ps).
-
-The last flat run of the whole design was made before the integrity units
-were wired in: -729 ps in `sme_trk`, 885,172 cells and 113,695 um² of logic
-plus 110 register-file macros (20,825 um²), 80 minutes and 3.3 GB of Yosys
-(`make synth` at that version). Two flat runs of the integrated design were
-stopped after three and a half and four hours.
+The metadata cache misses by far. Bank C and bank M look up one line per pass,
+with set read, compare and decision in separate stages and the tags in RAM
+rows, the MSHR file finds its free entries with a prefix count, and the MSHR
+and write-back data are written and read as AND-OR terms of one-hot selects.
+That gives 286,237 cells and 24 minutes of Yosys, against the 200,000 cells
+and 30 minutes we aim for (411,610 cells and 44 minutes before). The 20,480
+bits of line data stay in flops, because the walker reads two MSHR lines and
+a write-back line in the clock it gives their index. The worst paths run
+from bank C's M stage through its forwarding and node bump into its column RAM
+write data and out to the tracker, and ABC maps the 56-bit bump increments to
+ripple chains.
 
 The mutant table (`dv/mutants.tsv`) has 30 rows, and `make mutants` runs each
 against its test. Rows 17 and 29 are loop bounds that run one pass past the
@@ -323,9 +264,16 @@ or an antenna violation. Register-file macros come in through
 | Constraint | Value |
 |---|---|
 | Clock `clk` | 1667 ps, 20 ps uncertainty |
-| Input delay, every input but `clk` (`rst_n` included) | 333.4 ps max, 50.0 ps min |
-| Output delay, every output | 333.4 ps max, 0 ps min |
+| Input delay, every input but `clk` (`rst_n` included) | 333.4 ps max, 50.0 ps min, from the clock at a register of the block |
+| Output delay, every output | 333.4 ps max, 0 ps min, from the clock at a register of the block |
 | Input drive, output load | `BUFx2_ASAP7_75t_R`, 3.898 fF |
+
+Port delays count from the clock as it reaches a register of the block
+(`-reference_pin`), because the neighbouring units sit on the same clock tree
+and launch their data one insertion delay after the root edge. Counted from
+the ideal root edge, every port path of `sme_axi_out` failed hold by about its
+clock insertion delay (1,900 endpoints, about -140 ps), and hold repair
+stopped at the flow's buffer limit.
 
 Because `rst_n` reaches every flop as one unbuffered net until placement,
 the floorplan step removes the synthesis buffers (`REMOVE_ABC_BUFFERS`)
@@ -341,20 +289,20 @@ included. The flow time runs from floorplan to the final report.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `sme_csr` | no size parameter | 12,874 | 1,641.3 um² | 43.6 % | +254.6 ps | +59.2 ps | +763.4 ps | +25.3 ps | 0 | 0 | 57 min | pass |
 | `sme_mcache_port` | no size parameter | 1,102 | 72.4 um² | 6.8 % | +570.6 ps | +42.5 ps | +787.6 ps | +36.0 ps | 0 | 0 | 10 min | pass |
+| `sme_axi_out` | no size parameter | 16,226 | 1,912.2 um² | 20.2 % | +376.1 ps | +67.2 ps | +743.2 ps | +29.4 ps | 0 | 0 | 93 min | pass |
+| `sme_axi_in` | no size parameter | 16,594 | 2,274.3 um² | 17.7 % | +389.5 ps | +53.4 ps | +712.3 ps | +17.8 ps | 0 | 0 | 31 min | pass |
 
 `sme_mcache_port` is 350 cells after synthesis behind 2,446 port bits, so
 its die is sized by the pins on its edge (3 % utilisation asked for). The
 same holds less strongly for `sme_xts`, `sme_axi_in` and `sme_axi_out`,
 which get 15 % and pins one track apart. The other blocks in the list of
-`make pnr` have no finished run yet. Their cell counts come from its
+`make pnr` have no passing run yet. Their cell counts come from its
 synthesis step (`make pnr PNR_SYNTH_ONLY=1`).
 
 | Block | Cells after synthesis | Run |
 |---|---|---|
-| `sme_xts` | 3,748 and 24 `fakeregfile_32x46` macros | stopped in macro placement after 11 minutes |
-| `sme_axi_out` | 9,444 | not finished |
-| `sme_axi_in` | 12,243 | not run |
-| `sme_aes_round` | 30,668 | not run |
+| `sme_xts` | 3,748 and 24 `fakeregfile_32x46` macros | stopped at clock tree synthesis: hold at the macros' write data pins stays at -49.2 ps while repair adds buffers, until the flow's buffer limit (second attempt; the first was stopped in macro placement) |
+| `sme_aes_round` | 30,668 | see the known issues |
 
 ### Blocks not laid out here
 
@@ -365,18 +313,13 @@ build's sizes, and the slack is the full-size figure of the unit table above
 
 | Unit | Cells at min sizes | Worst setup slack alone, full size |
 |---|---|---|
-| `sme_trk` | 286,217 | -3.6 ps (missed) |
-| `sme_rekey` | 114,108 | +455.6 ps |
-| `sme_keys` | 104,111 | +419.6 ps |
-| `sme_ghash` | 77,711 | +1065.8 ps |
-| `sme_walk` | 48,184 | +235.7 ps |
-| `sme_aes` | not synthesized alone at min sizes, 555,711 cells in the last whole-design `make synth` | +54.6 ps |
-| `sme_mcache` | not synthesized at 16 KiB, 752,132 cells at 64 KiB (`make synth_unit UNIT=sme_mcache`) | -1120.5 ps (missed) |
-
-When `sme_walk` is made the top, Yosys warns of conflicting drivers on the
-walk interface bits that both of its walkers connect to (`walk_done`,
-`rd0_idx`, `mshr_verify` and more), so its count may not match the unit as
-it sits in `sme_top`.
+| `sme_trk` | 286,217 | +140.7 ps |
+| `sme_rekey` | 114,108 | +438.6 ps |
+| `sme_keys` | 104,111 | +380.2 ps |
+| `sme_ghash` | 77,711 | +1066.6 ps |
+| `sme_walk` | 48,184 (netlist with conflicting drivers, see Timing) | +166.8 ps |
+| `sme_aes` | not synthesized alone at min sizes, 563,043 cells at full size | +61.9 ps |
+| `sme_mcache` | not synthesized at 16 KiB, 286,237 cells at 64 KiB | -523.4 ps (missed) |
 
 ## Known issues
 
@@ -393,33 +336,35 @@ still run in `make test`, and their failures are reported but do not fail it.
   for the 88 that data may hold, so a data stream then gets 88 slots over
   102 cycles (0.863). `d_gcm_perf` measures its bypass read stream at 0.859
   lines per clock.
-- Cold GCM streams miss 75 % (reads 16.0 %, writes 33.6 %, mix 23.1 %,
-  `d_gcm_perf`). Cold streams wait for metadata fills and for dirty-line
-  evictions, which run one eviction walk at a time, and a cold read also
-  fetches the MAC lines of lines never written, because it asks for its MAC
-  slot together with its counter. Two attempts at the read figure were made.
-- Timing: `make synth` has not yet run whole, because the metadata cache was
-  being reworked while it ran. Without it, `sme_top` has -348.7 ps worst and
-  -32,340.5 ps total setup slack, on paths that cross units
-  (`make synth SYNTH_SKIP=sme_mcache`, RTL of `2168c33`). `sme_mcache` alone
-  misses by 523.4 ps with 286,237 cells (`make synth_unit UNIT=sme_mcache`,
-  design `5512fe2`), against an aim of 200,000 cells, on bank C's M stage and
-  on the decisions of both banks.
-  `sme_trk` alone meets the clock with +117.0 ps on its current RTL, with the
-  flow before the bottom-up rebuild.
-- One eviction walk runs at a time.
+- Cold GCM streams miss 75 % (reads 41.5 %, writes 31.1 %, mix 47.0 %,
+  `d_gcm_perf`). Cold reads were held by the metadata banks' pending tables,
+  in which every line of a cold page waits for the page's counter line. With
+  16 entries they reached 16.0 %, 33.6 % and 23.1 %, with 32 (this version)
+  the figures above, and a copy with 64 gave 45.3 %, 30.7 % and 50.1 %. Cold
+  writes wait for dirty-line evictions, which run one eviction walk at a time.
+- Timing: the whole design misses 1667 ps by 502.3 ps (`make synth` with
+  prebuilt unit netlists, design `5f368b5`), on paths that start or end in
+  `sme_mcache`. `sme_mcache` alone misses by 523.4 ps with 286,237 cells
+  (`make synth_unit UNIT=sme_mcache`, design `5512fe2`, before its pending
+  tables grew to 32 entries), against an aim of 200,000 cells. `sme_walk`'s
+  netlist has conflicting drivers on its walk interface, so its figures
+  cannot be trusted.
+- One eviction walk runs at a time, and concurrent eviction walks are not
+  built. The eviction model already shows how their walk slots must be split.
+- The MSHR file and the write-back buffer rely on writers that never meet in
+  one entry in one clock, which is argued but not asserted.
 - `make test` runs the first seed of each integrity test, the campaign's
   included (1,000 of its 20,000 faults), because each builds a 1 GiB region
   (300,000 cycles) and the simulation runs at about 1,500 cycles per second. `make long` runs
   every seed. `make model` (the Murphi models of the metadata protocol) is
   not part of CI either.
-- `make pnr` has run to the end on `sme_csr` and `sme_mcache_port` only.
-  The run of `sme_xts` was stopped in macro placement after 11 minutes on
-  the loaded machine, and `sme_axi_out`, `sme_axi_in` and the AES round stage
-  have no finished run. `sme_trk`, `sme_keys`, `sme_rekey`, `sme_walk`,
+- `make pnr` has passed on `sme_csr`, `sme_mcache_port`, `sme_axi_out` and
+  `sme_axi_in`. `sme_xts` stops at clock tree synthesis on hold at its
+  macros' write data pins (-49.2 ps, two attempts), and the AES round stage
+  has no finished run. `sme_trk`, `sme_keys`, `sme_rekey`, `sme_walk`,
   `sme_ghash`, `sme_aes` and `sme_mcache` are too large to lay out here.
-- `make gls` checks one unit (`sme_csr`) and not the whole synthesized
-  design, which does not finish synthesis here.
+- `make gls` checks one laid-out unit (`sme_csr`), not the whole
+  synthesized design.
 - `make coverage` has not run to the end. Its partial figures (the unit
   testbenches and 98 of the default build's 173 runs) and their shortfalls
   are in the test plan, and it is not part of CI, because its build costs
