@@ -644,6 +644,9 @@ and all four replays failed with CTR_TAG. In ``e_evict_slots_full`` every
 shallow round had eight counter-line fetches out at once and the deep rounds
 five to seven. Every audit held after the first flush, and in every run the
 audit also reported the parent slot that the test raises in DRAM on purpose.
+These runs were made with 16-entry pending tables in the metadata banks. With
+32 entries, seed 1 in ``make test`` stopped in round 7 with seven counter-line
+fetches at most, which is listed in ``dv/known_issues.txt``.
 
 These runs do not show that the tests catch the faults, because the current
 walker cannot make them. The ports show neither when a walk hashes a line nor
