@@ -291,6 +291,7 @@ included. The flow time runs from floorplan to the final report.
 | `sme_mcache_port` | no size parameter | 1,102 | 72.4 um² | 6.8 % | +570.6 ps | +42.5 ps | +787.6 ps | +36.0 ps | 0 | 0 | 10 min | pass |
 | `sme_axi_out` | no size parameter | 16,226 | 1,912.2 um² | 20.2 % | +376.1 ps | +67.2 ps | +743.2 ps | +29.4 ps | 0 | 0 | 93 min | pass |
 | `sme_axi_in` | no size parameter | 16,594 | 2,274.3 um² | 17.7 % | +389.5 ps | +53.4 ps | +712.3 ps | +17.8 ps | 0 | 0 | 31 min | pass |
+| `sme_aes_round` | round 1, four blocks | 41,532 | 4,678.7 um² | 48.6 % | -214.2 ps | +21.9 ps | +551.4 ps | +22.6 ps | 0 | 0 | 84 min | fail (WC setup) |
 
 `sme_mcache_port` is 350 cells after synthesis behind 2,446 port bits, so
 its die is sized by the pins on its edge (3 % utilisation asked for). The
@@ -302,7 +303,6 @@ synthesis step (`make pnr PNR_SYNTH_ONLY=1`).
 | Block | Cells after synthesis | Run |
 |---|---|---|
 | `sme_xts` | 3,748 and 24 `fakeregfile_32x46` macros | stopped at clock tree synthesis: hold at the macros' write data pins stays at -49.2 ps while repair adds buffers, until the flow's buffer limit (second attempt; the first was stopped in macro placement) |
-| `sme_aes_round` | 30,668 | see the known issues |
 
 ### Blocks not laid out here
 
@@ -365,7 +365,8 @@ still run in `make test`, and their failures are reported but do not fail it.
 - `make pnr` has passed on `sme_csr`, `sme_mcache_port`, `sme_axi_out` and
   `sme_axi_in`. `sme_xts` stops at clock tree synthesis on hold at its
   macros' write data pins (-49.2 ps, two attempts), and the AES round stage
-  has no finished run. `sme_trk`, `sme_keys`, `sme_rekey`, `sme_walk`,
+  is routed clean but misses setup at the slow corner by 214.2 ps after
+  placement (+241 ps before it, `make round`). `sme_trk`, `sme_keys`, `sme_rekey`, `sme_walk`,
   `sme_ghash`, `sme_aes` and `sme_mcache` are too large to lay out here.
 - `make gls` checks one laid-out unit (`sme_csr`), not the whole
   synthesized design.
