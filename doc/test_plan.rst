@@ -1422,7 +1422,12 @@ Packages, tool check and ``make lint``     0.8 min
 Total                                      42.6 min
 =========================================  ===========
 
-The run used 260 CPU minutes. ``make test`` is bound by CPU time, and about
+The run used 260 CPU minutes. The last run (design ``b1f1d38``, with shared
+region builds, the deeper metadata unit run and the eviction tests) passed in
+45.8 minutes and 190 CPU minutes, about 2 for lint and elaboration, 28 for
+``make test`` and 16 for ``make mutants``, read off its log's clock. A
+two-core layout ran beside it for all but its last 9 minutes, so it is not
+an idle-machine figure. ``make test`` is bound by CPU time, and about
 80 of its CPU minutes were the 1 GiB region builds that each of its 50 or so
 integrity runs started with (``d_gcm_build`` takes about 95 CPU seconds for
 its 301,396 cycles). Two changes were tried to keep the run under 45 minutes

@@ -222,9 +222,13 @@ allowed. The test plan describes how rows are settled. Rows 26 and 28 moved
 with their jobs when bank C's lookup was rebuilt. In a `.ci/run` on a clean
 clone of design `653cd3e`, every row ended: 26 killed, 2 proved (17 and 29)
 and 2 waived (5 and 6). That whole run took 42.6 minutes on an idle 8-core
-machine, before the integrity tests shared their region builds and the
-metadata unit testbench ran ten times deeper. The test plan gives each step's
-time and what the two changes cost and saved since.
+machine. The last `.ci/run` on a clean clone with an empty HOME (design
+`b1f1d38`, with shared region builds, the ten times deeper metadata unit run
+and the six eviction tests) passed in 45.8 minutes (190 CPU minutes), with a
+two-core layout running beside it for all but its last 9 minutes: 322 tests
+passed and 0 failed (known issues `d_gcm_perf`, `a_perf_bypass_lat100` and
+`e_evict_slots_full`), 11 proofs passed, and the mutants ended 26 killed, 2
+proved and 2 waived. The test plan gives each step's time.
 
 | Rows run | Result | Time per row | Command |
 |---|---|---|---|
