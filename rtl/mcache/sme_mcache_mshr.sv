@@ -312,12 +312,9 @@ module sme_mcache_mshr
   end
 
   // Bump. Bank C bumps the MSHR that its lookup hit, so the version is read with the
-  // registered lookup index and not with the bump index, which comes late from D. The
-  // increment takes each carry from its own AND tree, because a ripple carry over 56
-  // bits does not fit the clock.
+  // registered lookup index and not with the bump index, which comes late from D.
   logic         [SME_NODE_RSVD_LSB-1:0] bump_line;
   sme_version_t                         bump_old;
-  sme_version_t                         bump_carry;
   sme_version_t                         bump_value;
 
   always_comb begin
@@ -327,11 +324,8 @@ module sme_mcache_mshr
           (data[x][SME_NODE_RSVD_LSB-1:0] & {SME_NODE_RSVD_LSB{c_look_idx == SME_MSHR_W'(x)}});
     end
     bump_old = bump_line[SME_VERSION_W*c_bump_slot+:SME_VERSION_W];
-    for (int unsigned b = 0; b < SME_VERSION_W; b++) begin
-      bump_carry[b] = &(bump_old | ~((SME_VERSION_W'(1) << b) - 1'b1));
-    end
   end
-  assign bump_value = bump_old ^ bump_carry;
+  assign bump_value = sme_version_next(bump_old);
 
   always_ff @(posedge clk) begin
     if (c_bump) c_bumped <= bump_value;

@@ -228,11 +228,10 @@ module sme_mcache_wb
   // the entry, so they never meet.
   logic         [SME_NODE_RSVD_LSB-1:0] bump_line;
   sme_version_t                         bump_old;
-  sme_version_t                         bump_carry;
   sme_version_t                         bump_value;
 
   // Bank C bumps the entry that its lookup hit, so the version is read with the registered
-  // lookup index, and each carry of the increment has its own AND tree
+  // lookup index
   always_comb begin
     bump_line = '0;
     for (int unsigned e = 0; e < SME_WB; e++) begin
@@ -240,11 +239,8 @@ module sme_mcache_wb
           {SME_NODE_RSVD_LSB{c_look_idx == sme_wb_idx_t'(e)}});
     end
     bump_old = bump_line[SME_VERSION_W*c_bump_slot+:SME_VERSION_W];
-    for (int unsigned b = 0; b < SME_VERSION_W; b++) begin
-      bump_carry[b] = &(bump_old | ~((SME_VERSION_W'(1) << b) - 1'b1));
-    end
   end
-  assign bump_value = bump_old ^ bump_carry;
+  assign bump_value = sme_version_next(bump_old);
 
   always_ff @(posedge clk) begin
     if (c_bump) c_bumped <= bump_value;

@@ -130,6 +130,16 @@ package sme_meta_pkg;
     return bumped;
   endfunction
 
+  // Version plus one, each carry from its own AND tree, because a ripple carry over the
+  // whole version does not fit the clock
+  function automatic sme_version_t sme_version_next(sme_version_t version);
+    sme_version_t carry;
+    for (int unsigned b = 0; b < SME_VERSION_W; b++) begin
+      carry[b] = &(version | ~((SME_VERSION_W'(1) << b) - 1'b1));
+    end
+    return version ^ carry;
+  endfunction
+
   // J0 of a metadata tag: line address, version, six zero bits, then counter 1
   function automatic sme_block_t sme_meta_j0(sme_line_t line, sme_version_t version);
     logic [SME_IV_W-1:0] iv;
