@@ -11,7 +11,37 @@ module sme_walk_demand
     input logic      rst_n,
     input sme_geom_t geom,
 
-    sme_walk_if.walk walk,
+    // Walk starts and MSHR status
+    input logic                                           start_valid,
+    input logic          [SME_WALK_W-1:0]                 start_walk,
+    input sme_page_t                                      start_page,
+    input sme_level_t                                     start_levels,
+    input logic          [ SME_CHAIN-1:0][SME_MSHR_W-1:0] start_mshr,
+    input sme_anchor_e                                    start_anchor,
+    input sme_mshr_idx_t                                  start_anchor_mshr,
+    input sme_version_t                                   start_version,
+    input logic          [ SME_MSHRS-1:0]                 mshr_arrived,
+    input logic          [ SME_MSHRS-1:0]                 mshr_poison,
+    input logic          [ SME_MSHRS-1:0]                 mshr_verified,
+    input logic          [ SME_MSHRS-1:0]                 mshr_failed,
+
+    // MSHR data reads
+    output sme_mshr_idx_t rd0_idx,
+    input  sme_data_t     rd0_data,
+    output sme_mshr_idx_t rd1_idx,
+    input  sme_data_t     rd1_data,
+
+    // Chain results, anchor release, installs and finished walks
+    output logic          [SME_MSHRS-1:0] mshr_verify,
+    output logic          [SME_MSHRS-1:0] mshr_fail,
+    output logic                          release_valid,
+    output sme_mshr_idx_t                 release_mshr,
+    output logic                          install_valid,
+    input  logic                          install_ready,
+    output sme_mshr_idx_t                 install_mshr,
+    input  logic                          install_ack,
+    input  logic                          install_nack,
+    output logic          [SME_WALKS-1:0] walk_done,
 
     // On-chip top version of a starting walk
     output logic         [SME_TOP_W-1:0] top_idx,
@@ -83,19 +113,19 @@ module sme_walk_demand
       for (int unsigned k = 0; k < SME_CHAIN; k++) begin
         if (sme_level_t'(k) < dw_levels[w]) begin
           dw_mshr_vec[w][dw_mshr[w][k]] = 1'b1;
-          if (!walk.mshr_arrived[dw_mshr[w][k]]) dw_fetched[w] = 1'b0;
-          dw_poison[w][k] = walk.mshr_poison[dw_mshr[w][k]];
+          if (!mshr_arrived[dw_mshr[w][k]]) dw_fetched[w] = 1'b0;
+          dw_poison[w][k] = mshr_poison[dw_mshr[w][k]];
         end
       end
-      if (dw_anchor[w] == SME_ANCHOR_MSHR && !walk.mshr_arrived[dw_amshr[w]]) begin
+      if (dw_anchor[w] == SME_ANCHOR_MSHR && !mshr_arrived[dw_amshr[w]]) begin
         dw_fetched[w] = 1'b0;
       end
-      dw_resolved[w] = (dw_anchor[w] != SME_ANCHOR_MSHR) || walk.mshr_verified[dw_amshr[w]] ||
-          walk.mshr_failed[dw_amshr[w]];
+      dw_resolved[w] = (dw_anchor[w] != SME_ANCHOR_MSHR) || mshr_verified[dw_amshr[w]] ||
+          mshr_failed[dw_amshr[w]];
     end
   end
 
-  assign top_idx = SME_TOP_W'(walk.start_page >> (3 * geom.levels));
+  assign top_idx = SME_TOP_W'(start_page >> (3 * geom.levels));
 
   // ---------------------------------------------------------------------------------
   // Check issue: one level per clock, top down, from the lowest walk ready to issue
@@ -119,14 +149,13 @@ module sme_walk_demand
   sme_line_t    is_line;
   assign is_level = dw_ptr[is_walk];
   assign is_from_anchor = (is_level == dw_levels[is_walk] - 1'b1);
-  assign walk.rd1_idx = is_from_anchor ? dw_amshr[is_walk] : dw_mshr[is_walk][is_level+1'b1];
+  assign rd1_idx = is_from_anchor ? dw_amshr[is_walk] : dw_mshr[is_walk][is_level+1'b1];
   assign is_line = sme_chain_line(geom, dw_page[is_walk], int'(is_level));
   always_comb begin
     if (is_from_anchor && dw_anchor[is_walk] != SME_ANCHOR_MSHR) begin
       is_version = dw_version[is_walk];
     end else begin
-      is_version =
-          sme_node_version(walk.rd1_data, sme_child_slot(dw_page[is_walk], int'(is_level)));
+      is_version = sme_node_version(rd1_data, sme_child_slot(dw_page[is_walk], int'(is_level)));
     end
   end
 
@@ -154,8 +183,8 @@ module sme_walk_demand
   end
 
   // Chain line at the mask queue head
-  assign walk.rd0_idx = dw_mshr[mq_walk][mq_level];
-  assign mq_data = walk.rd0_data;
+  assign rd0_idx = dw_mshr[mq_walk][mq_level];
+  assign mq_data = rd0_data;
   assign mq_line = sme_chain_line(geom, dw_page[mq_walk], int'(mq_level));
 
   // ---------------------------------------------------------------------------------
@@ -210,8 +239,7 @@ module sme_walk_demand
     for (int unsigned k = 0; k < SME_CHAIN; k++) begin
       in_chain[k] = sme_level_t'(k) < dw_levels[dc_walk];
     end
-    dc_anchor_failed = (dw_anchor[dc_walk] == SME_ANCHOR_MSHR) &&
-        walk.mshr_failed[dw_amshr[dc_walk]];
+    dc_anchor_failed = (dw_anchor[dc_walk] == SME_ANCHOR_MSHR) && mshr_failed[dw_amshr[dc_walk]];
     dc_bad = (dw_poison[dc_walk] | ~dw_pass[dc_walk] | dw_resbad[dc_walk]) & in_chain;
     dc_ok = !dc_anchor_failed && (dc_bad == '0);
     dc_log_level = '0;
@@ -231,15 +259,15 @@ module sme_walk_demand
   end
 
   always_comb begin
-    walk.mshr_verify = '0;
-    walk.mshr_fail   = '0;
+    mshr_verify = '0;
+    mshr_fail   = '0;
     if (dc_valid) begin
-      walk.mshr_verify = dc_good_vec;
-      walk.mshr_fail   = dw_mshr_vec[dc_walk] & ~dc_good_vec;
+      mshr_verify = dc_good_vec;
+      mshr_fail   = dw_mshr_vec[dc_walk] & ~dc_good_vec;
     end
   end
-  assign walk.release_valid = dc_valid && dw_anchor[dc_walk] == SME_ANCHOR_MSHR;
-  assign walk.release_mshr  = dw_amshr[dc_walk];
+  assign release_valid = dc_valid && dw_anchor[dc_walk] == SME_ANCHOR_MSHR;
+  assign release_mshr  = dw_amshr[dc_walk];
 
   // Log of a failing chain. Its level and page are registered and the chain line is added
   // up a clock later, to keep the walk and level picks off the line adder.
@@ -266,14 +294,14 @@ module sme_walk_demand
   assign log_class = fail_class;
   assign log_line = sme_chain_line(geom, fail_page, int'(fail_level));
 
-  assign walk.install_valid = in_busy && !in_wait && in_delay == '0;
-  assign walk.install_mshr = dw_mshr[in_cur][dw_ptr[in_cur]];
+  assign install_valid = in_busy && !in_wait && in_delay == '0;
+  assign install_mshr = dw_mshr[in_cur][dw_ptr[in_cur]];
 
   // ---------------------------------------------------------------------------------
   // State
 
   logic [SME_WALKS-1:0] done_pulse;
-  assign walk.walk_done = done_pulse;
+  assign walk_done = done_pulse;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -291,19 +319,18 @@ module sme_walk_demand
       done_pulse <= '0;
 
       // Walk start
-      if (walk.start_valid) begin
-        dw_state[walk.start_walk] <= DW_FETCH;
-        dw_page[walk.start_walk] <= walk.start_page;
-        dw_levels[walk.start_walk] <= walk.start_levels;
-        dw_mshr[walk.start_walk] <= walk.start_mshr;
-        dw_anchor[walk.start_walk] <= walk.start_anchor;
-        dw_amshr[walk.start_walk] <= walk.start_anchor_mshr;
-        dw_version[walk.start_walk] <= (walk.start_anchor == SME_ANCHOR_TOP) ?
-            top_version : walk.start_version;
-        dw_ptr[walk.start_walk] <= walk.start_levels - 1'b1;
-        dw_done[walk.start_walk] <= '0;
-        dw_pass[walk.start_walk] <= '0;
-        dw_resbad[walk.start_walk] <= '0;
+      if (start_valid) begin
+        dw_state[start_walk] <= DW_FETCH;
+        dw_page[start_walk] <= start_page;
+        dw_levels[start_walk] <= start_levels;
+        dw_mshr[start_walk] <= start_mshr;
+        dw_anchor[start_walk] <= start_anchor;
+        dw_amshr[start_walk] <= start_anchor_mshr;
+        dw_version[start_walk] <= (start_anchor == SME_ANCHOR_TOP) ? top_version : start_version;
+        dw_ptr[start_walk] <= start_levels - 1'b1;
+        dw_done[start_walk] <= '0;
+        dw_pass[start_walk] <= '0;
+        dw_resbad[start_walk] <= '0;
       end
 
       // A poisoned chain is checked like any other, so the levels above the poisoned
@@ -352,9 +379,9 @@ module sme_walk_demand
           in_busy <= 1'b1;
           in_cur  <= in_walk;
         end
-      end else if (walk.install_valid && walk.install_ready) begin
+      end else if (install_valid && install_ready) begin
         in_wait <= 1'b1;
-      end else if (in_wait && walk.install_ack) begin
+      end else if (in_wait && install_ack) begin
         in_wait <= 1'b0;
         if (dw_ptr[in_cur] == dw_floor[in_cur]) begin
           in_busy <= 1'b0;
@@ -363,7 +390,7 @@ module sme_walk_demand
         end else begin
           dw_ptr[in_cur] <= dw_ptr[in_cur] - 1'b1;
         end
-      end else if (in_wait && walk.install_nack) begin
+      end else if (in_wait && install_nack) begin
         in_wait  <= 1'b0;
         in_delay <= 4'(INSTALL_RETRY);
       end

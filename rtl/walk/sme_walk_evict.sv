@@ -12,7 +12,36 @@ module sme_walk_evict
     input sme_geom_t geom,
     input logic      run,
 
-    sme_walk_if.walk   walk,
+    // Victims waiting for a walk
+    input  logic        evict_valid,
+    output logic        evict_ready,
+    input  sme_wb_idx_t evict_wb,
+    input  sme_level_t  evict_level,
+    input  sme_page_t   evict_page,
+
+    // Parent bump in bank C
+    output logic         bump_valid,
+    input  logic         bump_ready,
+    output sme_level_t   bump_level,
+    output sme_page_t    bump_page,
+    input  logic         bump_rsp_valid,
+    input  sme_bump_e    bump_rsp_status,
+    input  sme_level_t   bump_rsp_anchor,
+    input  sme_version_t bump_rsp_version,
+    output logic         evbuf_release,
+
+    // Victim entry in the write-back buffer
+    output sme_wb_idx_t wb_rd_idx,
+    input  sme_data_t   wb_rd_data,
+    output logic        wb_tag_valid,
+    output sme_wb_idx_t wb_tag_idx,
+    output sme_tag_t    wb_tag,
+    output logic        wb_stuck_valid,
+    output sme_wb_idx_t wb_stuck_idx,
+    input  logic        wb_b_valid,
+    input  sme_wb_idx_t wb_b_idx,
+    output logic        busy,
+
     sme_dram_if.client dram,
 
     // On-chip top version of the victim's subtree
@@ -142,18 +171,17 @@ module sme_walk_evict
   end
 
   assign top_idx = SME_TOP_W'(ev_page >> (3 * geom.levels));
-  assign top_bump = (ev_state == EV_BUMPW) && walk.bump_rsp_valid &&
-      walk.bump_rsp_status == SME_BUMP_TOP;
+  assign top_bump = (ev_state == EV_BUMPW) && bump_rsp_valid && bump_rsp_status == SME_BUMP_TOP;
 
   // ---------------------------------------------------------------------------------
   // Requests to the cache and DRAM
 
-  assign walk.evict_ready = (ev_state == EV_IDLE) && run;
-  assign walk.bump_valid = (ev_state == EV_BUMP);
-  assign walk.bump_level = ev_level;
-  assign walk.bump_page = ev_page;
-  assign walk.busy = (ev_state != EV_IDLE);
-  assign walk.wb_rd_idx = ev_wb;
+  assign evict_ready = (ev_state == EV_IDLE) && run;
+  assign bump_valid = (ev_state == EV_BUMP);
+  assign bump_level = ev_level;
+  assign bump_page = ev_page;
+  assign busy = (ev_state != EV_IDLE);
+  assign wb_rd_idx = ev_wb;
 
   sme_level_t ev_next_fetch;
   logic       ev_fetch_left;
@@ -210,7 +238,7 @@ module sme_walk_evict
   // Old contents are checked, new ones tagged; the victim comes from its write-back entry
   always_comb begin
     if (!mq_newtag) mq_data = ev_orig[mq_level];
-    else if (mq_level == ev_level) mq_data = walk.wb_rd_data;
+    else if (mq_level == ev_level) mq_data = wb_rd_data;
     else mq_data = ev_bumped[mq_level];
   end
   assign mq_line = sme_chain_line(geom, ev_page, int'(mq_level));
@@ -227,18 +255,18 @@ module sme_walk_evict
   assign ev_fail_now = (ev_state == EV_CHECKW) && ev_checks_done &&
       (((~ev_pass | ev_resbad | ev_poison) & ev_need) != '0);
 
-  assign walk.wb_tag_valid = rsp_valid && rsp_newtag && rsp_level == ev_level;
-  assign walk.wb_tag_idx = ev_wb;
-  assign walk.wb_tag = rsp_tag;
+  assign wb_tag_valid = rsp_valid && rsp_newtag && rsp_level == ev_level;
+  assign wb_tag_idx = ev_wb;
+  assign wb_tag = rsp_tag;
   // A second failure holds the walk until the log has room for its entry
   logic ev_log_wait;
   assign ev_log_wait = ev_fail_now && ev_attempt && !log_ready;
 
-  assign walk.wb_stuck_valid = ev_fail_now && ev_attempt && log_ready;
-  assign walk.wb_stuck_idx = ev_wb;
-  assign walk.evbuf_release = ((ev_state == EV_BWAIT) && ev_all_b) || walk.wb_stuck_valid;
+  assign wb_stuck_valid = ev_fail_now && ev_attempt && log_ready;
+  assign wb_stuck_idx = ev_wb;
+  assign evbuf_release = ((ev_state == EV_BWAIT) && ev_all_b) || wb_stuck_valid;
 
-  assign log_valid = walk.wb_stuck_valid;
+  assign log_valid = wb_stuck_valid;
   assign log_line = sme_chain_line(geom, ev_page, int'(ev_level));
 
   // ---------------------------------------------------------------------------------
@@ -264,28 +292,28 @@ module sme_walk_evict
     end else begin
       case (ev_state)
         EV_IDLE: begin
-          if (walk.evict_valid && walk.evict_ready) begin
+          if (evict_valid && evict_ready) begin
             ev_state <= EV_BUMP;
-            ev_wb <= walk.evict_wb;
-            ev_level <= walk.evict_level;
-            ev_page <= walk.evict_page;
+            ev_wb <= evict_wb;
+            ev_level <= evict_level;
+            ev_page <= evict_page;
             ev_attempt <= 1'b0;
-            ev_anchor <= walk.evict_level + 1'b1;
+            ev_anchor <= evict_level + 1'b1;
             ev_victim_b <= 1'b0;
           end
         end
         EV_BUMP: begin
-          if (walk.bump_ready) ev_state <= EV_BUMPW;
+          if (bump_ready) ev_state <= EV_BUMPW;
         end
         EV_BUMPW: begin
-          if (walk.bump_rsp_valid) begin
-            if (walk.bump_rsp_status == SME_BUMP_WAIT) begin
+          if (bump_rsp_valid) begin
+            if (bump_rsp_status == SME_BUMP_WAIT) begin
               ev_state <= EV_DELAY;
               ev_delay <= 5'(RETRY_CYCLES);
             end else begin
-              ev_anchor <= walk.bump_rsp_anchor;
-              if (walk.bump_rsp_status == SME_BUMP_TOP) ev_av <= top_version + 1'b1;
-              else ev_av <= walk.bump_rsp_version;
+              ev_anchor <= bump_rsp_anchor;
+              if (bump_rsp_status == SME_BUMP_TOP) ev_av <= top_version + 1'b1;
+              else ev_av <= bump_rsp_version;
               ev_sent <= '0;
               ev_arrived <= '0;
               ev_poison <= '0;
@@ -372,7 +400,7 @@ module sme_walk_evict
         ev_poison[dram.r_idx[SME_LEVEL_W-1:0]]  <= dram.r_poison || (dram.r_resp != SME_RESP_OKAY);
       end
       if (dram.b_valid) ev_bdone[dram.b_idx[SME_LEVEL_W-1:0]] <= 1'b1;
-      if (walk.wb_b_valid && walk.wb_b_idx == ev_wb && ev_state != EV_IDLE) ev_victim_b <= 1'b1;
+      if (wb_b_valid && wb_b_idx == ev_wb && ev_state != EV_IDLE) ev_victim_b <= 1'b1;
       if (mq_pop && !mq_newtag) begin
         ev_resbad[mq_level] <=
             sme_meta_reserved_bad(mq_data[SME_META_TAG_LSB-1:SME_CTR_RSVD_LSB], mq_level);
