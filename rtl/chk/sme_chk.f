@@ -6,6 +6,8 @@ rtl/chk/sme_ghash_chk.sv
 rtl/chk/sme_keys_chk.sv
 rtl/chk/sme_mcache_chk.sv
 rtl/chk/sme_mcache_bankm_chk.sv
+rtl/chk/sme_mcache_mshr_chk.sv
+rtl/chk/sme_mcache_wb_chk.sv
 rtl/chk/sme_trk_chk.sv
 rtl/chk/sme_walk_chk.sv
 rtl/chk/sme_walk_evict_chk.sv

@@ -89,6 +89,8 @@ build_one() {
     "$root/rtl/ghash/sme_ghash.sv" \
     "$root/rtl/chk/sme_mcache_chk.sv" \
     "$root/rtl/chk/sme_mcache_bankm_chk.sv" \
+    "$root/rtl/chk/sme_mcache_mshr_chk.sv" \
+    "$root/rtl/chk/sme_mcache_wb_chk.sv" \
     "$root/rtl/chk/sme_walk_chk.sv" \
     "$root/rtl/chk/sme_walk_evict_chk.sv" \
     "$root/rtl/chk/sme_mcache_cov.sv" \
