@@ -534,10 +534,26 @@ A re-encryption asks for the MAC slot of every line of its page, and these
 reads can fill the pending table. So when a poisoned MAC fill fails a
 re-encryption read, the later reads of the same MAC line may reach D only
 after its MSHR has been released, and a second fetch would come back clean.
-Bank M therefore keeps one record of the MAC line and its slots that such a
-fill lost, fails re-encryption reads of those slots in D, and clears a slot
-when a write reaches it. Other reads are not affected. The record holds one
-MAC line, and a failure on another line replaces it.
+Bank M therefore keeps a record of the slots that such fills lost, fails
+re-encryption reads of those slots in D, and clears a slot when a write reaches
+it. Other reads are not affected. The record covers the whole page under
+re-encryption, with a row of eight slot bits for each of its eight MAC lines
+(64 flops and the page address), because more than one MAC line of a page can
+come back poisoned before the first one's slots have all been read. For
+example, if MAC lines 2 and 5 of the page both fail, rows 2 and 5 are both
+kept, and a late read of line 2's slot 4 still fails. The row is indexed by
+the low three bits of the MAC line address, which works because the MAC lines
+of a page are eight consecutive lines in the aligned carve-out. The first
+failure of a MAC line marks its other seven slots, and each later failure or
+landed write clears its own slot. A failure on another page replaces the
+record, which is safe because ``sme_rekey`` works on one page at a time and
+answers every slot read of a page before it starts the next.
+
+The record is checked before a partly valid way is moved out for a fetch. A
+poisoned fill installs the line's valid slots, so the way can hold the line
+without the slot that a late read asks for, and moving it out would fetch the
+line a second time. A slot that is still valid in the way or in an MSHR is
+answered from there as usual.
 
 A later write to the same data line can arrive in the same way, because the
 tracker only holds it until the DRAM B of the first one. If the later write

@@ -71,7 +71,10 @@ Requests
     SLVERR and poison. When a re-encryption read fails this way, the other
     slots of that MAC line stay failed for re-encryption reads until each is
     written, because the rest of the page's reads may reach bank M only after
-    the MSHR is released, and a second fetch of the line would pass.
+    the MSHR is released, and a second fetch of the line would pass. This
+    holds for every MAC line of the page at once, so a second poisoned MAC
+    line does not release the slots of the first. A slot that is still valid
+    in a cached copy of the line is answered from that copy.
 
 Dirty evictions
 ---------------

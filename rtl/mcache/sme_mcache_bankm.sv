@@ -457,16 +457,27 @@ module sme_mcache_bankm
     end
   end
 
-  // Slots lost to a poisoned MAC fill that failed a re-encryption read. The rekey
-  // unit reads a page's slots faster than the pending table takes them, so a read can
-  // arrive after the failed MSHR has been released. We fail it here instead of letting
-  // it fetch the line again, and every lost slot is cleared when a write reaches it.
-  logic            lost_valid;
-  sme_line_t       lost_line;
-  logic      [7:0] lost_slots;
-  logic            lost_hit;
-  logic            rekey_fail;
-  assign lost_hit = lost_valid && lost_line == d_line && lost_slots[slot] && d_req.entry[ENTRY_W-1];
+  // Slots lost to poisoned MAC fills that failed re-encryption reads, one row per MAC line
+  // of the page. The rekey unit reads a page's slots faster than the pending table takes
+  // them, so a read can arrive after the failed MSHR has been released. We fail it here
+  // instead of letting it fetch the line again, and every lost slot is cleared when a
+  // write reaches it. Only one page is re-encrypted at a time, and all of its slot reads
+  // are answered before the next page starts, so a failure on another page replaces the
+  // record.
+  localparam int unsigned PAGE_MACS = SME_PAGE_LINES / SME_MAC_SLOTS;
+  localparam int unsigned ROW_W = $clog2(PAGE_MACS);
+
+  typedef logic [SME_LINE_W-ROW_W-1:0] mac_page_t;
+
+  mac_page_t                      lost_page;
+  logic      [PAGE_MACS-1:0][7:0] lost_slots;
+  logic      [    ROW_W-1:0]      row;
+  logic                           lost_page_hit;
+  logic                           lost_hit;
+  logic                           rekey_fail;
+  assign row = d_line[ROW_W-1:0];
+  assign lost_page_hit = lost_page == d_line[SME_LINE_W-1:ROW_W];
+  assign lost_hit = lost_page_hit && lost_slots[row][slot] && d_req.entry[ENTRY_W-1];
   logic      [SME_MAC_SLOT_W-1:0] value;
   op_e                            op;
   logic                           rd;
@@ -521,6 +532,14 @@ module sme_mcache_bankm
               op = OP_RSP;
               rd = 1'b1;
               pend_free = d_pend;
+            end else if (mshr_hit && mshr_mask[mshr_hit_idx][slot]) begin
+              op = OP_MSHR;
+              pend_free = d_pend;
+            end else if (lost_hit) begin
+              // A partly valid line that kept its valid slots after the poisoned fill
+              // must not move out for a second fetch either
+              op = OP_FAIL;
+              pend_free = d_pend;
             end else if (d_way_hit && mshr_ok) begin
               // Partly valid line moves into an MSHR for its fill
               op = OP_MOVE;
@@ -534,13 +553,7 @@ module sme_mcache_bankm
             end else if (d_way_hit) begin
               pend_write = 1'b1;
               pend_write_go = progress;
-            end else if (mshr_hit && mshr_mask[mshr_hit_idx][slot]) begin
-              op = OP_MSHR;
-              pend_free = d_pend;
             end else if (mshr_hit && mshr_state[mshr_hit_idx] == SME_MSHR_FAILED) begin
-              op = OP_FAIL;
-              pend_free = d_pend;
-            end else if (lost_hit) begin
               op = OP_FAIL;
               pend_free = d_pend;
             end else if (mshr_hit) begin
@@ -625,23 +638,25 @@ module sme_mcache_bankm
   assign rekey_fail = d_valid && d_in != IN_INSTALL && d_req.entry[ENTRY_W-1] &&
       (d_in == IN_FAIL || op == OP_FAIL);
 
+  // The first failure of a MAC line marks its other seven slots, and every later failure
+  // or landed write clears its own slot. A row that has been cleared out has answered all
+  // of its reads, so a failure there starts it again.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      lost_valid <= 1'b0;
-    end else if (rekey_fail && !(lost_valid && lost_line == d_line)) begin
-      lost_valid <= 1'b1;
-      lost_slots <= ~(8'd1 << slot);
+      lost_page  <= '0;
+      lost_slots <= '0;
+    end else if (rekey_fail && !lost_page_hit) begin
+      lost_page       <= d_line[SME_LINE_W-1:ROW_W];
+      lost_slots      <= '0;
+      lost_slots[row] <= ~(8'd1 << slot);
+    end else if (rekey_fail && lost_slots[row] == '0) begin
+      lost_slots[row] <= ~(8'd1 << slot);
     end else if (rekey_fail) begin
-      lost_slots <= lost_slots & ~(8'd1 << slot);
-    end else if (d_valid && d_in == IN_REQ && d_req.write && lost_valid && lost_line == d_line &&
+      lost_slots[row][slot] <= 1'b0;
+    end else if (d_valid && d_in == IN_REQ && d_req.write && lost_page_hit &&
                  (wr != '0 || mshr_write)) begin
-      lost_slots <= lost_slots & ~(8'd1 << slot);
-      lost_valid <= lost_slots != (8'd1 << slot);
+      lost_slots[row][slot] <= 1'b0;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rekey_fail && !(lost_valid && lost_line == d_line)) lost_line <= d_line;
   end
 
   assign pend_write_req = REQ_W'(d_req);
