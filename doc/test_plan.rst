@@ -18,7 +18,7 @@ of that simulation (``dv/tb/README.rst``). ``d_gcm_poison`` and
 In ``make test`` the min build (16 key IDs, 32 tracker entries, 16 KiB
 metadata cache) runs every test that the default build runs on all its seeds,
 and seed 1 of ``d_gcm_traffic``, ``d_gcm_hammer`` and ``e_evict_node_behind_b``.
-The six tests of "Eviction walks that meet" run on the min build only, seed 1
+The seven tests of "Eviction walks that meet" run on the min build only, seed 1
 in ``make test`` and every seed in ``make long``, which also runs
 ``d_gcm_perf`` on the min build.
 Tests that name key IDs or wait for tracker occupancy take them from the
@@ -529,8 +529,13 @@ Today ``sme_walk`` runs one eviction walk at a time. Once several run side by
 side, two walks can meet on a shared ancestor, a walk can meet a parent that
 waits in the write-back buffer, and a demand walk can meet a line that an
 eviction walk holds. The tests below drive exactly those meetings. Concurrency
-changes only the order of events, not the end state, so each test must pass on
-today's design and checks the same end state on the new one. They run on the
+changes only the order of events, not the end state, so their data and DRAM
+checks must pass on today's design and on the new one. Two of them also check
+that the walks do run side by side. ``e_evict_concurrent`` needs parent
+fetches of different eviction walks out together and a victim joining another
+walk, and ``e_evict_slots_full`` needs demand walks to keep to their 4 of the 8
+walk slots. Today's walker fails these checks, so both tests make them last,
+after the audit and the read-back. They run on the
 min build (bank C has 16 sets of 8 ways) with the 1 GiB region of the
 ``d_gcm_*`` tests, at a fixed read latency of 80 cycles.
 
@@ -572,6 +577,14 @@ Test                      Fault   Stimulus
                                   node pushed off chip (and its level-2 parent in odd rounds), then
                                   64 reads in the eight siblings' sets at once, so the eight dirty
                                   counter lines are evicted together. Four rounds
+``e_evict_concurrent``            Six rounds of four dirty counter lines under different off-chip
+                                  level-1 nodes in different level-3 subtrees, their triggers issued
+                                  back to back. Every round must have at least two of the four parent
+                                  fetches out at DRAM at once. Then 26 rounds of three dirty siblings
+                                  under one off-chip node, the second and third triggered 0 to 120
+                                  clocks after the first walk's fetch of the node (steps of 2 up to
+                                  40). At least one round must serve two or more of them with one
+                                  fetch and one write of the node
 ``e_evict_join_gap``      E1      Two dirty siblings under one off-chip node, their fills 0 to 40
                                   clocks apart in steps of 2, then 60 to 200 in steps of 35
 ``e_evict_wb_bump``       E2      A level-1 node made dirty by one child's eviction, and another dirty
@@ -591,9 +604,11 @@ Test                      Fault   Stimulus
                                   then eight rounds of twelve cold reads in different level-3
                                   subtrees interleaved with twelve writes to fresh pages, 0 to 3
                                   clocks apart, at 100 cycles of latency, with AW stalled 70 % and
-                                  writes answered 50 to 200 cycles late in odd rounds. At least
-                                  eight counter-line fetches must have been out at once. The cycle
-                                  watchdog and the hang limit of 20,000 quiet cycles catch a hang
+                                  writes answered 50 to 200 cycles late in half the rounds. Shallow
+                                  rounds must have four demand-walk counter-line fetches out at
+                                  once and no round more than four, and an eviction-walk fetch must
+                                  be out while four are. The cycle watchdog and the hang limit of
+                                  20,000 quiet cycles catch a hang
 ========================  ======  ====================================================================
 
 The faults of the concurrent eviction walks map to the tests as follows.

@@ -99,7 +99,7 @@ tally_top() {
 # fault campaign's twenty, and starts them first; `make long` runs every seed of them.
 heavy='^(d_gcm_|e_attack_campaign|e_node_|e_mac_|e_evict_|e_rebuild_|e_reset_mid_|g_noisy_|g_stat_|f_rekey_)'
 # The eviction tests steer lines into the 16 KiB cache's sets and run on the min build only
-min_only='^e_evict_(siblings|join_gap|wb_bump|grandparent|demand_meets|slots_full)$'
+min_only='^e_evict_(siblings|concurrent|join_gap|wb_bump|grandparent|demand_meets|slots_full)$'
 heavy_seeds=${HEAVY_SEEDS:-1}
 campaign_seeds=${CAMPAIGN_SEEDS:-1}
 run_top default "$jobs" a_smoke
@@ -126,8 +126,8 @@ default_list=("${heavy_list[@]}" "${light_list[@]}")
 # otherwise leave most cores idle at its end
 min_list=(a_smoke "${light_list[@]}")
 min_jobs=$(((jobs + 3) / 4))
-run_top min "$min_jobs" e_evict_slots_full:1 e_evict_join_gap:1 e_evict_wb_bump:1 e_evict_grandparent:1 \
-  e_evict_demand_meets:1 e_evict_siblings:1 d_gcm_traffic:1 d_gcm_hammer:1 e_evict_node_behind_b:1 "${min_list[@]}" &
+run_top min "$min_jobs" e_evict_slots_full:1 e_evict_concurrent:1 e_evict_join_gap:1 e_evict_wb_bump:1 \
+  e_evict_grandparent:1 e_evict_demand_meets:1 e_evict_siblings:1 d_gcm_traffic:1 d_gcm_hammer:1 e_evict_node_behind_b:1 "${min_list[@]}" &
 min_pid=$!
 # e_mac_partial_writeback runs 4 of its 24 rounds here (about 40 CPU minutes for all 24) and
 # every round in make long

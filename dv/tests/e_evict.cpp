@@ -132,6 +132,55 @@ int eviction_fetches(EvictBench& eb, uint64_t line, uint64_t since) {
   }
 }
 
+// Buried victims, each evicted by the counter-line fill of its own trigger, with every trigger
+// read issued back to back. Returns the clock of the first trigger read.
+uint64_t evict_together(EvictBench& eb, const std::vector<uint64_t>& victims) {
+  Tb& tb = eb.tb;
+  std::vector<EvictBench::Trigger> triggers;
+  for (uint64_t victim : victims) triggers.push_back(eb.trigger_for(victim, victims));
+  for (const EvictBench::Trigger& trigger : triggers) eb.read(trigger.warm);
+  tb.drain();
+  bury(eb, victims);
+
+  uint64_t cue = tb.cycle();
+  for (const EvictBench::Trigger& trigger : triggers) eb.read(trigger.page);
+  tb.drain();
+  return cue;
+}
+
+// Writes of a line since a clock
+int writes_of(EvictBench& eb, uint64_t line, uint64_t since) {
+  int count = 0;
+  for (uint64_t after = since;;) {
+    const MetaPortLog::Access* access = eb.port->write_of(line, MetaPortLog::kAnyClass, after);
+    if (!access) return count;
+    ++count;
+    after = access->issue + 1;
+  }
+}
+
+// Most of the given lines that had an eviction-walk fetch out at the same clock since a clock.
+// A fetch is out from its AR handshake up to, not including, its R.
+int most_fetched_together(EvictBench& eb, const std::vector<uint64_t>& lines, uint64_t since) {
+  std::vector<std::pair<uint64_t, int>> events;
+  for (uint64_t line : lines) {
+    auto found = eb.port->reads.find(line);
+    if (found == eb.port->reads.end()) continue;
+    for (const MetaPortLog::Access& access : found->second)
+      if (access.id_class == kEviction && access.issue >= since) {
+        events.push_back({access.issue, 1});
+        events.push_back({access.done, -1});
+      }
+  }
+  std::sort(events.begin(), events.end());
+  int out = 0, most = 0;
+  for (auto [cycle, step] : events) {
+    out += step;
+    most = std::max(most, out);
+  }
+  return most;
+}
+
 }  // namespace
 
 // Every page under one level-1 node is written, the node is pushed out clean, and a burst of
@@ -186,6 +235,153 @@ SME_TEST(e_evict_siblings, 1, 2) {
             (unsigned long long)(last_write - first_write), eviction_fetches(eb, node, burst));
   }
   eb.finish_all();
+}
+
+// Dirty counter lines under different off-chip level-1 nodes, in different level-3 subtrees,
+// are evicted within a few clocks of each other, so each needs its own eviction walk and the
+// walks have no ancestor to wait on between them. Their parent fetches must overlap at DRAM.
+// Later rounds evict three siblings under one off-chip node, the second and third a set time
+// after the first walk fetched the node, and a victim that comes while the fetched copy is
+// checked and not yet hashed joins that walk, so one fetch and one write of the node serve both.
+SME_TEST(e_evict_concurrent, 1, 2) {
+  EvictBench eb(tb, 5, 4000000);
+  Pages& pages = *eb.pages;
+  std::vector<std::string> shortfalls;
+
+  // Walks with different parents
+  constexpr int kWalks = 4;
+  std::string seen;
+  int rounds_of_four = 0;
+  for (int round = 0; round < 6; ++round) {
+    std::vector<uint64_t> chosen, victims, parents;
+    for (;;) {
+      chosen.clear();
+      std::set<uint64_t> subtrees;
+      while (chosen.size() < size_t(kWalks)) {
+        uint64_t page = tb.rand(0, kPages - 1);
+        if (subtrees.insert(page / 512).second) chosen.push_back(page);
+      }
+      victims.clear();
+      parents.clear();
+      for (uint64_t page : chosen) {
+        victims.push_back(pages.counter(page));
+        parents.push_back(pages.node(page, 1));
+      }
+      std::vector<uint64_t> lines = victims;
+      lines.insert(lines.end(), parents.begin(), parents.end());
+      bool usable = all_apart(lines) && eb.placeable(lines, victims);
+      for (uint64_t page : chosen)
+        usable = usable && subtree_fresh(pages, page & ~uint64_t{7}, 8) && pages.clear_of(page, victims);
+      if (usable) break;
+    }
+    for (uint64_t page : chosen) take_subtree(pages, page & ~uint64_t{7}, 8);
+    uint64_t round_start = tb.cycle();
+
+    prefill(eb, victims);
+    for (uint64_t page : chosen) eb.write(page);
+    tb.drain();
+    push_off_chip(eb, parents, victims);
+    uint64_t cue = evict_together(eb, victims);
+
+    expect_evicted(eb, victims, round_start, cue);
+    std::string fetches;
+    for (uint64_t parent : parents) {
+      tb.check(writes_of(eb, parent, cue) > 0, "off-chip parent 0x%010llx was not written back after its child's eviction",
+               (unsigned long long)parent);
+      fetches += strf("%s%d", fetches.empty() ? "" : ",", eviction_fetches(eb, parent, cue));
+    }
+    int together = most_fetched_together(eb, parents, cue);
+    if (together == kWalks) ++rounds_of_four;
+    seen += strf(" %d/%s", together, fetches.c_str());
+    if (together < 2)
+      shortfalls.push_back(strf("round %d: the eviction walks of four victims with different off-chip parents never "
+                                "had two parent fetches out at once",
+                                round));
+  }
+  tb.note("parents fetched at once by eviction walks / eviction fetches of each parent:%s", seen.c_str());
+  tb.note("%d of 6 rounds had all four parent fetches out at once", rounds_of_four);
+
+  // Victims joining one walk
+  std::vector<int> gaps;
+  for (int gap = 0; gap <= 40; gap += 2) gaps.push_back(gap);
+  for (int gap : {48, 56, 64, 80, 120}) gaps.push_back(gap);
+  seen.clear();
+  int joined_rounds = 0;
+  for (int gap : gaps) {
+    uint64_t node_index = 0;
+    std::vector<uint64_t> chosen, victims;
+    for (;;) {
+      node_index = tb.rand(0, kPages / 8 - 1);
+      chosen.clear();
+      while (chosen.size() < 3) {
+        uint64_t page = node_index * 8 + tb.rand(0, 7);
+        if (std::find(chosen.begin(), chosen.end(), page) == chosen.end()) chosen.push_back(page);
+      }
+      victims.clear();
+      for (uint64_t page : chosen) victims.push_back(pages.counter(page));
+      std::vector<uint64_t> lines = victims;
+      lines.push_back(pages.node(chosen[0], 1));
+      if (subtree_fresh(pages, node_index * 8, 8) && all_apart(lines) && pages.clear_of(chosen[0], victims) &&
+          eb.placeable(lines, victims))
+        break;
+    }
+    uint64_t node = pages.node(chosen[0], 1);
+    take_subtree(pages, node_index * 8, 8);
+    uint64_t round_start = tb.cycle();
+
+    prefill(eb, victims);
+    for (uint64_t page : chosen) eb.write(page);
+    tb.drain();
+    push_off_chip(eb, {node}, victims);
+
+    std::vector<EvictBench::Trigger> triggers;
+    for (uint64_t victim : victims) triggers.push_back(eb.trigger_for(victim, victims));
+    for (const EvictBench::Trigger& trigger : triggers) eb.read(trigger.warm);
+    tb.drain();
+    bury(eb, victims);
+
+    // first victim, then the other two once its walk has fetched the node
+    uint64_t cue = tb.cycle();
+    eb.read(triggers[0].page);
+    while (!eb.port->read_of(node, kEviction, cue))
+      if (tb.cycle() - cue < 3000) {
+        tb.tick();
+      } else {
+        tb.fail("no eviction-walk fetch of node 0x%010llx within 3000 clocks of the trigger; tree lines of the "
+                "victim's set since the round began at %llu:%s",
+                (unsigned long long)node, (unsigned long long)round_start,
+                set_history(eb, victims[0], round_start).c_str());
+      }
+    tb.tick(gap);
+    eb.read(triggers[1].page);
+    eb.read(triggers[2].page);
+    tb.drain();
+
+    expect_evicted(eb, victims, round_start, cue);
+    int fetches = eviction_fetches(eb, node, cue);
+    int writes = writes_of(eb, node, cue);
+    tb.check(writes > 0, "node 0x%010llx was not written back after its children's eviction", (unsigned long long)node);
+    if (fetches < int(victims.size()) && writes == fetches) ++joined_rounds;
+    const MetaPortLog::Access* late_fill =
+        eb.port->read_of(eb.pages->counter(triggers[1].page), MetaPortLog::kAnyClass, cue);
+    tb.check(late_fill != nullptr, "a trigger's counter line was not fetched");
+    int64_t after_node = int64_t(late_fill->done) - int64_t(eb.port->read_of(node, kEviction, cue)->done);
+    seen += strf(" %d/%lld/%d/%d", gap, (long long)after_node, fetches, writes);
+  }
+  tb.note("gap after the node's fetch / second fill minus the node's R / eviction fetches of the node / writes of "
+          "the node:%s",
+          seen.c_str());
+  tb.note("%d of %zu rounds served two or more victims with one fetch and one write of the node", joined_rounds,
+          gaps.size());
+  if (joined_rounds == 0)
+    shortfalls.push_back("no round served two victims under one off-chip node with one fetch and one write of it");
+
+  // Concurrency is checked after the DRAM audit and the read-back, so a walker that runs one
+  // eviction walk at a time still shows whether it lost anything
+  eb.finish_all();
+  std::string listing;
+  for (const std::string& text : shortfalls) listing += "\n  " + text;
+  tb.check(shortfalls.empty(), "eviction walks did not run side by side:%s", listing.c_str());
 }
 
 // Fault E1. Two dirty siblings under one off-chip node are evicted by fills 0 to 200 clocks
@@ -456,14 +652,19 @@ SME_TEST(e_evict_demand_meets, 1, 2) {
 // writes to fresh pages keep making dirty victims. Deep rounds take pages in different level-3
 // subtrees, so each walk holds MSHRs for most of its chain. Shallow rounds take pages under
 // different level-1 nodes whose level-2 parents were warmed, so each walk needs two MSHRs and
-// eight of them can hold every walk slot. Half the rounds hold the write channel back, so the
-// write-back buffer stays full. A dirty victim that can get no walk slot hangs the engine, which
-// the hang limit and the watchdog catch.
+// the demand walks quickly hold every walk slot they may have. Half the rounds hold the write
+// channel back, so the write-back buffer stays full. Eviction walks must still run then, and a
+// dirty victim that never gets a walk slot hangs the engine, which the hang limit and the
+// watchdog catch.
 SME_TEST(e_evict_slots_full, 1, 2) {
   EvictBench eb(tb, 8, 3000000);
   Pages& pages = *eb.pages;
   tb.dram.config.read_lat_min = 100;
   tb.dram.config.read_lat_max = 100;
+
+  // Four of the eight walk slots are kept for eviction walks, one per bank C write-back entry
+  constexpr uint64_t kDemandWalks = 4;
+  eb.watch->crowd_level = kDemandWalks;
 
   for (int n = 0; n < 256; ++n) {
     while (tb.cache.pending() >= 24) tb.tick();
@@ -472,7 +673,7 @@ SME_TEST(e_evict_slots_full, 1, 2) {
   tb.drain();
 
   std::set<uint64_t> subtrees;
-  uint64_t loaded_evictions = 0;
+  std::vector<std::string> shortfalls;
   std::string seen;
   for (int round = 0; round < 8; ++round) {
     bool shallow = round % 2 == 1;
@@ -497,34 +698,45 @@ SME_TEST(e_evict_slots_full, 1, 2) {
     tb.dram.config.aw_stall = slow ? 0.7 : 0;
     tb.dram.config.write_lat_min = slow ? 50 : 2;
     tb.dram.config.write_lat_max = slow ? 200 : 10;
-    eb.watch->max_counter_fetches_out = 0;
-    uint64_t before = eb.watch->eviction_fetches;
+    eb.watch->max_demand_counters_out = 0;
+    uint64_t crowded_before = eb.watch->crowded_eviction_fetches;
     for (size_t n = 0; n < cold.size(); ++n) {
       if (round % 4 == 1) eb.write(cold[n]);
       else eb.read(cold[n]);
       eb.write(dirty[n]);
       tb.tick(int(n % 3));
     }
-    while (tb.cache.pending() > 0) {
-      if (eb.watch->counter_fetches_out >= 8) loaded_evictions += eb.watch->eviction_fetches - before;
-      before = eb.watch->eviction_fetches;
-      tb.tick();
-    }
     tb.drain();
-    seen += strf(" %s%s/%llu", shallow ? "shallow" : "deep", slow ? " slow" : "",
-                 (unsigned long long)eb.watch->max_counter_fetches_out);
+
+    uint64_t most = eb.watch->max_demand_counters_out;
+    seen += strf(" %s%s/%llu/%llu", shallow ? "shallow" : "deep", slow ? " slow" : "", (unsigned long long)most,
+                 (unsigned long long)(eb.watch->crowded_eviction_fetches - crowded_before));
     if (shallow)
-      tb.check(eb.watch->max_counter_fetches_out >= 8,
-               "round %d: at most %llu counter-line fetches were out at once, so eight demand walks never ran "
-               "together",
-               round, (unsigned long long)eb.watch->max_counter_fetches_out);
+      tb.check(most >= kDemandWalks,
+               "round %d: at most %llu demand-walk counter-line fetches were out at once, so the demand walks "
+               "never held all their walk slots together",
+               round, (unsigned long long)most);
+    if (most > kDemandWalks)
+      shortfalls.push_back(strf("round %d had %llu demand-walk counter-line fetches out at once, more than the %llu "
+                                "walk slots that demand walks may hold",
+                                round, (unsigned long long)most, (unsigned long long)kDemandWalks));
   }
   tb.dram.config.aw_stall = 0;
   tb.dram.config.write_lat_min = 2;
   tb.dram.config.write_lat_max = 10;
 
-  tb.note("rounds and the most counter-line fetches out at once:%s; %llu eviction-walk fetches issued while eight "
-          "or more were out",
-          seen.c_str(), (unsigned long long)loaded_evictions);
+  tb.note("rounds, the most demand-walk counter-line fetches out at once, and the eviction-walk fetches issued "
+          "while four or more were out:%s",
+          seen.c_str());
+  tb.note("%llu clocks had an eviction-walk fetch out while four or more demand-walk counter-line fetches were out",
+          (unsigned long long)eb.watch->crowded_cycles);
+  if (eb.watch->crowded_cycles == 0)
+    shortfalls.push_back("no eviction-walk fetch was out while the demand walks held their four walk slots");
+
+  // The slot split is checked after the data and DRAM checks, so a walker that runs too many
+  // demand walks still shows whether it lost anything
   eb.finish_all();
+  std::string listing;
+  for (const std::string& text : shortfalls) listing += "\n  " + text;
+  tb.check(shortfalls.empty(), "walk slots not split as specified:%s", listing.c_str());
 }

@@ -28,8 +28,17 @@ struct TreeFetchWatch {
   std::map<uint16_t, std::deque<uint64_t>> write_ids;
   std::vector<std::string> errors;
   uint64_t eviction_fetches = 0;
-  uint64_t counter_fetches_out = 0;
-  uint64_t max_counter_fetches_out = 0;
+
+  // Demand-walk counter-line fetches and eviction-walk fetches without R
+  uint64_t demand_counters_out = 0;
+  uint64_t max_demand_counters_out = 0;
+  uint64_t eviction_reads_out = 0;
+
+  // Clocks, and eviction-walk fetches issued, while at least crowd_level demand-walk
+  // counter-line fetches were out
+  uint64_t crowd_level = 4;
+  uint64_t crowded_cycles = 0;
+  uint64_t crowded_eviction_fetches = 0;
 
   explicit TreeFetchWatch(const sme_ref::RegionMap& map) : region(map) {}
 
@@ -45,8 +54,11 @@ struct TreeFetchWatch {
         uint64_t line = found->second.front();
         found->second.pop_front();
         if (line != ~uint64_t{0}) {
+          unsigned id_class = snap.m.r.id >> 7;
           if (--reads_out[line] == 0) reads_out.erase(line);
-          if (region.meta_kind(line) == sme_ref::MetaKind::Counter && counter_fetches_out) --counter_fetches_out;
+          if (id_class == kMetaMiss && region.meta_kind(line) == sme_ref::MetaKind::Counter && demand_counters_out)
+            --demand_counters_out;
+          if (id_class == kEviction && eviction_reads_out) --eviction_reads_out;
         }
       }
     }
@@ -81,14 +93,17 @@ struct TreeFetchWatch {
         ++reads_out[line];
         if (id_class == kEviction) {
           ++eviction_fetches;
+          ++eviction_reads_out;
           eviction_held[line] = snap.cycle;
+          if (demand_counters_out >= crowd_level) ++crowded_eviction_fetches;
         }
-        if (region.meta_kind(line) == sme_ref::MetaKind::Counter) {
-          ++counter_fetches_out;
-          max_counter_fetches_out = std::max(max_counter_fetches_out, counter_fetches_out);
+        if (id_class == kMetaMiss && region.meta_kind(line) == sme_ref::MetaKind::Counter) {
+          ++demand_counters_out;
+          max_demand_counters_out = std::max(max_demand_counters_out, demand_counters_out);
         }
       }
     }
+    if (demand_counters_out >= crowd_level && eviction_reads_out > 0) ++crowded_cycles;
     if (snap.m.aw.fire()) {
       uint64_t line = line_of(snap.m.aw.addr);
       write_ids[snap.m.aw.id].push_back(line);
