@@ -580,11 +580,12 @@ Test                      Fault   Stimulus
 ``e_evict_concurrent``            Six rounds of four dirty counter lines under different off-chip
                                   level-1 nodes in different level-3 subtrees, their triggers issued
                                   back to back. Every round must have at least two of the four parent
-                                  fetches out at DRAM at once. Then 26 rounds of three dirty siblings
-                                  under one off-chip node, the second and third triggered 0 to 120
-                                  clocks after the first walk's fetch of the node (steps of 2 up to
-                                  40). At least one round must serve two or more of them with one
-                                  fetch and one write of the node
+                                  fetches out at DRAM at once. Then 48 rounds of three dirty siblings
+                                  under one off-chip node, the second and third triggered from 88
+                                  clocks before to 120 clocks after the first walk's fetch of the
+                                  node (steps of 4 before it, of 2 up to 40 after it). At least one
+                                  round must serve two or more of them with one fetch and one write
+                                  of the node
 ``e_evict_join_gap``      E1      Two dirty siblings under one off-chip node, their fills 0 to 40
                                   clocks apart in steps of 2, then 60 to 200 in steps of 35
 ``e_evict_wb_bump``       E2      A level-1 node made dirty by one child's eviction, and another dirty

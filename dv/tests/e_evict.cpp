@@ -241,7 +241,7 @@ SME_TEST(e_evict_siblings, 1, 2) {
 // are evicted within a few clocks of each other, so each needs its own eviction walk and the
 // walks have no ancestor to wait on between them. Their parent fetches must overlap at DRAM.
 // Later rounds evict three siblings under one off-chip node, the second and third a set time
-// after the first walk fetched the node, and a victim that comes while the fetched copy is
+// before or after the first walk's fetch of the node. A victim that finds the fetched copy
 // checked and not yet hashed joins that walk, so one fetch and one write of the node serve both.
 SME_TEST(e_evict_concurrent, 1, 2) {
   EvictBench eb(tb, 5, 4000000);
@@ -301,12 +301,16 @@ SME_TEST(e_evict_concurrent, 1, 2) {
   tb.note("parents fetched at once by eviction walks / eviction fetches of each parent:%s", seen.c_str());
   tb.note("%d of 6 rounds had all four parent fetches out at once", rounds_of_four);
 
-  // Victims joining one walk
+  // Victims joining one walk. A gap of zero or more counts from the first walk's fetch of the
+  // node. A negative gap counts back from where that fetch came in the round before, so that the
+  // later victims can also leave while the node is still being fetched.
   std::vector<int> gaps;
   for (int gap = 0; gap <= 40; gap += 2) gaps.push_back(gap);
   for (int gap : {48, 56, 64, 80, 120}) gaps.push_back(gap);
+  for (int gap = -4; gap >= -88; gap -= 4) gaps.push_back(gap);
   seen.clear();
   int joined_rounds = 0;
+  int64_t lead = 0;
   for (int gap : gaps) {
     uint64_t node_index = 0;
     std::vector<uint64_t> chosen, victims;
@@ -340,23 +344,27 @@ SME_TEST(e_evict_concurrent, 1, 2) {
     tb.drain();
     bury(eb, victims);
 
-    // first victim, then the other two once its walk has fetched the node
+    // first victim, then the other two
     uint64_t cue = tb.cycle();
     eb.read(triggers[0].page);
-    while (!eb.port->read_of(node, kEviction, cue))
-      if (tb.cycle() - cue < 3000) {
-        tb.tick();
-      } else {
-        tb.fail("no eviction-walk fetch of node 0x%010llx within 3000 clocks of the trigger; tree lines of the "
-                "victim's set since the round began at %llu:%s",
-                (unsigned long long)node, (unsigned long long)round_start,
-                set_history(eb, victims[0], round_start).c_str());
-      }
-    tb.tick(gap);
+    if (gap < 0) {
+      tb.tick(int(std::max<int64_t>(lead + gap, 0)));
+    } else {
+      while (!eb.port->read_of(node, kEviction, cue) && tb.cycle() - cue < 3000) tb.tick();
+      tb.tick(gap);
+    }
+    uint64_t late_start = tb.cycle();
     eb.read(triggers[1].page);
     eb.read(triggers[2].page);
     tb.drain();
 
+    const MetaPortLog::Access* node_fetch = eb.port->read_of(node, kEviction, cue);
+    if (!node_fetch)
+      tb.fail("no eviction-walk fetch of node 0x%010llx after the triggers; tree lines of the first victim's set "
+              "since the round began at %llu:%s",
+              (unsigned long long)node, (unsigned long long)round_start,
+              set_history(eb, victims[0], round_start).c_str());
+    lead = int64_t(node_fetch->issue) - int64_t(cue);
     expect_evicted(eb, victims, round_start, cue);
     int fetches = eviction_fetches(eb, node, cue);
     int writes = writes_of(eb, node, cue);
@@ -365,11 +373,11 @@ SME_TEST(e_evict_concurrent, 1, 2) {
     const MetaPortLog::Access* late_fill =
         eb.port->read_of(eb.pages->counter(triggers[1].page), MetaPortLog::kAnyClass, cue);
     tb.check(late_fill != nullptr, "a trigger's counter line was not fetched");
-    int64_t after_node = int64_t(late_fill->done) - int64_t(eb.port->read_of(node, kEviction, cue)->done);
-    seen += strf(" %d/%lld/%d/%d", gap, (long long)after_node, fetches, writes);
+    seen += strf(" %lld/%lld/%d/%d", (long long)late_start - (long long)node_fetch->issue,
+                 (long long)late_fill->done - (long long)node_fetch->done, fetches, writes);
   }
-  tb.note("gap after the node's fetch / second fill minus the node's R / eviction fetches of the node / writes of "
-          "the node:%s",
+  tb.note("later triggers minus the node's fetch / their fill minus the node's R / eviction fetches of the node / "
+          "writes of the node:%s",
           seen.c_str());
   tb.note("%d of %zu rounds served two or more victims with one fetch and one write of the node", joined_rounds,
           gaps.size());

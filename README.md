@@ -353,12 +353,11 @@ still run in `make test`, and their failures are reported but do not fail it.
   tables grew to 32 entries), against an aim of 200,000 cells. `sme_walk`'s
   netlist has conflicting drivers on its walk interface, so its figures
   cannot be trusted.
-- `e_evict_slots_full` fails its reach check with the 32-entry pending
-  tables: one of its rounds had seven counter-line fetches out at once, not
-  eight, so that round did not show eight demand walks together. Its data
-  and DRAM checks passed.
 - One eviction walk runs at a time, and concurrent eviction walks are not
   built. The eviction model already shows how their walk slots must be split.
+  `e_evict_concurrent` and `e_evict_slots_full` check for the concurrent
+  walks and their slot split, so both fail on this walker. Their data and
+  DRAM checks pass.
 - The MSHR file and the write-back buffer rely on writers that never meet in
   one entry in one clock, which is argued but not asserted.
 - `make test` runs the first seed of each integrity test, the campaign's
