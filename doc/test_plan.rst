@@ -791,6 +791,12 @@ Test                            What it checks
                                 then reads that fail after the attacker complements the stored tag,
                                 writes other data and replays the line's last valid ciphertext
                                 and tag, until a full write restores it (review row R1)
+``f_rekey_mac_poison_twice``    Two MAC lines of one page poisoned on their re-encryption fetch,
+                                answered in either order 0 to 48 cycles apart, in every fourth
+                                round with the page's other MAC lines answered 600 cycles late.
+                                One META_POISON per MAC line, and every line under either one is
+                                rewritten as zeros with a zero tag under key ID 0 and fails its
+                                read. Twelve pages per seed (rule 10 of the metadata protocol)
 ``f_rekey_reset``               Reset once the re-encryption has rewritten part of the page, with a
                                 GCM read and write, LOAD_DATA and a SME_STATUS read in the first
                                 cycle after it, statistics zero, then a new build and another

@@ -317,6 +317,9 @@ class DramModel {
   void error_next_write(uint64_t addr, int count = 1);
   // The next read of the line is answered this many cycles later than its drawn latency
   void delay_next_read(uint64_t addr, uint64_t cycles);
+  // Moves the answer of a read of the line that is already out to the given cycle (it still
+  // waits behind older reads of its ID); false when no such read waits
+  bool set_read_due(uint64_t addr, uint64_t cycle);
 
 
   // Bus attacker on the stored image. Each call records its injection with the seed given.

@@ -83,6 +83,15 @@ void DramModel::delay_next_read(uint64_t addr, uint64_t cycles) {
   delay_armed_[line_of(addr)] = cycles;
 }
 
+bool DramModel::set_read_due(uint64_t addr, uint64_t cycle) {
+  for (PendingRead& read : reads_)
+    if (read.addr == line_of(addr)) {
+      read.due = cycle;
+      return true;
+    }
+  return false;
+}
+
 int DramModel::take(std::map<uint64_t, int>& armed, uint64_t addr) {
   auto it = armed.find(line_of(addr));
   if (it == armed.end()) return 0;
