@@ -626,20 +626,24 @@ E5     Every walk slot held by demand walks                     ``e_evict_slots_
 
 The runs below were made with ``dv/tb/run_tests.sh --config min``, two at a
 time, on the shared machine. Each run builds its region first (299,730
-cycles, about 95 of its CPU seconds). CPU time is user time. Seed 1 of the six
-adds about 12 CPU minutes (733 s) to ``make test``, and ``make test`` has not been
-timed as a whole with them.
+cycles, about 95 of its CPU seconds). CPU time is user time. Seed 1 of the
+first six tests added about 12 CPU minutes (733 s) to ``make test``, and
+``e_evict_concurrent`` adds about 3 more. ``make test`` has not been timed as a
+whole with them. The first five rows were run with 16-entry pending tables in
+the metadata banks. The last two were run on this version, with 32 entries,
+and fail on today's walker in the checks that need concurrent walks.
 
-========================  ================================  ================================
-Test                      Seed 1                            Seed 2
-========================  ================================  ================================
-``e_evict_siblings``      pass, 334,905 cycles, 101.9 s     pass, 334,621 cycles, 100.0 s
-``e_evict_join_gap``      pass, 415,590 cycles, 123.4 s     pass, 414,909 cycles, 120.6 s
-``e_evict_wb_bump``       pass, 469,621 cycles, 142.3 s     pass, 468,883 cycles, 143.6 s
-``e_evict_grandparent``   pass, 407,887 cycles, 111.4 s     pass, 408,239 cycles, 108.4 s
-``e_evict_demand_meets``  pass, 413,213 cycles, 120.9 s     pass, 412,749 cycles, 115.9 s
-``e_evict_slots_full``    pass, 450,965 cycles, 132.8 s     pass, 454,851 cycles, 137.1 s
-========================  ================================  ================================
+========================  ===========================================  ===========================================
+Test                      Seed 1                                       Seed 2
+========================  ===========================================  ===========================================
+``e_evict_siblings``      pass, 334,905 cycles, 101.9 s                pass, 334,621 cycles, 100.0 s
+``e_evict_join_gap``      pass, 415,590 cycles, 123.4 s                pass, 414,909 cycles, 120.6 s
+``e_evict_wb_bump``       pass, 469,621 cycles, 142.3 s                pass, 468,883 cycles, 143.6 s
+``e_evict_grandparent``   pass, 407,887 cycles, 111.4 s                pass, 408,239 cycles, 108.4 s
+``e_evict_demand_meets``  pass, 413,213 cycles, 120.9 s                pass, 412,749 cycles, 115.9 s
+``e_evict_concurrent``    fail (concurrency), 600,041 cycles, 192.9 s  fail (concurrency), 600,303 cycles, 216.3 s
+``e_evict_slots_full``    fail (slot split), 450,274 cycles, 180.9 s   fail (slot split), 446,995 cycles, 182.6 s
+========================  ===========================================  ===========================================
 
 Here is what the runs showed on the master port. In ``e_evict_join_gap`` and
 ``e_evict_grandparent`` the fills came within 6 clocks of the gap asked, and
@@ -656,21 +660,25 @@ its way just before.
 In ``e_evict_demand_meets`` the sibling's read was issued from 151 clocks
 before to 93 clocks after the B of the eviction walk's node write, and its
 demand fetch of the node came 15 to 125 clocks after that B in every round,
-and all four replays failed with CTR_TAG. In ``e_evict_slots_full`` every
-shallow round had eight counter-line fetches out at once and the deep rounds
-five to seven. Every audit held after the first flush, and in every run the
-audit also reported the parent slot that the test raises in DRAM on purpose.
-These runs were made with 16-entry pending tables in the metadata banks. With
-32 entries, seed 1 in ``make test`` stopped in round 7 with seven counter-line
-fetches at most, which is listed in ``dv/known_issues.txt``.
+and all four replays failed with CTR_TAG. Every audit held after the first
+flush, and in every run the audit also reported the parent slot that the test
+raises in DRAM on purpose.
+
+In ``e_evict_concurrent`` each parent was fetched once, but never two at a
+time, and every join round fetched and wrote the shared node three times. The
+later victims' fills came from 94 clocks before to 136 clocks after the R of
+the node. In ``e_evict_slots_full`` the rounds had five to eight demand-walk
+counter-line fetches out at once, and an eviction-walk fetch was out in 976
+and 1,074 clocks while four or more were. Both tests passed every data,
+response, log and DRAM check before their concurrency checks.
 
 These runs do not show that the tests catch the faults, because the current
 walker cannot make them. The ports show neither when a walk hashes a line nor
 when a victim takes a write-back entry, so which gaps fall inside each
 fault's window on the new walker is not known. Whether any round reached the
-bump into an unsent write-back entry (rule 11) is not known either, and
-``e_evict_slots_full`` saw no eviction-walk fetch while eight counter-line
-fetches were out. ``dv/known_issues.txt`` lists this. The grandparent case
+bump into an unsent write-back entry (rule 11) is not known either, nor
+whether the join rounds of ``e_evict_concurrent`` meet the new walker's join
+window. ``dv/known_issues.txt`` lists this. The grandparent case
 runs on 1 GiB rather than 16 GiB, because it needs only two off-chip levels
 and a 16 GiB build alone is about 4.8 million cycles.
 

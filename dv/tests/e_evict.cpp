@@ -286,8 +286,8 @@ SME_TEST(e_evict_concurrent, 1, 2) {
     expect_evicted(eb, victims, round_start, cue);
     std::string fetches;
     for (uint64_t parent : parents) {
-      tb.check(writes_of(eb, parent, cue) > 0, "off-chip parent 0x%010llx was not written back after its child's eviction",
-               (unsigned long long)parent);
+      tb.check(writes_of(eb, parent, cue) > 0,
+               "off-chip parent 0x%010llx was not written back after its child's eviction", (unsigned long long)parent);
       fetches += strf("%s%d", fetches.empty() ? "" : ",", eviction_fetches(eb, parent, cue));
     }
     int together = most_fetched_together(eb, parents, cue);
