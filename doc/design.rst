@@ -569,8 +569,10 @@ walk that anchored on its MSHR.
 
 The walker is split the same way. ``sme_walk_demand`` holds the demand
 walks, ``sme_walk_evict`` the eviction walk, ``sme_walk_top`` the on-chip
-top and ``sme_walk_log`` the log queues. ``sme_walk`` shares the mask lane
-between the two kinds of walk (the eviction walk first) and keeps the queue
+top and ``sme_walk_log`` the log queues. The walkers have flat ports, and
+``sme_walk`` drives every output of the walk interface itself. It shares the
+mask lane between the two kinds of walk (the eviction walk first) and keeps
+the queue
 of lane results and a registered stage in front of GHASH. The parent
 version of a demand check is registered too, so no MSHR read reaches the
 lane or GHASH request in the same clock.

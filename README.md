@@ -170,7 +170,7 @@ the metadata cache.
 | `sme_mcache` | `5512fe2` | 286,237 | 40,015.7 | 72 | 24:05 | -523.4 ps (missed) | -482.1 ps (missed) |
 | `sme_rekey` | `73b76de` | 110,798 | 15,276.6 | 8 | 2:53 | +438.6 ps | +228.0 ps |
 | `sme_ghash` | `73b76de` | 77,722 | 9,789.0 | 0 | 2:36 | +1066.6 ps | +710.0 ps |
-| `sme_walk` | `73b76de` | 48,131 | 6,778.6 | 0 | 2:15 | +166.8 ps | -461.1 ps (missed) |
+| `sme_walk` | `c5dafd3` | 90,354 | 12,501.6 | 0 | 2:46 | -238.8 ps (missed) | not rerun |
 | `sme_keys` | `73b76de` | 21,760 | 3,005.4 | 36 | 2:01 | +380.2 ps | +380.2 ps |
 | `sme_axi_in` | `73b76de` | 12,994 | 2,010.8 | 0 | 1:40 | +832.4 ps | +482.5 ps |
 | `sme_csr` | `73b76de` | 11,386 | 1,509.8 | 0 | 1:27 | +779.1 ps | +415.4 ps |
@@ -186,12 +186,14 @@ pending tables have since grown from 16 to 32 entries. The report prints
 "RTL differs" for every prebuilt unit, because it compares the whole `rtl`
 folder.
 
-`sme_walk`'s netlist cannot be trusted. With its hierarchy kept, Yosys warns
-of conflicting drivers on the walk interface bits that both of its walkers
-connect to (191 bits). The likely cause is that each walker drives only part
-of the shared modport, and the part it leaves alone counts as a second,
-undriven driver, which flattening turns into x. Wiring the walkers to the
-interface signal by signal should remove it (listed as `synth_walk_drivers`).
+`sme_walk`'s walkers now have flat ports, and `sme_walk` drives every output
+of the walk interface once. Before that, Yosys warned of conflicting drivers on
+191 bits of the interface and the netlist lost the undriven parts (48,131
+cells, +166.8 ps). The rewired unit has no such warning, and it misses the
+clock alone by 238.8 ps (`make synth_unit UNIT=sme_walk`). Its worst paths run
+from the victim offer (`evict_valid`, `evict_wb`) to the eviction walk's DRAM
+request and write line. The joined run has not been repeated with this
+netlist.
 
 The tracker met the clock alone once its write side's pick worked out both
 outcomes of the pad buffer grant (`sme_trk_pick_dual`) and the overflow queue
@@ -321,7 +323,7 @@ build's sizes, and the slack is the full-size figure of the unit table above
 | `sme_rekey` | 114,108 | +438.6 ps |
 | `sme_keys` | 104,111 | +380.2 ps |
 | `sme_ghash` | 77,711 | +1066.6 ps |
-| `sme_walk` | 48,184 (netlist with conflicting drivers, see Timing) | +166.8 ps |
+| `sme_walk` | 48,184 (netlist with conflicting drivers, not rerun) | -238.8 ps (missed) |
 | `sme_aes` | not synthesized alone at min sizes, 563,043 cells at full size | +61.9 ps |
 | `sme_mcache` | not synthesized at 16 KiB, 286,237 cells at 64 KiB | -523.4 ps (missed) |
 
@@ -350,9 +352,9 @@ still run in `make test`, and their failures are reported but do not fail it.
   prebuilt unit netlists, design `5f368b5`), on paths that start or end in
   `sme_mcache`. `sme_mcache` alone misses by 523.4 ps with 286,237 cells
   (`make synth_unit UNIT=sme_mcache`, design `5512fe2`, before its pending
-  tables grew to 32 entries), against an aim of 200,000 cells. `sme_walk`'s
-  netlist has conflicting drivers on its walk interface, so its figures
-  cannot be trusted.
+  tables grew to 32 entries), against an aim of 200,000 cells. `sme_walk`
+  alone misses by 238.8 ps with 90,354 cells (`make synth_unit
+  UNIT=sme_walk`, design `c5dafd3`).
 - `e_evict_slots_full` fails its reach check with the 32-entry pending
   tables: one of its rounds had seven counter-line fetches out at once, not
   eight, so that round did not show eight demand walks together. Its data
