@@ -140,6 +140,7 @@ class Bench {
   void run() {
     reset();
     directed_faults();
+    rekey_lost_slots();
     log_burst();
     traffic(requests_, true);
     drain("after traffic");
@@ -349,6 +350,7 @@ class Bench {
         if (burst_hold_) due = burst_release_ + (is_tree_line(addr) ? 0 : burst_lag_);
         reads_[port].push_back({due, idx, addr});
         dram_reads_++;
+        if (!is_tree_line(addr)) mac_fetches_++;
       }
       if (((top_->w_valid >> port) & 1) && ((top_->w_ready >> port) & 1)) {
         uint64_t line = get_field(&top_->w_line[0], 34 * port, 34);
@@ -766,6 +768,44 @@ class Bench {
     one_request(page_e, Op::MacRead, false, line_e + 64);
   }
 
+  // Re-encryption reads (entries with the top bit set) of two MAC lines of one page, whose
+  // fills both come back poisoned. DRAM is clean again before the other slots of both lines
+  // are read, and those reads must still fail without a second fetch (rule 10 of the
+  // metadata protocol).
+  void rekey_lost_slots() {
+    uint64_t page = region_.pages() / 2 + 40000;
+    uint64_t first = region_.prot_base + page * 4096;
+    uint64_t mac_a = region_.mac_line_addr(first);
+    uint64_t mac_b = region_.mac_line_addr(first + 8 * 64);
+    poison_.insert(mac_a);
+    poison_.insert(mac_b);
+    expected_logs_.insert({6, mac_a});
+    expected_logs_.insert({6, mac_b});
+    rekey_read(first);
+    rekey_read(first + 8 * 64);
+    drain("after the poisoned fills of a re-encryption");
+
+    poison_.erase(mac_a);
+    poison_.erase(mac_b);
+    uint64_t fetches = mac_fetches_;
+    for (unsigned i = 1; i < 16; i++) {
+      if (i != 8) rekey_read(first + i * 64);
+    }
+    drain("after the late reads of a re-encryption");
+    check(mac_fetches_ == fetches, "no second fetch of a MAC line whose slots were lost", cycle_);
+    std::printf("rekey lost slots: 2 poisoned MAC fills, 14 late reads, %llu fetches after the fills\n",
+                (unsigned long long)(mac_fetches_ - fetches));
+  }
+
+  void rekey_read(uint64_t addr) {
+    int e = -1;
+    for (int i = kEntries / 2; i < kEntries && e < 0; i++) {
+      if (!entries_[i].busy) e = i;
+    }
+    entries_[e] = Entry{true, Op::MacRead, addr, true, cycle_};
+    mac_queue_.push_back(static_cast<unsigned>(e));
+  }
+
   // Failing walks and poisoned MAC fills at once. DRAM holds every read of a round and
   // then returns the counter lines in order, and the MAC lines one per clock from a lag
   // later, so that the MAC fills arrive while the walks decide. Every failure must come
@@ -953,6 +993,7 @@ class Bench {
   unsigned replays_ = 0;
 
   uint64_t issued_ = 0;
+  uint64_t mac_fetches_ = 0;
   uint64_t counted_incs_ = 0;
   uint64_t dram_reads_ = 0;
   uint64_t dram_writes_ = 0;
