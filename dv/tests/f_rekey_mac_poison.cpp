@@ -67,9 +67,12 @@ SME_SHARED_TEST(f_rekey_mac_poison_twice, BuiltRekeyBench, bench, 1, 2, 3, 4) {
   sweep(bench, key);
 
   std::map<uint64_t, std::vector<Answer>> answers;
-  tb.dram.on_read = [&](uint64_t addr, uint16_t, uint8_t, bool poison) {
+  tb.dram.on_read = [&](uint64_t addr, uint16_t id, uint8_t, bool poison) {
     auto found = answers.find(addr);
-    if (found != answers.end()) found->second.push_back({tb.cycle(), poison});
+    if (found == answers.end()) return;
+    found->second.push_back({tb.cycle(), poison});
+    tb.note("MAC line 0x%010llx answered%s at cycle %llu (ID 0x%03x)", (unsigned long long)addr,
+            poison ? " with poison" : "", (unsigned long long)tb.cycle(), id);
   };
 
   for (size_t r = 0; r < rounds.size(); ++r) {
@@ -90,6 +93,12 @@ SME_SHARED_TEST(f_rekey_mac_poison_twice, BuiltRekeyBench, bench, 1, 2, 3, 4) {
     if (round.blocked)
       for (unsigned m = 0; m < 8; ++m)
         if (m != round.first && m != round.second) tb.dram.delay_next_read(mac_of(m), kBlockCycles);
+
+    tb.note("round %zu: page %llu line %u overflows, MAC lines %u (0x%010llx) and %u (0x%010llx) poisoned, "
+            "answers %llu cycles apart%s",
+            r, (unsigned long long)round.page_index, round.hammered, round.first, (unsigned long long)first_mac,
+            round.second, (unsigned long long)second_mac, (unsigned long long)round.gap,
+            round.blocked ? ", other MAC lines held" : "");
 
     // overflow, then wait until both fetches are out
     uint64_t start = tb.cycle();
@@ -119,13 +128,9 @@ SME_SHARED_TEST(f_rekey_mac_poison_twice, BuiltRekeyBench, bench, 1, 2, 3, 4) {
     tb.check(!first_seen.empty() && first_seen[0].poison && !second_seen.empty() && second_seen[0].poison,
              "round %zu: poisoned answers of MAC lines %u and %u not both seen (%zu and %zu answers)", r,
              round.first, round.second, first_seen.size(), second_seen.size());
-    tb.note("round %zu: page %llu line %u overflows, MAC line %u poisoned at cycle %llu, MAC line %u at %llu "
-            "(gap %lld, asked %llu%s%s), fetches %zu and %zu",
-            r, (unsigned long long)round.page_index, round.hammered, round.first,
-            (unsigned long long)first_seen[0].cycle, round.second, (unsigned long long)second_seen[0].cycle,
-            (long long)(second_seen[0].cycle - first_seen[0].cycle), (unsigned long long)round.gap,
-            together ? "" : ", not out together", round.blocked ? ", other MAC lines held" : "", first_seen.size(),
-            second_seen.size());
+    tb.note("round %zu: poisoned answers %lld cycles apart%s, fetches %zu and %zu", r,
+            (long long)(second_seen[0].cycle - first_seen[0].cycle), together ? "" : " (not out together)",
+            first_seen.size(), second_seen.size());
     uint32_t rekeys = read_rekeys(bench);
     tb.check(rekeys == r + 1, "SME_STAT_REKEYS %u after %zu overflows", rekeys, r + 1);
     bench.score.check_log();
