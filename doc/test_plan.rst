@@ -462,9 +462,13 @@ Test                                  Checks
                                       version, and a replay of its old image must fail with CTR_TAG.
                                       A round counts only if at least eight writes in the victim's set
                                       had their B while the parent was out, and two must count.
-``e_evict_dirty_at_lookup``           Counterexample 8: a write of a cold counter line and a read
-                                      that fills another line into the same full set, -16 to +40
-                                      clocks apart; every increment is checked in DRAM.
+``e_evict_dirty_at_lookup``           Counterexample 8: a counter line installed clean by a read and
+                                      made the oldest of a full set, and the first write of its page
+                                      sent 0 to 100 clocks after the fetch of another line into the
+                                      set is due, one clock apart from round to round. Both outcomes
+                                      must occur (the line written back with the increment, or
+                                      dropped clean and fetched again), and every increment is checked
+                                      in DRAM.
 ``e_evict_victim_forward``            Counterexample 9: a written counter line made the oldest of a
                                       full set, and a write of its page swept across a fill into the
                                       set. The line must be written back in at least one round, and
@@ -507,7 +511,7 @@ Test                           Default, seed 1    Default, seed 2    Min, seed 1
 ``d_gcm_rmw_meta_fail``        pass, 307,875      pass, 308,038      pass, 307,733
 ``f_rekey_taken_counter``      pass, 325,701      pass, 325,621      pass, 325,584
 ``d_gcm_ctr_forward``          pass, 337,159      pass, 337,789      pass, 343,240
-``e_evict_dirty_at_lookup``    pass, 346,958      pass, 347,382      pass, 351,466
+``e_evict_dirty_at_lookup``    pass, 545,433      pass, 542,912      pass, 560,379
 ``e_evict_victim_forward``     pass, 364,390      pass, 364,219      pass, 369,194
 =============================  =================  =================  =================
 
@@ -517,9 +521,15 @@ victim was written back 62 to 80 cycles after the parent returned, with no
 second fetch of the parent. Only 5 to 10 of the 24 writes got their B during
 the hold, so installs in the victim's set waited for the parent's check too.
 ``e_evict_victim_forward`` saw line A written back in all 29 of its rounds.
-``e_evict_dirty_at_lookup`` saw it in none, so the second fill never took
-the way of the line just installed, and that test has not shown the case it
-was written for. ``d_gcm_ctr_forward`` had its three W beats in consecutive
+In its first form ``e_evict_dirty_at_lookup`` installed A by a write right
+before B's fill and saw A written back in none of its rounds, so B's fill never
+took A's way. It now buries a clean A the same way. A was written back in
+every round up to a gap of 44 clocks (46 on seed 2, 56 on the min build) and
+in none past 60 (61 on the min build). The rounds in between were mixed, so
+there the write's increment and B's fill came close enough for either to go
+first. The ports do not show either clock, so we infer from this change of
+outcome that some rounds hit the two-clock window of counterexample 8, but it
+has not been seen directly. ``d_gcm_ctr_forward`` had its three W beats in consecutive
 clocks in all 31 rounds.
 
 Eviction walks that meet

@@ -258,13 +258,15 @@ SME_SHARED_TEST(d_gcm_ctr_forward, BuiltGcmBench, built, 1, 2) {
 namespace {
 
 // Counter lines A and B of two cold pages share a set that reads of fresh pages have filled with
-// clean lines. A write of A and a read of B follow gap clocks apart, so that A's install, its
-// increment and B's install come close together.
-void dirty_victim_rounds(MetaBench& meta, bool a_old, int& written_back, std::vector<uint64_t>& touched) {
+// clean lines. A is installed, written or only read, and buried under seven more, so that it is
+// the oldest line of the set and B's fill takes its way. A write of A's page is swept across B's
+// fill, gap clocks after B's fetch is due, so that its increment meets the victim copy of A.
+void dirty_victim_rounds(MetaBench& meta, bool a_written, int first_gap, int last_gap, int step,
+                         std::vector<int>& written_back, std::vector<uint64_t>& touched) {
   Tb& tb = meta.tb;
   Pages& pages = *meta.pages;
   MetaPortLog& port = *meta.port;
-  for (int gap = -16; gap <= 40; gap += 2) {
+  for (int gap = first_gap; gap <= last_gap; gap += step) {
     uint64_t page_a = pages.fresh();
     uint64_t counter_a = pages.counter(page_a);
     touched.push_back(page_a);
@@ -278,58 +280,65 @@ void dirty_victim_rounds(MetaBench& meta, bool a_old, int& written_back, std::ve
       tb.drain();
     };
 
-    // The set is filled with clean lines of this round. An old A is then written and buried
-    // under seven more, so it is the oldest line of the set.
+    // A after eight clean lines, then seven more on top of it
     fill_set(kWays);
-    if (a_old) {
+    if (a_written)
       meta.write(line_a, 1);
-      tb.drain();
-      fill_set(kWays - 1);
-    }
+    else
+      meta.read(line_a, 1);
+    tb.drain();
+    fill_set(kWays - 1);
 
+    // B's fill is the event, and the write to A is swept around it
     uint64_t page_b = pages.in_set_of(counter_a, {counter_a});
     uint64_t counter_b = pages.counter(page_b);
     uint64_t issued = tb.cycle();
-    if (a_old) {
-      // B's fill is the event, and the second write to A is swept around it
-      meta.read(page_addr(page_b) + tb.rand(0, 63) * 64, 3);
-      tb.run_until([&] { return port.read_of(counter_b, kMetaMiss, issued) != nullptr; }, 2000,
-                   "B's counter line fetch");
-      uint64_t due = port.read_of(counter_b, kMetaMiss, issued)->issue + kLatency + gap;
-      if (tb.cycle() < due) tb.tick(int(due - tb.cycle()));
-      uint64_t second = page_addr(page_a) + ((line_a - page_addr(page_a)) / 64 + 1 + tb.rand(0, 61)) % 64 * 64;
-      meta.write(second, 4);
-    } else {
-      if (gap < 0) {
-        meta.read(page_addr(page_b) + tb.rand(0, 63) * 64, 3);
-        tb.tick(-gap);
-        meta.write(line_a, 4);
-      } else {
-        meta.write(line_a, 4);
-        tb.tick(gap);
-        meta.read(page_addr(page_b) + tb.rand(0, 63) * 64, 3);
-      }
-    }
+    meta.read(page_addr(page_b) + tb.rand(0, 63) * 64, 3);
+    tb.run_until([&] { return port.read_of(counter_b, kMetaMiss, issued) != nullptr; }, 2000,
+                 "B's counter line fetch");
+    uint64_t due = port.read_of(counter_b, kMetaMiss, issued)->issue + kLatency + gap;
+    if (tb.cycle() < due) tb.tick(int(due - tb.cycle()));
+    uint64_t second = page_addr(page_a) + ((line_a - page_addr(page_a)) / 64 + 1 + tb.rand(0, 61)) % 64 * 64;
+    meta.write(second, 4);
     tb.drain();
-    if (port.write_of(counter_a, MetaPortLog::kAnyClass, round_start)) ++written_back;
+    if (port.write_of(counter_a, MetaPortLog::kAnyClass, round_start)) written_back.push_back(gap);
   }
+}
+
+// Gaps of the rounds, with runs of consecutive rounds as first..last
+std::string gap_list(const std::vector<int>& gaps, int step) {
+  std::string text;
+  for (size_t i = 0; i < gaps.size();) {
+    size_t j = i;
+    while (j + 1 < gaps.size() && gaps[j + 1] - gaps[j] == step) ++j;
+    text += strf("%s%d", text.empty() ? "" : ", ", gaps[i]);
+    if (j > i) text += strf("..%d", gaps[j]);
+    i = j + 1;
+  }
+  return text.empty() ? "none" : text;
 }
 
 }  // namespace
 
-// Counterexample 8. A fresh counter line is installed and incremented while a second line is
-// installed into the same set a few clocks before or after. Which way the second fill takes is not
-// visible at the ports, so the rounds count how often A was written back, and every increment
-// must reach DRAM.
+// Counterexample 8. Counter line A is installed clean by a read and becomes the oldest line of a
+// full set. A cold read in the set fills B over A, and the first write of A's page is swept
+// across that fill one clock at a time. Where the increment looks up just ahead of B's fill, A
+// leaves dirty and must be written back with the increment; where it comes after, A leaves clean
+// and the write fetches it again. The ports show which of the two happened in each round, so the
+// sweep must see both, and every increment must reach DRAM.
 SME_SHARED_TEST(e_evict_dirty_at_lookup, BuiltGcmBench, built, 1, 2) {
   MetaBench meta(built, 13, 3000000);
   tb.dram.config.read_lat_min = kLatency;
   tb.dram.config.read_lat_max = kLatency;
   std::vector<uint64_t> touched;
-  int written_back = 0;
+  std::vector<int> written_back;
   uint64_t start = tb.cycle();
-  dirty_victim_rounds(meta, false, written_back, touched);
-  tb.note("A written back during its round in %d of %zu rounds", written_back, touched.size());
+  dirty_victim_rounds(meta, false, 0, 100, 1, written_back, touched);
+  tb.note("A written back during its round in %zu of %zu rounds, at gaps %s", written_back.size(), touched.size(),
+          gap_list(written_back, 1).c_str());
+  tb.check(!written_back.empty() && written_back.size() < touched.size(),
+           "A was written back in %zu of %zu rounds, so the sweep did not cross B's fill", written_back.size(),
+           touched.size());
   meta.check_counters(touched, start);
   for (uint64_t page : touched)
     for (unsigned line = 0; line < 64; line += 9) meta.read(page_addr(page) + line * 64, 7);
@@ -345,11 +354,11 @@ SME_SHARED_TEST(e_evict_victim_forward, BuiltGcmBench, built, 1, 2) {
   tb.dram.config.read_lat_min = kLatency;
   tb.dram.config.read_lat_max = kLatency;
   std::vector<uint64_t> touched;
-  int written_back = 0;
+  std::vector<int> written_back;
   uint64_t start = tb.cycle();
-  dirty_victim_rounds(meta, true, written_back, touched);
-  tb.note("A written back during its round in %d of %zu rounds", written_back, touched.size());
-  tb.check(written_back > 0, "A was never the victim of B's fill in %zu rounds", touched.size());
+  dirty_victim_rounds(meta, true, -16, 40, 2, written_back, touched);
+  tb.note("A written back during its round in %zu of %zu rounds", written_back.size(), touched.size());
+  tb.check(!written_back.empty(), "A was never the victim of B's fill in %zu rounds", touched.size());
   meta.check_counters(touched, start);
   for (uint64_t page : touched)
     for (unsigned line = 0; line < 64; line += 9) meta.read(page_addr(page) + line * 64, 7);
