@@ -379,6 +379,112 @@ to five cycles after the write was taken. With it, all four runs pass on the
 design before the MSHR data rework (31,891,216, 31,740,956, 31,624,759 and
 39,435,455 checks, 0 failed).
 
+Metadata cache write checks
+---------------------------
+
+The MSHR file and the write-back buffer write their line data as AND-OR terms
+of one-hot selects, so two writers that meet in one entry in one clock would
+OR their values instead of one of them winning. The design keeps them apart
+by state, and three bound checkers assert what the logic around the two
+files must keep: ``sme_mcache_mshr_chk``, ``sme_mcache_wb_chk`` and the
+record check in ``sme_mcache_bankm_chk``. They are listed in
+``rtl/chk/sme_chk.f`` and in ``dv/unit/meta/run.sh``, so they run in every
+top-level test and in the metadata unit testbench. They read only the ports
+of the file they are bound into, apart from the record check, which reads
+bank M's decision stage.
+
+=========================  ==================================================================
+Assertion                  What must hold
+=========================  ==================================================================
+``a_mshr_one_writer``      A fill and a move never meet in one MSHR, and a bump never meets
+                           a fill, a move or a slot write. A slot write may meet a fill or a
+                           move of its own MSHR, because it overrides them in its slot.
+``a_mshr_alloc_free``      Every allocation of either bank takes a free MSHR, and no MSHR
+                           is allocated twice in one clock.
+``a_mshr_bump_target``     A bump goes to the MSHR that bank C's lookup of the clock before
+                           hit. That MSHR holds the looked-up line, is verified and is not a
+                           MAC line.
+``a_mshr_write_target``    A slot write goes to the MSHR that bank M's lookup hit, which
+                           holds that MAC line and is not free.
+``a_wb_c_half``            Bank C allocates, fills, bumps, walks, tags and marks stuck only
+                           entries 0 to 3.
+``a_wb_m_half``            Bank M allocates and fills only entries 4 to 7.
+``a_wb_one_writer``        At most one of a fill, a bump and a new tag writes an entry in
+                           one clock.
+``a_wb_alloc_free``        A victim takes a free entry, and the two banks never take the
+                           same one.
+``a_wb_bump_target``       A bump goes to the entry that bank C's lookup hit, which holds
+                           that line and waits for its eviction walk with its content in
+                           place.
+``a_lost_no_fetch``        A re-encryption read of a slot lost to a poisoned MAC fill never
+                           allocates an MSHR (for a fetch or a move) until the slot has been
+                           answered or written. The checker keeps its own record for all
+                           eight MAC lines of the page.
+=========================  ==================================================================
+
+The metadata unit testbench has a re-encryption phase for the record. It
+sends reads with the top entry bit set (the rekey client) for slot 0 of two
+MAC lines of one page, and DRAM poisons both fills. Once both have failed,
+DRAM is clean again and the other 14 slots of both lines are read. Every
+read must fail, and DRAM must see no further MAC line fetch. On the design,
+all 14 late reads failed with no fetch.
+
+Each assertion was shown to fire with a one-line fault in a copy of the RTL.
+Each fault was selected by a plusarg in the copy only, one per run, and run
+with ``dv/unit/meta/run.sh --quick`` on that copy (16 GiB, 16 KiB cache, seed
+1, 2,000 requests, and 200 for the two record faults).
+
+=====  =====================================================================  ==========================
+Fault  Change in the copy                                                     First assertion to fire
+=====  =====================================================================  ==========================
+1      A DRAM fill in the clock of an MSHR bump lands in the bumped MSHR      ``a_mshr_one_writer``
+       (``sme_mcache``, ``r_idx``)
+2      Bank C takes its registered picks without checking that they are       ``a_mshr_alloc_free``
+       still free (``c_pick_fresh`` tied high)
+3      Bank C bumps the MSHR named by its pass instead of its lookup hit      ``a_mshr_bump_target``
+4      Bank M writes a slot into its free pick instead of its lookup hit      ``a_mshr_write_target``
+5      Bank C's new write-back entry is chosen from all eight                 ``a_wb_c_half``
+6      Bank M's new write-back entry is chosen from all eight                 ``a_wb_m_half``
+7      A new tag in the clock of a bank C fill lands in the filled entry      ``a_wb_one_writer``
+       (``sme_mcache``, ``tag_idx``)
+8      Bank C's new write-back entry ignores whether it is free               ``a_wb_alloc_free``
+9      Bank C bumps the free write-back entry instead of its lookup hit       ``a_wb_bump_target``
+10     Bank M ignores its lost-slot record                                    ``a_lost_no_fetch``
+11     The first failure of a MAC line clears the rows of the other MAC       ``a_lost_no_fetch``
+       lines, which is the one-line record the design had before
+=====  =====================================================================  ==========================
+
+Three earlier choices for faults 1 and 7 did not reach their assertion. A move
+that landed in the MSHR of the DRAM response in every clock was caught first
+by ``a_one_copy_mshr``, and the same move only in the clock of a fill never
+met a fill in the run and passed. A bank C fill that also raised the tag valid
+was caught first by the testbench's check of metadata writes.
+
+With fault 10 in a copy, ``f_rekey_mac_poison`` passes on seeds 1 and 2 in
+exactly as many cycles as without it. So that test never sends a
+re-encryption read to a lost slot, and only the unit phase above exercises
+the record.
+
+The design passed these runs with the new checkers. The metadata unit runs
+are the default run of ``dv/unit/meta/run.sh``, and the others were run with
+``dv/tb/run_tests.sh``. The 16 KiB cache binary of the unit run was built
+before the re-encryption phase was added, so of the four unit cases only the
+1 GiB case ran it.
+
+=========================================  =======  ============  ==========  ============
+Run                                        Build    Result        Cycles      Checks
+=========================================  =======  ============  ==========  ============
+Unit, 16 GiB, 16 KiB cache, seed 1         unit     pass          7,260,807   30,558,032
+Unit, 16 GiB, 16 KiB cache, seed 2         unit     pass          7,451,445   31,347,605
+Unit, 16 GiB, 16 KiB cache, seed 4         unit     pass          7,394,513   31,112,245
+Unit, 1 GiB, 64 KiB cache, seed 3          unit     pass          9,329,380   39,191,109
+``d_gcm_traffic``, seed 1                  default  pass          489,781     1,784,550
+``d_gcm_rmw_meta_fail``, seed 1            default  pass          308,117     1,500,538
+``f_rekey_mac_poison``, seed 1             default  pass          466,589     1,753,245
+``f_rekey_mac_poison``, seed 2             default  pass          480,822     1,755,325
+``e_evict_siblings``, seed 1               min      pass          334,474     1,508,904
+=========================================  =======  ============  ==========  ============
+
 
 Integrity tests with the bus attacker
 -------------------------------------
