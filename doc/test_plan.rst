@@ -379,6 +379,33 @@ to five cycles after the write was taken. With it, all four runs pass on the
 design before the MSHR data rework (31,891,216, 31,740,956, 31,624,759 and
 39,435,455 checks, 0 failed).
 
+The stress run (``dv/unit/meta/run.sh --stress``) takes the same cases twice
+as deep and adds three 16 GiB seeds: seeds 1, 2 and 4 to 7 with 60,000
+requests each (40,000, then 20,000 after the rebuild) and the 1 GiB seed 3
+with 120,000, 480,000 requests in all. It ran to the end once on design
+``9cb8d20`` with ``META_JOBS=1``, one case at a time at ``nice -n 10`` on the
+shared machine, whose load average was between 9 and 32. Every case passed
+with no failed check, and in each the trust checker installed every line it
+verified.
+
+=============================  ======  ==========  ==========  ================  =====  =======  =======
+Case                           Result  Cycles      Checks      Verified lines    Bumps  Wall     CPU
+                                                               (dirty installs)  into   time     time
+                                                                                 MSHRs
+=============================  ======  ==========  ==========  ================  =====  =======  =======
+16 GiB, 16 KiB cache, seed 1   pass    14,664,315  61,725,772  280,199 (3,079)   3,704  697 s    583 s
+16 GiB, 16 KiB cache, seed 2   pass    14,899,349  62,704,058  283,678 (2,975)   3,691  668 s    511 s
+16 GiB, 16 KiB cache, seed 4   pass    14,844,971  62,478,929  283,682 (3,046)   3,769  827 s    525 s
+16 GiB, 16 KiB cache, seed 5   pass    15,031,992  63,262,080  288,676 (3,102)   3,882  621 s    520 s
+16 GiB, 16 KiB cache, seed 6   pass    15,094,976  63,512,058  286,803 (3,141)   3,888  616 s    558 s
+16 GiB, 16 KiB cache, seed 7   pass    14,820,583  62,380,723  283,334 (3,049)   3,808  626 s    611 s
+1 GiB, 64 KiB cache, seed 3    pass    18,242,376  76,739,968  278,877 (1,325)   1,664  727 s    656 s
+=============================  ======  ==========  ==========  ================  =====  =======  =======
+
+The seven cases took 80 minutes of wall time and 3,964 CPU seconds, and the
+two builds took 10 minutes before them. That is almost five times the default
+run, so the stress run stays out of ``make test`` and is run by hand.
+
 
 Integrity tests with the bus attacker
 -------------------------------------
