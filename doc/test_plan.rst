@@ -502,6 +502,39 @@ Test                                  Checks
                                       new build that finishes.
 ====================================  ==============================================================
 
+Campaign runs
+~~~~~~~~~~~~~
+
+Seeds 1 to 9 of ``e_attack_campaign`` were run on design ``9cb8d20`` with
+``dv/tb/run_tests.sh --build build/long --timeout 7200``, the script and
+options behind ``make long``, at ``nice -n 10`` on a machine shared with other
+runs. They ran one at a time beside the metadata stress run and two at a time
+after it. Every seed detected all of its 1,000 faults with SLVERR and a
+matching log entry, printed no ``MISS`` line, and passed its final read-back,
+leak and lost-log checks.
+
+====  ======  ========  =========  =======  =========  =========
+Seed  Result  Detected  Cycles     Checks   Wall time  CPU time
+====  ======  ========  =========  =======  =========  =========
+1     pass    1,000     2,126,200  135,980  11.9 min   10.2 min
+2     pass    1,000     2,317,402  156,032  15.2 min   12.1 min
+3     pass    1,000     2,287,504  171,764  17.9 min   11.8 min
+4     pass    1,000     2,320,540  159,232  13.3 min   11.4 min
+5     pass    1,000     2,330,896  158,549  13.0 min   12.2 min
+6     pass    1,000     2,318,116  151,011  13.7 min   12.8 min
+7     pass    1,000     2,147,884  125,770  11.8 min   11.2 min
+8     pass    1,000     2,322,589  158,144  12.0 min   11.9 min
+9     pass    1,000     2,325,574  152,482  10.6 min   10.5 min
+====  ======  ========  =========  =======  =========  =========
+
+Seed 9 ran beside seed 8 from a copy of the same testbench binary in its own
+folder (``build/long_b``), so that the two runs kept separate logs. The nine
+seeds took 104 CPU minutes, 10 to 13 for each, so all twenty need about four
+CPU hours, and with at most two jobs beside the other runs only nine fitted in
+the time we had. Seeds 10 to 20 have not run on this design. Their last run
+was on the design before the walker's lossless log and timing changes, and it
+missed no fault.
+
 Bank C placement
 ----------------
 
