@@ -393,7 +393,7 @@ top-level test and in the metadata unit testbench. They read only the ports
 of the file they are bound into, apart from the record check, which reads
 bank M's decision stage.
 
-=========================  ==================================================================
+
 Assertion                  What must hold
 =========================  ==================================================================
 ``a_mshr_one_writer``      A fill and a move never meet in one MSHR, and a bump never meets
@@ -484,6 +484,33 @@ Unit, 1 GiB, 64 KiB cache, seed 3          unit     pass          9,329,380   39
 ``f_rekey_mac_poison``, seed 2             default  pass          480,822     1,755,325
 ``e_evict_siblings``, seed 1               min      pass          334,474     1,508,904
 =========================================  =======  ============  ==========  ============
+=======
+The stress run (``dv/unit/meta/run.sh --stress``) takes the same cases twice
+as deep and adds three 16 GiB seeds: seeds 1, 2 and 4 to 7 with 60,000
+requests each (40,000, then 20,000 after the rebuild) and the 1 GiB seed 3
+with 120,000, 480,000 requests in all. It ran to the end once on design
+``9cb8d20`` with ``META_JOBS=1``, one case at a time at ``nice -n 10`` on the
+shared machine, whose load average was between 9 and 32. Every case passed
+with no failed check, and in each the trust checker installed every line it
+verified.
+
+=============================  ======  ==========  ==========  ================  =====  =======  =======
+Case                           Result  Cycles      Checks      Verified lines    Bumps  Wall     CPU
+                                                               (dirty installs)  into   time     time
+                                                                                 MSHRs
+=============================  ======  ==========  ==========  ================  =====  =======  =======
+16 GiB, 16 KiB cache, seed 1   pass    14,664,315  61,725,772  280,199 (3,079)   3,704  697 s    583 s
+16 GiB, 16 KiB cache, seed 2   pass    14,899,349  62,704,058  283,678 (2,975)   3,691  668 s    511 s
+16 GiB, 16 KiB cache, seed 4   pass    14,844,971  62,478,929  283,682 (3,046)   3,769  827 s    525 s
+16 GiB, 16 KiB cache, seed 5   pass    15,031,992  63,262,080  288,676 (3,102)   3,882  621 s    520 s
+16 GiB, 16 KiB cache, seed 6   pass    15,094,976  63,512,058  286,803 (3,141)   3,888  616 s    558 s
+16 GiB, 16 KiB cache, seed 7   pass    14,820,583  62,380,723  283,334 (3,049)   3,808  626 s    611 s
+1 GiB, 64 KiB cache, seed 3    pass    18,242,376  76,739,968  278,877 (1,325)   1,664  727 s    656 s
+=============================  ======  ==========  ==========  ================  =====  =======  =======
+
+The seven cases took 80 minutes of wall time and 3,964 CPU seconds, and the
+two builds took 10 minutes before them. That is almost five times the default
+run, so the stress run stays out of ``make test`` and is run by hand.
 
 
 Integrity tests with the bus attacker
@@ -584,6 +611,39 @@ Test                                  Checks
                                       (both refused), then plain traffic, and after the build case a
                                       new build that finishes.
 ====================================  ==============================================================
+
+Campaign runs
+~~~~~~~~~~~~~
+
+Seeds 1 to 9 of ``e_attack_campaign`` were run on design ``9cb8d20`` with
+``dv/tb/run_tests.sh --build build/long --timeout 7200``, the script and
+options behind ``make long``, at ``nice -n 10`` on a machine shared with other
+runs. They ran one at a time beside the metadata stress run and two at a time
+after it. Every seed detected all of its 1,000 faults with SLVERR and a
+matching log entry, printed no ``MISS`` line, and passed its final read-back,
+leak and lost-log checks.
+
+====  ======  ========  =========  =======  =========  =========
+Seed  Result  Detected  Cycles     Checks   Wall time  CPU time
+====  ======  ========  =========  =======  =========  =========
+1     pass    1,000     2,126,200  135,980  11.9 min   10.2 min
+2     pass    1,000     2,317,402  156,032  15.2 min   12.1 min
+3     pass    1,000     2,287,504  171,764  17.9 min   11.8 min
+4     pass    1,000     2,320,540  159,232  13.3 min   11.4 min
+5     pass    1,000     2,330,896  158,549  13.0 min   12.2 min
+6     pass    1,000     2,318,116  151,011  13.7 min   12.8 min
+7     pass    1,000     2,147,884  125,770  11.8 min   11.2 min
+8     pass    1,000     2,322,589  158,144  12.0 min   11.9 min
+9     pass    1,000     2,325,574  152,482  10.6 min   10.5 min
+====  ======  ========  =========  =======  =========  =========
+
+Seed 9 ran beside seed 8 from a copy of the same testbench binary in its own
+folder (``build/long_b``), so that the two runs kept separate logs. The nine
+seeds took 104 CPU minutes, 10 to 13 for each, so all twenty need about four
+CPU hours, and with at most two jobs beside the other runs only nine fitted in
+the time we had. Seeds 10 to 20 have not run on this design. Their last run
+was on the design before the walker's lossless log and timing changes, and it
+missed no fault.
 
 Bank C placement
 ----------------
