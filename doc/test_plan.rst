@@ -483,6 +483,7 @@ Unit, 1 GiB, 64 KiB cache, seed 3          unit     pass          9,329,380   39
 ``f_rekey_mac_poison``, seed 1             default  pass          466,589     1,753,245
 ``f_rekey_mac_poison``, seed 2             default  pass          480,822     1,755,325
 ``e_evict_siblings``, seed 1               min      pass          334,474     1,508,904
+``g_size_region``, seed 3 (16 GiB)         min      pass          5,706,392   24,621,919
 =========================================  =======  ============  ==========  ============
 
 
