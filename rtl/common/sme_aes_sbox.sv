@@ -71,25 +71,29 @@ module sme_aes_sbox (
     return product[3:0] ^ {product[6:4], 1'b0} ^ {1'b0, product[6:4]};
   endfunction
 
+  // The items assign a variable and return once at the end, because Verilator drops the
+  // line coverage counters of case items that return
   function automatic logic [3:0] inv4(input logic [3:0] a);
+    logic [3:0] inverse;
     case (a)
-      4'h0: return 4'h0;
-      4'h1: return 4'h1;
-      4'h2: return 4'h9;
-      4'h3: return 4'he;
-      4'h4: return 4'hd;
-      4'h5: return 4'hb;
-      4'h6: return 4'h7;
-      4'h7: return 4'h6;
-      4'h8: return 4'hf;
-      4'h9: return 4'h2;
-      4'ha: return 4'hc;
-      4'hb: return 4'h5;
-      4'hc: return 4'ha;
-      4'hd: return 4'h4;
-      4'he: return 4'h3;
-      default: return 4'h8;
+      4'h0: inverse = 4'h0;
+      4'h1: inverse = 4'h1;
+      4'h2: inverse = 4'h9;
+      4'h3: inverse = 4'he;
+      4'h4: inverse = 4'hd;
+      4'h5: inverse = 4'hb;
+      4'h6: inverse = 4'h7;
+      4'h7: inverse = 4'h6;
+      4'h8: inverse = 4'hf;
+      4'h9: inverse = 4'h2;
+      4'ha: inverse = 4'hc;
+      4'hb: inverse = 4'h5;
+      4'hc: inverse = 4'ha;
+      4'hd: inverse = 4'h4;
+      4'he: inverse = 4'h3;
+      default: inverse = 4'h8;
     endcase
+    return inverse;
   endfunction
 
   logic [7:0] tower_in;
