@@ -1109,6 +1109,7 @@ holds the sources with their counts.
 Exclusions
 ~~~~~~~~~~
 
+===============================  ==================================  ==========================================
 What                             How                                 Why
 ===============================  ==================================  ==========================================
 Bound checkers (``rtl/chk``)     ``coverage_off`` in                 Not design. Their cover properties are
@@ -1197,12 +1198,155 @@ Test                    Plain    Full toggle  Toggle to 32
 So the top-level runs take 2.2 to 3.6 times their plain CPU time even with
 toggles cut to 32 bits. On the ``sme_ghash`` unit testbench, line coverage
 alone and toggles to 32 bits cost nothing measurable (0.96 s plain, 0.84 s and
-0.88 s). The top level was not measured with line coverage alone, and the
-metadata unit testbench was not measured plain (its coverage runs took 33.7 s
-and 39.8 s for the second 16 GiB seed and the 1 GiB seed). ``make coverage``
-would take well over the time of ``make test``, so CI runs the plain
-``make test`` and ``make coverage`` stays outside it until a whole run has been
-timed. This stands in ``dv/known_issues.txt``.
+0.88 s). The metadata unit testbench was not measured plain (its coverage runs
+took 33.7 s and 39.8 s for the second 16 GiB seed and the 1 GiB seed).
+
+Line coverage alone (``COVERAGE_TOGGLE_WIDTH=0``) was measured at the top
+level on design ``9cb8d20``. We built the default configuration three ways
+and ran the same two tests on each build in turn, twice over, so that all
+three saw the same load on the shared machine. The table gives the mean user
+time of the two runs in seconds, data file included. Cycle and check counts
+were the same in every build.
+
+======================  =======  ==========  ==============
+Test                    Plain    Line only   Toggle to 32
+======================  =======  ==========  ==============
+``a_xts_shapes:1``      5.52     9.69        15.26
+``a_strobes:1``         1.77     3.42        5.28
+======================  =======  ==========  ==============
+
+Line coverage alone costs 1.8 to 1.9 times the plain run, against 2.8 to 3.0
+times with toggles to 32 bits, and its data file is 0.36 MB against 3.35 MB.
+The requirements set no toggle target, so a CI run of ``make coverage`` could
+leave toggles out. Scaled from the 28 minutes of ``make test`` in CI, that
+would still be about 50 minutes on an idle machine, which is over the 45 that
+CI aims at. This is an estimate, because no whole run of either setting has
+been timed. CI runs the plain ``make test`` and ``make coverage`` stays
+outside it, as ``dv/known_issues.txt`` says.
+
+Last run
+~~~~~~~~
+
+``make coverage JOBS=3`` was run on design ``9cb8d20`` at nice 10 on the
+shared machine, and it did not finish, so it is not a pass. The load average
+stayed between 14 and 33 on the 8 cores, and each of its simulations got
+about a tenth of a core. The first attempt lost ``d_gcm_build:1`` and
+``d_gcm_poison:1`` to the 2,400 s wall-clock limit of ``dv/run_all.sh``
+after 224 CPU seconds each, before either had ended, and every integrity run
+after them would have met the same limit. It was stopped after 51 minutes and
+started again with ``TEST_TIMEOUT=7200``, and that run was stopped after
+73 minutes, having used 106 CPU minutes. With coverage counters
+``d_gcm_build:1`` took 290 CPU seconds against about 95 plain, and the shared
+build of ``BuiltGcmBench`` 282 against 88.
+
+By then the model self-test (2,127 checks) and all four unit testbenches
+had passed, the metadata one with all four of its runs. Of the default
+build's 179 runs, 14 had passed: ``a_smoke:1`` and ``d_gcm_build``,
+``d_gcm_poison``, ``d_gcm_rmw_fail``, ``d_gcm_key_update``, ``d_gcm_hammer``,
+``d_gcm_mode_switch``, ``d_gcm_rmw_meta_fail``, ``d_gcm_traffic``,
+``d_gcm_ctr_forward``, ``e_evict_under_demand_walk``,
+``e_evict_dirty_at_lookup``, ``e_evict_victim_forward`` and
+``e_mac_read_behind_write``, all seed 1. Of the min build's 140 runs,
+``e_evict_join_gap:1`` had passed and ``e_evict_slots_full:1`` had failed as
+``dv/known_issues.txt`` lists it (round 7 reached seven fetches, cycle
+412,663). ``d_gcm_perf:1``, ``e_attack_campaign:1`` and
+``e_evict_wb_bump:1`` were stopped while running, and no other run had
+started. At the rate seen, the whole run would have needed about six hours of
+wall time on the machine as it was loaded.
+
+The figures were read with ``scripts/coverage.py --suites top_default,top_min,unit_aes,unit_ghash,unit_rekey,unit_meta``. The
+second column is the earlier partial run, which read the four unit
+testbenches and 98 of the default build's runs (``d_gcm_traffic:1`` and the
+``a_*`` and ``b_*`` tests) on an older design.
+
+===========  =========================  ===================  =============================
+Unit         Line and branch, this run  Earlier partial run  Toggle (to 32 bits), this run
+===========  =========================  ===================  =============================
+sme_axi_in   92 of 96 (95.8 %)          93 of 96 (96.9 %)    782 of 922 (84.8 %)
+sme_trk      551 of 567 (97.2 %)        535 of 549 (97.4 %)  13,376 of 18,010 (74.3 %)
+sme_keys     136 of 157 (86.6 %)        138 of 157 (87.9 %)  686 of 732 (93.7 %)
+sme_aes      48 of 64 (75.0 %)          48 of 64 (75.0 %)    910 of 912 (99.8 %)
+sme_xts      16 of 16 (100 %)           16 of 16 (100 %)     61 of 62 (98.4 %)
+sme_ghash    65 of 65 (100 %)           65 of 65 (100 %)     416 of 418 (99.5 %)
+sme_mcache   648 of 661 (98.0 %)        515 of 534 (96.4 %)  6,104 of 6,292 (97.0 %)
+sme_walk     238 of 245 (97.1 %)        238 of 245 (97.1 %)  1,214 of 1,280 (94.8 %)
+sme_rekey    283 of 307 (92.2 %)        215 of 307 (70.0 %)  979 of 1,288 (76.0 %)
+sme_axi_out  54 of 55 (98.2 %)          56 of 57 (98.2 %)    456 of 558 (81.7 %)
+sme_csr      99 of 124 (79.8 %)         121 of 124 (97.6 %)  744 of 1,208 (61.6 %)
+===========  =========================  ===================  =============================
+
+``sme_csr`` (79.8 %), ``sme_keys`` and ``sme_aes`` stay under 90 %. The
+misses of ``sme_csr`` are register decode arms that the ``b_reg_*`` tests
+reach, and the earlier partial run had 121 of its 124 points. ``sme_mcache``,
+``sme_walk`` and ``sme_rekey`` are now over 90 % because the metadata unit
+testbench and the integrity runs finished. The slightly lower figure of
+``sme_axi_in`` comes from the ``a_*`` and ``b_*`` tests that did not run.
+
+The 16 points of ``sme_aes_sbox`` that ``sme_aes`` and ``sme_keys`` missed are the items
+of the ``inv4`` case. Verilator 5.052 puts no counter increment into the code
+of a case item that ends in ``return``, so these items can never count. We
+checked this on the ``sme_aes`` unit testbench, whose generated code has no
+increment for them, and on the S-box alone, which showed the same at
+``-O0``. With the items assigning a variable and one ``return`` after the
+case, ``COVERAGE=1 dv/unit/aes/run.sh`` counts every item between 195,641 and
+3,336,323 times, passes its 191,160 checks, and takes ``sme_aes`` from 48 to
+64 of its 64 points on that testbench alone. ``sme_aes_sbox`` is written that
+way now (after the run above, which still had the old function), and
+``make lint`` and ``make elab`` pass on it.
+
+The three other points of ``sme_keys`` are all reachable from the ports, and
+existing tests reach them, so no new test was written.
+
+===========================  ==================================  ===========================================
+Point                        Reached by                          Seen in
+===========================  ==================================  ===========================================
+Line 149, BAD_KEYID on a     a COMMIT to a key ID past           ``c_key_staging_zeroize:3``, min build only
+COMMIT                       ``NUM_KEYS``                        (36 hits)
+Line 257, IN_USE arm         COMMIT_INTERNAL with a data key     ``d_gcm_build:1`` (2 hits)
+                             staged during a region build or
+                             with a GCM key ID programmed
+Line 267, else arm           a ZEROIZE past ``NUM_KEYS``         ``c_key_staging_zeroize:3``, min build only
+                                                                 (1 hit)
+===========================  ==================================  ===========================================
+
+In the default build a key ID has 7 bits and ``NUM_KEYS`` is 128, so
+``keyid_ok`` is tied to 1 and lines 149 and 267 cannot be reached there.
+Because the points of both builds are merged, a whole ``make coverage``
+counts them through the min build. The ``c_key_staging_zeroize:3`` figures
+come from a separate run of that test on the min coverage build, because the
+stopped run did not get to it.
+
+86 of the 133 bins were hit. The 47 that were not are listed below by group.
+All but the last group belong to runs that the stopped run did not reach.
+
+* Burst shapes other than aligned INCR (FIXED, narrow, locked, WRAP with a bad
+  length or start, INCR across 4 KiB), 12 bins, from ``a_bypass_shapes``,
+  ``a_xts_shapes``, ``b_xts_shapes`` and ``b_refuse_shapes``.
+* Refusals by key ID, lockdown and shape, and partial or refused reads by
+  mode (``refusal.*``, ``mode.*.read.partial``, ``mode.*.read.refused``,
+  ``mode.off.write.refused``), 11 bins, from ``a_refusals`` and the
+  ``b_refuse_*`` tests.
+* ``id.write.reorder``, from the random traffic tests.
+* The log classes DRAM_WRERR and PROTOCOL (``a_dram_write_errors`` and
+  ``b_reg_log_collision_protocol``), EVICT_FAIL (``e_evict_parent_*``), and
+  REKEY_TAG and REKEY_KEY (``f_rekey_*``).
+* Every ``reset.*`` case but power-on, 7 bins, from ``a_reset_traffic`` and
+  ``a_reset_first_cycle``.
+* The re-encryption line kinds of ``sme_rekey_page_cov`` other than
+  re-encrypted, fresh and the overflowing line, 7 bins, and
+  ``sme_rekey_cov.c_reset_page``, from the ``f_rekey_*`` and ``r_reenc_*``
+  tests.
+* The checker covers ``sme_axi_out_chk.c_data_above_share``, ``c_data_full``
+  and ``c_slot_reuse``, and ``sme_trk_chk.c_drop_forced``. The earlier partial
+  run missed the first two and the last one too, after every ``a_*`` and
+  ``b_*`` test had run, so they may need tests of their own.
+
+Uncovered bins
+~~~~~~~~~~~~~~
+
+No bin is waived yet. A bin that a complete ``make coverage`` never hits gets
+a row here, with its reason, or a new test. The bins that the stopped run
+missed are not listed, because most of them belong to runs it did not reach.
 
 Results
 ~~~~~~~
@@ -1301,56 +1445,6 @@ check says nothing about timing, which the layout's own timing reports cover.
 To see that the compare can fail, one AND2 cell of the routed netlist was
 changed to an OR2 by hand, and the traces then differed in 906 of the 1,314
 traced clocks.
-
-``make coverage`` has not been run to the end yet. The figures below come
-from a partial run read by ``scripts/coverage.py --suites
-top_default,unit_aes,unit_ghash,unit_rekey,unit_meta``: the four unit
-testbenches (the metadata one with all three of its runs) and 98 of the 173
-runs of the default build (97 passed, and ``a_perf_bypass_lat100`` failed as
-listed in ``dv/known_issues.txt``). Those were ``d_gcm_traffic:1`` and the
-``a_*`` and ``b_*`` tests. The ``c_*``, ``e_*``, ``f_*``, ``g_*``, ``r_*`` and
-``s_*`` tests, every other integrity test and the whole min build were not
-run, so the figures are not yet those of ``make coverage``.
-
-=============  =====================  ====================
-Unit           Line and branch        Toggle (to 32 bits)
-=============  =====================  ====================
-sme_axi_in     93 of 96 (96.9 %)      906 of 922 (98.3 %)
-sme_trk        535 of 549 (97.4 %)    4056 of 4188 (96.8 %)
-sme_keys       138 of 157 (87.9 %)    665 of 668 (99.6 %)
-sme_aes        48 of 64 (75.0 %)      910 of 912 (99.8 %)
-sme_xts        16 of 16 (100 %)       62 of 62 (100 %)
-sme_ghash      65 of 65 (100 %)       416 of 418 (99.5 %)
-sme_mcache     515 of 534 (96.4 %)    5233 of 5350 (97.8 %)
-sme_walk       238 of 245 (97.1 %)    1238 of 1280 (96.7 %)
-sme_rekey      215 of 307 (70.0 %)    926 of 1224 (75.7 %)
-sme_axi_out    56 of 57 (98.2 %)      454 of 558 (81.4 %)
-sme_csr        121 of 124 (97.6 %)    976 of 1208 (80.8 %)
-=============  =====================  ====================
-
-Of ``sme_aes`` and ``sme_keys``, 16 missing points each are the items of the
-``inv4`` case in ``sme_aes_sbox``, which the S-box uses on every lookup. We
-think Verilator folds that function into a table, so its counters never move,
-but this has not been checked. The other misses of ``sme_keys`` are three
-points in ``sme_keys.sv`` (lines 149, 257 and 267). ``sme_rekey`` misses
-mostly re-encryption paths, which only the ``f_rekey_*`` and integrity tests
-reach, and the metadata figures will move with the cache changes now under
-way.
-
-105 of the 132 bins were hit. The 27 that were not are the GCM refusals,
-lockdown refusals, the log classes of CTR_TAG, NODE_TAG, META_POISON,
-REKEY_TAG, REKEY_KEY and EVICT_FAIL, a GCM key update under traffic, every
-re-encryption line kind, pinned and released counter lines, write bursts
-that end out of order, a reset with an APB access open, and two checker
-covers (the data share of ``sme_axi_out_chk`` and the forced drop of
-``sme_trk_chk``). All but the last four belong to tests that the partial run
-did not reach.
-
-Uncovered bins
-~~~~~~~~~~~~~~
-
-No bin is waived yet. A bin that a complete ``make coverage`` never hits gets
-a row here, with its reason, or a new test.
 
 Planted bugs
 ------------

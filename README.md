@@ -374,10 +374,11 @@ still run in `make test`, and their failures are reported but do not fail it.
   `sme_ghash`, `sme_aes` and `sme_mcache` are too large to lay out here.
 - `make gls` checks one laid-out unit (`sme_csr`), not the whole
   synthesized design.
-- `make coverage` has not run to the end. Its partial figures (the unit
-  testbenches and 98 of the default build's 173 runs) and their shortfalls
-  are in the test plan, and it is not part of CI, because its build costs
-  two to four times the CPU time of a plain run.
+- `make coverage` has not run to the end. Its last attempt, on a loaded
+  shared machine, was stopped with most of its runs still to go, and the
+  test plan gives what it covered and the shortfalls found. It is not part
+  of CI, because coverage counters cost about three times the CPU time of a
+  plain run (about 1.8 times with line coverage alone).
 - `e_evict_dirty_at_lookup` passes, but no run has reached counterexample 8
   of the metadata protocol model at the ports.
 - `sme_grant` keeps its wait bound only while its age limit is at least its
