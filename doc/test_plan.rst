@@ -1314,7 +1314,10 @@ In the default build a key ID has 7 bits and ``NUM_KEYS`` is 128, so
 Because the points of both builds are merged, a whole ``make coverage``
 counts them through the min build. The ``c_key_staging_zeroize:3`` figures
 come from a separate run of that test on the min coverage build, because the
-stopped run did not get to it.
+stopped run did not get to it. The stopped run still hit line 149 in its min
+build runs, and it missed the NOT_STAGED arm of line 257, which
+``a_key_commands:1`` and ``b_key_status:1`` reach (2 hits each in separate
+runs) and which it did not get to either.
 
 86 of the 133 bins were hit. The 47 that were not are listed below by group.
 All but the last group belong to runs that the stopped run did not reach.
@@ -1324,7 +1327,7 @@ All but the last group belong to runs that the stopped run did not reach.
   ``a_xts_shapes``, ``b_xts_shapes`` and ``b_refuse_shapes``.
 * Refusals by key ID, lockdown and shape, and partial or refused reads by
   mode (``refusal.*``, ``mode.*.read.partial``, ``mode.*.read.refused``,
-  ``mode.off.write.refused``), 11 bins, from ``a_refusals`` and the
+  ``mode.off.write.refused``), 10 bins, from ``a_refusals`` and the
   ``b_refuse_*`` tests.
 * ``id.write.reorder``, from the random traffic tests.
 * The log classes DRAM_WRERR and PROTOCOL (``a_dram_write_errors`` and
