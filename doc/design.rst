@@ -466,7 +466,7 @@ in an MSHR, that is the walk's anchor, and D grants the walk: it takes MSHRs
 for all the levels between the counter line and the anchor in that clock,
 starts the walk and gives back the whole reservation. If the line is off chip,
 the next pass looks one level higher. At the highest node level a miss anchors
-on the on-chip top. A line held by the write-back buffer or the eviction walk,
+on the on-chip top. A line held by the write-back buffer or an eviction walk,
 and an anchor whose walk count is full, make the search wait for progress,
 after which it looks at the same level again. The walker is unchanged. It gets
 a walk start with all its MSHRs and the anchor, as it always did.
@@ -479,14 +479,13 @@ node's fetch starts some eight clocks after the counter line's fetch, well
 inside the 60 to 100 cycles of DRAM latency.
 
 A search holds no MSHR above the counter line while it waits. This matters
-because the eviction walk retries its parent bump while it holds the only
-eviction slot, and it retries on any parent sitting unverified in an MSHR. If
+because an eviction walk waits on any parent sitting unverified in an MSHR. If
 a search held its level-1 node that way while waiting for a write-back entry
-above it, the write-back entry could never get its eviction walk, and nothing
+above it, that entry's eviction walk would wait on the search, and nothing
 would move again.
 
 Levels that a search passed as off chip can come on chip before its grant,
-when another walk is granted them or the eviction walk claims them. D
+when another walk is granted them or an eviction walk claims them. D
 therefore registers every such event (page and level range). The following
 clock marks each search that had already passed a line of that range, and it
 makes every search or bump decision of that clock look again. A marked search
@@ -508,15 +507,18 @@ chain. A grant therefore always finds its MSHRs. The counter line takes the
 first pick, and a grant takes the picks from the first one up for levels 1 and
 above. See ``doc/metadata_protocol.rst`` for why no deadlock follows.
 
-An eviction walk's parent bump climbs in the same way. Each pass looks up one
-level above the victim. An on-chip level that can take the bump (a way, a
-verified MSHR, or a write-back entry that has not started its own walk) ends
-it, a level that is on chip in any other state answers wait, and an off-chip
-level is claimed in the eviction buffers and the next level is looked up. The
-claim makes the line visible to every other lookup, so no demand search can
-bring it on chip while the bump is still climbing. A bump that has to wait
-drops its claims. Above the highest node level the bump ends at the on-chip
-top.
+An eviction walk's parent bump climbs in the same way, one bump at a time
+through bank C. Each pass looks up one level above the victim. An on-chip level
+that can take the bump ends it. That is a way, a verified MSHR, or a
+write-back entry whose own walk has not yet asked for its tag (the entry's
+``hashed`` flag, set by the walker). A level in another eviction walk's buffer
+ends it with a join answer that names that walk, and the walker decides the
+join. A level that is on chip in any other state answers wait, and an off-chip
+level is claimed in the bumping walk's eviction buffers and the next level is
+looked up. The claim makes the line visible to every other lookup, so no
+demand search or other eviction walk can bring it on chip while the bump is
+still climbing. A bump that has to wait drops its claims. Above the highest
+node level the bump ends at the on-chip top.
 
 Bank M runs P, T, L (compare) and D the same way, with one line per pass, its
 tags in a RAM row per set (64x224) and its valid masks, dirty bits and pointers
@@ -555,7 +557,9 @@ An increment that overflows changes nothing, so M clears the dirty bit that D
 set for it, unless the line was dirty before or a younger write or install
 of the same way is in R.
 
-``sme_walk`` runs up to eight demand walks and one eviction walk. A demand
+``sme_walk`` runs up to four demand walks and four eviction walks, one for
+each bank C write-back entry. Bank C hands out only the demand slots (0 to 3),
+so a victim never waits for a walk. A demand
 walk waits for every fetch of its chain, checks the levels top down on the
 mask lane and GHASH (metadata client) against the versions in their fresh
 parents, and installs the chain top down once every level has passed. When a
@@ -568,12 +572,29 @@ intact. The failing line is logged by the walk that fetched it, never by a
 walk that anchored on its MSHR.
 
 The walker is split the same way. ``sme_walk_demand`` holds the demand
-walks, ``sme_walk_evict`` the eviction walk, ``sme_walk_top`` the on-chip
-top and ``sme_walk_log`` the log queues. ``sme_walk`` shares the mask lane
-between the two kinds of walk (the eviction walk first) and keeps the queue
-of lane results and a registered stage in front of GHASH. The parent
-version of a demand check is registered too, so no MSHR read reaches the
-lane or GHASH request in the same clock.
+walks, each ``sme_walk_evict`` one eviction walk, ``sme_walk_top`` the on-chip
+top and ``sme_walk_log`` the log queues. ``sme_walk`` drives every output of
+the walk interface itself, and the walkers have flat ports. It shares the
+mask lane between the eviction walks and the demand check stage, and the DRAM
+read and write channels between the eviction walks, each through an
+age-bounded grant (``sme_grant``). A DRAM request that has not been taken
+keeps its grant, so the port sees it stable. The DRAM index carries the walk
+and the level. The walker keeps the queue of lane results and a registered
+stage in front of GHASH. The parent version of a demand check is registered
+too, so no MSHR read reaches the lane or GHASH request in the same clock.
+
+An eviction walk whose bump meets another walk's buffer asks that walk in the
+clock of the answer. The holder accepts while it is in its tag state and has
+not yet asked for the tag of that level, which means its checks have passed.
+It then adds one to the joiner's slot in its checked copy, and the joiner
+takes the new version as its anchor version. Otherwise the joiner drops its
+claims and waits. For example, C0 and C1 share the off-chip node N1. C1's
+walk claims N1, fetches and checks it, and starts its tags. C0's bump then
+meets N1 in C1's buffer and joins, C0 is tagged under its new version in N1,
+and C1's walk writes N1 with both bumps. A waiting eviction walk bumps again
+on a wake from the cache (a B, a freed MSHR or a victim reaching its entry),
+a passed check or released buffer of another eviction walk, or a verified
+MSHR. A wake that arrives while its bump is in bank C sends it straight back.
 
 ``sme_walk_log`` hands one entry per clock to the metadata source of the
 registers and drops none, so the register queue's lost count is the only
@@ -584,7 +605,7 @@ holds more than one. Eviction failures come next and demand walk failures
 after them, and both wait for room. A demand decision is held while the walk
 queue is full, and passing chains wait as well, which keeps the queue's ready
 out of the chain check path. An eviction walk that failed twice stays in its
-check state until its entry is taken. ``sme_walk_chk`` asserts that no entry
+check state until its entry is taken, and the lowest such walk goes first. ``sme_walk_chk`` asserts that no entry
 is ever pushed into a full queue.
 
 The eviction walk registers the old and the new version of every level of its

@@ -76,27 +76,42 @@ Requests
 Dirty evictions
 ---------------
 
-11. The eviction walk of a dirty counter line bumps the line's version in its
-    parent wherever the parent is on chip:
+11. The eviction walk of a dirty counter line or node bumps the line's version
+    in its parent wherever the parent is on chip:
 
     * in a bank C way,
     * in a verified MSHR copy, which is later installed dirty,
-    * in the parent's write-back entry, if that entry has not been sent.
+    * in the parent's write-back entry, until that entry's own eviction walk
+      takes it for its tag,
+    * in another eviction walk's buffer, from the end of that walk's checks
+      until it takes the buffered line for its tag (a join).
 
-    If the parent's write-back has been sent, the eviction walk waits for its B.
-    If the parent is off chip, the eviction walk fetches it into its buffer,
-    checks it, bumps it and writes it straight back with a new tag. The victim's
-    tag is always computed under the bumped version.
+    In every other on-chip state (an unverified MSHR, a write-back entry
+    taken for its tag or sent, an eviction buffer not yet checked or already
+    taken for its tag) the walk waits, and after the wait it looks up the
+    parent again. If the parent is off chip, the eviction walk fetches it into
+    its own buffer, checks it, bumps it and writes it straight back with a new
+    tag. The same rule applies at every level above, so a line is never
+    fetched while any copy of it is on chip. The victim's tag is always
+    computed under the bumped version.
 12. If a demand walk is still fetching the parent (the MSHR holds it unchecked),
     the eviction walk waits for that check and then bumps the verified copy.
-    It does not fetch a second copy or take over the MSHR.
+    It does not fetch a second copy or take over the MSHR. A demand walk that
+    meets a line in an eviction buffer waits for the B of its write and then
+    fetches it.
 13. The eviction walk counts itself finished on the B of its victim write,
     not on the state of the write-back slot, because that slot can be refilled
     by a new victim in the clock it frees.
 14. A dirty line is never dropped. If the eviction walk's parent fails its check
     (tamper, replay or poison), the line stays in the write-back buffer and the
     walk is retried once. A second failure locks integrity mode down, whatever
-    the lockdown setting.
+    the lockdown setting. A joined victim cannot meet this case for the shared
+    line, because a walk takes joiners only after that line has passed.
+The walker runs 8 walks at once. 4 walk slots belong to eviction walks, one per
+bank C write-back entry, and demand walks take at most the other 4. A waiting
+eviction walk looks up its parent again when something it may wait for has
+moved (a check passed, a B, a freed or verified MSHR, a victim reaching its
+entry), never on a timer.
 
 Rule 3 differs from a grant of the whole chain in one clock only in the counter
 line's MSHR, which the search holds from its first miss. No deadlock follows,
@@ -114,12 +129,31 @@ The message model below has not been changed for this. It still takes the
 counter line and N0 in one rule, so the early counter-line MSHR and the search
 passes in between are argued here but not model-checked.
 
-Rule 12 waits on a demand walk, which looks like a deadlock risk, so here is why
-it is safe. The check it waits for depends only on DRAM responses, and walk
-fetches have reserved read slots. In a deeper tree a demand walk may in turn
-wait for an eviction walk that holds a higher ancestor. Each such wait points at
-a line higher in the tree than the one waiting, so a chain of waits climbs to
-the on-chip top and cannot close into a cycle.
+Rules 11 and 12 make eviction walks wait on demand walks, on each other and on
+write-back entries, which looks like a deadlock risk, so here is why it is
+safe. A victim never waits for a walk slot, because every bank C write-back
+entry has an eviction walk of its own. Then we look at what each wait is for.
+Take an eviction walk whose victim is at level k and which waits on a line at
+level k + 1 or higher:
+
+* A demand walk's unchecked MSHR. The check depends only on DRAM responses,
+  which have reserved read slots, and on that walk's anchor, which is higher
+  still.
+* A write-back entry taken for its tag, or an eviction buffer taken for its
+  tag. The walk holding it has passed its checks and only waits for the mask
+  lane, GHASH and DRAM, whose queues have room for every request in flight.
+* An eviction buffer that has not passed its check. The holding walk waits
+  for its own fetches and, before that, for its own bump, which looks at
+  lines above the buffered one.
+
+A demand walk that meets an eviction buffer or a write-back entry waits for
+a B, and the walk that will send it is one of the cases above. A join adds no
+wait at all, because the holder has passed its checks and never waits on the
+joiner. So each wait points from a line to a line higher in the tree, or to
+DRAM and the lanes, and a chain of waits climbs to the on-chip top and cannot
+close into a cycle. This is also why a join is only allowed into a walk that
+has passed its checks, as a joiner that had to be undone would make the
+holder wait on it.
 
 Re-encryption
 -------------
@@ -153,7 +187,7 @@ Keys and region builds
 18. A key update stalls new bursts of its key ID and is applied once the lines
     of that key ID and any running re-encryption have finished.
 19. A region build starts after the same drain for every integrity key ID. It
-    then starts no new eviction walk and waits until the running eviction walk
+    then starts no new eviction walk and waits until the running eviction walks
     and the write-backs already sent have their B. Then it invalidates both
     banks, the MSHRs and the write-back buffer without writing anything back,
     which drops dirty victims still queued. Only then is the first build write
@@ -371,10 +405,9 @@ Eviction model
 ~~~~~~~~~~~~~~
 
 The eviction model (``sme_meta_evict.m``) runs several eviction walks at once,
-side by side with demand walks that share their walk slots. The walker of this
-version still runs one eviction walk at a time, so the model checks the rules
-for concurrent walks ahead of the RTL. Its counterexample 10 decides how the
-walk slots must be split when they come. It has no requests,
+side by side with demand walks that share their walk slots, as the walker does
+with its 4 eviction walks and 4 demand walks. Its counterexample 10 decided
+that split. It has no requests,
 MAC lines, re-encryption or keys. A write just makes a cached counter line
 dirty and its DRAM image stale, and DRAM always answers honestly. The model
 has these parts:

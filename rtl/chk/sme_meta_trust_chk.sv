@@ -116,7 +116,6 @@ module sme_meta_trust_chk
   // Install in flight and eviction bump in flight
   logic install_wait;
   sme_mshr_idx_t install_idx;
-  sme_page_t bump_page;
 
   // Event counts, printed at the end of the run. They run on across resets, so they start
   // from their declared value instead of a reset.
@@ -338,12 +337,11 @@ module sme_meta_trust_chk
         bumped[mshr_bump_idx]   = 1'b1;
         count_bump++;
       end
-      if (walk.bump_valid && walk.bump_ready) bump_page = walk.bump_page;
       if (walk.bump_rsp_valid && walk.bump_rsp_status == SME_BUMP_OK) begin
         sme_line_t parent;
         logic [2:0] slot;
-        parent = sme_chain_line(geom, bump_page, int'(walk.bump_rsp_anchor));
-        slot   = sme_child_slot(bump_page, int'(walk.bump_rsp_anchor) - 1);
+        parent = sme_chain_line(geom, walk.bump_rsp_page, int'(walk.bump_rsp_anchor));
+        slot   = sme_child_slot(walk.bump_rsp_page, int'(walk.bump_rsp_anchor) - 1);
         if (cached.exists(parent)) begin
           cached[parent][SME_VERSION_W*slot+:SME_VERSION_W] = walk.bump_rsp_version;
         end

@@ -37,5 +37,5 @@ bind sme_walk_evict sme_walk_evict_chk u_walk_evict_chk (
     .ev_anchor(ev_anchor),
     .ev_av    (ev_av),
     .ev_page  (ev_page),
-    .r_valid  (dram.r_valid)
+    .r_valid  (r_valid)
 );

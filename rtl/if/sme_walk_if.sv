@@ -6,78 +6,88 @@ interface sme_walk_if;
 
   // Demand walk granted at lookup, seen three clocks later. Levels 0 to levels-1
   // are fetched into the listed MSHRs, and the highest takes its version from the anchor.
-  logic                           start_valid;
-  logic          [SME_WALK_W-1:0] start_walk;
-  sme_page_t                      start_page;
-  sme_level_t                     start_levels;
-  sme_mshr_idx_t [ SME_CHAIN-1:0] start_mshr;
-  sme_anchor_e                    start_anchor;
-  sme_mshr_idx_t                  start_anchor_mshr;
-  sme_version_t                   start_version;
-  logic          [ SME_WALKS-1:0] walk_done;
+  logic                                 start_valid;
+  logic           [     SME_WALK_W-1:0] start_walk;
+  sme_page_t                            start_page;
+  sme_level_t                           start_levels;
+  sme_mshr_idx_t  [      SME_CHAIN-1:0] start_mshr;
+  sme_anchor_e                          start_anchor;
+  sme_mshr_idx_t                        start_anchor_mshr;
+  sme_version_t                         start_version;
+  logic           [      SME_WALKS-1:0] walk_done;
 
   // MSHR status and two data read ports
-  logic          [ SME_MSHRS-1:0] mshr_arrived;
-  logic          [ SME_MSHRS-1:0] mshr_poison;
-  logic          [ SME_MSHRS-1:0] mshr_verified;
-  logic          [ SME_MSHRS-1:0] mshr_failed;
-  sme_mshr_idx_t                  rd0_idx;
-  sme_data_t                      rd0_data;
-  sme_mshr_idx_t                  rd1_idx;
-  sme_data_t                      rd1_data;
+  logic           [      SME_MSHRS-1:0] mshr_arrived;
+  logic           [      SME_MSHRS-1:0] mshr_poison;
+  logic           [      SME_MSHRS-1:0] mshr_verified;
+  logic           [      SME_MSHRS-1:0] mshr_failed;
+  sme_mshr_idx_t                        rd0_idx;
+  sme_data_t                            rd0_data;
+  sme_mshr_idx_t                        rd1_idx;
+  sme_data_t                            rd1_data;
 
   // Check results of a whole chain, and the release of an anchor
-  logic          [ SME_MSHRS-1:0] mshr_verify;
-  logic          [ SME_MSHRS-1:0] mshr_fail;
-  logic                           release_valid;
-  sme_mshr_idx_t                  release_mshr;
+  logic           [      SME_MSHRS-1:0] mshr_verify;
+  logic           [      SME_MSHRS-1:0] mshr_fail;
+  logic                                 release_valid;
+  sme_mshr_idx_t                        release_mshr;
 
   // Install of a verified MSHR into bank C, acknowledged or refused at lookup
-  logic                           install_valid;
-  logic                           install_ready;
-  sme_mshr_idx_t                  install_mshr;
-  logic                           install_ack;
-  logic                           install_nack;
+  logic                                 install_valid;
+  logic                                 install_ready;
+  sme_mshr_idx_t                        install_mshr;
+  logic                                 install_ack;
+  logic                                 install_nack;
 
   // Dirty counter line or node in the write-back buffer that needs an eviction walk
-  logic                           evict_valid;
-  logic                           evict_ready;
-  sme_wb_idx_t                    evict_wb;
-  sme_level_t                     evict_level;
-  sme_page_t                      evict_page;
+  logic                                 evict_valid;
+  logic                                 evict_ready;
+  sme_wb_idx_t                          evict_wb;
+  sme_level_t                           evict_level;
+  sme_page_t                            evict_page;
 
   // Parent bump of the victim at its first on-chip ancestor. Off-chip levels between
-  // them are held as eviction buffers until release.
-  logic                           bump_valid;
-  logic                           bump_ready;
-  sme_level_t                     bump_level;
-  sme_page_t                      bump_page;
-  logic                           bump_rsp_valid;
-  sme_bump_e                      bump_rsp_status;
-  sme_level_t                     bump_rsp_anchor;
-  sme_version_t                   bump_rsp_version;
-  logic                           evbuf_release;
+  // them are held as that walk's eviction buffers until release. A bump that meets
+  // another walk's buffer answers with that walk (the holder) for a join.
+  logic                                 bump_valid;
+  logic                                 bump_ready;
+  sme_evict_idx_t                       bump_walk;
+  sme_level_t                           bump_level;
+  sme_page_t                            bump_page;
+  logic                                 bump_rsp_valid;
+  sme_evict_idx_t                       bump_rsp_walk;
+  sme_page_t                            bump_rsp_page;
+  sme_bump_e                            bump_rsp_status;
+  sme_level_t                           bump_rsp_anchor;
+  sme_version_t                         bump_rsp_version;
+  sme_evict_idx_t                       bump_rsp_holder;
+  logic           [SME_EVICT_WALKS-1:0] evbuf_release;
 
   // Victim contents, its tag (the entry may then be sent) or its failure, and its B
-  sme_wb_idx_t                    wb_rd_idx;
-  sme_data_t                      wb_rd_data;
-  logic                           wb_tag_valid;
-  sme_wb_idx_t                    wb_tag_idx;
-  sme_tag_t                       wb_tag;
-  logic                           wb_stuck_valid;
-  sme_wb_idx_t                    wb_stuck_idx;
-  logic                           wb_b_valid;
-  sme_wb_idx_t                    wb_b_idx;
+  sme_wb_idx_t                          wb_rd_idx;
+  sme_data_t                            wb_rd_data;
+  logic                                 wb_hash_valid;
+  sme_wb_idx_t                          wb_hash_idx;
+  logic                                 wb_tag_valid;
+  sme_wb_idx_t                          wb_tag_idx;
+  sme_tag_t                             wb_tag;
+  logic                                 wb_stuck_valid;
+  sme_wb_idx_t                          wb_stuck_idx;
+  logic                                 wb_b_valid;
+  sme_wb_idx_t                          wb_b_idx;
 
   // MAC line poison and failed write-backs to the log, invalidation of the on-chip top,
   // walker busy
-  logic                           log_valid;
-  sme_line_t                      log_line;
-  logic                           wrerr_valid;
-  logic                           wrerr_ready;
-  sme_line_t                      wrerr_line;
-  logic                           clear_top;
-  logic                           busy;
+  logic                                 log_valid;
+  sme_line_t                            log_line;
+  logic                                 wrerr_valid;
+  logic                                 wrerr_ready;
+  sme_line_t                            wrerr_line;
+  logic                                 clear_top;
+  logic                                 busy;
+
+  // Something that a waiting eviction walk may wait for has changed
+  logic                                 wake;
 
   modport cache(
       output start_valid,
@@ -113,15 +123,21 @@ interface sme_walk_if;
       output evict_page,
       input bump_valid,
       output bump_ready,
+      input bump_walk,
       input bump_level,
       input bump_page,
       output bump_rsp_valid,
+      output bump_rsp_walk,
+      output bump_rsp_page,
       output bump_rsp_status,
       output bump_rsp_anchor,
       output bump_rsp_version,
+      output bump_rsp_holder,
       input evbuf_release,
       input wb_rd_idx,
       output wb_rd_data,
+      input wb_hash_valid,
+      input wb_hash_idx,
       input wb_tag_valid,
       input wb_tag_idx,
       input wb_tag,
@@ -135,7 +151,8 @@ interface sme_walk_if;
       input wrerr_ready,
       output wrerr_line,
       output clear_top,
-      input busy
+      input busy,
+      output wake
   );
 
   modport walk(
@@ -172,15 +189,21 @@ interface sme_walk_if;
       input evict_page,
       output bump_valid,
       input bump_ready,
+      output bump_walk,
       output bump_level,
       output bump_page,
       input bump_rsp_valid,
+      input bump_rsp_walk,
+      input bump_rsp_page,
       input bump_rsp_status,
       input bump_rsp_anchor,
       input bump_rsp_version,
+      input bump_rsp_holder,
       output evbuf_release,
       output wb_rd_idx,
       input wb_rd_data,
+      output wb_hash_valid,
+      output wb_hash_idx,
       output wb_tag_valid,
       output wb_tag_idx,
       output wb_tag,
@@ -194,6 +217,7 @@ interface sme_walk_if;
       output wrerr_ready,
       input wrerr_line,
       input clear_top,
-      output busy
+      output busy,
+      input wake
   );
 endinterface

@@ -81,10 +81,12 @@ module sme_mcache
   logic            [               7:0]                 w_mask             [   SME_WB];
   sme_version_t                                         w_bumped;
   logic            [        SME_WB-1:0]                 w_ok;
+  logic            [        SME_WB-1:0]                 w_hashed;
   logic            [        SME_WB-1:0]                 w_free;
   logic                                                 wc_hit;
   sme_wb_idx_t                                          wc_idx;
   logic                                                 wc_evb;
+  sme_evict_idx_t                                       wc_evb_walk;
   logic                                                 wm_hit;
   sme_wb_idx_t                                          wm_idx;
   logic                                                 wc_room;
@@ -114,6 +116,7 @@ module sme_mcache
   sme_wb_idx_t                                          c_wb_bump_idx;
   logic            [               2:0]                 c_bump_slot;
   logic            [     SME_CHAIN-1:0]                 c_evb_alloc;
+  sme_evict_idx_t                                       c_evb_walk;
   sme_line_t                                            c_evb_line;
   logic            [     SME_CHAIN-1:0]                 c_evb_drop;
   logic                                                 c_wb_alloc;
@@ -261,9 +264,13 @@ module sme_mcache
       .install_nack     (walk.install_nack),
       .bump_valid       (walk.bump_valid),
       .bump_ready       (walk.bump_ready),
+      .bump_walk        (walk.bump_walk),
       .bump_level       (walk.bump_level),
       .bump_page        (walk.bump_page),
       .bump_rsp_valid   (walk.bump_rsp_valid),
+      .bump_rsp_walk    (walk.bump_rsp_walk),
+      .bump_rsp_page    (walk.bump_rsp_page),
+      .bump_rsp_holder  (walk.bump_rsp_holder),
       .bump_rsp_status  (walk.bump_rsp_status),
       .bump_rsp_anchor  (walk.bump_rsp_anchor),
       .bump_rsp_version (walk.bump_rsp_version),
@@ -283,6 +290,7 @@ module sme_mcache
       .wb_hit           (wc_hit),
       .wb_hit_idx       (wc_idx),
       .evb_hit          (wc_evb),
+      .evb_hit_walk     (wc_evb_walk),
       .mshr_pick_valid  (mc_pick_valid),
       .mshr_pick        (mc_pick),
       .mshr_pick_fresh  (mc_pick_fresh),
@@ -297,6 +305,7 @@ module sme_mcache
       .wb_new           (wc_new),
       .wb_state         (w_state),
       .wb_ok            (w_ok),
+      .wb_hashed        (w_hashed),
       .mshr_bumped      (m_bumped),
       .wb_bumped        (w_bumped),
       .alloc            (c_alloc),
@@ -313,6 +322,7 @@ module sme_mcache
       .wb_bump          (c_wb_bump),
       .wb_bump_idx      (c_wb_bump_idx),
       .bump_slot        (c_bump_slot),
+      .evb_walk         (c_evb_walk),
       .evb_alloc        (c_evb_alloc),
       .evb_line         (c_evb_line),
       .evb_drop         (c_evb_drop),
@@ -544,71 +554,76 @@ module sme_mcache
   );
 
   sme_mcache_wb u_wb (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (inval_clear),
-      .c_look_line  (c_look),
-      .c_look_hit   (wc_hit),
-      .c_look_idx   (wc_idx),
-      .c_look_evb   (wc_evb),
-      .m_look_line  (b_look),
-      .m_look_hit   (wm_hit),
-      .m_look_idx   (wm_idx),
-      .c_room       (wc_room),
-      .c_new        (wc_new),
-      .m_room       (wm_room),
-      .m_new        (wm_new),
-      .c_alloc      (c_wb_alloc),
-      .c_alloc_idx  (wc_new),
-      .c_alloc_line (c_wb_line),
-      .c_alloc_level(c_wb_level),
-      .c_alloc_page (c_wb_page),
-      .c_fill       (c_wb_fill),
-      .c_fill_idx   (c_wb_fill_idx),
-      .c_fill_data  (c_wb_fill_data),
-      .m_alloc      (b_wb_alloc),
-      .m_alloc_idx  (wm_new),
-      .m_alloc_line (b_wb_line),
-      .m_alloc_mask (b_wb_mask),
-      .m_fill       (b_wb_fill),
-      .m_fill_idx   (b_wb_fill_idx),
-      .m_fill_data  (b_wb_fill_data),
-      .c_bump       (c_wb_bump),
-      .c_bump_idx   (c_wb_bump_idx),
-      .c_bump_slot  (c_bump_slot),
-      .evb_alloc    (c_evb_alloc),
-      .evb_line     (c_evb_line),
-      .evb_drop     (c_evb_drop),
-      .evb_release  (walk.evbuf_release),
-      .evict_take   (walk.evict_valid && walk.evict_ready),
-      .evict_idx    (walk.evict_wb),
-      .tag_valid    (walk.wb_tag_valid),
-      .tag_idx      (walk.wb_tag_idx),
-      .tag          (walk.wb_tag),
-      .stuck_valid  (walk.wb_stuck_valid),
-      .stuck_idx    (walk.wb_stuck_idx),
-      .send_take    (send_take),
-      .send_idx     (w_send_pick),
-      .b_valid      (b_valid),
-      .b_idx        (b_wb),
-      .b_error      (b_error),
-      .error_valid  (w_error_valid),
-      .error_pick   (w_error_pick),
-      .error_take   (w_error_valid && walk.wrerr_ready),
-      .state        (w_state),
-      .line         (w_line),
-      .level        (w_level),
-      .page         (w_page),
-      .data         (w_data),
-      .mask         (w_mask),
-      .ok           (w_ok),
-      .free         (w_free),
-      .evict_valid  (w_evict_valid),
-      .evict_pick   (w_evict_pick),
-      .send_valid   (w_send_valid),
-      .send_pick    (w_send_pick),
-      .any_sent     (w_any_sent),
-      .c_bumped     (w_bumped)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (inval_clear),
+      .c_look_line    (c_look),
+      .c_look_hit     (wc_hit),
+      .c_look_idx     (wc_idx),
+      .c_look_evb     (wc_evb),
+      .c_look_evb_walk(wc_evb_walk),
+      .m_look_line    (b_look),
+      .m_look_hit     (wm_hit),
+      .m_look_idx     (wm_idx),
+      .c_room         (wc_room),
+      .c_new          (wc_new),
+      .m_room         (wm_room),
+      .m_new          (wm_new),
+      .c_alloc        (c_wb_alloc),
+      .c_alloc_idx    (wc_new),
+      .c_alloc_line   (c_wb_line),
+      .c_alloc_level  (c_wb_level),
+      .c_alloc_page   (c_wb_page),
+      .c_fill         (c_wb_fill),
+      .c_fill_idx     (c_wb_fill_idx),
+      .c_fill_data    (c_wb_fill_data),
+      .m_alloc        (b_wb_alloc),
+      .m_alloc_idx    (wm_new),
+      .m_alloc_line   (b_wb_line),
+      .m_alloc_mask   (b_wb_mask),
+      .m_fill         (b_wb_fill),
+      .m_fill_idx     (b_wb_fill_idx),
+      .m_fill_data    (b_wb_fill_data),
+      .c_bump         (c_wb_bump),
+      .c_bump_idx     (c_wb_bump_idx),
+      .c_bump_slot    (c_bump_slot),
+      .evb_walk       (c_evb_walk),
+      .evb_alloc      (c_evb_alloc),
+      .evb_line       (c_evb_line),
+      .evb_drop       (c_evb_drop),
+      .evb_release    (walk.evbuf_release),
+      .evict_take     (walk.evict_valid && walk.evict_ready),
+      .evict_idx      (walk.evict_wb),
+      .hash_valid     (walk.wb_hash_valid),
+      .hash_idx       (walk.wb_hash_idx),
+      .tag_valid      (walk.wb_tag_valid),
+      .tag_idx        (walk.wb_tag_idx),
+      .tag            (walk.wb_tag),
+      .stuck_valid    (walk.wb_stuck_valid),
+      .stuck_idx      (walk.wb_stuck_idx),
+      .send_take      (send_take),
+      .send_idx       (w_send_pick),
+      .b_valid        (b_valid),
+      .b_idx          (b_wb),
+      .b_error        (b_error),
+      .error_valid    (w_error_valid),
+      .error_pick     (w_error_pick),
+      .error_take     (w_error_valid && walk.wrerr_ready),
+      .state          (w_state),
+      .line           (w_line),
+      .level          (w_level),
+      .page           (w_page),
+      .data           (w_data),
+      .mask           (w_mask),
+      .ok             (w_ok),
+      .hashed         (w_hashed),
+      .free           (w_free),
+      .evict_valid    (w_evict_valid),
+      .evict_pick     (w_evict_pick),
+      .send_valid     (w_send_valid),
+      .send_pick      (w_send_pick),
+      .any_sent       (w_any_sent),
+      .c_bumped       (w_bumped)
   );
 
   always_comb begin
@@ -683,7 +698,7 @@ module sme_mcache
   // ---------------------------------------------------------------------------------
   // Progress and invalidation
 
-  assign freed = m_freed || (walk.walk_done != '0) || b_valid || walk.evbuf_release ||
+  assign freed = m_freed || (walk.walk_done != '0) || b_valid || (walk.evbuf_release != '0) ||
       (c_evb_drop != '0);
 
   always_ff @(posedge clk) begin
@@ -696,6 +711,9 @@ module sme_mcache
     end
   end
   assign progress_recent = progress || progress_last;
+
+  // A victim that has just reached its entry can take a bump, so its fill wakes too
+  assign walk.wake = progress || c_wb_fill;
 
   logic drained;
   logic inval_sent;

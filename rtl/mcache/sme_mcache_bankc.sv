@@ -60,29 +60,33 @@ module sme_mcache_bankc
     output logic                           pend_own,
 
     // Walker
-    input  logic                                           install_valid,
-    output logic                                           install_ready,
-    input  sme_mshr_idx_t                                  install_mshr,
-    output logic                                           install_ack,
-    output logic                                           install_nack,
-    input  logic                                           bump_valid,
-    output logic                                           bump_ready,
-    input  sme_level_t                                     bump_level,
-    input  sme_page_t                                      bump_page,
-    output logic                                           bump_rsp_valid,
-    output sme_bump_e                                      bump_rsp_status,
-    output sme_level_t                                     bump_rsp_anchor,
-    output sme_version_t                                   bump_rsp_version,
-    output logic                                           start_valid,
-    output logic          [SME_WALK_W-1:0]                 start_walk,
-    output sme_page_t                                      start_page,
-    output sme_level_t                                     start_levels,
-    output logic          [ SME_CHAIN-1:0][SME_MSHR_W-1:0] start_mshr,
-    output sme_anchor_e                                    start_anchor,
-    output sme_mshr_idx_t                                  start_anchor_mshr,
-    output sme_version_t                                   start_version,
-    input  logic          [ SME_WALKS-1:0]                 walk_done,
-    output logic          [ SME_WALKS-1:0]                 walk_busy,
+    input  logic                                            install_valid,
+    output logic                                            install_ready,
+    input  sme_mshr_idx_t                                   install_mshr,
+    output logic                                            install_ack,
+    output logic                                            install_nack,
+    input  logic                                            bump_valid,
+    output logic                                            bump_ready,
+    input  sme_evict_idx_t                                  bump_walk,
+    input  sme_level_t                                      bump_level,
+    input  sme_page_t                                       bump_page,
+    output logic                                            bump_rsp_valid,
+    output sme_evict_idx_t                                  bump_rsp_walk,
+    output sme_page_t                                       bump_rsp_page,
+    output sme_bump_e                                       bump_rsp_status,
+    output sme_level_t                                      bump_rsp_anchor,
+    output sme_version_t                                    bump_rsp_version,
+    output sme_evict_idx_t                                  bump_rsp_holder,
+    output logic                                            start_valid,
+    output logic           [SME_WALK_W-1:0]                 start_walk,
+    output sme_page_t                                       start_page,
+    output sme_level_t                                      start_levels,
+    output logic           [ SME_CHAIN-1:0][SME_MSHR_W-1:0] start_mshr,
+    output sme_anchor_e                                     start_anchor,
+    output sme_mshr_idx_t                                   start_anchor_mshr,
+    output sme_version_t                                    start_version,
+    input  logic           [ SME_WALKS-1:0]                 walk_done,
+    output logic           [ SME_WALKS-1:0]                 walk_busy,
 
     // Lookup of one line in the MSHR file and the write-back buffer
     output sme_line_t                                        look_line,
@@ -91,6 +95,7 @@ module sme_mcache_bankc
     input  logic                                             wb_hit,
     input  sme_wb_idx_t                                      wb_hit_idx,
     input  logic                                             evb_hit,
+    input  sme_evict_idx_t                                   evb_hit_walk,
     input  logic            [ SME_CHAIN-1:0]                 mshr_pick_valid,
     input  logic            [ SME_CHAIN-1:0][SME_MSHR_W-1:0] mshr_pick,
     input  logic                                             mshr_pick_fresh,
@@ -105,34 +110,36 @@ module sme_mcache_bankc
     input  sme_wb_idx_t                                      wb_new,
     input  sme_wb_state_e                                    wb_state       [   SME_WB],
     input  logic            [    SME_WB-1:0]                 wb_ok,
+    input  logic            [    SME_WB-1:0]                 wb_hashed,
     input  sme_version_t                                     mshr_bumped,
     input  sme_version_t                                     wb_bumped,
 
     // MSHR and write-back updates
-    output logic                                          alloc,
-    output logic          [SME_CHAIN-1:0]                 alloc_level,
-    output logic          [SME_CHAIN-1:0][SME_MSHR_W-1:0] alloc_idx,
-    output sme_line_t                                     alloc_chain   [SME_CHAIN],
-    output logic          [    CNT_W-1:0]                 reserved,
-    output logic                                          dep,
-    output sme_mshr_idx_t                                 dep_idx,
-    output logic                                          install,
-    output sme_mshr_idx_t                                 install_idx,
-    output logic                                          mshr_bump,
-    output sme_mshr_idx_t                                 mshr_bump_idx,
-    output logic                                          wb_bump,
-    output sme_wb_idx_t                                   wb_bump_idx,
-    output logic          [          2:0]                 bump_slot,
-    output logic          [SME_CHAIN-1:0]                 evb_alloc,
-    output sme_line_t                                     evb_line,
-    output logic          [SME_CHAIN-1:0]                 evb_drop,
-    output logic                                          wb_alloc,
-    output sme_line_t                                     wb_alloc_line,
-    output sme_level_t                                    wb_alloc_level,
-    output sme_page_t                                     wb_alloc_page,
-    output logic                                          wb_fill,
-    output sme_wb_idx_t                                   wb_fill_idx,
-    output sme_data_t                                     wb_fill_data,
+    output logic                                           alloc,
+    output logic           [SME_CHAIN-1:0]                 alloc_level,
+    output logic           [SME_CHAIN-1:0][SME_MSHR_W-1:0] alloc_idx,
+    output sme_line_t                                      alloc_chain   [SME_CHAIN],
+    output logic           [    CNT_W-1:0]                 reserved,
+    output logic                                           dep,
+    output sme_mshr_idx_t                                  dep_idx,
+    output logic                                           install,
+    output sme_mshr_idx_t                                  install_idx,
+    output logic                                           mshr_bump,
+    output sme_mshr_idx_t                                  mshr_bump_idx,
+    output logic                                           wb_bump,
+    output sme_wb_idx_t                                    wb_bump_idx,
+    output logic           [          2:0]                 bump_slot,
+    output sme_evict_idx_t                                 evb_walk,
+    output logic           [SME_CHAIN-1:0]                 evb_alloc,
+    output sme_line_t                                      evb_line,
+    output logic           [SME_CHAIN-1:0]                 evb_drop,
+    output logic                                           wb_alloc,
+    output sme_line_t                                      wb_alloc_line,
+    output sme_level_t                                     wb_alloc_level,
+    output sme_page_t                                      wb_alloc_page,
+    output logic                                           wb_fill,
+    output sme_wb_idx_t                                    wb_fill_idx,
+    output sme_data_t                                      wb_fill_data,
 
     // Pins of counter lines waiting for re-encryption
     input logic      pin_enable,
@@ -220,6 +227,8 @@ module sme_mcache_bankc
     sme_anchor_e           anchor;
     sme_mshr_idx_t         anchor_mshr;
     sme_bump_e             bump;
+    sme_evict_idx_t        evict;
+    sme_evict_idx_t        holder;
     src_e                  src;
     sme_version_t          version;
   } stage_t;
@@ -323,29 +332,30 @@ module sme_mcache_bankc
 
   // An eviction walk's bump climbs one level per pass, claiming every missing level in
   // the eviction buffers as it goes so that no other walk can bring it on chip
-  logic                       bs_probe;
-  logic                       bs_busy;
-  sme_page_t                  bs_page;
-  sme_level_t                 bs_level;
-  logic       [SME_CHAIN-1:0] bs_claim;
+  logic                           bs_probe;
+  logic                           bs_busy;
+  sme_page_t                      bs_page;
+  sme_level_t                     bs_level;
+  logic           [SME_CHAIN-1:0] bs_claim;
+  sme_evict_idx_t                 bs_walk;
 
   // Unpin waiting for its pass
-  logic                       up_valid;
-  sme_line_t                  up_line;
+  logic                           up_valid;
+  sme_line_t                      up_line;
 
   // ---------------------------------------------------------------------------------
   // P: pick one line
 
-  logic                       sel_unpin;
-  logic                       sel_bs;
-  logic                       sel_search;
-  logic                       sel_pend;
-  logic                       sel_install;
-  logic                       sel_bump;
-  logic                       sel_trk;
+  logic                           sel_unpin;
+  logic                           sel_bs;
+  logic                           sel_search;
+  logic                           sel_pend;
+  logic                           sel_install;
+  logic                           sel_bump;
+  logic                           sel_trk;
 
   // Room for this request and the three ahead of it in T, C and D
-  logic                       pend_room;
+  logic                           pend_room;
   assign pend_room = pend_free_count >= (SME_PEND_W + 1)'(4);
 
   always_comb begin
@@ -613,7 +623,7 @@ module sme_mcache_bankc
   always_comb begin
     walk_free = 1'b0;
     walk_new  = '0;
-    for (int w = SME_WALKS - 1; w >= 0; w--) begin
+    for (int w = SME_DEMAND_WALKS - 1; w >= 0; w--) begin
       if (!walk_busy[w]) begin
         walk_free = 1'b1;
         walk_new  = SME_WALK_W'(w);
@@ -717,6 +727,7 @@ module sme_mcache_bankc
     d_out.req = d_req;
     d_out.page = d_page;
     d_out.slot = 3'(d_req.line);
+    d_out.evict = bs_walk;
     d_out.set = d_set;
     d_out.way = d_way;
     rd_en = 1'b0;
@@ -888,14 +899,22 @@ module sme_mcache_bankc
             d_out.anchor_mshr = mshr_hit_idx;
             mshr_bump = 1'b1;
             mshr_bump_idx = mshr_hit_idx;
-          end else if (wb_hit && wb_state[wb_hit_idx] == SME_WB_NEEDWALK && wb_ok[wb_hit_idx]) begin
+          end else if (wb_hit && wb_ok[wb_hit_idx] && (wb_state[wb_hit_idx] == SME_WB_NEEDWALK ||
+                       (wb_state[wb_hit_idx] == SME_WB_WALKING && !wb_hashed[wb_hit_idx]))) begin
+            // A node entry takes bumps until its own walk reads it for its tag
             bs_done = 1'b1;
             d_out.bump = SME_BUMP_OK;
             d_out.src = SRC_WB;
             d_out.wb = wb_hit_idx;
             wb_bump = 1'b1;
             wb_bump_idx = wb_hit_idx;
-          end else if (mshr_hit || wb_hit || evb_hit) begin
+          end else if (evb_hit && !mshr_hit && !wb_hit) begin
+            // Another walk's buffer. The walker decides between a join and a wait, and
+            // drops the claims itself if it waits.
+            bs_done = 1'b1;
+            d_out.bump = SME_BUMP_JOIN;
+            d_out.holder = evb_hit_walk;
+          end else if (mshr_hit || wb_hit) begin
             bs_done = 1'b1;
             evb_drop = bs_claim;
             d_out.bump = SME_BUMP_WAIT;
@@ -925,6 +944,7 @@ module sme_mcache_bankc
   assign pend_own = d_pend;
   assign alloc_chain = d_chain;
   assign evb_line = d_line;
+  assign evb_walk = bs_walk;
 
   assign wb_alloc_line = vic_line;
   assign wb_alloc_level = vic_level;
@@ -1041,6 +1061,7 @@ module sme_mcache_bankc
     if (sel_bump) begin
       bs_page  <= bump_page;
       bs_level <= bump_level + 1'b1;
+      bs_walk  <= bump_walk;
     end
     if (bs_next) bs_level <= d_level + 1'b1;
     if (unpin_valid) up_line <= unpin_line;
@@ -1225,7 +1246,10 @@ module sme_mcache_bankc
 
   // Bump result
   assign bump_rsp_valid = (m_stage.op == OP_BUMP) || (m_stage.op == OP_BUMPRSP);
+  assign bump_rsp_walk = m_stage.evict;
+  assign bump_rsp_page = m_stage.page;
   assign bump_rsp_status = m_stage.bump;
+  assign bump_rsp_holder = m_stage.holder;
   assign bump_rsp_anchor = m_stage.levels;
   assign bump_rsp_version = (m_stage.op == OP_BUMP) ? sme_node_version(
       m_line, m_stage.slot

@@ -1,5 +1,5 @@
 // Write-back buffer (entries 0 to 3 for bank C, 4 to 7 for bank M) and the eviction
-// walk's ancestor buffers. Lookups compare in flops and return one clock later.
+// walks' ancestor buffers. Lookups compare in flops and return one clock later.
 module sme_mcache_wb
   import sme_pkg::*;
   import sme_meta_pkg::*;
@@ -9,13 +9,14 @@ module sme_mcache_wb
     input logic clear,
 
     // Lookups
-    input  sme_line_t   c_look_line,
-    output logic        c_look_hit,
-    output sme_wb_idx_t c_look_idx,
-    output logic        c_look_evb,
-    input  sme_line_t   m_look_line,
-    output logic        m_look_hit,
-    output sme_wb_idx_t m_look_idx,
+    input  sme_line_t      c_look_line,
+    output logic           c_look_hit,
+    output sme_wb_idx_t    c_look_idx,
+    output logic           c_look_evb,
+    output sme_evict_idx_t c_look_evb_walk,
+    input  sme_line_t      m_look_line,
+    output logic           m_look_hit,
+    output sme_wb_idx_t    m_look_idx,
 
     // Free entries of each bank, lowest first
     output logic        c_room,
@@ -41,18 +42,21 @@ module sme_mcache_wb
     input sme_data_t         m_fill_data,
 
     // Parent bump in an unsent entry, and the eviction buffers that a bump claims one
-    // level at a time and drops again if it has to wait
-    input logic                        c_bump,
-    input sme_wb_idx_t                 c_bump_idx,
-    input logic        [          2:0] c_bump_slot,
-    input logic        [SME_CHAIN-1:0] evb_alloc,
-    input sme_line_t                   evb_line,
-    input logic        [SME_CHAIN-1:0] evb_drop,
-    input logic                        evb_release,
+    // level at a time for its walk and drops again if it has to wait
+    input logic                                 c_bump,
+    input sme_wb_idx_t                          c_bump_idx,
+    input logic           [                2:0] c_bump_slot,
+    input sme_evict_idx_t                       evb_walk,
+    input logic           [      SME_CHAIN-1:0] evb_alloc,
+    input sme_line_t                            evb_line,
+    input logic           [      SME_CHAIN-1:0] evb_drop,
+    input logic           [SME_EVICT_WALKS-1:0] evb_release,
 
     // Eviction walk
     input logic        evict_take,
     input sme_wb_idx_t evict_idx,
+    input logic        hash_valid,
+    input sme_wb_idx_t hash_idx,
     input logic        tag_valid,
     input sme_wb_idx_t tag_idx,
     input sme_tag_t    tag,
@@ -78,6 +82,7 @@ module sme_mcache_wb
     output sme_data_t                  data       [SME_WB],
     output logic          [       7:0] mask       [SME_WB],
     output logic          [SME_WB-1:0] ok,
+    output logic          [SME_WB-1:0] hashed,
     output logic          [SME_WB-1:0] free,
     output logic                       evict_valid,
     output sme_wb_idx_t                evict_pick,
@@ -87,8 +92,8 @@ module sme_mcache_wb
     output sme_version_t               c_bumped
 );
 
-  logic      [SME_CHAIN-1:0] e_valid;
-  sme_line_t                 e_line  [SME_CHAIN];
+  logic      [SME_CHAIN-1:0] e_valid[SME_EVICT_WALKS];
+  sme_line_t                 e_line [SME_EVICT_WALKS] [SME_CHAIN];
   logic      [   SME_WB-1:0] failed;
 
   always_comb begin
@@ -140,8 +145,14 @@ module sme_mcache_wb
       end
     end
     c_look_evb <= 1'b0;
-    for (int unsigned j = 1; j < SME_CHAIN; j++) begin
-      if (e_valid[j] && e_line[j] == c_look_line) c_look_evb <= 1'b1;
+    c_look_evb_walk <= '0;
+    for (int unsigned v = 0; v < SME_EVICT_WALKS; v++) begin
+      for (int unsigned j = 1; j < SME_CHAIN; j++) begin
+        if (e_valid[v][j] && e_line[v][j] == c_look_line) begin
+          c_look_evb <= 1'b1;
+          c_look_evb_walk <= sme_evict_idx_t'(v);
+        end
+      end
     end
     m_look_hit <= 1'b0;
     m_look_idx <= '0;
@@ -160,11 +171,15 @@ module sme_mcache_wb
         state[e] <= SME_WB_FREE;
       end
       ok <= '0;
-      e_valid <= '0;
+      hashed <= '0;
+      for (int unsigned v = 0; v < SME_EVICT_WALKS; v++) begin
+        e_valid[v] <= '0;
+      end
     end else begin
       if (c_alloc) begin
         state[c_alloc_idx] <= SME_WB_FILLING;
         ok[c_alloc_idx] <= 1'b0;
+        hashed[c_alloc_idx] <= 1'b0;
       end
       if (c_fill) begin
         state[c_fill_idx] <= SME_WB_NEEDWALK;
@@ -179,15 +194,18 @@ module sme_mcache_wb
         ok[m_fill_idx] <= 1'b1;
       end
       if (evict_take) state[evict_idx] <= SME_WB_WALKING;
+      if (hash_valid) hashed[hash_idx] <= 1'b1;
       if (tag_valid) state[tag_idx] <= SME_WB_SEND;
       if (stuck_valid) state[stuck_idx] <= SME_WB_STUCK;
       if (send_take) state[send_idx] <= SME_WB_SENT;
       if (b_valid) state[b_idx] <= SME_WB_FREE;
 
-      if (evb_release) e_valid <= '0;
-      else e_valid <= e_valid & ~evb_drop;
-      for (int unsigned j = 1; j < SME_CHAIN; j++) begin
-        if (evb_alloc[j]) e_valid[j] <= 1'b1;
+      for (int unsigned v = 0; v < SME_EVICT_WALKS; v++) begin
+        if (evb_release[v]) begin
+          e_valid[v] <= '0;
+        end else if (evb_walk == sme_evict_idx_t'(v)) begin
+          e_valid[v] <= (e_valid[v] & ~evb_drop) | evb_alloc;
+        end
       end
     end
   end
@@ -219,7 +237,7 @@ module sme_mcache_wb
       mask[m_alloc_idx]  <= m_alloc_mask;
     end
     for (int unsigned j = 1; j < SME_CHAIN; j++) begin
-      if (evb_alloc[j]) e_line[j] <= evb_line;
+      if (evb_alloc[j]) e_line[evb_walk][j] <= evb_line;
     end
   end
 

@@ -13,6 +13,10 @@ package sme_meta_pkg;
   localparam int unsigned SME_WB = 8;
   localparam int unsigned SME_WB_BANK = SME_WB / 2;
   localparam int unsigned SME_WB_W = $clog2(SME_WB);
+  // Walk slots: one eviction walk per bank C write-back entry, the rest for demand walks
+  localparam int unsigned SME_EVICT_WALKS = SME_WB_BANK;
+  localparam int unsigned SME_DEMAND_WALKS = SME_WALKS - SME_EVICT_WALKS;
+  localparam int unsigned SME_EVICT_W = $clog2(SME_EVICT_WALKS);
   localparam int unsigned SME_PEND = 32;
   localparam int unsigned SME_PEND_W = $clog2(SME_PEND);
   localparam int unsigned SME_COLS = SME_DATA_W / 64;
@@ -24,6 +28,7 @@ package sme_meta_pkg;
   typedef logic [SME_PAGE_W-1:0] sme_page_t;
   typedef logic [SME_MSHR_W-1:0] sme_mshr_idx_t;
   typedef logic [SME_WB_W-1:0] sme_wb_idx_t;
+  typedef logic [SME_EVICT_W-1:0] sme_evict_idx_t;
   typedef logic [SME_VERSION_W-1:0] sme_version_t;
   typedef logic [SME_TAG_W-1:0] sme_tag_t;
 
@@ -38,7 +43,8 @@ package sme_meta_pkg;
   typedef enum logic [1:0] {
     SME_BUMP_OK   = 2'd0,
     SME_BUMP_WAIT = 2'd1,
-    SME_BUMP_TOP  = 2'd2
+    SME_BUMP_TOP  = 2'd2,
+    SME_BUMP_JOIN = 2'd3
   } sme_bump_e;
 
   typedef enum logic [2:0] {

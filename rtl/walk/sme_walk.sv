@@ -1,7 +1,8 @@
-// Tree walker. Demand walks (sme_walk_demand) verify and install missing chains, and the
-// eviction walk (sme_walk_evict) carries dirty victims' versions up to an on-chip
-// ancestor. Both share the mask lane and the metadata GHASH client: lane results wait
-// in a queue sized for every request in flight, and a registered stage feeds GHASH.
+// Tree walker. Demand walks (sme_walk_demand) verify and install missing chains, and one
+// eviction walk per bank C write-back entry (sme_walk_evict) carries a dirty victim's
+// version up to an on-chip ancestor. All of them share the mask lane, the metadata GHASH
+// client and the DRAM port, each through an age-bounded grant, and a registered stage
+// feeds GHASH from the queue of lane results.
 module sme_walk
   import sme_pkg::*;
   import sme_meta_pkg::*;
@@ -36,6 +37,9 @@ module sme_walk
   logic                         ev_top_bump;
   sme_version_t                 ev_top_version;
 
+  localparam int unsigned EVICTS = SME_EVICT_WALKS;
+  localparam int unsigned EV_W = SME_EVICT_W;
+
   sme_walk_top u_top (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -48,32 +52,87 @@ module sme_walk
   );
 
   // ---------------------------------------------------------------------------------
-  // Mask lane, the eviction walk first
+  // Eviction walk outputs
 
-  logic                        dw_aes_valid;
-  sme_block_t                  dw_aes_j0;
-  logic       [      ID_W-1:0] dw_aes_id;
-  logic                        ev_aes_valid;
-  sme_block_t                  ev_aes_j0;
-  logic       [      ID_W-1:0] ev_aes_id;
-  logic                        aes_room;
-  logic       [FIFO_CNT_W-1:0] aes_inflight;
-  logic       [FIFO_CNT_W-1:0] mq_count;
-  logic                        aes_grant;
-  logic                        dw_grant;
-  logic                        ev_grant;
+  logic                              ev_evict_ready   [EVICTS];
+  logic                              ev_bump_valid    [EVICTS];
+  sme_level_t                        ev_bump_level    [EVICTS];
+  sme_page_t                         ev_bump_page     [EVICTS];
+  logic         [        EVICTS-1:0] ev_release;
+  logic                              ev_join_valid    [EVICTS];
+  sme_level_t                        ev_join_level    [EVICTS];
+  logic         [               2:0] ev_join_slot     [EVICTS];
+  logic         [     SME_CHAIN-1:0] ev_hold_open     [EVICTS];
+  sme_version_t                      ev_hold_version  [EVICTS];
+  logic         [        EVICTS-1:0] ev_checked;
+  sme_wb_idx_t                       ev_wb_rd_idx     [EVICTS];
+  logic                              ev_hash_valid    [EVICTS];
+  logic                              ev_tag_valid     [EVICTS];
+  sme_wb_idx_t                       ev_tag_idx       [EVICTS];
+  sme_tag_t                          ev_tag           [EVICTS];
+  sme_wb_idx_t                       ev_stuck_idx     [EVICTS];
+  logic         [        EVICTS-1:0] ev_busy;
+  logic         [        EVICTS-1:0] ev_walk_top_bump;
+  logic         [        EVICTS-1:0] ev_aes_req;
+  sme_block_t                        ev_aes_j0_of     [EVICTS];
+  logic         [SME_CHECK_ID_W-1:0] ev_aes_id_of     [EVICTS];
+  sme_data_t                         ev_mq_data_of    [EVICTS];
+  sme_line_t                         ev_mq_line_of    [EVICTS];
+  logic         [        EVICTS-1:0] ev_log_want;
+  sme_line_t                         ev_log_line_of   [EVICTS];
+  logic         [        EVICTS-1:0] ev_ar_valid;
+  sme_level_t                        ev_ar_level      [EVICTS];
+  sme_line_t                         ev_ar_line       [EVICTS];
+  logic         [        EVICTS-1:0] ev_w_valid;
+  sme_level_t                        ev_w_level       [EVICTS];
+  sme_line_t                         ev_w_line        [EVICTS];
+  sme_data_t                         ev_w_data        [EVICTS];
+
+  // ---------------------------------------------------------------------------------
+  // Mask lane, granted by age among the eviction walks and the demand check stage
+
+  logic                              dw_aes_valid;
+  sme_block_t                        dw_aes_j0;
+  logic         [          ID_W-1:0] dw_aes_id;
+  logic                              aes_room;
+  logic         [    FIFO_CNT_W-1:0] aes_inflight;
+  logic         [    FIFO_CNT_W-1:0] mq_count;
+  logic                              aes_grant;
+  logic                              dw_grant;
+  logic         [          EVICTS:0] lane_grant;
+  sme_block_t                        lane_j0;
+  logic         [          ID_W-1:0] lane_id;
+
+  sme_grant #(
+      .REQUESTERS(EVICTS + 1)
+  ) u_lane_grant (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid({dw_aes_valid, ev_aes_req}),
+      .req_grant(lane_grant)
+  );
+
+  always_comb begin
+    lane_j0 = dw_aes_j0;
+    lane_id = dw_aes_id;
+    for (int unsigned e = 0; e < EVICTS; e++) begin
+      if (lane_grant[e]) begin
+        lane_j0 = ev_aes_j0_of[e];
+        lane_id = ev_aes_id_of[e] | (ID_W'(e) << 3);
+      end
+    end
+  end
 
   assign aes_room = (aes_inflight + mq_count) < FIFO_CNT_W'(FIFO_DEPTH);
-  assign aes.req_valid = aes_room && (ev_aes_valid || dw_aes_valid);
+  assign aes.req_valid = aes_room && (lane_grant != '0);
   assign aes.req_keyid = '0;
   assign aes.req_internal = 1'b1;
   assign aes.req_key_sel = SME_KSEL_ENC;
-  assign aes.req_data = ev_aes_valid ? ev_aes_j0 : dw_aes_j0;
-  assign aes.req_tag = ev_aes_valid ? ev_aes_id : dw_aes_id;
+  assign aes.req_data = lane_j0;
+  assign aes.req_tag = lane_id;
 
   assign aes_grant = aes.req_valid && aes.req_ready;
-  assign dw_grant = aes_grant && !ev_aes_valid;
-  assign ev_grant = aes_grant && ev_aes_valid;
+  assign dw_grant = aes_grant && lane_grant[EVICTS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -111,17 +170,20 @@ module sme_walk
   logic                        mq_evict;
   logic                        mq_newtag;
   logic       [SME_WALK_W-1:0] mq_walk;
+  logic       [      EV_W-1:0] mq_ev;
   sme_level_t                  mq_level;
   sme_data_t                   dw_mq_data;
   sme_line_t                   dw_mq_line;
-  sme_data_t                   ev_mq_data;
-  sme_line_t                   ev_mq_line;
 
   assign mq_id = mq_out[SME_TAG_W+:ID_W];
   assign mq_evict = mq_id[7];
   assign mq_newtag = mq_id[6];
   assign mq_walk = mq_id[3+:SME_WALK_W];
+  assign mq_ev = mq_id[3+:EV_W];
   assign mq_level = mq_id[2:0];
+
+  // The victim entry read of the eviction walk at the queue head
+  assign walk.wb_rd_idx = ev_wb_rd_idx[mq_ev];
 
   // The MSHR read of a demand check is registered here, so the 512-bit MSHR mux never
   // reaches the GHASH request
@@ -149,8 +211,8 @@ module sme_walk
     if (mq_pop) begin
       gs_id   <= mq_id;
       gs_mask <= mq_out[SME_TAG_W-1:0];
-      gs_line <= mq_evict ? ev_mq_line : dw_mq_line;
-      gs_data <= mq_evict ? ev_mq_data : dw_mq_data;
+      gs_line <= mq_evict ? ev_mq_line_of[mq_ev] : dw_mq_line;
+      gs_data <= mq_evict ? ev_mq_data_of[mq_ev] : dw_mq_data;
     end
   end
 
@@ -166,11 +228,13 @@ module sme_walk
 
   logic [ID_W-1:0] gr_id;
   logic            gr_evict;
+  logic [EV_W-1:0] gr_ev;
   assign gr_id = ID_W'(ghash.rsp_entry);
   assign gr_evict = gr_id[7];
+  assign gr_ev = gr_id[3+:EV_W];
 
   // ---------------------------------------------------------------------------------
-  // Walks and the log
+  // Demand walks and the log
 
   logic           dw_log_valid;
   logic           dw_log_ready;
@@ -231,57 +295,286 @@ module sme_walk
       .log_line         (dw_log_line)
   );
 
-  sme_walk_evict u_evict (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .geom            (geom),
-      .run             (run.run),
-      .evict_valid     (walk.evict_valid),
-      .evict_ready     (walk.evict_ready),
-      .evict_wb        (walk.evict_wb),
-      .evict_level     (walk.evict_level),
-      .evict_page      (walk.evict_page),
-      .bump_valid      (walk.bump_valid),
-      .bump_ready      (walk.bump_ready),
-      .bump_level      (walk.bump_level),
-      .bump_page       (walk.bump_page),
-      .bump_rsp_valid  (walk.bump_rsp_valid),
-      .bump_rsp_status (walk.bump_rsp_status),
-      .bump_rsp_anchor (walk.bump_rsp_anchor),
-      .bump_rsp_version(walk.bump_rsp_version),
-      .evbuf_release   (walk.evbuf_release),
-      .wb_rd_idx       (walk.wb_rd_idx),
-      .wb_rd_data      (walk.wb_rd_data),
-      .wb_tag_valid    (walk.wb_tag_valid),
-      .wb_tag_idx      (walk.wb_tag_idx),
-      .wb_tag          (walk.wb_tag),
-      .wb_stuck_valid  (walk.wb_stuck_valid),
-      .wb_stuck_idx    (walk.wb_stuck_idx),
-      .wb_b_valid      (walk.wb_b_valid),
-      .wb_b_idx        (walk.wb_b_idx),
-      .busy            (walk.busy),
-      .dram            (dram),
-      .top_idx         (ev_top_idx),
-      .top_bump        (ev_top_bump),
-      .top_version     (ev_top_version),
-      .aes_valid       (ev_aes_valid),
-      .aes_j0          (ev_aes_j0),
-      .aes_id          (ev_aes_id),
-      .aes_grant       (ev_grant),
-      .mq_level        (mq_level),
-      .mq_newtag       (mq_newtag),
-      .mq_pop          (mq_pop && mq_evict),
-      .mq_data         (ev_mq_data),
-      .mq_line         (ev_mq_line),
-      .rsp_valid       (ghash.rsp_valid && gr_evict),
-      .rsp_level       (gr_id[2:0]),
-      .rsp_newtag      (gr_id[6]),
-      .rsp_match       (ghash.rsp_match),
-      .rsp_tag         (ghash.rsp_tag),
-      .log_valid       (ev_log_valid),
-      .log_ready       (ev_log_ready),
-      .log_line        (ev_log_line)
+  // ---------------------------------------------------------------------------------
+  // Victims go to the lowest idle eviction walk
+
+  logic [EVICTS-1:0] ev_idle;
+  logic [  EV_W-1:0] ev_take;
+  always_comb begin
+    ev_take = '0;
+    for (int e = EVICTS - 1; e >= 0; e--) begin
+      ev_idle[e] = ev_evict_ready[e];
+      if (ev_idle[e]) ev_take = EV_W'(e);
+    end
+  end
+  assign walk.evict_ready = ev_idle != '0;
+
+  // ---------------------------------------------------------------------------------
+  // Parent bumps, one at a time through bank C. The answer names its walk.
+
+  logic [EVICTS-1:0] bump_req;
+  logic [EVICTS-1:0] bump_grant;
+  always_comb begin
+    for (int unsigned e = 0; e < EVICTS; e++) bump_req[e] = ev_bump_valid[e];
+  end
+
+  sme_grant #(
+      .REQUESTERS(EVICTS)
+  ) u_bump_grant (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(bump_req),
+      .req_grant(bump_grant)
   );
+
+  always_comb begin
+    walk.bump_walk  = '0;
+    walk.bump_level = '0;
+    walk.bump_page  = '0;
+    for (int unsigned e = 0; e < EVICTS; e++) begin
+      if (bump_grant[e]) begin
+        walk.bump_walk  = EV_W'(e);
+        walk.bump_level = ev_bump_level[e];
+        walk.bump_page  = ev_bump_page[e];
+      end
+    end
+  end
+  assign walk.bump_valid = bump_req != '0;
+  assign walk.evbuf_release = ev_release;
+
+  assign ev_top_idx = SME_TOP_W'(walk.bump_rsp_page >> (3 * geom.levels));
+  assign ev_top_bump = ev_walk_top_bump != '0;
+
+  // Join of the answering walk into the holder's buffer
+  logic               join_ok;
+  logic               join_valid;
+  sme_level_t         join_level;
+  logic         [2:0] join_slot;
+  sme_version_t       join_version;
+  always_comb begin
+    join_valid = ev_join_valid[walk.bump_rsp_walk];
+    join_level = ev_join_level[walk.bump_rsp_walk];
+    join_slot  = ev_join_slot[walk.bump_rsp_walk];
+  end
+  assign join_ok = join_valid && walk.bump_rsp_holder != walk.bump_rsp_walk &&
+      ev_hold_open[walk.bump_rsp_holder][join_level];
+  assign join_version = ev_hold_version[walk.bump_rsp_holder];
+
+  // A waiting eviction walk tries again when a line may have changed its place or state
+  logic ev_wake;
+  assign ev_wake = walk.wake || (ev_checked != '0) || (ev_release != '0) ||
+      (walk.mshr_verify != '0) || (walk.mshr_fail != '0) || walk.install_ack;
+
+  // ---------------------------------------------------------------------------------
+  // DRAM reads and writes, by age among the walks. The index carries walk and level.
+  // A request the port has not taken keeps its grant, because the port needs it stable.
+
+  logic [EVICTS-1:0] ar_age_grant;
+  logic [EVICTS-1:0] w_age_grant;
+  logic [EVICTS-1:0] ar_grant;
+  logic [EVICTS-1:0] w_grant;
+  logic              ar_hold;
+  logic              w_hold;
+  logic [EVICTS-1:0] ar_held;
+  logic [EVICTS-1:0] w_held;
+
+  assign ar_grant = ar_hold ? ar_held : ar_age_grant;
+  assign w_grant  = w_hold ? w_held : w_age_grant;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_hold <= 1'b0;
+      w_hold  <= 1'b0;
+    end else begin
+      ar_hold <= dram.ar_valid && !dram.ar_ready;
+      w_hold  <= dram.w_valid && !dram.w_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ar_held <= ar_grant;
+    w_held  <= w_grant;
+  end
+
+  sme_grant #(
+      .REQUESTERS(EVICTS)
+  ) u_ar_grant (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(ev_ar_valid),
+      .req_grant(ar_age_grant)
+  );
+
+  sme_grant #(
+      .REQUESTERS(EVICTS)
+  ) u_w_grant (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(ev_w_valid),
+      .req_grant(w_age_grant)
+  );
+
+  always_comb begin
+    dram.ar_idx  = '0;
+    dram.ar_line = '0;
+    dram.w_idx   = '0;
+    dram.w_line  = '0;
+    dram.w_data  = '0;
+    for (int unsigned e = 0; e < EVICTS; e++) begin
+      if (ar_grant[e]) begin
+        dram.ar_idx  = SME_DRAM_IDX_W'({EV_W'(e), ev_ar_level[e]});
+        dram.ar_line = ev_ar_line[e];
+      end
+      if (w_grant[e]) begin
+        dram.w_idx  = SME_DRAM_IDX_W'({EV_W'(e), ev_w_level[e]});
+        dram.w_line = ev_w_line[e];
+        dram.w_data = ev_w_data[e];
+      end
+    end
+  end
+  assign dram.ar_valid = ev_ar_valid != '0;
+  assign dram.w_valid  = ev_w_valid != '0;
+  assign dram.w_strb   = '1;
+  assign dram.w_poison = 1'b0;
+
+  logic [EV_W-1:0] r_ev;
+  logic [EV_W-1:0] b_ev;
+  logic            r_bad;
+  assign r_ev  = dram.r_idx[SME_LEVEL_W+:EV_W];
+  assign b_ev  = dram.b_idx[SME_LEVEL_W+:EV_W];
+  assign r_bad = dram.r_poison || (dram.r_resp != SME_RESP_OKAY);
+
+  // ---------------------------------------------------------------------------------
+  // Second failures to the log, lowest walk first
+
+  logic [EVICTS-1:0] log_grant;
+  always_comb begin
+    log_grant   = '0;
+    ev_log_line = '0;
+    for (int e = EVICTS - 1; e >= 0; e--) begin
+      if (ev_log_want[e]) begin
+        log_grant = '0;
+        log_grant[e] = ev_log_ready;
+        ev_log_line = ev_log_line_of[e];
+      end
+    end
+  end
+  assign ev_log_valid = (log_grant & ev_log_want) != '0;
+
+  // ---------------------------------------------------------------------------------
+  // Victim entry updates. Tags and hashes follow the lane, so at most one of each
+  // arrives per clock.
+
+  always_comb begin
+    walk.wb_hash_valid  = 1'b0;
+    walk.wb_hash_idx    = '0;
+    walk.wb_tag_valid   = 1'b0;
+    walk.wb_tag_idx     = '0;
+    walk.wb_tag         = '0;
+    walk.wb_stuck_valid = 1'b0;
+    walk.wb_stuck_idx   = '0;
+    for (int unsigned e = 0; e < EVICTS; e++) begin
+      if (ev_hash_valid[e]) begin
+        walk.wb_hash_valid = 1'b1;
+        walk.wb_hash_idx   = ev_wb_rd_idx[e];
+      end
+      if (ev_tag_valid[e]) begin
+        walk.wb_tag_valid = 1'b1;
+        walk.wb_tag_idx   = ev_tag_idx[e];
+        walk.wb_tag       = ev_tag[e];
+      end
+      if (log_grant[e] && ev_log_want[e]) begin
+        walk.wb_stuck_valid = 1'b1;
+        walk.wb_stuck_idx   = ev_stuck_idx[e];
+      end
+    end
+  end
+
+  assign walk.busy = ev_busy != '0;
+
+  // ---------------------------------------------------------------------------------
+  // Eviction walks
+
+  for (genvar e = 0; e < EVICTS; e++) begin : g_evict
+    /* verilator lint_off PINCONNECTEMPTY */
+    sme_walk_evict u_evict (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .geom            (geom),
+        .run             (run.run),
+        .evict_valid     (walk.evict_valid && ev_take == EV_W'(e)),
+        .evict_ready     (ev_evict_ready[e]),
+        .evict_wb        (walk.evict_wb),
+        .evict_level     (walk.evict_level),
+        .evict_page      (walk.evict_page),
+        .bump_valid      (ev_bump_valid[e]),
+        .bump_ready      (walk.bump_ready && bump_grant[e]),
+        .bump_level      (ev_bump_level[e]),
+        .bump_page       (ev_bump_page[e]),
+        .bump_rsp_valid  (walk.bump_rsp_valid && walk.bump_rsp_walk == EV_W'(e)),
+        .bump_rsp_status (walk.bump_rsp_status),
+        .bump_rsp_anchor (walk.bump_rsp_anchor),
+        .bump_rsp_version(walk.bump_rsp_version),
+        .evbuf_release   (ev_release[e]),
+        .wake            (ev_wake),
+        .join_valid      (ev_join_valid[e]),
+        .join_level      (ev_join_level[e]),
+        .join_slot       (ev_join_slot[e]),
+        .join_ok         (join_ok),
+        .join_version    (join_version),
+        .hold_open       (ev_hold_open[e]),
+        .hold_valid      (join_ok && walk.bump_rsp_holder == EV_W'(e)),
+        .hold_level      (join_level),
+        .hold_slot       (join_slot),
+        .hold_version    (ev_hold_version[e]),
+        .checked         (ev_checked[e]),
+        .wb_rd_idx       (ev_wb_rd_idx[e]),
+        .wb_rd_data      (walk.wb_rd_data),
+        .wb_hash_valid   (ev_hash_valid[e]),
+        .wb_tag_valid    (ev_tag_valid[e]),
+        .wb_tag_idx      (ev_tag_idx[e]),
+        .wb_tag          (ev_tag[e]),
+        .wb_stuck_idx    (ev_stuck_idx[e]),
+        .wb_b_valid      (walk.wb_b_valid),
+        .wb_b_idx        (walk.wb_b_idx),
+        .busy            (ev_busy[e]),
+        .ar_valid        (ev_ar_valid[e]),
+        .ar_ready        (dram.ar_ready && ar_grant[e]),
+        .ar_level        (ev_ar_level[e]),
+        .ar_line         (ev_ar_line[e]),
+        .w_valid         (ev_w_valid[e]),
+        .w_ready         (dram.w_ready && w_grant[e]),
+        .w_level         (ev_w_level[e]),
+        .w_line          (ev_w_line[e]),
+        .w_data          (ev_w_data[e]),
+        .r_valid         (dram.r_valid && r_ev == EV_W'(e)),
+        .r_level         (dram.r_idx[SME_LEVEL_W-1:0]),
+        .r_data          (dram.r_data),
+        .r_bad           (r_bad),
+        .b_valid         (dram.b_valid && b_ev == EV_W'(e)),
+        .b_level         (dram.b_idx[SME_LEVEL_W-1:0]),
+        .top_bump        (ev_walk_top_bump[e]),
+        .top_version     (ev_top_version),
+        .aes_valid       (ev_aes_req[e]),
+        .aes_j0          (ev_aes_j0_of[e]),
+        .aes_id          (ev_aes_id_of[e]),
+        .aes_grant       (aes_grant && lane_grant[e]),
+        .mq_level        (mq_level),
+        .mq_newtag       (mq_newtag),
+        .mq_pop          (mq_pop && mq_evict && mq_ev == EV_W'(e)),
+        .mq_data         (ev_mq_data_of[e]),
+        .mq_line         (ev_mq_line_of[e]),
+        .rsp_valid       (ghash.rsp_valid && gr_evict && gr_ev == EV_W'(e)),
+        .rsp_level       (gr_id[2:0]),
+        .rsp_newtag      (gr_id[6]),
+        .rsp_match       (ghash.rsp_match),
+        .rsp_tag         (ghash.rsp_tag),
+        .log_valid       (ev_log_want[e]),
+        .log_ready       (log_grant[e]),
+        .log_line        (ev_log_line_of[e])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
 
   sme_walk_log u_log (
       .clk        (clk),

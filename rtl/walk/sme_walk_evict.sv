@@ -1,8 +1,8 @@
-// Eviction walk of the tree walker. It bumps the victim's version at its first on-chip
-// ancestor, fetches and checks the off-chip levels in between, writes them back under
-// bumped versions and gives the victim its new tag. It finishes on the last B. A failed
-// check is retried once, and a second failure leaves the victim stuck in its write-back
-// entry and is logged.
+// One eviction walk of the tree walker. It bumps the victim's version at its first
+// on-chip ancestor, or joins another walk that holds that ancestor checked and not yet
+// hashed. It fetches and checks the off-chip levels in between, writes them back under
+// bumped versions and gives the victim its new tag, and finishes on the last B. A failed
+// check is retried once, and a second failure leaves the victim stuck and is logged.
 module sme_walk_evict
   import sme_pkg::*;
   import sme_meta_pkg::*;
@@ -29,25 +29,55 @@ module sme_walk_evict
     input  sme_level_t   bump_rsp_anchor,
     input  sme_version_t bump_rsp_version,
     output logic         evbuf_release,
+    input  logic         wake,
+
+    // Join into another walk's buffer, asked with the bump answer
+    output logic               join_valid,
+    output sme_level_t         join_level,
+    output logic         [2:0] join_slot,
+    input  logic               join_ok,
+    input  sme_version_t       join_version,
+
+    // Joins into this walk's buffers, open from its check until each level's hash
+    output logic         [SME_CHAIN-1:0] hold_open,
+    input  logic                         hold_valid,
+    input  sme_level_t                   hold_level,
+    input  logic         [          2:0] hold_slot,
+    output sme_version_t                 hold_version,
+    output logic                         checked,
 
     // Victim entry in the write-back buffer
     output sme_wb_idx_t wb_rd_idx,
     input  sme_data_t   wb_rd_data,
+    output logic        wb_hash_valid,
     output logic        wb_tag_valid,
     output sme_wb_idx_t wb_tag_idx,
     output sme_tag_t    wb_tag,
-    output logic        wb_stuck_valid,
     output sme_wb_idx_t wb_stuck_idx,
     input  logic        wb_b_valid,
     input  sme_wb_idx_t wb_b_idx,
     output logic        busy,
 
-    sme_dram_if.client dram,
+    // DRAM, by level
+    output logic       ar_valid,
+    input  logic       ar_ready,
+    output sme_level_t ar_level,
+    output sme_line_t  ar_line,
+    output logic       w_valid,
+    input  logic       w_ready,
+    output sme_level_t w_level,
+    output sme_line_t  w_line,
+    output sme_data_t  w_data,
+    input  logic       r_valid,
+    input  sme_level_t r_level,
+    input  sme_data_t  r_data,
+    input  logic       r_bad,
+    input  logic       b_valid,
+    input  sme_level_t b_level,
 
-    // On-chip top version of the victim's subtree
-    output logic         [SME_TOP_W-1:0] top_idx,
-    output logic                         top_bump,
-    input  sme_version_t                 top_version,
+    // On-chip top version of the victim's subtree, read with the bump answer
+    output logic         top_bump,
+    input  sme_version_t top_version,
 
     // Check and tag requests to the mask lane
     output logic                            aes_valid,
@@ -69,19 +99,17 @@ module sme_walk_evict
     input logic       rsp_match,
     input sme_tag_t   rsp_tag,
 
-    // Second failure to the log
+    // Second failure to the log, granted by log_ready
     output logic      log_valid,
     input  logic      log_ready,
     output sme_line_t log_line
 );
 
-  localparam int unsigned RETRY_CYCLES = 16;
-
   typedef enum logic [3:0] {
     EV_IDLE   = 4'd0,
     EV_BUMP   = 4'd1,
     EV_BUMPW  = 4'd2,
-    EV_DELAY  = 4'd3,
+    EV_WAIT   = 4'd3,
     EV_FETCH  = 4'd4,
     EV_FETCHW = 4'd5,
     EV_CHECK  = 4'd6,
@@ -112,7 +140,7 @@ module sme_walk_evict
   logic         [SME_CHAIN-1:0] ev_bdone;
   logic                         ev_victim_b;
   sme_level_t                   ev_ptr;
-  logic         [          4:0] ev_delay;
+  logic                         ev_woken;
 
   // Buffers between the victim and its anchor
   always_comb begin
@@ -170,7 +198,6 @@ module sme_walk_evict
     end
   end
 
-  assign top_idx = SME_TOP_W'(ev_page >> (3 * geom.levels));
   assign top_bump = (ev_state == EV_BUMPW) && bump_rsp_valid && bump_rsp_status == SME_BUMP_TOP;
 
   // ---------------------------------------------------------------------------------
@@ -204,18 +231,16 @@ module sme_walk_evict
     end
   end
 
-  assign dram.ar_valid = (ev_state == EV_FETCH) && ev_fetch_left;
-  assign dram.ar_idx = SME_DRAM_IDX_W'(ev_next_fetch);
-  assign dram.ar_line = sme_chain_line(geom, ev_page, int'(ev_next_fetch));
-  assign dram.w_valid = (ev_state == EV_WRITE) && ev_write_left;
-  assign dram.w_idx = SME_DRAM_IDX_W'(ev_next_write);
-  assign dram.w_line = sme_chain_line(geom, ev_page, int'(ev_next_write));
+  assign ar_valid = (ev_state == EV_FETCH) && ev_fetch_left;
+  assign ar_level = ev_next_fetch;
+  assign ar_line  = sme_chain_line(geom, ev_page, int'(ev_next_fetch));
+  assign w_valid  = (ev_state == EV_WRITE) && ev_write_left;
+  assign w_level  = ev_next_write;
+  assign w_line   = sme_chain_line(geom, ev_page, int'(ev_next_write));
   always_comb begin
-    dram.w_data = ev_bumped[ev_next_write];
-    dram.w_data[SME_META_TAG_LSB+:SME_TAG_W] = ev_tag[ev_next_write];
+    w_data = ev_bumped[ev_next_write];
+    w_data[SME_META_TAG_LSB+:SME_TAG_W] = ev_tag[ev_next_write];
   end
-  assign dram.w_strb   = '1;
-  assign dram.w_poison = 1'b0;
 
   // ---------------------------------------------------------------------------------
   // Checks and tags, top down
@@ -255,6 +280,7 @@ module sme_walk_evict
   assign ev_fail_now = (ev_state == EV_CHECKW) && ev_checks_done &&
       (((~ev_pass | ev_resbad | ev_poison) & ev_need) != '0);
 
+  assign wb_hash_valid = (ev_state == EV_TAG) && aes_grant && ev_ptr == ev_level;
   assign wb_tag_valid = rsp_valid && rsp_newtag && rsp_level == ev_level;
   assign wb_tag_idx = ev_wb;
   assign wb_tag = rsp_tag;
@@ -262,12 +288,38 @@ module sme_walk_evict
   logic ev_log_wait;
   assign ev_log_wait = ev_fail_now && ev_attempt && !log_ready;
 
-  assign wb_stuck_valid = ev_fail_now && ev_attempt && log_ready;
-  assign wb_stuck_idx = ev_wb;
-  assign evbuf_release = ((ev_state == EV_BWAIT) && ev_all_b) || wb_stuck_valid;
-
-  assign log_valid = wb_stuck_valid;
+  assign log_valid = ev_fail_now && ev_attempt;
   assign log_line = sme_chain_line(geom, ev_page, int'(ev_level));
+  logic wb_stuck_valid;
+  assign wb_stuck_valid = log_valid && log_ready;
+  assign wb_stuck_idx   = ev_wb;
+
+  // ---------------------------------------------------------------------------------
+  // Joins
+
+  // A bump that met another walk's buffer asks that walk here. A refused join drops
+  // the levels this walk claimed on the way up, and the walk waits.
+  logic ev_join_answer;
+  logic ev_join_refused;
+  assign ev_join_answer = (ev_state == EV_BUMPW) && bump_rsp_valid &&
+      bump_rsp_status == SME_BUMP_JOIN;
+  assign join_valid = ev_join_answer;
+  assign join_level = bump_rsp_anchor;
+  assign join_slot = sme_child_slot(ev_page, int'(bump_rsp_anchor) - 1);
+  assign ev_join_refused = ev_join_answer && !join_ok;
+
+  assign evbuf_release = ((ev_state == EV_BWAIT) && ev_all_b) || wb_stuck_valid || ev_join_refused;
+
+  // A buffered level takes joiners from the end of the checks until its own tag request,
+  // because the tag covers the line as it is read at the head of the mask queue, many
+  // clocks after that request
+  always_comb begin
+    for (int unsigned j = 0; j < SME_CHAIN; j++) begin
+      hold_open[j] = ev_need[j] && ev_state == EV_TAG && ev_ptr >= sme_level_t'(j);
+    end
+  end
+  assign hold_version = sme_node_version(ev_orig[hold_level], hold_slot);
+  assign checked = (ev_state == EV_CHECKW) && ev_checks_done && !ev_fail_now;
 
   // ---------------------------------------------------------------------------------
   // State
@@ -288,7 +340,7 @@ module sme_walk_evict
       ev_bdone <= '0;
       ev_victim_b <= 1'b0;
       ev_ptr <= '0;
-      ev_delay <= '0;
+      ev_woken <= 1'b0;
     end else begin
       case (ev_state)
         EV_IDLE: begin
@@ -307,12 +359,13 @@ module sme_walk_evict
         end
         EV_BUMPW: begin
           if (bump_rsp_valid) begin
-            if (bump_rsp_status == SME_BUMP_WAIT) begin
-              ev_state <= EV_DELAY;
-              ev_delay <= 5'(RETRY_CYCLES);
+            // A wait is answered at once if anything moved since the bump was taken
+            if (bump_rsp_status == SME_BUMP_WAIT || ev_join_refused) begin
+              ev_state <= (ev_woken || wake) ? EV_BUMP : EV_WAIT;
             end else begin
               ev_anchor <= bump_rsp_anchor;
               if (bump_rsp_status == SME_BUMP_TOP) ev_av <= top_version + 1'b1;
+              else if (bump_rsp_status == SME_BUMP_JOIN) ev_av <= join_version + 1'b1;
               else ev_av <= bump_rsp_version;
               ev_sent <= '0;
               ev_arrived <= '0;
@@ -326,14 +379,13 @@ module sme_walk_evict
             end
           end
         end
-        EV_DELAY: begin
-          ev_delay <= ev_delay - 1'b1;
-          if (ev_delay == 5'd1) ev_state <= EV_BUMP;
+        EV_WAIT: begin
+          if (wake) ev_state <= EV_BUMP;
         end
         EV_FETCH: begin
           if (!ev_fetch_left) begin
             ev_state <= EV_FETCHW;
-          end else if (dram.ar_ready) begin
+          end else if (ar_ready) begin
             ev_sent[ev_next_fetch] <= 1'b1;
           end
         end
@@ -385,7 +437,7 @@ module sme_walk_evict
         EV_WRITE: begin
           if (!ev_write_left) begin
             ev_state <= EV_BWAIT;
-          end else if (dram.w_ready) begin
+          end else if (w_ready) begin
             ev_written[ev_next_write] <= 1'b1;
           end
         end
@@ -395,11 +447,14 @@ module sme_walk_evict
         default: ev_state <= EV_IDLE;
       endcase
 
-      if (dram.r_valid) begin
-        ev_arrived[dram.r_idx[SME_LEVEL_W-1:0]] <= 1'b1;
-        ev_poison[dram.r_idx[SME_LEVEL_W-1:0]]  <= dram.r_poison || (dram.r_resp != SME_RESP_OKAY);
+      if (r_valid) begin
+        ev_arrived[r_level] <= 1'b1;
+        ev_poison[r_level]  <= r_bad;
       end
-      if (dram.b_valid) ev_bdone[dram.b_idx[SME_LEVEL_W-1:0]] <= 1'b1;
+      if (b_valid) ev_bdone[b_level] <= 1'b1;
+
+      if (bump_valid && bump_ready) ev_woken <= wake;
+      else if (wake) ev_woken <= 1'b1;
       if (wb_b_valid && wb_b_idx == ev_wb && ev_state != EV_IDLE) ev_victim_b <= 1'b1;
       if (mq_pop && !mq_newtag) begin
         ev_resbad[mq_level] <=
@@ -413,8 +468,12 @@ module sme_walk_evict
     end
   end
 
+  // A joiner's bump lands in the checked copy, which the write and the tag read next
   always_ff @(posedge clk) begin
-    if (dram.r_valid) ev_orig[dram.r_idx[SME_LEVEL_W-1:0]] <= dram.r_data;
+    if (r_valid) ev_orig[r_level] <= r_data;
+    if (hold_valid) begin
+      ev_orig[hold_level][SME_VERSION_W*hold_slot+:SME_VERSION_W] <= hold_version + 1'b1;
+    end
   end
 
 endmodule
