@@ -313,9 +313,11 @@ module sme_walk_evict
   // A buffered level takes joiners from the end of the checks until its own tag request,
   // because the tag covers the line as it is read at the head of the mask queue, many
   // clocks after that request
+  logic                 ev_passed;
+  logic [SME_CHAIN-1:0] ev_asked;
   always_comb begin
     for (int unsigned j = 0; j < SME_CHAIN; j++) begin
-      hold_open[j] = ev_need[j] && ev_state == EV_TAG && ev_ptr >= sme_level_t'(j);
+      hold_open[j] = ev_need[j] && ev_passed && !ev_asked[j];
     end
   end
   assign hold_version = sme_node_version(ev_orig[hold_level], hold_slot);
@@ -341,6 +343,8 @@ module sme_walk_evict
       ev_victim_b <= 1'b0;
       ev_ptr <= '0;
       ev_woken <= 1'b0;
+      ev_passed <= 1'b0;
+      ev_asked <= '0;
     end else begin
       case (ev_state)
         EV_IDLE: begin
@@ -352,6 +356,8 @@ module sme_walk_evict
             ev_attempt <= 1'b0;
             ev_anchor <= evict_level + 1'b1;
             ev_victim_b <= 1'b0;
+            ev_passed <= 1'b0;
+            ev_asked <= '0;
           end
         end
         EV_BUMP: begin
@@ -419,13 +425,15 @@ module sme_walk_evict
                 ev_state <= EV_IDLE;
               end
             end else begin
-              ev_ptr   <= ev_anchor - 1'b1;
-              ev_state <= EV_TAG;
+              ev_ptr    <= ev_anchor - 1'b1;
+              ev_state  <= EV_TAG;
+              ev_passed <= 1'b1;
             end
           end
         end
         EV_TAG: begin
           if (aes_grant) begin
+            ev_asked[ev_ptr] <= 1'b1;
             if (ev_ptr == ev_level) ev_state <= EV_TAGW;
             else ev_ptr <= ev_ptr - 1'b1;
           end
