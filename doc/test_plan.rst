@@ -309,8 +309,9 @@ Signal in ``sme_top``                          Use
 
 It has three limits. It does not see bank C's clean evictions, so an anchor
 way counts as cached when it was installed since the last build or reset,
-even if it has been replaced since. It pairs each bump answer with the last
-bump request, which holds because one eviction walk runs at a time. And it
+even if it has been replaced since. It takes the victim page of each bump
+answer from the answer (``bump_rsp_page``), because several eviction walks
+can have bumps in bank C one after another. And it
 takes the GHASH compare as correct, which the GHASH unit testbench checks
 against OpenSSL.
 
@@ -525,8 +526,8 @@ clocks in all 31 rounds.
 Eviction walks that meet
 ------------------------
 
-Today ``sme_walk`` runs one eviction walk at a time. Once several run side by
-side, two walks can meet on a shared ancestor, a walk can meet a parent that
+``sme_walk`` runs up to four eviction walks side by side with four demand
+walks. Two walks can meet on a shared ancestor, a walk can meet a parent that
 waits in the write-back buffer, and a demand walk can meet a line that an
 eviction walk holds. The tests below drive exactly those meetings. Concurrency
 changes only the order of events, not the end state, so each test must pass on

@@ -358,6 +358,11 @@ module sme_mcache_bankc
   logic                           pend_room;
   assign pend_room = pend_free_count >= (SME_PEND_W + 1)'(4);
 
+  // A bump can ask while another walk's bump still climbs, and it then must not hold
+  // back the pending table or let a tracker request in past it
+  logic bump_go;
+  assign bump_go = bump_valid && !bs_busy;
+
   always_comb begin
     sel_unpin = 1'b0;
     sel_bs = 1'b0;
@@ -373,20 +378,20 @@ module sme_mcache_bankc
         sel_bs = 1'b1;
       end else if (search_valid && (turn || !pend_pick_valid)) begin
         sel_search = 1'b1;
-      end else if (pend_pick_valid && (turn || !(install_valid || bump_valid))) begin
+      end else if (pend_pick_valid && (turn || !(install_valid || bump_go))) begin
         sel_pend = 1'b1;
       end else if (install_valid) begin
         sel_install = 1'b1;
-      end else if (bump_valid && !bs_busy) begin
+      end else if (bump_go) begin
         sel_bump = 1'b1;
-      end else if (enable_trk && req_valid && pend_room && !search_valid) begin
+      end else if (enable_trk && req_valid && pend_room && !search_valid && !pend_pick_valid) begin
         sel_trk = 1'b1;
       end
     end
   end
 
   assign req_ready = enable && enable_trk && !up_valid && !bs_probe && !search_valid &&
-      !pend_pick_valid && !install_valid && !(bump_valid && !bs_busy) && pend_room;
+      !pend_pick_valid && !install_valid && !bump_go && pend_room;
   assign install_ready = sel_install;
   assign bump_ready = sel_bump;
   assign pend_pick_take = sel_pend;
