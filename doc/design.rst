@@ -518,7 +518,11 @@ level is claimed in the bumping walk's eviction buffers and the next level is
 looked up. The claim makes the line visible to every other lookup, so no
 demand search or other eviction walk can bring it on chip while the bump is
 still climbing. A bump that has to wait drops its claims. Above the highest
-node level the bump ends at the on-chip top.
+node level the bump ends at the on-chip top. While one bump climbs, another
+walk's bump request waits at P without holding back the pending table, and a
+tracker request is taken only when no pending entry is ready. Without that,
+P could take a tracker request that the port had not been told it was ready
+for, and the request would be answered twice.
 
 Bank M runs P, T, L (compare) and D the same way, with one line per pass, its
 tags in a RAM row per set (64x224) and its valid masks, dirty bits and pointers

@@ -107,6 +107,7 @@ Dirty evictions
     walk is retried once. A second failure locks integrity mode down, whatever
     the lockdown setting. A joined victim cannot meet this case for the shared
     line, because a walk takes joiners only after that line has passed.
+
 The walker runs 8 walks at once. 4 walk slots belong to eviction walks, one per
 bank C write-back entry, and demand walks take at most the other 4. A waiting
 eviction walk looks up its parent again when something it may wait for has

@@ -57,8 +57,9 @@ Working and tested at the top level:
   line land in age order). Each bank looks up one line per pass, with set
   read, compare and decision in separate stages and its tags in RAM rows.
   A counter line miss starts its fetch at once and searches its ancestors
-  one level per pass. A tree walker runs eight demand walks and one
-  eviction walk under an on-chip top of 64 versions. Metadata tags are checked and written under the internal key.
+  one level per pass. A tree walker runs four demand walks and four
+  eviction walks (one per bank C write-back entry) under an on-chip top of
+  64 versions, and eviction walks that meet on an off-chip ancestor join. Metadata tags are checked and written under the internal key.
 - Page re-encryption on minor overflow: the page's requests that have not
   taken a counter are held, every other line is checked and re-encrypted
   under major + 1 with the key ID in its slot, failed lines are rewritten as
@@ -347,7 +348,8 @@ still run in `make test`, and their failures are reported but do not fail it.
   in which every line of a cold page waits for the page's counter line. With
   16 entries they reached 16.0 %, 33.6 % and 23.1 %, with 32 (this version)
   the figures above, and a copy with 64 gave 45.3 %, 30.7 % and 50.1 %. Cold
-  writes wait for dirty-line evictions, which run one eviction walk at a time.
+  writes wait for dirty-line evictions. These figures were measured while
+  eviction walks ran one at a time.
 - Timing: the whole design misses 1667 ps by 502.3 ps (`make synth` with
   prebuilt unit netlists, design `5f368b5`), on paths that start or end in
   `sme_mcache`. `sme_mcache` alone misses by 523.4 ps with 286,237 cells
