@@ -357,12 +357,13 @@ still run in `make test`, and their failures are reported but do not fail it.
   tables grew to 32 entries), against an aim of 200,000 cells. `sme_walk`
   alone misses by 238.8 ps with 90,354 cells (`make synth_unit
   UNIT=sme_walk`, design `c5dafd3`).
-- `e_evict_slots_full` fails its reach check with the 32-entry pending
-  tables: one of its rounds had seven counter-line fetches out at once, not
-  eight, so that round did not show eight demand walks together. Its data
-  and DRAM checks passed.
-- One eviction walk runs at a time, and concurrent eviction walks are not
-  built. The eviction model already shows how their walk slots must be split.
+- `e_evict_slots_full` still expects eight demand walks at once, but demand
+  walks now get at most 4 of the 8 walk slots, so it stops in its first round
+  with four counter-line fetches out. The test is being rewritten to the
+  split.
+- Four eviction walks run beside four demand walks. The eviction model checks
+  their rules at a smaller size (2 eviction walks, 3 slots), and no planted
+  fault has yet shown that the `e_evict_*` tests catch a broken join rule.
 - The MSHR file and the write-back buffer rely on writers that never meet in
   one entry in one clock, which is argued but not asserted.
 - `make test` runs the first seed of each integrity test, the campaign's
