@@ -349,7 +349,9 @@ still run in `make test`, and their failures are reported but do not fail it.
   16 entries they reached 16.0 %, 33.6 % and 23.1 %, with 32 (this version)
   the figures above, and a copy with 64 gave 45.3 %, 30.7 % and 50.1 %. Cold
   writes wait for dirty-line evictions. These figures were measured while
-  eviction walks ran one at a time.
+  eviction walks ran one at a time. With four eviction walks beside four
+  demand walks, seed 1 gives 43.6 %, 30.5 % and 45.4 % cold and 94.8 % for
+  the warm mix (`d_gcm_perf`).
 - Timing: the whole design misses 1667 ps by 502.3 ps (`make synth` with
   prebuilt unit netlists, design `5f368b5`), on paths that start or end in
   `sme_mcache`. `sme_mcache` alone misses by 523.4 ps with 286,237 cells
