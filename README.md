@@ -132,10 +132,11 @@ whose metadata sweep now writes every line offset of its pages. The earlier
 sweep wrote one offset per page, so it reached one bank M set in eight and
 left most MAC lines cached, and under it the cold figures were 39.5 %, 32.5 %
 and 46.8 % (44.6 % for reads with the MAC slot request sent once the counter
-was known). Seeds 3 to 20 of the fault campaign (18,000 faults, about 3,000
-in each of the six classes) ran on the design before the walker's lossless
-log and timing changes, seed 1 on a version with the timing change, and seed
-2 in an earlier run; `make test` runs seed 1 on the current design.
+was known). Seeds 1 to 9 of the fault campaign (9,000 faults) detected every
+fault on design `9cb8d20`, which ran one eviction walk at a time
+(`dv/tb/run_tests.sh e_attack_campaign:<seed>`, about 11 CPU minutes per
+seed). Seeds 10 to 20 last ran on the design before the walker's lossless
+log and timing changes. `make test` runs seed 1 on the current design.
 
 ### Timing
 
@@ -168,10 +169,10 @@ the metadata cache.
 |---|---|---|---|---|---|---|---|
 | `sme_aes` | `73b76de` | 563,043 | 71,642.9 | 0 | 27:38 | +61.9 ps | +61.9 ps |
 | `sme_trk` | `767022f` | 451,000 | 57,655.4 | 59 | 12:50 | +140.7 ps | -502.3 ps (missed) |
-| `sme_mcache` | `5512fe2` | 286,237 | 40,015.7 | 72 | 24:05 | -523.4 ps (missed) | -482.1 ps (missed) |
+| `sme_mcache` | `9cb8d20` | 310,074 | 43,111.5 | 72 | 22:42 | -800.6 ps (missed) | not rerun (-482.1 ps on `5512fe2`) |
 | `sme_rekey` | `73b76de` | 110,798 | 15,276.6 | 8 | 2:53 | +438.6 ps | +228.0 ps |
 | `sme_ghash` | `73b76de` | 77,722 | 9,789.0 | 0 | 2:36 | +1066.6 ps | +710.0 ps |
-| `sme_walk` | `73b76de` | 48,131 | 6,778.6 | 0 | 2:15 | +166.8 ps | -461.1 ps (missed) |
+| `sme_walk` | `c5dafd3` | 90,354 | 12,501.6 | 0 | 2:46 | -238.8 ps (missed) | not rerun |
 | `sme_keys` | `73b76de` | 21,760 | 3,005.4 | 36 | 2:01 | +380.2 ps | +380.2 ps |
 | `sme_axi_in` | `73b76de` | 12,994 | 2,010.8 | 0 | 1:40 | +832.4 ps | +482.5 ps |
 | `sme_csr` | `73b76de` | 11,386 | 1,509.8 | 0 | 1:27 | +779.1 ps | +415.4 ps |
@@ -182,17 +183,22 @@ the metadata cache.
 A unit alone has its ports timed flop to flop, with a flop's drive on every
 input and no delay budget beyond it. The slack in `sme_top` is that of the
 worst endpoint inside the unit in the joined run. Each unit's RTL in the
-design of the run is that of the version named, except `sme_mcache`, whose
-pending tables have since grown from 16 to 32 entries. The report prints
+design of the run is that of the version named. The joined run used the
+`sme_mcache` netlist of design `5512fe2` (16-entry pending tables, 286,237
+cells, -523.4 ps alone) and the `sme_walk` netlist of design `73b76de`.
+Neither unit has been synthesized since four eviction walks were added
+beside the demand walks. The report prints
 "RTL differs" for every prebuilt unit, because it compares the whole `rtl`
 folder.
 
-`sme_walk`'s netlist cannot be trusted. With its hierarchy kept, Yosys warns
-of conflicting drivers on the walk interface bits that both of its walkers
-connect to (191 bits). The likely cause is that each walker drives only part
-of the shared modport, and the part it leaves alone counts as a second,
-undriven driver, which flattening turns into x. Wiring the walkers to the
-interface signal by signal should remove it (listed as `synth_walk_drivers`).
+`sme_walk`'s walkers have flat ports, and `sme_walk` drives every output of
+the walk interface once. Before that, Yosys warned of conflicting drivers on
+191 bits of the interface and the netlist lost the undriven parts (48,131
+cells, +166.8 ps). The rewired unit with one eviction walk has no such
+warning, and it misses the clock alone by 238.8 ps (`make synth_unit
+UNIT=sme_walk`, design `c5dafd3`). Its worst paths run from the victim offer
+(`evict_valid`, `evict_wb`) to the eviction walk's DRAM request and write
+line.
 
 The tracker met the clock alone once its write side's pick worked out both
 outcomes of the pad buffer grant (`sme_trk_pick_dual`) and the overflow queue
@@ -206,8 +212,10 @@ The metadata cache misses by far. Bank C and bank M look up one line per pass,
 with set read, compare and decision in separate stages and the tags in RAM
 rows, the MSHR file finds its free entries with a prefix count, and the MSHR
 and write-back data are written and read as AND-OR terms of one-hot selects.
-That gives 286,237 cells and 24 minutes of Yosys, against the 200,000 cells
-and 30 minutes we aim for (411,610 cells and 44 minutes before). The 20,480
+That gave 286,237 cells and 24 minutes of Yosys with 16-entry pending
+tables, and 310,074 cells, -800.6 ps and 23 minutes with the 32-entry tables
+(design `9cb8d20`), against the 200,000 cells and 30 minutes we aim for
+(411,610 cells and 44 minutes before). The 20,480
 bits of line data stay in flops, because the walker reads two MSHR lines and
 a write-back line in the clock it gives their index. The worst paths run
 from bank C's M stage through its forwarding and node bump into its column RAM
@@ -298,6 +306,19 @@ included. The flow time runs from floorplan to the final report.
 | `sme_axi_in` | no size parameter | 16,594 | 2,274.3 um² | 17.7 % | +389.5 ps | +53.4 ps | +712.3 ps | +17.8 ps | 0 | 0 | 31 min | pass |
 | `sme_aes_round` | round 1, four blocks | 41,532 | 4,678.7 um² | 48.6 % | -214.2 ps | +21.9 ps | +551.4 ps | +22.6 ps | 0 | 0 | 84 min | fail (WC setup) |
 
+A second attempt at `sme_aes_round` (`make pnr PNR_UNITS=sme_aes_round`
+with the floorplan's timing repair kept against the layout SDC and a
+placement density of 0.65) timed worse at every stage than the first: -85.7
+ps after floorplan repair, -266.1 ps after placement, -243.5 ps after clock
+tree synthesis and -269.0 ps after global routing, at the slow corner. It was
+stopped in detailed routing, so it has no final figures, and the flow was
+left as it was. Most of the gap to `make round` is in the constraints. The
+round stage's paths all start at input ports, and the layout SDC puts 333.4
+ps of input delay and 20 ps of uncertainty on them, which `make round` does
+not. The same netlist timed with the layout SDC before placement is at -90.3
+ps. The round's logic needs about 1,400 ps, so we expect only an RTL change
+(a register behind the inputs) to close it.
+
 `sme_mcache_port` is 350 cells after synthesis behind 2,446 port bits, so
 its die is sized by the pins on its edge (3 % utilisation asked for). The
 same holds less strongly for `sme_xts`, `sme_axi_in` and `sme_axi_out`,
@@ -322,9 +343,9 @@ build's sizes, and the slack is the full-size figure of the unit table above
 | `sme_rekey` | 114,108 | +438.6 ps |
 | `sme_keys` | 104,111 | +380.2 ps |
 | `sme_ghash` | 77,711 | +1066.6 ps |
-| `sme_walk` | 48,184 (netlist with conflicting drivers, see Timing) | +166.8 ps |
+| `sme_walk` | 48,184 (netlist with conflicting drivers, not rerun) | -238.8 ps (missed) |
 | `sme_aes` | not synthesized alone at min sizes, 563,043 cells at full size | +61.9 ps |
-| `sme_mcache` | not synthesized at 16 KiB, 286,237 cells at 64 KiB | -523.4 ps (missed) |
+| `sme_mcache` | not synthesized at 16 KiB, 310,074 cells at 64 KiB | -800.6 ps (missed) |
 
 ## Known issues
 
