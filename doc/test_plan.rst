@@ -463,8 +463,11 @@ was caught first by the testbench's check of metadata writes.
 
 With fault 10 in a copy, ``f_rekey_mac_poison`` passes on seeds 1 and 2 in
 exactly as many cycles as without it. So that test never sends a
-re-encryption read to a lost slot, and only the unit phase above exercises
-the record.
+re-encryption read to a lost slot. ``f_rekey_mac_poison_twice`` does: on the
+one-line record it failed on seeds 1 to 4, each time with a lost MAC line
+fetched again and a line under it rewritten with ciphertext, and with the
+page-wide record it passes seeds 1 and 2 (``dv/tb/run_tests.sh
+f_rekey_mac_poison_twice:<seed>``).
 
 The design passed these runs with the new checkers. The metadata unit runs
 are the default run of ``dv/unit/meta/run.sh``, and the others were run with
