@@ -28,7 +28,8 @@ module sme_mcache_wb_chk
     input sme_wb_idx_t                stuck_idx,
     input sme_wb_state_e              state      [SME_WB],
     input sme_line_t                  line       [SME_WB],
-    input logic          [SME_WB-1:0] ok
+    input logic          [SME_WB-1:0] ok,
+    input logic          [SME_WB-1:0] hashed
 );
 
   default clocking @(posedge clk);
@@ -81,11 +82,16 @@ module sme_mcache_wb_chk
       (!m_alloc || state[m_alloc_idx] == SME_WB_FREE) &&
       !(c_alloc && m_alloc && c_alloc_idx == m_alloc_idx));
 
-  // A bump lands in the unsent victim that bank C's lookup of the clock before found,
-  // because its old version is read through that lookup's index
+  // A bump lands in the victim that bank C's lookup of the clock before found, because
+  // its old version is read through that lookup's index. The victim may already have its
+  // own walk, but that walk must not have asked for its tag yet.
+  logic bump_open;
+  assign bump_open = state[c_bump_idx] == SME_WB_NEEDWALK ||
+      (state[c_bump_idx] == SME_WB_WALKING && !hashed[c_bump_idx]);
+
   a_wb_bump_target :
   assert property (c_bump |-> c_look_hit && c_look_idx == c_bump_idx &&
-      line[c_bump_idx] == c_looked && state[c_bump_idx] == SME_WB_NEEDWALK && ok[c_bump_idx]);
+      line[c_bump_idx] == c_looked && bump_open && ok[c_bump_idx]);
 
 endmodule
 
@@ -114,5 +120,6 @@ bind sme_mcache_wb sme_mcache_wb_chk u_wb_chk (
     .stuck_idx  (stuck_idx),
     .state      (state),
     .line       (line),
-    .ok         (ok)
+    .ok         (ok),
+    .hashed     (hashed)
 );
