@@ -111,10 +111,10 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | GCM read latency over bypass, metadata hit, latency 100 | at most 8 cycles | 4 | `d_gcm_perf` |
 | GCM sequential 4 KiB reads, warm metadata, latency 100 | at least 75 % of bypass | 100 % | `d_gcm_perf` |
 | GCM sequential 4 KiB writes, warm | at least 75 % | 100 % | `d_gcm_perf` |
-| GCM sequential 2:1 mix, warm | at least 75 % | 97.8 % | `d_gcm_perf` |
-| GCM sequential reads, cold metadata | at least 75 % | 41.5 % (missed) | `d_gcm_perf` |
-| GCM sequential writes, cold | at least 75 % | 31.1 % (missed) | `d_gcm_perf` |
-| GCM sequential 2:1 mix, cold | at least 75 % | 47.0 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, warm | at least 75 % | 94.8 % | `d_gcm_perf` |
+| GCM sequential reads, cold metadata | at least 75 % | 43.6 % (missed) | `d_gcm_perf` |
+| GCM sequential writes, cold | at least 75 % | 30.5 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, cold | at least 75 % | 45.4 % (missed) | `d_gcm_perf` |
 | Fault campaign, seeds 1 to 20 (20,000 faults in six classes) | at least 99.99 % of 20,000 detected | 100 % (0 missed) | `e_attack_campaign` (`make long` for all seeds) |
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
@@ -126,7 +126,9 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 
 The XTS mix figures were measured after the tracker change that keeps the AES
 and GHASH grants off its picks, and the one with random latency again after
-read slots were counted from the AR handshake (it was 96.5 % before). The GCM figures are from the current design, in which a
+read slots were counted from the AR handshake (it was 96.5 % before). The GCM figures are from the current design, with four eviction walks beside
+four demand walks (with one eviction walk and eight demand walks they were
+41.5 %, 31.1 % and 47.0 % cold and 97.8 % for the warm mix), in which a
 read sends its counter and MAC slot requests together, and from a cold phase
 whose metadata sweep now writes every line offset of its pages. The earlier
 sweep wrote one offset per page, so it reached one bank M set in eight and
@@ -362,40 +364,25 @@ still run in `make test`, and their failures are reported but do not fail it.
   for the 88 that data may hold, so a data stream then gets 88 slots over
   102 cycles (0.863). `d_gcm_perf` measures its bypass read stream at 0.859
   lines per clock.
-- Cold GCM streams miss 75 % (reads 41.5 %, writes 31.1 %, mix 47.0 %,
-  `d_gcm_perf`). Cold reads were held by the metadata banks' pending tables,
-  in which every line of a cold page waits for the page's counter line. With
-  16 entries they reached 16.0 %, 33.6 % and 23.1 %, with 32 (this version)
-  the figures above, and a copy with 64 gave 45.3 %, 30.7 % and 50.1 %. Cold
-  writes wait for dirty-line evictions. These figures were measured while
-  eviction walks ran one at a time. With four eviction walks beside four
-  demand walks, seed 1 gives 43.6 %, 30.5 % and 45.4 % cold and 94.8 % for
-  the warm mix (`d_gcm_perf`).
+- Cold GCM streams miss 75 %. With four eviction walks beside four demand
+  walks, seed 1 gives 43.6 % (reads), 30.5 % (writes) and 45.4 % (mix) cold,
+  and the warm mix fell from 97.8 % to 94.8 % (`d_gcm_perf`). Cold reads are
+  held by the metadata banks' pending tables, in which every line of a cold
+  page waits for the page's counter line. With one eviction walk they reached
+  16.0 %, 33.6 % and 23.1 % with 16 entries, 41.5 %, 31.1 % and 47.0 % with
+  32 (this version), and a copy with 64 gave 45.3 %, 30.7 % and 50.1 %. Four
+  eviction walks did not lift the cold writes, which keep about 1.4 DRAM
+  reads outstanding, and what holds them has not been traced.
 - Timing: the whole design misses 1667 ps by 502.3 ps (`make synth` with
   prebuilt unit netlists, design `5f368b5`), on paths that start or end in
-  `sme_mcache`. `sme_mcache` alone misses by 523.4 ps with 286,237 cells
-  (`make synth_unit UNIT=sme_mcache`, design `5512fe2`, before its pending
-  tables grew to 32 entries), against an aim of 200,000 cells. `sme_walk`'s
-  netlist has conflicting drivers on its walk interface, so its figures
-  cannot be trusted.
-- One eviction walk runs at a time, and concurrent eviction walks are not
-  built. The eviction model already shows how their walk slots must be split.
-  `e_evict_concurrent` and `e_evict_slots_full` check for the concurrent
-  walks and their slot split, so both fail on this walker. Their data and
-  DRAM checks pass.
-
-  tables grew to 32 entries), against an aim of 200,000 cells. `sme_walk`
-  alone misses by 238.8 ps with 90,354 cells (`make synth_unit
-  UNIT=sme_walk`, design `c5dafd3`).
-- `e_evict_slots_full` still expects eight demand walks at once, but demand
-  walks now get at most 4 of the 8 walk slots, so it stops in its first round
-  with four counter-line fetches out. The test is being rewritten to the
-  split.
-- Four eviction walks run beside four demand walks. The eviction model checks
-  their rules at a smaller size (2 eviction walks, 3 slots), and no planted
-  fault has yet shown that the `e_evict_*` tests catch a broken join rule.
-- The MSHR file and the write-back buffer rely on writers that never meet in
-  one entry in one clock, which is argued but not asserted.
+  `sme_mcache`. `sme_mcache` alone misses by 800.6 ps with 310,074 cells
+  (`make synth_unit UNIT=sme_mcache`, design `9cb8d20`), against an aim of
+  200,000 cells, and `sme_walk` alone misses by 238.8 ps with 90,354 cells
+  (`make synth_unit UNIT=sme_walk`, design `c5dafd3`). Neither has been
+  synthesized with four eviction walks.
+- Four eviction walks run beside four demand walks. The eviction model
+  checks their rules at a smaller size (2 eviction walks and 3 walk slots),
+  and the slot give-back rule it also allows is not built.
 - `make test` runs the first seed of each integrity test, the campaign's
   included (1,000 of its 20,000 faults), because each builds a 1 GiB region
   (300,000 cycles) and the simulation runs at about 1,500 cycles per second. `make long` runs
@@ -405,7 +392,9 @@ still run in `make test`, and their failures are reported but do not fail it.
   `sme_axi_in`. `sme_xts` stops at clock tree synthesis on hold at its
   macros' write data pins (-49.2 ps, two attempts), and the AES round stage
   is routed clean but misses setup at the slow corner by 214.2 ps after
-  placement (+241 ps before it, `make round`). `sme_trk`, `sme_keys`, `sme_rekey`, `sme_walk`,
+  placement (two attempts, `make pnr`). Its paths all start at input ports,
+  and the layout SDC's 333.4 ps input delay already leaves -90.3 ps before
+  placement (+241 ps under `make round`'s constraints). `sme_trk`, `sme_keys`, `sme_rekey`, `sme_walk`,
   `sme_ghash`, `sme_aes` and `sme_mcache` are too large to lay out here.
 - `make gls` checks one laid-out unit (`sme_csr`), not the whole
   synthesized design.
