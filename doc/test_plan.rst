@@ -711,12 +711,13 @@ walks. Two walks can meet on a shared ancestor, a walk can meet a parent that
 waits in the write-back buffer, and a demand walk can meet a line that an
 eviction walk holds. The tests below drive exactly those meetings. Concurrency
 changes only the order of events, not the end state, so their data and DRAM
-checks must pass on today's design and on the new one. Two of them also check
-that the walks do run side by side. ``e_evict_concurrent`` needs parent
+checks must pass whatever the order. Two of them also check that the walks do
+run side by side. ``e_evict_concurrent`` needs parent
 fetches of different eviction walks out together and a victim joining another
 walk, and ``e_evict_slots_full`` needs demand walks to keep to their 4 of the 8
-walk slots. Today's walker fails these checks, so both tests make them last,
-after the audit and the read-back. They run on the
+walk slots. Both tests make these checks last, after the audit and the
+read-back, so that a walker without concurrency still shows that it lost
+nothing. They run on the
 min build (bank C has 16 sets of 8 ways) with the 1 GiB region of the
 ``d_gcm_*`` tests, at a fixed read latency of 80 cycles.
 
@@ -805,63 +806,45 @@ E4     A demand walk meets a line in an eviction walk's buffer  ``e_evict_demand
 E5     Every walk slot held by demand walks                     ``e_evict_slots_full``
 =====  =======================================================  ===========================
 
-The runs below were made with ``dv/tb/run_tests.sh --config min``, two at a
-time, on the shared machine. Each run builds its region first (299,730
-cycles, about 95 of its CPU seconds). CPU time is user time. Seed 1 of the
-first six tests added about 12 CPU minutes (733 s) to ``make test``, and
-``e_evict_concurrent`` adds about 3 more. ``make test`` has not been timed as a
-whole with them. The first five rows were run with 16-entry pending tables in
-the metadata banks. The last two were run on this version, with 32 entries,
-and fail on today's walker in the checks that need concurrent walks.
+The runs below are seed 1 of each test on the min build with four eviction
+walks, from a ``make test`` run on the shared machine, beside the rest of the
+suite (``.ci/run`` on a clean clone). Each run builds its region first
+(299,730 cycles). CPU time is user time.
 
-========================  ===========================================  ===========================================
-Test                      Seed 1                                       Seed 2
-========================  ===========================================  ===========================================
-``e_evict_siblings``      pass, 334,905 cycles, 101.9 s                pass, 334,621 cycles, 100.0 s
-``e_evict_join_gap``      pass, 415,590 cycles, 123.4 s                pass, 414,909 cycles, 120.6 s
-``e_evict_wb_bump``       pass, 469,621 cycles, 142.3 s                pass, 468,883 cycles, 143.6 s
-``e_evict_grandparent``   pass, 407,887 cycles, 111.4 s                pass, 408,239 cycles, 108.4 s
-``e_evict_demand_meets``  pass, 413,213 cycles, 120.9 s                pass, 412,749 cycles, 115.9 s
-``e_evict_concurrent``    fail (concurrency), 600,041 cycles, 192.9 s  fail (concurrency), 600,303 cycles, 216.3 s
-``e_evict_slots_full``    fail (slot split), 450,274 cycles, 180.9 s   fail (slot split), 446,995 cycles, 182.6 s
-========================  ===========================================  ===========================================
+========================  =================  ============
+Test                      Cycles             CPU seconds
+========================  =================  ============
+``e_evict_siblings``      pass, 342,758      123.0
+``e_evict_join_gap``      pass, 428,802      149.1
+``e_evict_wb_bump``       pass, 486,125      161.1
+``e_evict_grandparent``   pass, 426,047      139.8
+``e_evict_demand_meets``  pass, 427,745      149.7
+``e_evict_concurrent``    pass, 632,513      221.3
+``e_evict_slots_full``    pass, 385,497      144.7
+========================  =================  ============
 
-Here is what the runs showed on the master port. In ``e_evict_join_gap`` and
-``e_evict_grandparent`` the fills came within 6 clocks of the gap asked, and
-every victim's walk fetched the shared node itself, two fetches per round, as
-one eviction walk at a time must. In ``e_evict_siblings`` the eight siblings
-were written back within 1,222 to 1,445 clocks, with one fetch of their node
-per sibling. In ``e_evict_wb_bump`` the child was written back 30 to 176
-clocks before its node or 222 to 324 clocks after it, and from 9 clocks of
-gap down to 1 either order came. In 18 and 16 of the 33 rounds the child's
-write came between the fill that evicted the node and the node's own write,
-which is the only order in which the child's walk can have met the node in
-the write-back buffer. The ports cannot tell that from a bump of the node in
-its way just before.
-In ``e_evict_demand_meets`` the sibling's read was issued from 151 clocks
-before to 93 clocks after the B of the eviction walk's node write, and its
-demand fetch of the node came 15 to 125 clocks after that B in every round,
-and all four replays failed with CTR_TAG. Every audit held after the first
-flush, and in every run the audit also reported the parent slot that the test
-raises in DRAM on purpose.
+Here is what the runs showed on the master port. In ``e_evict_concurrent``
+all six rounds had the parent fetches of all four victims out at DRAM at
+once, and 35 of the 48 join rounds served two or more siblings with one
+fetch and one write of their node (two or three fetches in the others). In
+``e_evict_join_gap`` the shared node was fetched once in 12 of the 26 rounds
+and in ``e_evict_grandparent`` the shared level-2 node once in 2 of 16. In
+``e_evict_siblings`` the eight siblings took five or six fetches of their
+node. In ``e_evict_slots_full`` every round reached four demand-walk
+counter-line fetches out at once and none more, and an eviction-walk fetch
+was out in 904 clocks while four were. With one eviction walk (design
+``9cb8d20``) the same tests showed one parent fetch at a time, one fetch of
+the shared node per victim, and five to eight demand-walk fetches at once, so
+``e_evict_concurrent`` and ``e_evict_slots_full`` failed their last checks
+there while every data and DRAM check passed.
 
-In ``e_evict_concurrent`` each parent was fetched once, but never two at a
-time, and every join round fetched and wrote the shared node three times. The
-later victims' fills came from 94 clocks before to 136 clocks after the R of
-the node. In ``e_evict_slots_full`` the rounds had five to eight demand-walk
-counter-line fetches out at once, and an eviction-walk fetch was out in 976
-and 1,074 clocks while four or more were. Both tests passed every data,
-response, log and DRAM check before their concurrency checks.
-
-These runs do not show that the tests catch the faults, because the current
-walker cannot make them. The ports show neither when a walk hashes a line nor
-when a victim takes a write-back entry, so which gaps fall inside each
-fault's window on the new walker is not known. Whether any round reached the
-bump into an unsent write-back entry (rule 11) is not known either, nor
-whether the join rounds of ``e_evict_concurrent`` meet the new walker's join
-window. ``dv/known_issues.txt`` lists this. The grandparent case
-runs on 1 GiB rather than 16 GiB, because it needs only two off-chip levels
-and a 16 GiB build alone is about 4.8 million cycles.
+The ports show neither when a walk hashes a line nor when a victim takes a
+write-back entry, so which gaps fall inside each fault's window is not known.
+Mutant rows 35 (a join after the hash) and 36 (a bump into a write-back entry
+whose walk has asked for its tag) apply two of the faults to a copy of the
+design, and ``make mutants`` runs the eviction tests against them. The
+grandparent case runs on 1 GiB rather than 16 GiB, because it needs only two
+off-chip levels and a 16 GiB build alone is about 4.8 million cycles.
 
 Bad input, statistics and region sizes
 --------------------------------------
