@@ -224,26 +224,35 @@ from bank C's M stage through its forwarding and node bump into its column RAM
 write data and out to the tracker, and ABC maps the 56-bit bump increments to
 ripple chains.
 
-The mutant table (`dv/mutants.tsv`) has 30 rows, and `make mutants` runs each
+The mutant table (`dv/mutants.tsv`) has 32 rows, and `make mutants` runs each
 against its test. Rows 17 and 29 are loop bounds that run one pass past the
 end of an array, and eqy proves each mutated unit equivalent to the original
 (`dv/formal/mutants`), so `make mutants` runs those proofs instead of their
 tests. Rows 5 and 6 are waived as equivalent, which uses the two waivers
-allowed. The test plan describes how rows are settled. Rows 26 and 28 moved
-with their jobs when bank C's lookup was rebuilt. In a `.ci/run` on a clean
-clone of design `653cd3e`, every row ended: 26 killed, 2 proved (17 and 29)
-and 2 waived (5 and 6). That whole run took 42.6 minutes on an idle 8-core
-machine. The last `.ci/run` on a clean clone with an empty HOME (design
-`b1f1d38`, with shared region builds, the ten times deeper metadata unit run
-and the six eviction tests) passed in 45.8 minutes (190 CPU minutes), with a
-two-core layout running beside it for all but its last 9 minutes: 322 tests
-passed and 0 failed (known issues `d_gcm_perf`, `a_perf_bypass_lat100` and
-`e_evict_slots_full`), 11 proofs passed, and the mutants ended 26 killed, 2
-proved and 2 waived. The test plan gives each step's time.
+allowed. The test plan describes how rows are settled. Rows 35 and 36 break
+two of the eviction walks' join rules (a join after the hash, and a bump into
+a write-back entry whose own walk has asked for its tag).
+
+The last `.ci/run` on a clean clone with an empty HOME ran on this design
+before three late changes (the write-back checker's bump rule, and rows 28
+and 29 moved to the lines they mean after the bank C and write-back buffer
+changes): lint, elaboration, 325 tests passed and 0 failed (known issues
+`d_gcm_perf` and `a_perf_bypass_lat100`), and 11 proofs passed. Its mutants
+ended with row 29's proof failing and row 28 surviving, because both still
+named their old lines. With the rows moved, row 29 is proved
+(`MUTANT_IDS=29 scripts/mutants.py run <folder>`) and row 28 is killed
+(`MUTANT_IDS=28`). The write-back checker's change was run on the four tests
+that had stopped on it (`d_gcm_traffic`, `e_evict_victim_forward`,
+`e_node_poison` and `e_evict_parent_poison_once`, seed 1), which passed.
+Rows 35 and 36 were killed in that run (row 35 by `e_evict_siblings`, seeds 1
+and 2, which found a node in DRAM with no valid tag and tree lines that
+disagree after the flushes).
+The 16 GiB eviction deadlock case (`g_size_region:3` on the min build, in
+`make long`) passed with four eviction walks in 5,244,168 cycles.
 
 | Rows run | Result | Time per row | Command |
 |---|---|---|---|
-| All 30 | 26 killed, 2 proved, 2 waived, 0 failed | 12.4 minutes for the 30 rows, 4 side by side | `make mutants` |
+| All 30 of an earlier table (design `653cd3e`) | 26 killed, 2 proved, 2 waived, 0 failed | 12.4 minutes for the 30 rows, 4 side by side | `make mutants` |
 | 17, 29 | 2 proved, 0 failed | about 2 minutes of eqy on one core, after the copy's build check | `MUTANT_IDS=17,29 scripts/mutants.py run build/mutants_proof` |
 
 `make formal` runs eleven SymbiYosys proofs on small units: the
