@@ -233,17 +233,15 @@ allowed. The test plan describes how rows are settled. Rows 35 and 36 break
 two of the eviction walks' join rules (a join after the hash, and a bump into
 a write-back entry whose own walk has asked for its tag).
 
-The last `.ci/run` on a clean clone with an empty HOME ran on this design
-before three late changes (the write-back checker's bump rule, and rows 28
-and 29 moved to the lines they mean after the bank C and write-back buffer
-changes): lint, elaboration, 325 tests passed and 0 failed (known issues
-`d_gcm_perf` and `a_perf_bypass_lat100`), and 11 proofs passed. Its mutants
-ended with row 29's proof failing and row 28 surviving, because both still
-named their old lines. With the rows moved, row 29 is proved
+The last `.ci/run` on a clean clone with an empty HOME ran on design
+`8f93881`, which differs from this one only in documents, the known-issue
+list and two rows of the mutant table: lint, elaboration, 325 tests passed
+and 0 failed (known issues `d_gcm_perf` and `a_perf_bypass_lat100`), and 11
+proofs passed. Its mutants ended with row 29's proof failing and row 28
+surviving, because both still named lines that the bank C and write-back
+buffer changes had moved. With the rows moved, row 29 is proved
 (`MUTANT_IDS=29 scripts/mutants.py run <folder>`) and row 28 is killed
-(`MUTANT_IDS=28`). The write-back checker's change was run on the four tests
-that had stopped on it (`d_gcm_traffic`, `e_evict_victim_forward`,
-`e_node_poison` and `e_evict_parent_poison_once`, seed 1), which passed.
+(`MUTANT_IDS=28`).
 Rows 35 and 36 were killed in that run (row 35 by `e_evict_siblings`, seeds 1
 and 2, which found a node in DRAM with no valid tag and tree lines that
 disagree after the flushes).
