@@ -6,6 +6,11 @@
 // takes its next minor with an increment and later stores its tag and key ID with a
 // MAC write, which has no response. The rekey unit uses a second port of the same
 // kind.
+//
+// Each kind of answer has two channels: the bank's pipeline (rsp) and the wait lists
+// that a fill answers from its own copy (ans). Both can carry an answer in one clock,
+// for different entries. An answer with again set answers nothing: the request goes
+// back to its client, which sends it again when it may.
 interface sme_meta_if #(
     parameter int unsigned ENTRY_W = 7
 );
@@ -32,6 +37,17 @@ interface sme_meta_if #(
   logic                            ctr_rsp_fail;
   // The whole counter line as it was before the request
   sme_data_t                       ctr_rsp_line;
+  logic                            ctr_rsp_again;
+
+  // Counter answer from a wait list
+  logic                            ctr_ans_valid;
+  logic       [       ENTRY_W-1:0] ctr_ans_entry;
+  logic       [   SME_MAJOR_W-1:0] ctr_ans_major;
+  logic       [   SME_MINOR_W-1:0] ctr_ans_minor;
+  logic                            ctr_ans_overflow;
+  logic                            ctr_ans_fail;
+  sme_data_t                       ctr_ans_line;
+  logic                            ctr_ans_again;
 
   // MAC slot request: read the line's slot, or write tag and key ID into it
   logic                            mac_req_valid;
@@ -48,6 +64,14 @@ interface sme_meta_if #(
   logic       [       ENTRY_W-1:0] mac_rsp_entry;
   logic       [SME_MAC_SLOT_W-1:0] mac_rsp_slot;
   logic                            mac_rsp_fail;
+  logic                            mac_rsp_again;
+
+  // MAC slot answer from a wait list
+  logic                            mac_ans_valid;
+  logic       [       ENTRY_W-1:0] mac_ans_entry;
+  logic       [SME_MAC_SLOT_W-1:0] mac_ans_slot;
+  logic                            mac_ans_fail;
+  logic                            mac_ans_again;
 
   modport trk(
       output ctr_req_valid,
@@ -64,6 +88,15 @@ interface sme_meta_if #(
       input ctr_rsp_overflow,
       input ctr_rsp_fail,
       input ctr_rsp_line,
+      input ctr_rsp_again,
+      input ctr_ans_valid,
+      input ctr_ans_entry,
+      input ctr_ans_major,
+      input ctr_ans_minor,
+      input ctr_ans_overflow,
+      input ctr_ans_fail,
+      input ctr_ans_line,
+      input ctr_ans_again,
       output mac_req_valid,
       output mac_req_write,
       output mac_req_line,
@@ -74,7 +107,13 @@ interface sme_meta_if #(
       input mac_rsp_valid,
       input mac_rsp_entry,
       input mac_rsp_slot,
-      input mac_rsp_fail
+      input mac_rsp_fail,
+      input mac_rsp_again,
+      input mac_ans_valid,
+      input mac_ans_entry,
+      input mac_ans_slot,
+      input mac_ans_fail,
+      input mac_ans_again
   );
   modport cache(
       input ctr_req_valid,
@@ -91,6 +130,15 @@ interface sme_meta_if #(
       output ctr_rsp_overflow,
       output ctr_rsp_fail,
       output ctr_rsp_line,
+      output ctr_rsp_again,
+      output ctr_ans_valid,
+      output ctr_ans_entry,
+      output ctr_ans_major,
+      output ctr_ans_minor,
+      output ctr_ans_overflow,
+      output ctr_ans_fail,
+      output ctr_ans_line,
+      output ctr_ans_again,
       input mac_req_valid,
       input mac_req_write,
       input mac_req_line,
@@ -101,6 +149,12 @@ interface sme_meta_if #(
       output mac_rsp_valid,
       output mac_rsp_entry,
       output mac_rsp_slot,
-      output mac_rsp_fail
+      output mac_rsp_fail,
+      output mac_rsp_again,
+      output mac_ans_valid,
+      output mac_ans_entry,
+      output mac_ans_slot,
+      output mac_ans_fail,
+      output mac_ans_again
   );
 endinterface
