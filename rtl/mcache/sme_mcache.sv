@@ -787,5 +787,21 @@ module sme_mcache
   assign stat.walk_start = walk.start_valid;
   assign stat.writeback = send_take;
 
+  // Wait-list answers and hand-backs, not driven yet
+  assign meta.ctr_rsp_again = 1'b0;
+  assign meta.ctr_ans_valid = 1'b0;
+  assign meta.ctr_ans_entry = '0;
+  assign meta.ctr_ans_major = '0;
+  assign meta.ctr_ans_minor = '0;
+  assign meta.ctr_ans_overflow = 1'b0;
+  assign meta.ctr_ans_fail = 1'b0;
+  assign meta.ctr_ans_line = '0;
+  assign meta.ctr_ans_again = 1'b0;
+  assign meta.mac_rsp_again = 1'b0;
+  assign meta.mac_ans_valid = 1'b0;
+  assign meta.mac_ans_entry = '0;
+  assign meta.mac_ans_slot = '0;
+  assign meta.mac_ans_fail = 1'b0;
+  assign meta.mac_ans_again = 1'b0;
 
 endmodule

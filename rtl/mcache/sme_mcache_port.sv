@@ -36,6 +36,27 @@ module sme_mcache_port (
   assign rekey.ctr_rsp_line = cache.ctr_rsp_line;
   assign trk.ctr_rsp_line = cache.ctr_rsp_line;
 
+  assign rekey.ctr_rsp_again = cache.ctr_rsp_again;
+  assign trk.ctr_rsp_again = cache.ctr_rsp_again;
+
+  // Counter answers from the wait lists
+  assign rekey.ctr_ans_valid = cache.ctr_ans_valid && cache.ctr_ans_entry[ENTRY_W-1];
+  assign trk.ctr_ans_valid = cache.ctr_ans_valid && !cache.ctr_ans_entry[ENTRY_W-1];
+  assign rekey.ctr_ans_entry = REKEY_W'(cache.ctr_ans_entry[ENTRY_W-2:0]);
+  assign trk.ctr_ans_entry = TRK_W'(cache.ctr_ans_entry[ENTRY_W-2:0]);
+  assign rekey.ctr_ans_major = cache.ctr_ans_major;
+  assign trk.ctr_ans_major = cache.ctr_ans_major;
+  assign rekey.ctr_ans_minor = cache.ctr_ans_minor;
+  assign trk.ctr_ans_minor = cache.ctr_ans_minor;
+  assign rekey.ctr_ans_overflow = cache.ctr_ans_overflow;
+  assign trk.ctr_ans_overflow = cache.ctr_ans_overflow;
+  assign rekey.ctr_ans_fail = cache.ctr_ans_fail;
+  assign trk.ctr_ans_fail = cache.ctr_ans_fail;
+  assign rekey.ctr_ans_line = cache.ctr_ans_line;
+  assign trk.ctr_ans_line = cache.ctr_ans_line;
+  assign rekey.ctr_ans_again = cache.ctr_ans_again;
+  assign trk.ctr_ans_again = cache.ctr_ans_again;
+
   // MAC requests
   assign cache.mac_req_valid = rekey.mac_req_valid || trk.mac_req_valid;
   assign cache.mac_req_write = rekey.mac_req_valid ? rekey.mac_req_write : trk.mac_req_write;
@@ -56,5 +77,19 @@ module sme_mcache_port (
   assign trk.mac_rsp_slot = cache.mac_rsp_slot;
   assign rekey.mac_rsp_fail = cache.mac_rsp_fail;
   assign trk.mac_rsp_fail = cache.mac_rsp_fail;
+  assign rekey.mac_rsp_again = cache.mac_rsp_again;
+  assign trk.mac_rsp_again = cache.mac_rsp_again;
+
+  // MAC answers from the wait lists
+  assign rekey.mac_ans_valid = cache.mac_ans_valid && cache.mac_ans_entry[ENTRY_W-1];
+  assign trk.mac_ans_valid = cache.mac_ans_valid && !cache.mac_ans_entry[ENTRY_W-1];
+  assign rekey.mac_ans_entry = REKEY_W'(cache.mac_ans_entry[ENTRY_W-2:0]);
+  assign trk.mac_ans_entry = TRK_W'(cache.mac_ans_entry[ENTRY_W-2:0]);
+  assign rekey.mac_ans_slot = cache.mac_ans_slot;
+  assign trk.mac_ans_slot = cache.mac_ans_slot;
+  assign rekey.mac_ans_fail = cache.mac_ans_fail;
+  assign trk.mac_ans_fail = cache.mac_ans_fail;
+  assign rekey.mac_ans_again = cache.mac_ans_again;
+  assign trk.mac_ans_again = cache.mac_ans_again;
 
 endmodule
