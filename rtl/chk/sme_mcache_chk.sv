@@ -29,10 +29,6 @@ module sme_mcache_chk
     input sme_line_t                             w_line       [   SME_WB],
     input logic                                  c_install,
     input sme_mshr_idx_t                         c_l_mshr,
-    input logic                                  c_pend_write,
-    input logic                                  c_l_pend,
-    input logic            [     SME_PEND_W-1:0] c_pend_slot,
-    input logic            [       SME_PEND-1:0] pc_valid,
     input logic                                  mo_pend_write,
     input logic                                  m_l_pend,
     input logic            [     SME_PEND_W-1:0] mo_pend_slot,
@@ -133,9 +129,7 @@ module sme_mcache_chk
   a_unpin_room :
   assert property (unpin_valid |-> !unpin_held || unpin_taken);
 
-  // Pending tables: a new request takes a free entry
-  a_pend_c_free :
-  assert property (c_pend_write && !c_l_pend |-> !pc_valid[c_pend_slot]);
+  // Pending table of bank M: a new request takes a free entry
   a_pend_m_free :
   assert property (mo_pend_write && !m_l_pend |-> !pm_valid[mo_pend_slot]);
 
@@ -193,10 +187,6 @@ bind sme_mcache sme_mcache_chk #(
     .w_line       (w_line),
     .c_install    (c_install),
     .c_l_mshr     (c_l_mshr),
-    .c_pend_write (c_pend_write),
-    .c_l_pend     (c_l_pend),
-    .c_pend_slot  (c_pend_slot),
-    .pc_valid     (pc_valid),
     .mo_pend_write(mo_pend_write),
     .m_l_pend     (m_l_pend),
     .mo_pend_slot (mo_pend_slot),

@@ -6,27 +6,27 @@ module sme_mcache_cov
     input logic clk,
     input logic rst_n,
 
-    input logic                          rsp_valid,
-    input logic                          rsp_fail,
-    input logic                          rsp_overflow,
-    input logic                          pend_write,
-    input sme_wait_e                     pend_write_kind,
-    input logic                          alloc,
-    input logic                          dep,
-    input logic                          start_valid,
-    input sme_level_t                    start_levels,
-    input sme_anchor_e                   start_anchor,
-    input logic                          install,
-    input logic                          wb_alloc,
-    input sme_level_t                    wb_alloc_level,
-    input logic                          bump_rsp_valid,
-    input sme_bump_e                     bump_rsp_status,
-    input logic                          mshr_bump,
-    input logic                          wb_bump,
-    input logic                          pin_enable,
-    input logic                          unpin_valid,
-    input logic          [SME_WALKS-1:0] walk_busy,
-    input sme_wb_state_e                 wb_state       [SME_WB]
+    input logic                                           rsp_valid,
+    input logic                                           rsp_fail,
+    input logic                                           rsp_overflow,
+    input logic                                           wait_append,
+    input logic          [$clog2(SME_MSHRS+SME_WB+1)-1:0] wait_list,
+    input logic                                           alloc,
+    input logic                                           dep,
+    input logic                                           start_valid,
+    input sme_level_t                                     start_levels,
+    input sme_anchor_e                                    start_anchor,
+    input logic                                           install,
+    input logic                                           wb_alloc,
+    input sme_level_t                                     wb_alloc_level,
+    input logic                                           bump_rsp_valid,
+    input sme_bump_e                                      bump_rsp_status,
+    input logic                                           mshr_bump,
+    input logic                                           wb_bump,
+    input logic                                           pin_enable,
+    input logic                                           unpin_valid,
+    input logic          [                 SME_WALKS-1:0] walk_busy,
+    input sme_wb_state_e                                  wb_state       [SME_WB]
 );
 
   default clocking @(posedge clk);
@@ -36,9 +36,12 @@ module sme_mcache_cov
   c_way_hit :
   cover property (disable iff (!rst_n) rsp_valid && !rsp_fail);
   c_mshr_hit :
-  cover property (disable iff (!rst_n) pend_write && pend_write_kind == SME_WAIT_MSHR && !alloc);
+  cover property (disable iff (!rst_n) wait_append && int'(wait_list) < SME_MSHRS && !alloc);
   c_wb_hit :
-  cover property (disable iff (!rst_n) pend_write && pend_write_kind == SME_WAIT_WB);
+  cover property (disable iff (!rst_n) wait_append && int'(wait_list) >= SME_MSHRS &&
+      int'(wait_list) < SME_MSHRS + SME_WB);
+  c_retry :
+  cover property (disable iff (!rst_n) wait_append && int'(wait_list) == SME_MSHRS + SME_WB);
 
   // Walk starts and their anchors
   c_walk_start :
@@ -127,8 +130,8 @@ bind sme_mcache_bankc sme_mcache_cov u_mcache_cov (
     .rsp_valid      (rsp_valid),
     .rsp_fail       (rsp_fail),
     .rsp_overflow   (rsp_overflow),
-    .pend_write     (pend_write),
-    .pend_write_kind(pend_write_kind),
+    .wait_append    (wait_append),
+    .wait_list      (wait_list),
     .alloc          (alloc),
     .dep            (dep),
     .start_valid    (start_valid),

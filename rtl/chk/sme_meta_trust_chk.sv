@@ -30,14 +30,18 @@ module sme_meta_trust_chk
     input logic [IMAGE_PORTS-1:0][SME_DATA_W-1:0] image_data,
 
     // MSHR file
-    input sme_mshr_state_e                 mshr_state    [SME_MSHRS],
-    input sme_line_t                       mshr_line     [SME_MSHRS],
+    input sme_mshr_state_e                 mshr_state      [SME_MSHRS],
+    input sme_line_t                       mshr_line       [SME_MSHRS],
     input logic            [SME_MSHRS-1:0] mshr_mac,
-    input sme_data_t                       mshr_data     [SME_MSHRS],
+    input sme_data_t                       mshr_data       [SME_MSHRS],
     input logic            [SME_MSHRS-1:0] mshr_dirty,
     input logic                            mshr_bump,
     input sme_mshr_idx_t                   mshr_bump_idx,
     input logic            [          2:0] mshr_bump_slot,
+    input logic                            mshr_minor,
+    input sme_mshr_idx_t                   mshr_minor_idx,
+    input logic            [          5:0] mshr_minor_slot,
+    input logic            [          5:0] mshr_minor_value,
 
     sme_walk_if.cache walk,
 
@@ -337,6 +341,14 @@ module sme_meta_trust_chk
         bumped[mshr_bump_idx]   = 1'b1;
         count_bump++;
       end
+
+      // Minors that a verified counter line's wait list took from the copy
+      if (mshr_minor) begin
+        assert (trusted[mshr_minor_idx])
+        else $error("MSHR %0d answered before it was verified", mshr_minor_idx);
+        expected[mshr_minor_idx][SME_MINOR_W*mshr_minor_slot+:SME_MINOR_W] = mshr_minor_value;
+        bumped[mshr_minor_idx] = 1'b1;
+      end
       if (walk.bump_rsp_valid && walk.bump_rsp_status == SME_BUMP_OK) begin
         sme_line_t parent;
         logic [2:0] slot;
@@ -404,39 +416,43 @@ module sme_meta_trust_chk
 endmodule
 
 bind sme_top sme_meta_trust_chk u_meta_trust_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .cfg            (cfg_bus.cfg),
-    .inval_done     (inval_bus.done),
-    .aw_valid       (m_axi_awvalid),
-    .aw_ready       (m_axi_awready),
-    .aw_line        (m_axi_awaddr[sme_pkg::SME_ADDR_W-1:sme_pkg::SME_LINE_OFS_W]),
-    .aw_len         (m_axi_awlen),
-    .w_valid        (m_axi_wvalid),
-    .w_ready        (m_axi_wready),
-    .w_data         (m_axi_wdata),
-    .w_strb         (m_axi_wstrb),
-    .image_valid    (1'b0),
-    .image_line     ('0),
-    .image_data     ('0),
-    .mshr_state     (u_mcache.u_mshr.state),
-    .mshr_line      (u_mcache.u_mshr.line),
-    .mshr_mac       (u_mcache.u_mshr.mac),
-    .mshr_data      (u_mcache.u_mshr.data),
-    .mshr_dirty     (u_mcache.u_mshr.dirty),
-    .mshr_bump      (u_mcache.u_mshr.c_bump),
-    .mshr_bump_idx  (u_mcache.u_mshr.c_bump_idx),
-    .mshr_bump_slot (u_mcache.u_mshr.c_bump_slot),
-    .walk           (walk_bus),
-    .aes_take       (aes_meta_bus.req_valid && aes_meta_bus.req_ready),
-    .aes_j0         (aes_meta_bus.req_data),
-    .aes_id         (aes_meta_bus.req_tag),
-    .ghash_take     (ghash_meta_bus.req_valid && ghash_meta_bus.req_ready),
-    .ghash_line     (ghash_meta_bus.req_line),
-    .ghash_data     (ghash_meta_bus.req_data),
-    .ghash_id       (ghash_meta_bus.req_entry),
-    .ghash_rsp_valid(ghash_meta_bus.rsp_valid),
-    .ghash_rsp_id   (ghash_meta_bus.rsp_entry),
-    .ghash_rsp_match(ghash_meta_bus.rsp_match),
-    .top_version    (u_walk.u_top.top)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cfg             (cfg_bus.cfg),
+    .inval_done      (inval_bus.done),
+    .aw_valid        (m_axi_awvalid),
+    .aw_ready        (m_axi_awready),
+    .aw_line         (m_axi_awaddr[sme_pkg::SME_ADDR_W-1:sme_pkg::SME_LINE_OFS_W]),
+    .aw_len          (m_axi_awlen),
+    .w_valid         (m_axi_wvalid),
+    .w_ready         (m_axi_wready),
+    .w_data          (m_axi_wdata),
+    .w_strb          (m_axi_wstrb),
+    .image_valid     (1'b0),
+    .image_line      ('0),
+    .image_data      ('0),
+    .mshr_state      (u_mcache.u_mshr.state),
+    .mshr_line       (u_mcache.u_mshr.line),
+    .mshr_mac        (u_mcache.u_mshr.mac),
+    .mshr_data       (u_mcache.u_mshr.data),
+    .mshr_dirty      (u_mcache.u_mshr.dirty),
+    .mshr_bump       (u_mcache.u_mshr.c_bump),
+    .mshr_bump_idx   (u_mcache.u_mshr.c_bump_idx),
+    .mshr_bump_slot  (u_mcache.u_mshr.c_bump_slot),
+    .mshr_minor      (u_mcache.u_mshr.c_write),
+    .mshr_minor_idx  (u_mcache.u_mshr.c_write_idx),
+    .mshr_minor_slot (u_mcache.u_mshr.c_write_slot),
+    .mshr_minor_value(u_mcache.u_mshr.c_write_minor),
+    .walk            (walk_bus),
+    .aes_take        (aes_meta_bus.req_valid && aes_meta_bus.req_ready),
+    .aes_j0          (aes_meta_bus.req_data),
+    .aes_id          (aes_meta_bus.req_tag),
+    .ghash_take      (ghash_meta_bus.req_valid && ghash_meta_bus.req_ready),
+    .ghash_line      (ghash_meta_bus.req_line),
+    .ghash_data      (ghash_meta_bus.req_data),
+    .ghash_id        (ghash_meta_bus.req_entry),
+    .ghash_rsp_valid (ghash_meta_bus.rsp_valid),
+    .ghash_rsp_id    (ghash_meta_bus.rsp_entry),
+    .ghash_rsp_match (ghash_meta_bus.rsp_match),
+    .top_version     (u_walk.u_top.top)
 );

@@ -45,173 +45,160 @@ module sme_mcache
   // Signals between the parts
 
   // MSHR file
-  sme_mshr_state_e                                      m_state            [SME_MSHRS];
-  sme_line_t                                            m_line             [SME_MSHRS];
-  logic            [     SME_MSHRS-1:0]                 m_mac;
-  sme_level_t                                           m_level            [SME_MSHRS];
-  sme_data_t                                            m_data             [SME_MSHRS];
-  logic            [               7:0]                 m_mask             [SME_MSHRS];
-  sme_version_t                                         m_bumped;
-  logic            [     SME_MSHRS-1:0]                 m_dirty;
-  logic            [     SME_MSHRS-1:0]                 m_poison;
-  logic            [    SME_DEPS_W-1:0]                 m_deps             [SME_MSHRS];
-  logic            [     SME_MSHRS-1:0]                 m_free;
-  logic            [     SME_MSHRS-1:0]                 m_failed;
-  logic            [     SME_MSHRS-1:0]                 m_alloc_state;
-  logic                                                 m_all_free;
-  logic                                                 m_freed;
-  logic                                                 mc_hit;
-  sme_mshr_idx_t                                        mc_idx;
-  logic                                                 mm_hit;
-  sme_mshr_idx_t                                        mm_idx;
-  logic            [     SME_CHAIN-1:0]                 mc_pick_valid;
-  logic            [     SME_CHAIN-1:0][SME_MSHR_W-1:0] mc_pick;
-  logic                                                 mc_pick_fresh;
-  logic            [         CNT_W-1:0]                 mc_avail;
-  logic                                                 mm_pick_valid;
-  sme_mshr_idx_t                                        mm_pick;
-  logic                                                 mm_room;
+  sme_mshr_state_e                                           m_state            [SME_MSHRS];
+  sme_line_t                                                 m_line             [SME_MSHRS];
+  logic            [          SME_MSHRS-1:0]                 m_mac;
+  sme_level_t                                                m_level            [SME_MSHRS];
+  sme_data_t                                                 m_data             [SME_MSHRS];
+  logic            [                    7:0]                 m_mask             [SME_MSHRS];
+  sme_version_t                                              m_bumped;
+  logic            [          SME_MSHRS-1:0]                 m_dirty;
+  logic            [          SME_MSHRS-1:0]                 m_poison;
+  logic            [         SME_DEPS_W-1:0]                 m_deps             [SME_MSHRS];
+  logic            [          SME_MSHRS-1:0]                 m_free;
+  logic            [          SME_MSHRS-1:0]                 m_failed;
+  logic            [          SME_MSHRS-1:0]                 m_alloc_state;
+  logic                                                      m_all_free;
+  logic                                                      m_freed;
+  logic                                                      mc_hit;
+  sme_mshr_idx_t                                             mc_idx;
+  logic                                                      mm_hit;
+  sme_mshr_idx_t                                             mm_idx;
+  logic            [          SME_CHAIN-1:0]                 mc_pick_valid;
+  logic            [          SME_CHAIN-1:0][SME_MSHR_W-1:0] mc_pick;
+  logic                                                      mc_pick_fresh;
+  logic            [              CNT_W-1:0]                 mc_avail;
+  logic                                                      mm_pick_valid;
+  sme_mshr_idx_t                                             mm_pick;
+  logic                                                      mm_room;
 
   // Write-back buffer
-  sme_wb_state_e                                        w_state            [   SME_WB];
-  sme_line_t                                            w_line             [   SME_WB];
-  sme_level_t                                           w_level            [   SME_WB];
-  sme_page_t                                            w_page             [   SME_WB];
-  sme_data_t                                            w_data             [   SME_WB];
-  logic            [               7:0]                 w_mask             [   SME_WB];
-  sme_version_t                                         w_bumped;
-  logic            [        SME_WB-1:0]                 w_ok;
-  logic            [        SME_WB-1:0]                 w_hashed;
-  logic            [        SME_WB-1:0]                 w_free;
-  logic                                                 wc_hit;
-  sme_wb_idx_t                                          wc_idx;
-  logic                                                 wc_evb;
-  sme_evict_idx_t                                       wc_evb_walk;
-  logic                                                 wm_hit;
-  sme_wb_idx_t                                          wm_idx;
-  logic                                                 wc_room;
-  sme_wb_idx_t                                          wc_new;
-  logic                                                 wm_room;
-  sme_wb_idx_t                                          wm_new;
-  logic                                                 w_evict_valid;
-  sme_wb_idx_t                                          w_evict_pick;
-  logic                                                 w_send_valid;
-  sme_wb_idx_t                                          w_send_pick;
-  logic                                                 w_any_sent;
+  sme_wb_state_e                                             w_state            [   SME_WB];
+  sme_line_t                                                 w_line             [   SME_WB];
+  sme_level_t                                                w_level            [   SME_WB];
+  sme_page_t                                                 w_page             [   SME_WB];
+  sme_data_t                                                 w_data             [   SME_WB];
+  logic            [                    7:0]                 w_mask             [   SME_WB];
+  sme_version_t                                              w_bumped;
+  logic            [             SME_WB-1:0]                 w_ok;
+  logic            [             SME_WB-1:0]                 w_hashed;
+  logic            [             SME_WB-1:0]                 w_free;
+  logic                                                      wc_hit;
+  sme_wb_idx_t                                               wc_idx;
+  logic                                                      wc_evb;
+  sme_evict_idx_t                                            wc_evb_walk;
+  logic                                                      wm_hit;
+  sme_wb_idx_t                                               wm_idx;
+  logic                                                      wc_room;
+  sme_wb_idx_t                                               wc_new;
+  logic                                                      wm_room;
+  sme_wb_idx_t                                               wm_new;
+  logic                                                      w_evict_valid;
+  sme_wb_idx_t                                               w_evict_pick;
+  logic                                                      w_send_valid;
+  sme_wb_idx_t                                               w_send_pick;
+  logic                                                      w_any_sent;
 
   // Bank C
-  sme_line_t                                            c_look;
-  logic                                                 c_alloc;
-  logic            [     SME_CHAIN-1:0]                 c_alloc_level;
-  logic            [     SME_CHAIN-1:0][SME_MSHR_W-1:0] c_alloc_idx;
-  sme_line_t                                            c_alloc_chain      [SME_CHAIN];
-  logic            [         CNT_W-1:0]                 c_reserved;
-  logic                                                 c_dep;
-  sme_mshr_idx_t                                        c_dep_idx;
-  logic                                                 c_install;
-  sme_mshr_idx_t                                        c_l_mshr;
-  logic                                                 c_mshr_bump;
-  sme_mshr_idx_t                                        c_mshr_bump_idx;
-  logic                                                 c_wb_bump;
-  sme_wb_idx_t                                          c_wb_bump_idx;
-  logic            [               2:0]                 c_bump_slot;
-  logic            [     SME_CHAIN-1:0]                 c_evb_alloc;
-  sme_evict_idx_t                                       c_evb_walk;
-  sme_line_t                                            c_evb_line;
-  logic            [     SME_CHAIN-1:0]                 c_evb_drop;
-  logic                                                 c_wb_alloc;
-  sme_line_t                                            c_wb_line;
-  sme_level_t                                           c_wb_level;
-  sme_page_t                                            c_wb_page;
-  logic                                                 c_wb_fill;
-  sme_wb_idx_t                                          c_wb_fill_idx;
-  sme_data_t                                            c_wb_fill_data;
-  logic                                                 c_busy;
-  logic            [     SME_WALKS-1:0]                 walk_busy;
+  sme_line_t                                                 c_look;
+  logic                                                      c_alloc;
+  logic            [          SME_CHAIN-1:0]                 c_alloc_level;
+  logic            [          SME_CHAIN-1:0][SME_MSHR_W-1:0] c_alloc_idx;
+  sme_line_t                                                 c_alloc_chain      [SME_CHAIN];
+  logic            [              CNT_W-1:0]                 c_reserved;
+  logic                                                      c_dep;
+  sme_mshr_idx_t                                             c_dep_idx;
+  logic                                                      c_install;
+  sme_mshr_idx_t                                             c_l_mshr;
+  logic                                                      c_mshr_bump;
+  sme_mshr_idx_t                                             c_mshr_bump_idx;
+  logic                                                      c_wb_bump;
+  sme_wb_idx_t                                               c_wb_bump_idx;
+  logic            [                    2:0]                 c_bump_slot;
+  logic            [          SME_CHAIN-1:0]                 c_evb_alloc;
+  sme_evict_idx_t                                            c_evb_walk;
+  sme_line_t                                                 c_evb_line;
+  logic            [          SME_CHAIN-1:0]                 c_evb_drop;
+  logic                                                      c_wb_alloc;
+  sme_line_t                                                 c_wb_line;
+  sme_level_t                                                c_wb_level;
+  sme_page_t                                                 c_wb_page;
+  logic                                                      c_wb_fill;
+  sme_wb_idx_t                                               c_wb_fill_idx;
+  sme_data_t                                                 c_wb_fill_data;
+  logic                                                      c_busy;
+  logic            [          SME_WALKS-1:0]                 walk_busy;
+  logic                                                      c_mshr_write;
+  sme_mshr_idx_t                                             c_mshr_write_idx;
+  logic            [SME_PAGE_LINES_LOG2-1:0]                 c_mshr_write_slot;
+  logic            [        SME_MINOR_W-1:0]                 c_mshr_write_minor;
+  logic            [          SME_MSHRS-1:0]                 c_mshr_hold;
 
   // Bank M
-  sme_line_t                                            b_look;
-  logic                                                 b_alloc;
-  sme_mshr_idx_t                                        b_alloc_idx;
-  logic                                                 b_alloc_move;
-  sme_line_t                                            b_alloc_line;
-  logic            [               7:0]                 b_alloc_mask;
-  logic                                                 b_alloc_dirty;
-  logic                                                 b_move;
-  sme_mshr_idx_t                                        b_move_idx;
-  sme_data_t                                            b_move_data;
-  logic                                                 b_mshr_write;
-  sme_mshr_idx_t                                        b_mshr_write_idx;
-  logic            [               2:0]                 b_mshr_write_slot;
-  logic            [SME_MAC_SLOT_W-1:0]                 b_mshr_write_value;
-  logic                                                 b_release;
-  sme_mshr_idx_t                                        b_release_idx;
-  logic                                                 b_wb_alloc;
-  sme_line_t                                            b_wb_line;
-  logic            [               7:0]                 b_wb_mask;
-  logic                                                 b_wb_fill;
-  sme_wb_idx_t                                          b_wb_fill_idx;
-  sme_data_t                                            b_wb_fill_data;
-  logic                                                 b_busy;
+  sme_line_t                                                 b_look;
+  logic                                                      b_alloc;
+  sme_mshr_idx_t                                             b_alloc_idx;
+  logic                                                      b_alloc_move;
+  sme_line_t                                                 b_alloc_line;
+  logic            [                    7:0]                 b_alloc_mask;
+  logic                                                      b_alloc_dirty;
+  logic                                                      b_move;
+  sme_mshr_idx_t                                             b_move_idx;
+  sme_data_t                                                 b_move_data;
+  logic                                                      b_mshr_write;
+  sme_mshr_idx_t                                             b_mshr_write_idx;
+  logic            [                    2:0]                 b_mshr_write_slot;
+  logic            [     SME_MAC_SLOT_W-1:0]                 b_mshr_write_value;
+  logic                                                      b_release;
+  sme_mshr_idx_t                                             b_release_idx;
+  logic                                                      b_wb_alloc;
+  sme_line_t                                                 b_wb_line;
+  logic            [                    7:0]                 b_wb_mask;
+  logic                                                      b_wb_fill;
+  sme_wb_idx_t                                               b_wb_fill_idx;
+  sme_data_t                                                 b_wb_fill_data;
+  logic                                                      b_busy;
 
-  // Pending tables
-  logic                                                 pc_pick_valid;
-  logic            [    SME_PEND_W-1:0]                 pc_pick;
-  logic            [         REQ_W-1:0]                 pc_pick_req;
-  logic                                                 pc_pick_fail;
-  logic                                                 pc_take;
-  logic            [      SME_PEND_W:0]                 pc_free_count;
-  logic            [    SME_PEND_W-1:0]                 pc_new;
-  logic                                                 c_pend_write;
-  logic            [    SME_PEND_W-1:0]                 c_pend_slot;
-  logic            [         REQ_W-1:0]                 c_pend_req;
-  sme_wait_e                                            c_pend_kind;
-  sme_mshr_idx_t                                        c_pend_idx;
-  logic                                                 c_pend_go;
-  logic                                                 c_pend_free;
-  logic            [    SME_PEND_W-1:0]                 c_pend_free_slot;
-  logic            [      SME_PEND-1:0]                 pc_valid;
-  logic                                                 c_l_pend;
-
-  logic                                                 pm_pick_valid;
-  logic            [    SME_PEND_W-1:0]                 pm_pick;
-  logic            [         REQ_W-1:0]                 pm_pick_req;
-  logic                                                 pm_pick_fail;
-  logic                                                 pm_take;
-  logic            [      SME_PEND_W:0]                 pm_free_count;
-  logic            [    SME_PEND_W-1:0]                 pm_new;
-  logic                                                 mo_pend_write;
-  logic            [    SME_PEND_W-1:0]                 mo_pend_slot;
-  logic            [         REQ_W-1:0]                 m_pend_req;
-  sme_wait_e                                            m_pend_kind;
-  sme_mshr_idx_t                                        m_pend_idx;
-  logic                                                 m_pend_go;
-  logic                                                 m_pend_free;
-  logic            [    SME_PEND_W-1:0]                 m_pend_free_slot;
-  logic            [      SME_PEND-1:0]                 pm_valid;
-  logic            [         REQ_W-1:0]                 pm_held            [ SME_PEND];
-  logic                                                 m_l_pend;
+  // Pending table of bank M
+  logic                                                      pm_pick_valid;
+  logic            [         SME_PEND_W-1:0]                 pm_pick;
+  logic            [              REQ_W-1:0]                 pm_pick_req;
+  logic                                                      pm_pick_fail;
+  logic                                                      pm_take;
+  logic            [           SME_PEND_W:0]                 pm_free_count;
+  logic            [         SME_PEND_W-1:0]                 pm_new;
+  logic                                                      mo_pend_write;
+  logic            [         SME_PEND_W-1:0]                 mo_pend_slot;
+  logic            [              REQ_W-1:0]                 m_pend_req;
+  sme_wait_e                                                 m_pend_kind;
+  sme_mshr_idx_t                                             m_pend_idx;
+  logic                                                      m_pend_go;
+  logic                                                      m_pend_free;
+  logic            [         SME_PEND_W-1:0]                 m_pend_free_slot;
+  logic            [           SME_PEND-1:0]                 pm_valid;
+  logic            [              REQ_W-1:0]                 pm_held            [ SME_PEND];
+  logic                                                      m_l_pend;
 
   // DRAM port
-  logic                                                 ar_taken;
-  sme_mshr_idx_t                                        ar_idx;
-  logic                                                 r_valid;
-  sme_mshr_idx_t                                        r_mshr;
-  sme_data_t                                            r_data;
-  logic                                                 r_bad;
-  logic                                                 send_take;
-  logic                                                 b_valid;
-  sme_wb_idx_t                                          b_wb;
-  logic                                                 b_error;
-  logic                                                 w_error_valid;
-  sme_wb_idx_t                                          w_error_pick;
-  logic                                                 dram_busy;
+  logic                                                      ar_taken;
+  sme_mshr_idx_t                                             ar_idx;
+  logic                                                      r_valid;
+  sme_mshr_idx_t                                             r_mshr;
+  sme_data_t                                                 r_data;
+  logic                                                      r_bad;
+  logic                                                      send_take;
+  logic                                                      b_valid;
+  sme_wb_idx_t                                               b_wb;
+  logic                                                      b_error;
+  logic                                                      w_error_valid;
+  sme_wb_idx_t                                               w_error_pick;
+  logic                                                      dram_busy;
 
   // Something was freed in the last two clocks
-  logic                                                 freed;
-  logic                                                 progress;
-  logic                                                 progress_last;
-  logic                                                 progress_recent;
+  logic                                                      freed;
+  logic                                                      progress;
+  logic                                                      progress_last;
+  logic                                                      progress_recent;
 
   // ---------------------------------------------------------------------------------
   // Parts
@@ -241,22 +228,15 @@ module sme_mcache
       .rsp_overflow     (meta.ctr_rsp_overflow),
       .rsp_fail         (meta.ctr_rsp_fail),
       .rsp_line         (meta.ctr_rsp_line),
-      .pend_pick_valid  (pc_pick_valid),
-      .pend_pick        (pc_pick),
-      .pend_pick_req    (pc_pick_req),
-      .pend_pick_fail   (pc_pick_fail),
-      .pend_pick_take   (pc_take),
-      .pend_free_count  (pc_free_count),
-      .pend_new_slot    (pc_new),
-      .pend_write       (c_pend_write),
-      .pend_write_slot  (c_pend_slot),
-      .pend_write_req   (c_pend_req),
-      .pend_write_kind  (c_pend_kind),
-      .pend_write_idx   (c_pend_idx),
-      .pend_write_go    (c_pend_go),
-      .pend_free        (c_pend_free),
-      .pend_free_slot   (c_pend_free_slot),
-      .pend_own         (c_l_pend),
+      .rsp_again        (meta.ctr_rsp_again),
+      .ans_valid        (meta.ctr_ans_valid),
+      .ans_entry        (meta.ctr_ans_entry),
+      .ans_major        (meta.ctr_ans_major),
+      .ans_minor        (meta.ctr_ans_minor),
+      .ans_overflow     (meta.ctr_ans_overflow),
+      .ans_fail         (meta.ctr_ans_fail),
+      .ans_line         (meta.ctr_ans_line),
+      .ans_again        (meta.ctr_ans_again),
       .install_valid    (walk.install_valid),
       .install_ready    (walk.install_ready),
       .install_mshr     (walk.install_mshr),
@@ -308,6 +288,7 @@ module sme_mcache
       .wb_hashed        (w_hashed),
       .mshr_bumped      (m_bumped),
       .wb_bumped        (w_bumped),
+      .mshr_freed       (m_freed),
       .alloc            (c_alloc),
       .alloc_level      (c_alloc_level),
       .alloc_idx        (c_alloc_idx),
@@ -333,6 +314,11 @@ module sme_mcache
       .wb_fill          (c_wb_fill),
       .wb_fill_idx      (c_wb_fill_idx),
       .wb_fill_data     (c_wb_fill_data),
+      .mshr_write       (c_mshr_write),
+      .mshr_write_idx   (c_mshr_write_idx),
+      .mshr_write_slot  (c_mshr_write_slot),
+      .mshr_write_minor (c_mshr_write_minor),
+      .mshr_hold        (c_mshr_hold),
       .pin_enable       (pin_enable),
       .unpin_valid      (unpin_valid),
       .unpin_line       (unpin_line),
@@ -422,39 +408,6 @@ module sme_mcache
 
   sme_mcache_pend #(
       .REQ_W     (REQ_W),
-      .FAIL_WRITE(1'b1)
-  ) u_pend_c (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (inval_clear),
-      .mshr_free  (m_free),
-      .mshr_failed(m_failed),
-      .wb_free    (w_free),
-      .progress   (progress),
-      .pick_valid (pc_pick_valid),
-      .pick       (pc_pick),
-      .pick_req   (pc_pick_req),
-      .pick_fail  (pc_pick_fail),
-      .pick_take  (pc_take),
-      .free_count (pc_free_count),
-      .new_slot   (pc_new),
-      .write      (c_pend_write),
-      .write_slot (c_pend_slot),
-      .write_req  (c_pend_req),
-      .write_kind (c_pend_kind),
-      .write_idx  (c_pend_idx),
-      .write_go   (c_pend_go),
-      .free       (c_pend_free),
-      .free_slot  (c_pend_free_slot),
-      .valid      (pc_valid),
-      // Only bank M looks for parked writes
-      /* verilator lint_off PINCONNECTEMPTY */
-      .held       ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  sme_mcache_pend #(
-      .REQ_W     (REQ_W),
       .FAIL_WRITE(1'b0)
   ) u_pend_m (
       .clk        (clk),
@@ -513,6 +466,11 @@ module sme_mcache
       .c_bump_idx   (c_mshr_bump_idx),
       .c_bump_slot  (c_bump_slot),
       .c_bumped     (m_bumped),
+      .c_write      (c_mshr_write),
+      .c_write_idx  (c_mshr_write_idx),
+      .c_write_slot (c_mshr_write_slot),
+      .c_write_minor(c_mshr_write_minor),
+      .c_hold       (c_mshr_hold),
       .m_alloc      (b_alloc),
       .m_alloc_idx  (b_alloc_idx),
       .m_alloc_move (b_alloc_move),
@@ -737,11 +695,11 @@ module sme_mcache
   // Statistics
 
   // A tracker request hits when its first lookup answers it with the line. That answer
-  // leaves bank C five clocks and bank M four clocks after the request is taken, so each
+  // leaves bank C six clocks and bank M four clocks after the request is taken, so each
   // request's entry is delayed by as much and compared with the response of that clock.
   // The top entry bit marks the rekey unit's requests (sme_mcache_port), which are not
   // counted.
-  localparam int unsigned CTR_FIRST_RSP = 5;
+  localparam int unsigned CTR_FIRST_RSP = 6;
   localparam int unsigned MAC_FIRST_RSP = 4;
 
   logic [CTR_FIRST_RSP-1:0] ctr_first_valid;
@@ -775,7 +733,7 @@ module sme_mcache
     for (int unsigned k = 1; k < MAC_FIRST_RSP; k++) mac_first_entry[k] <= mac_first_entry[k-1];
   end
 
-  assign ctr_first_hit = meta.ctr_rsp_valid && !meta.ctr_rsp_fail
+  assign ctr_first_hit = meta.ctr_rsp_valid && !meta.ctr_rsp_fail && !meta.ctr_rsp_again
       && (meta.ctr_rsp_entry == ctr_first_entry[CTR_FIRST_RSP-1]);
   assign mac_first_hit = meta.mac_rsp_valid && !meta.mac_rsp_fail
       && (meta.mac_rsp_entry == mac_first_entry[MAC_FIRST_RSP-1]);
@@ -788,15 +746,6 @@ module sme_mcache
   assign stat.writeback = send_take;
 
   // Wait-list answers and hand-backs, not driven yet
-  assign meta.ctr_rsp_again = 1'b0;
-  assign meta.ctr_ans_valid = 1'b0;
-  assign meta.ctr_ans_entry = '0;
-  assign meta.ctr_ans_major = '0;
-  assign meta.ctr_ans_minor = '0;
-  assign meta.ctr_ans_overflow = 1'b0;
-  assign meta.ctr_ans_fail = 1'b0;
-  assign meta.ctr_ans_line = '0;
-  assign meta.ctr_ans_again = 1'b0;
   assign meta.mac_rsp_again = 1'b0;
   assign meta.mac_ans_valid = 1'b0;
   assign meta.mac_ans_entry = '0;

@@ -14,7 +14,6 @@ module sme_mcache_bankc
     localparam int unsigned WAYS    = SME_META_WAYS,
     localparam int unsigned WAY_W   = $clog2(WAYS),
     localparam int unsigned TAGF_W  = SME_LINE_W - SET_W,
-    localparam int unsigned REQ_W   = 1 + SME_LINE_W + SME_KEYID_W + ENTRY_W + SME_TAG_W,
     localparam int unsigned CNT_W   = $clog2(SME_MSHRS + 1)
 ) (
     input logic      clk,
@@ -40,24 +39,17 @@ module sme_mcache_bankc
     output logic                         rsp_overflow,
     output logic                         rsp_fail,
     output sme_data_t                    rsp_line,
+    output logic                         rsp_again,
 
-    // Pending table
-    input  logic                           pend_pick_valid,
-    input  logic          [SME_PEND_W-1:0] pend_pick,
-    input  logic          [     REQ_W-1:0] pend_pick_req,
-    input  logic                           pend_pick_fail,
-    output logic                           pend_pick_take,
-    input  logic          [  SME_PEND_W:0] pend_free_count,
-    input  logic          [SME_PEND_W-1:0] pend_new_slot,
-    output logic                           pend_write,
-    output logic          [SME_PEND_W-1:0] pend_write_slot,
-    output logic          [     REQ_W-1:0] pend_write_req,
-    output sme_wait_e                      pend_write_kind,
-    output sme_mshr_idx_t                  pend_write_idx,
-    output logic                           pend_write_go,
-    output logic                           pend_free,
-    output logic          [SME_PEND_W-1:0] pend_free_slot,
-    output logic                           pend_own,
+    // Answers from the wait lists
+    output logic                        ans_valid,
+    output logic      [    ENTRY_W-1:0] ans_entry,
+    output logic      [SME_MAJOR_W-1:0] ans_major,
+    output logic      [SME_MINOR_W-1:0] ans_minor,
+    output logic                        ans_overflow,
+    output logic                        ans_fail,
+    output sme_data_t                   ans_line,
+    output logic                        ans_again,
 
     // Walker
     input  logic                                            install_valid,
@@ -113,33 +105,39 @@ module sme_mcache_bankc
     input  logic            [    SME_WB-1:0]                 wb_hashed,
     input  sme_version_t                                     mshr_bumped,
     input  sme_version_t                                     wb_bumped,
+    input  logic                                             mshr_freed,
 
     // MSHR and write-back updates
-    output logic                                           alloc,
-    output logic           [SME_CHAIN-1:0]                 alloc_level,
-    output logic           [SME_CHAIN-1:0][SME_MSHR_W-1:0] alloc_idx,
-    output sme_line_t                                      alloc_chain   [SME_CHAIN],
-    output logic           [    CNT_W-1:0]                 reserved,
-    output logic                                           dep,
-    output sme_mshr_idx_t                                  dep_idx,
-    output logic                                           install,
-    output sme_mshr_idx_t                                  install_idx,
-    output logic                                           mshr_bump,
-    output sme_mshr_idx_t                                  mshr_bump_idx,
-    output logic                                           wb_bump,
-    output sme_wb_idx_t                                    wb_bump_idx,
-    output logic           [          2:0]                 bump_slot,
-    output sme_evict_idx_t                                 evb_walk,
-    output logic           [SME_CHAIN-1:0]                 evb_alloc,
-    output sme_line_t                                      evb_line,
-    output logic           [SME_CHAIN-1:0]                 evb_drop,
-    output logic                                           wb_alloc,
-    output sme_line_t                                      wb_alloc_line,
-    output sme_level_t                                     wb_alloc_level,
-    output sme_page_t                                      wb_alloc_page,
-    output logic                                           wb_fill,
-    output sme_wb_idx_t                                    wb_fill_idx,
-    output sme_data_t                                      wb_fill_data,
+    output logic                                                     alloc,
+    output logic           [          SME_CHAIN-1:0]                 alloc_level,
+    output logic           [          SME_CHAIN-1:0][SME_MSHR_W-1:0] alloc_idx,
+    output sme_line_t                                                alloc_chain     [SME_CHAIN],
+    output logic           [              CNT_W-1:0]                 reserved,
+    output logic                                                     dep,
+    output sme_mshr_idx_t                                            dep_idx,
+    output logic                                                     install,
+    output sme_mshr_idx_t                                            install_idx,
+    output logic                                                     mshr_bump,
+    output sme_mshr_idx_t                                            mshr_bump_idx,
+    output logic                                                     wb_bump,
+    output sme_wb_idx_t                                              wb_bump_idx,
+    output logic           [                    2:0]                 bump_slot,
+    output sme_evict_idx_t                                           evb_walk,
+    output logic           [          SME_CHAIN-1:0]                 evb_alloc,
+    output sme_line_t                                                evb_line,
+    output logic           [          SME_CHAIN-1:0]                 evb_drop,
+    output logic                                                     wb_alloc,
+    output sme_line_t                                                wb_alloc_line,
+    output sme_level_t                                               wb_alloc_level,
+    output sme_page_t                                                wb_alloc_page,
+    output logic                                                     wb_fill,
+    output sme_wb_idx_t                                              wb_fill_idx,
+    output sme_data_t                                                wb_fill_data,
+    output logic                                                     mshr_write,
+    output sme_mshr_idx_t                                            mshr_write_idx,
+    output logic           [SME_PAGE_LINES_LOG2-1:0]                 mshr_write_slot,
+    output logic           [        SME_MINOR_W-1:0]                 mshr_write_minor,
+    output logic           [          SME_MSHRS-1:0]                 mshr_hold,
 
     // Pins of counter lines waiting for re-encryption
     input logic      pin_enable,
@@ -172,12 +170,12 @@ module sme_mcache_bankc
     OP_START   = 3'd3,
     OP_INSTALL = 3'd4,
     OP_BUMP    = 3'd5,
-    OP_BUMPRSP = 3'd6
+    OP_BUMPRSP = 3'd6,
+    OP_AGAIN   = 3'd7
   } op_e;
 
   typedef enum logic [2:0] {
     IN_TRK     = 3'd0,
-    IN_FAIL    = 3'd1,
     IN_INSTALL = 3'd2,
     IN_BUMP    = 3'd3,
     IN_SEARCH  = 3'd4,
@@ -272,6 +270,7 @@ module sme_mcache_bankc
   set_t                  ins_set;
   way_t                  ins_way;
   logic                  ins_dirty_new;
+  logic                  ins_pin_new;
   tagf_t                 ins_tag;
   sme_level_t            ins_level;
   logic                  set_dirty;
@@ -296,7 +295,7 @@ module sme_mcache_bankc
     if (ins_we && ins_set == set) begin
       next.valid[ins_way] = 1'b1;
       next.dirty[ins_way] = ins_dirty_new;
-      next.pin[ins_way]   = 1'b0;
+      next.pin[ins_way]   = ins_pin_new;
       next.level[ins_way] = ins_level;
       next.tag[ins_way]   = ins_tag;
       next.rr             = ins_way + 1'b1;
@@ -306,7 +305,6 @@ module sme_mcache_bankc
     return next;
   endfunction
 
-  logic                           turn;
 
   // ---------------------------------------------------------------------------------
   // Search table and the bump in flight
@@ -349,25 +347,19 @@ module sme_mcache_bankc
   logic                           sel_unpin;
   logic                           sel_bs;
   logic                           sel_search;
-  logic                           sel_pend;
   logic                           sel_install;
   logic                           sel_bump;
   logic                           sel_trk;
 
-  // Room for this request and the three ahead of it in T, C and D
-  logic                           pend_room;
-  assign pend_room = pend_free_count >= (SME_PEND_W + 1)'(4);
-
-  // A bump can ask while another walk's bump still climbs, and it then must not hold
-  // back the pending table or let a tracker request in past it
-  logic bump_go;
+  // A bump can ask while another walk's bump still climbs, and it then must not let a
+  // tracker request in past it
+  logic                           bump_go;
   assign bump_go = bump_valid && !bs_busy;
 
   always_comb begin
     sel_unpin = 1'b0;
     sel_bs = 1'b0;
     sel_search = 1'b0;
-    sel_pend = 1'b0;
     sel_install = 1'b0;
     sel_bump = 1'b0;
     sel_trk = 1'b0;
@@ -376,25 +368,22 @@ module sme_mcache_bankc
         sel_unpin = 1'b1;
       end else if (bs_probe) begin
         sel_bs = 1'b1;
-      end else if (search_valid && (turn || !pend_pick_valid)) begin
+      end else if (search_valid) begin
         sel_search = 1'b1;
-      end else if (pend_pick_valid && (turn || !(install_valid || bump_go))) begin
-        sel_pend = 1'b1;
       end else if (install_valid) begin
         sel_install = 1'b1;
       end else if (bump_go) begin
         sel_bump = 1'b1;
-      end else if (enable_trk && req_valid && pend_room && !search_valid && !pend_pick_valid) begin
+      end else if (enable_trk && req_valid) begin
         sel_trk = 1'b1;
       end
     end
   end
 
   assign req_ready = enable && enable_trk && !up_valid && !bs_probe && !search_valid &&
-      !pend_pick_valid && !install_valid && !bump_go && pend_room;
+      !install_valid && !bump_go;
   assign install_ready = sel_install;
   assign bump_ready = sel_bump;
-  assign pend_pick_take = sel_pend;
 
   req_t       p_req;
   sme_page_t  p_page;
@@ -403,16 +392,12 @@ module sme_mcache_bankc
   in_e        p_in;
   always_comb begin
     p_req = '0;
-    if (sel_pend) begin
-      p_req = req_t'(pend_pick_req);
-    end else begin
-      p_req.write = req_inc;
-      p_req.line  = req_line;
-      p_req.keyid = req_keyid;
-      p_req.entry = req_entry;
-      // A counter request has no tag, so a roll rides in the tag field
-      p_req.tag   = SME_TAG_W'(req_roll);
-    end
+    p_req.write = req_inc;
+    p_req.line = req_line;
+    p_req.keyid = req_keyid;
+    p_req.entry = req_entry;
+    // A counter request has no tag, so a roll rides in the tag field
+    p_req.tag = SME_TAG_W'(req_roll);
 
     p_in = IN_TRK;
     p_page = page_of(geom.index_mask, p_req.line);
@@ -434,8 +419,6 @@ module sme_mcache_bankc
       p_in = IN_BUMP;
       p_page = bump_page;
       p_level = bump_level + 1'b1;
-    end else if (sel_pend && pend_pick_fail) begin
-      p_in = IN_FAIL;
     end
 
     if (sel_unpin) p_line = up_line;
@@ -449,8 +432,6 @@ module sme_mcache_bankc
   logic                           t_valid;
   in_e                            t_in;
   req_t                           t_req;
-  logic                           t_pend;
-  logic          [SME_PEND_W-1:0] t_pend_idx;
   sme_page_t                      t_page;
   sme_level_t                     t_level;
   sme_line_t                      t_line;
@@ -460,19 +441,14 @@ module sme_mcache_bankc
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       t_valid <= 1'b0;
-      turn <= 1'b0;
     end else begin
-      t_valid <= sel_unpin || sel_bs || sel_search || sel_pend || sel_install || sel_bump ||
-          sel_trk;
-      turn <= !turn;
+      t_valid <= sel_unpin || sel_bs || sel_search || sel_install || sel_bump || sel_trk;
     end
   end
 
   always_ff @(posedge clk) begin
     t_in <= p_in;
     t_req <= p_req;
-    t_pend <= sel_pend;
-    t_pend_idx <= pend_pick;
     t_page <= p_page;
     t_level <= p_level;
     t_line <= p_line;
@@ -521,8 +497,6 @@ module sme_mcache_bankc
   logic                           c_valid;
   in_e                            c_in;
   req_t                           c_req;
-  logic                           c_pend;
-  logic          [SME_PEND_W-1:0] c_pend_idx;
   sme_page_t                      c_page;
   sme_level_t                     c_level;
   sme_line_t                      c_line;
@@ -541,8 +515,6 @@ module sme_mcache_bankc
   always_ff @(posedge clk) begin
     c_in <= t_in;
     c_req <= t_req;
-    c_pend <= t_pend;
-    c_pend_idx <= t_pend_idx;
     c_page <= t_page;
     c_level <= t_level;
     c_line <= t_line;
@@ -556,8 +528,6 @@ module sme_mcache_bankc
   logic                           d_valid;
   in_e                            d_in;
   req_t                           d_req;
-  logic                           d_pend;
-  logic          [SME_PEND_W-1:0] d_pend_idx;
   sme_page_t                      d_page;
   sme_level_t                     d_level;
   sme_line_t                      d_line;
@@ -566,7 +536,7 @@ module sme_mcache_bankc
   ways_t                          d_ways;
   logic                           d_way_hit;
   way_t                           d_way;
-  sme_line_t                      d_chain    [SME_CHAIN];
+  sme_line_t                      d_chain   [SME_CHAIN];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -579,8 +549,6 @@ module sme_mcache_bankc
   always_ff @(posedge clk) begin
     d_in <= c_in;
     d_req <= c_req;
-    d_pend <= c_pend;
-    d_pend_idx <= c_pend_idx;
     d_page <= c_page;
     d_level <= c_level;
     d_line <= c_line;
@@ -701,7 +669,24 @@ module sme_mcache_bankc
   assign ins_level = d_level;
   assign ins_dirty_new = mshr_dirty[d_mshr];
   assign unpin_set = d_set;
-  assign unpin_way = d_way;
+
+  // Tracker lookups of the line behind an install, in T and C. An install must wait for
+  // them, because they read the tags before it and will meet only the MSHR.
+  logic lookup_behind;
+  assign lookup_behind = (t_valid && t_in == IN_TRK && t_line == d_line) ||
+      (c_valid && c_in == IN_TRK && c_line == d_line);
+
+  // Wait lists
+  localparam int unsigned LISTS = SME_MSHRS + SME_WB + 1;
+  localparam int unsigned LIST_W = $clog2(LISTS);
+  logic                         wait_append;
+  logic [           LIST_W-1:0] wait_list;
+  logic [SME_PAGE_LINES_LOG2:0] wait_info;
+  logic [        SME_MSHRS-1:0] pin_at_install;
+  logic                         unpin_mshr;
+  logic                         ans_busy;
+  assign wait_info = {d_req.write, d_req.line[SME_PAGE_LINES_LOG2-1:0]};
+  assign ins_pin_new = pin_at_install[d_mshr];
 
   // Search table updates of this decision
   logic        ws_start;
@@ -742,12 +727,10 @@ module sme_mcache_bankc
     dirty_way = d_way;
     ins_we = 1'b0;
     unpin_we = 1'b0;
-    pend_write = 1'b0;
-    pend_write_slot = d_pend ? d_pend_idx : pend_new_slot;
-    pend_write_kind = SME_WAIT_RETRY;
-    pend_write_idx = '0;
-    pend_write_go = 1'b0;
-    pend_free = 1'b0;
+    wait_append = 1'b0;
+    wait_list = LIST_W'(LISTS - 1);
+    unpin_way = d_way;
+    unpin_mshr = 1'b0;
     alloc = 1'b0;
     alloc_level = '0;
     alloc_idx = d_chain_mshr;
@@ -775,39 +758,31 @@ module sme_mcache_bankc
 
     if (d_valid) begin
       case (d_in)
-        IN_FAIL: begin
-          d_out.op = OP_FAIL;
-        end
-
         IN_TRK: begin
-          if (d_stale) begin
-            // Hits from before the last decision, look up again at once
-            pend_write = 1'b1;
-            pend_write_go = 1'b1;
+          if (d_stale || !mshr_pick_fresh) begin
+            // Hits from before the last decision, or picks from before the last
+            // allocation: the tracker sends it again
+            d_out.op = OP_AGAIN;
           end else if (d_way_hit) begin
             d_out.op = OP_RSP;
             d_out.was_dirty = d_ways.dirty[d_way];
             rd_en = 1'b1;
             set_dirty = d_req.write;
-            pend_free = d_pend;
           end else if (mshr_hit && mshr_state[mshr_hit_idx] == SME_MSHR_FAILED) begin
-            d_out.op  = OP_FAIL;
-            pend_free = d_pend;
+            d_out.op = OP_FAIL;
+          end else if (mshr_hit && d_req.write && d_req.tag[0]) begin
+            // A roll never waits on a fill; it comes back once the line is installed
+            d_out.op = OP_AGAIN;
           end else if (mshr_hit) begin
-            pend_write = 1'b1;
-            pend_write_kind = SME_WAIT_MSHR;
-            pend_write_idx = mshr_hit_idx;
+            wait_append = 1'b1;
+            wait_list   = LIST_W'(mshr_hit_idx);
+          end else if (wb_hit && wb_state[wb_hit_idx] == SME_WB_STUCK) begin
+            d_out.op = OP_FAIL;
           end else if (wb_hit) begin
-            pend_write = 1'b1;
-            pend_write_kind = SME_WAIT_WB;
-            pend_write_idx = sme_mshr_idx_t'(wb_hit_idx);
-          end else if (!mshr_pick_fresh) begin
-            // Picks from before the last allocation, look up again at once
-            pend_write = 1'b1;
-            pend_write_go = 1'b1;
+            wait_append = 1'b1;
+            wait_list   = LIST_W'(SME_MSHRS) + LIST_W'(wb_hit_idx);
           end else if (!walk_free || !chain_room) begin
-            pend_write = 1'b1;
-            pend_write_go = progress;
+            wait_append = 1'b1;
           end else begin
             // First miss: the counter line's fetch starts now and its ancestors are
             // looked up in the passes that follow
@@ -815,9 +790,8 @@ module sme_mcache_bankc
             alloc_level[0] = 1'b1;
             alloc_idx[0] = mshr_pick[0];
             first_miss = 1'b1;
-            pend_write = 1'b1;
-            pend_write_kind = SME_WAIT_MSHR;
-            pend_write_idx = mshr_pick[0];
+            wait_append = 1'b1;
+            wait_list = LIST_W'(mshr_pick[0]);
           end
         end
 
@@ -861,7 +835,7 @@ module sme_mcache_bankc
 
         IN_INSTALL: begin
           if (mshr_state[d_mshr] == SME_MSHR_VERIFIED && mshr_deps[d_mshr] == '0 && ins_found &&
-              (!ins_dirty || wb_room)) begin
+              (!ins_dirty || wb_room) && !mshr_hold[d_mshr] && !lookup_behind) begin
             ack = 1'b1;
             ins_we = 1'b1;
             wb_alloc = ins_dirty;
@@ -932,7 +906,16 @@ module sme_mcache_bankc
         end
 
         IN_UNPIN: begin
-          unpin_we = d_way_hit;
+          // The line may have been installed by the decision before, after its tags were
+          // read, or may still sit in its MSHR
+          if (last_ins && moved_line == d_line) begin
+            unpin_we  = 1'b1;
+            unpin_way = last_way;
+          end else if (d_way_hit) begin
+            unpin_we = 1'b1;
+          end else if (mshr_hit) begin
+            unpin_mshr = 1'b1;
+          end
         end
 
         default: ;
@@ -944,9 +927,6 @@ module sme_mcache_bankc
   assign install_nack = nack;
   assign install_idx = d_mshr;
   assign install = ins_we;
-  assign pend_write_req = REQ_W'(d_req);
-  assign pend_free_slot = d_pend_idx;
-  assign pend_own = d_pend;
   assign alloc_chain = d_chain;
   assign evb_line = d_line;
   assign evb_walk = bs_walk;
@@ -1230,14 +1210,21 @@ module sme_mcache_bankc
     end
   end
 
-  // Counter responses
-  assign rsp_valid = (m_stage.op == OP_RSP) || (m_stage.op == OP_FAIL);
-  assign rsp_entry = m_stage.req.entry;
-  assign rsp_major = m_major;
-  assign rsp_minor = m_stage.req.write && !m_overflow && !m_roll ? m_minor + 1'b1 : m_minor;
-  assign rsp_overflow = (m_stage.op == OP_RSP) && m_overflow;
-  assign rsp_fail = (m_stage.op == OP_FAIL);
-  assign rsp_line = m_line;
+  // Counter responses, registered
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      rsp_valid <= 1'b0;
+    end else begin
+      rsp_valid <= (m_stage.op == OP_RSP) || (m_stage.op == OP_FAIL) || (m_stage.op == OP_AGAIN);
+    end
+    rsp_entry <= m_stage.req.entry;
+    rsp_major <= m_major;
+    rsp_minor <= m_stage.req.write && !m_overflow && !m_roll ? m_minor + 1'b1 : m_minor;
+    rsp_overflow <= (m_stage.op == OP_RSP) && m_overflow;
+    rsp_fail <= (m_stage.op == OP_FAIL);
+    rsp_again <= (m_stage.op == OP_AGAIN);
+    rsp_line <= m_line;
+  end
 
   // Walk start
   assign start_valid = (m_stage.op == OP_START);
@@ -1269,7 +1256,46 @@ module sme_mcache_bankc
   assign pin_we = pin_enable && m_stage.op == OP_RSP && m_overflow;
 
   assign busy = t_valid || c_valid || d_valid || (r_stage.op != OP_NONE) ||
-      (m_stage.op != OP_NONE) || w_valid || up_valid || bs_busy || (walk_busy != '0);
+      (m_stage.op != OP_NONE) || w_valid || up_valid || bs_busy || (walk_busy != '0) ||
+      ans_busy;
+
+  // ---------------------------------------------------------------------------------
+  // Wait lists and their answers
+
+  sme_mcache_bankc_ans #(
+      .ENTRY_W(ENTRY_W)
+  ) u_ans (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (clear),
+      .append          (wait_append),
+      .append_list     (wait_list),
+      .append_entry    (d_req.entry),
+      .append_info     (wait_info),
+      .mshr_state      (mshr_state),
+      .mshr_data       (mshr_data),
+      .wb_state        (wb_state),
+      .mshr_freed      (mshr_freed),
+      .walk_done       (walk_done),
+      .pin_enable      (pin_enable),
+      .unpin           (unpin_mshr),
+      .unpin_idx       (mshr_hit_idx),
+      .pin_at_install  (pin_at_install),
+      .mshr_write      (mshr_write),
+      .mshr_write_idx  (mshr_write_idx),
+      .mshr_write_slot (mshr_write_slot),
+      .mshr_write_minor(mshr_write_minor),
+      .mshr_hold       (mshr_hold),
+      .ans_valid       (ans_valid),
+      .ans_entry       (ans_entry),
+      .ans_major       (ans_major),
+      .ans_minor       (ans_minor),
+      .ans_overflow    (ans_overflow),
+      .ans_fail        (ans_fail),
+      .ans_line        (ans_line),
+      .ans_again       (ans_again),
+      .busy            (ans_busy)
+  );
 
   // ---------------------------------------------------------------------------------
   // Tag array writes
@@ -1288,7 +1314,7 @@ module sme_mcache_bankc
       if (ins_we) begin
         tag_valid[ins_set][ins_way] <= 1'b1;
         dirty[ins_set][ins_way] <= ins_dirty_new;
-        pin[ins_set][ins_way] <= 1'b0;
+        pin[ins_set][ins_way] <= ins_pin_new;
         rr[ins_set] <= ins_way + 1'b1;
       end
       if (pin_we) pin[m_stage.set][m_stage.way] <= 1'b1;

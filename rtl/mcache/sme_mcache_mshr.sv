@@ -33,18 +33,25 @@ module sme_mcache_mshr
     output logic                                          m_room,
 
     // Bank C, one MSHR per level of a chain
-    input  logic                                          c_alloc,
-    input  logic          [SME_CHAIN-1:0]                 c_alloc_level,
-    input  logic          [SME_CHAIN-1:0][SME_MSHR_W-1:0] c_alloc_idx,
-    input  sme_line_t                                     c_alloc_chain[SME_CHAIN],
-    input  logic                                          c_dep,
-    input  sme_mshr_idx_t                                 c_dep_idx,
-    input  logic                                          c_install,
-    input  sme_mshr_idx_t                                 c_install_idx,
-    input  logic                                          c_bump,
-    input  sme_mshr_idx_t                                 c_bump_idx,
-    input  logic          [          2:0]                 c_bump_slot,
-    output sme_version_t                                  c_bumped,
+    input  logic                                                    c_alloc,
+    input  logic          [          SME_CHAIN-1:0]                 c_alloc_level,
+    input  logic          [          SME_CHAIN-1:0][SME_MSHR_W-1:0] c_alloc_idx,
+    input  sme_line_t                                               c_alloc_chain[SME_CHAIN],
+    input  logic                                                    c_dep,
+    input  sme_mshr_idx_t                                           c_dep_idx,
+    input  logic                                                    c_install,
+    input  sme_mshr_idx_t                                           c_install_idx,
+    input  logic                                                    c_bump,
+    input  sme_mshr_idx_t                                           c_bump_idx,
+    input  logic          [                    2:0]                 c_bump_slot,
+    output sme_version_t                                            c_bumped,
+    // Minor written by an answer from the copy, and counter lines whose wait list still
+    // holds requests, which a failed fetch must answer before it is freed
+    input  logic                                                    c_write,
+    input  sme_mshr_idx_t                                           c_write_idx,
+    input  logic          [SME_PAGE_LINES_LOG2-1:0]                 c_write_slot,
+    input  logic          [        SME_MINOR_W-1:0]                 c_write_minor,
+    input  logic          [          SME_MSHRS-1:0]                 c_hold,
 
     // Bank M
     input logic                               m_alloc,
@@ -202,10 +209,18 @@ module sme_mcache_mshr
     end
   end
 
+  // A failed counter line or node is dropped once no walk holds it and its list is empty
+  logic [SME_MSHRS-1:0] drop;
+  always_comb begin
+    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+      drop[x] = failed[x] && !mac[x] && deps[x] == '0 && !c_hold[x];
+    end
+  end
+
   always_comb begin
     freed = c_install || m_release;
     for (int unsigned x = 0; x < SME_MSHRS; x++) begin
-      if (failed[x] && !mac[x] && deps[x] == '0) freed = 1'b1;
+      if (drop[x]) freed = 1'b1;
     end
   end
 
@@ -221,7 +236,7 @@ module sme_mcache_mshr
       poison <= '0;
     end else begin
       for (int unsigned x = 0; x < SME_MSHRS; x++) begin
-        if (failed[x] && !mac[x] && deps[x] == '0) state[x] <= SME_MSHR_FREE;
+        if (drop[x]) state[x] <= SME_MSHR_FREE;
         if (verify[x]) state[x] <= SME_MSHR_VERIFIED;
         if (fail[x]) state[x] <= SME_MSHR_FAILED;
         if (r_valid && r_idx == SME_MSHR_W'(x)) begin
@@ -252,6 +267,7 @@ module sme_mcache_mshr
       end
       if (c_install) state[c_install_idx] <= SME_MSHR_FREE;
       if (c_bump) dirty[c_bump_idx] <= 1'b1;
+      if (c_write) dirty[c_write_idx] <= 1'b1;
 
       if (m_alloc) begin
         state[m_alloc_idx]  <= m_alloc_move ? SME_MSHR_MOVING : SME_MSHR_ALLOC;
@@ -289,12 +305,14 @@ module sme_mcache_mshr
 
   // Write selects per entry and MAC slot, and per version field for a bump. A slot write
   // can meet a fill or a move of its own entry and wins over both. Bumps go to verified
-  // node lines only, so they never meet another write in one entry.
+  // node lines and minors to verified counter lines, so neither meets another write in
+  // one entry.
   logic [SME_MSHRS-1:0][ SME_MAC_SLOTS-1:0] fill_slot;
   logic [SME_MSHRS-1:0]                     move_entry;
   logic [SME_MSHRS-1:0][ SME_MAC_SLOTS-1:0] write_slot;
   logic [SME_MSHRS-1:0][SME_TREE_ARITY-1:0] bump_field;
   logic [SME_MSHRS-1:0]                     bump_entry;
+  logic [SME_MSHRS-1:0][SME_PAGE_LINES-1:0] minor_field;
 
   always_comb begin
     for (int unsigned x = 0; x < SME_MSHRS; x++) begin
@@ -307,6 +325,10 @@ module sme_mcache_mshr
       end
       for (int unsigned f = 0; f < SME_TREE_ARITY; f++) begin
         bump_field[x][f] = bump_entry[x] && c_bump_slot == 3'(f);
+      end
+      for (int unsigned f = 0; f < SME_PAGE_LINES; f++) begin
+        minor_field[x][f] = c_write && c_write_idx == SME_MSHR_W'(x) &&
+            c_write_slot == SME_PAGE_LINES_LOG2'(f);
       end
     end
   end
@@ -335,7 +357,9 @@ module sme_mcache_mshr
   // own value, which maps smaller than a chain of muxes.
   sme_data_t write_line;
   sme_data_t bump_bus;
+  sme_data_t minor_bus;
   assign write_line = {SME_MAC_SLOTS{m_write_value}};
+  assign minor_bus  = sme_data_t'({SME_PAGE_LINES{c_write_minor}});
   assign bump_bus   = sme_data_t'({SME_TREE_ARITY{bump_value}});
 
   sme_data_t data_next[SME_MSHRS];
@@ -346,7 +370,9 @@ module sme_mcache_mshr
       sme_data_t bump_mask;
       sme_data_t move_mask;
       sme_data_t fill_mask;
+      sme_data_t minor_mask;
       write_mask = '0;
+      minor_mask = '0;
       bump_mask  = '0;
       fill_mask  = '0;
       for (int unsigned s = 0; s < SME_MAC_SLOTS; s++) begin
@@ -356,11 +382,14 @@ module sme_mcache_mshr
       for (int unsigned f = 0; f < SME_TREE_ARITY; f++) begin
         bump_mask[SME_VERSION_W*f+:SME_VERSION_W] = {SME_VERSION_W{bump_field[x][f]}};
       end
+      for (int unsigned f = 0; f < SME_PAGE_LINES; f++) begin
+        minor_mask[SME_CTR_MINOR_LSB+SME_MINOR_W*f+:SME_MINOR_W] = {SME_MINOR_W{minor_field[x][f]}};
+      end
       move_mask = {SME_DATA_W{move_entry[x]}} & ~write_mask;
       fill_mask = fill_mask & ~write_mask & ~{SME_DATA_W{move_entry[x]}};
-      data_next[x] = (data[x] & ~(write_mask | bump_mask | move_mask | fill_mask)) |
+      data_next[x] = (data[x] & ~(write_mask | bump_mask | move_mask | fill_mask | minor_mask)) |
           (r_data & fill_mask) | (m_move_data & move_mask) | (write_line & write_mask) |
-          (bump_bus & bump_mask);
+          (bump_bus & bump_mask) | (minor_bus & minor_mask);
     end
   end
 

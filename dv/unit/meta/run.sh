@@ -76,6 +76,8 @@ build_one() {
     "$root/rtl/mcache/sme_mcache_mshr.sv" \
     "$root/rtl/mcache/sme_mcache_wb.sv" \
     "$root/rtl/mcache/sme_mcache_dram.sv" \
+    "$root/rtl/mcache/sme_mcache_wait.sv" \
+    "$root/rtl/mcache/sme_mcache_bankc_ans.sv" \
     "$root/rtl/mcache/sme_mcache_bankc.sv" \
     "$root/rtl/mcache/sme_mcache_bankm.sv" \
     "$root/rtl/mcache/sme_mcache.sv" \

@@ -113,6 +113,16 @@ struct Entry {
   uint64_t issued = 0;
 };
 
+// One counter answer, from the bank's pipeline or from a wait list
+struct CtrAnswer {
+  unsigned entry;
+  uint64_t major;
+  unsigned minor;
+  bool overflow;
+  bool fail;
+  bool again;
+};
+
 struct Event {
   uint64_t due;
   unsigned idx;
@@ -140,6 +150,7 @@ class Bench {
   void run() {
     reset();
     directed_faults();
+    install_race();
     rekey_lost_slots();
     log_burst();
     traffic(requests_, true);
@@ -384,7 +395,15 @@ class Bench {
     }
 
     // Responses
-    if (top_->ctr_rsp_valid) counter_response();
+    if (top_->ctr_rsp_valid) {
+      counter_response({top_->ctr_rsp_entry, top_->ctr_rsp_major, top_->ctr_rsp_minor, top_->ctr_rsp_overflow != 0,
+                        top_->ctr_rsp_fail != 0, top_->ctr_rsp_again != 0});
+    }
+    if (top_->ctr_ans_valid) {
+      ans_count_++;
+      counter_response({top_->ctr_ans_entry, top_->ctr_ans_major, top_->ctr_ans_minor, top_->ctr_ans_overflow != 0,
+                        top_->ctr_ans_fail != 0, top_->ctr_ans_again != 0});
+    }
     if (top_->mac_rsp_valid) mac_response();
 
     if (top_->log_valid) {
@@ -393,41 +412,50 @@ class Bench {
     if (top_->inval_done) inval_done_ = true;
   }
 
-  void counter_response() {
-    unsigned e = top_->ctr_rsp_entry;
+  void counter_response(const CtrAnswer& answer) {
+    unsigned e = answer.entry;
     Entry& entry = entries_[e];
     progress_ = cycle_;
     check(entry.busy && (entry.op == Op::CtrRead || entry.op == Op::CtrInc), "counter response to a waiting entry",
           cycle_);
     if (!entry.busy) return;
+    check(!(ctr_hold_ && ctr_entry_ == e), "no answer to a request not yet taken", cycle_);
+    // Handed back unanswered: the tracker sends it again
+    if (answer.again) {
+      again_count_++;
+      resend_.push_back(e);
+      return;
+    }
     uint64_t page = (entry.addr - region_.prot_base) / 4096;
     unsigned index = static_cast<unsigned>((entry.addr >> 6) & 63);
     bool fail_expected = failed_pages_.count(page) != 0;
     if (fail_expected) {
-      check(top_->ctr_rsp_fail, "fail response on a tampered chain", cycle_);
+      check(answer.fail, "fail response on a tampered chain", cycle_);
       entry.busy = false;
       return;
     }
-    check(!top_->ctr_rsp_fail, "no fail response on an intact chain", cycle_);
+    check(!answer.fail, "no fail response on an intact chain", cycle_);
     // A fail response changes no counter, so the model stays as it is and one fault
     // is reported once rather than again at every later use of the page
-    if (top_->ctr_rsp_fail) {
+    if (answer.fail) {
       if (failed < 30) std::printf("  page %llu line %u\n", (unsigned long long)page, index);
       entry.busy = false;
       return;
     }
-    check(top_->ctr_rsp_major == 0, "major counter is zero", cycle_);
+    check(answer.major == 0, "major counter is zero", cycle_);
     auto& minors = minors_[page];
     unsigned expect = minors[index];
     if (entry.op == Op::CtrInc) {
       if (expect == 63) {
-        check(top_->ctr_rsp_overflow, "overflow at minor 63", cycle_);
-        check(top_->ctr_rsp_minor == 63, "overflow leaves the minor", cycle_);
+        check(answer.overflow, "overflow at minor 63", cycle_);
+        check(answer.minor == 63, "overflow leaves the minor", cycle_);
+        // The tracker's page hold keeps the page's other requests back for a while
+        page_hold_[page] = cycle_ + 300;
       } else {
-        check(!top_->ctr_rsp_overflow && top_->ctr_rsp_minor == expect + 1, "incremented minor", cycle_);
-        if (top_->ctr_rsp_minor != expect + 1 && failed < 30) {
+        check(!answer.overflow && answer.minor == expect + 1, "incremented minor", cycle_);
+        if (answer.minor != expect + 1 && failed < 30) {
           std::printf("  page %llu line %u minor %u expected %u\n", (unsigned long long)page, index,
-                      (unsigned)top_->ctr_rsp_minor, expect + 1);
+                      (unsigned)answer.minor, expect + 1);
         }
         minors[index] = static_cast<uint8_t>(expect + 1);
       }
@@ -436,10 +464,10 @@ class Bench {
       entry.op = Op::MacWrite;
       mac_queue_.push_back(e);
     } else {
-      check(top_->ctr_rsp_minor == expect && !top_->ctr_rsp_overflow, "counter read", cycle_);
-      if (top_->ctr_rsp_minor != expect && failed < 30) {
+      check(answer.minor == expect && !answer.overflow, "counter read", cycle_);
+      if (answer.minor != expect && failed < 30) {
         std::printf("  page %llu line %u minor %u expected %u\n", (unsigned long long)page, index,
-                    (unsigned)top_->ctr_rsp_minor, expect);
+                    (unsigned)answer.minor, expect);
       }
       if (expect != 0) {
         entry.op = Op::MacRead;
@@ -570,6 +598,11 @@ class Bench {
     return get_bits(dram(region_.meta_base + index / 8 * 64), 64 * (index % 8), 64);
   }
 
+  bool page_held(uint64_t page) const {
+    auto it = page_hold_.find(page);
+    return it != page_hold_.end() && it->second > cycle_;
+  }
+
   uint64_t pick_page() {
     if (rng_() % 4 == 0) return hot_page_ + rng_() % 16;
     return working_[rng_() % working_.size()];
@@ -590,6 +623,18 @@ class Bench {
         history.taken = 0;
       }
     }
+    // Requests handed back go first, except on a page held after an overflow
+    if (!ctr_hold_ && !resend_.empty()) {
+      for (auto it = resend_.begin(); it != resend_.end(); ++it) {
+        if (page_held((entries_[*it].addr - region_.prot_base) / 4096)) continue;
+        ctr_entry_ = *it;
+        ctr_req_ = entries_[ctr_entry_];
+        ctr_hold_ = true;
+        resend_.erase(it);
+        resent_++;
+        break;
+      }
+    }
     if (!ctr_hold_ && more) {
       int e = free_entry();
       if (e < 0) return;
@@ -600,7 +645,7 @@ class Bench {
         forced = true;
       } else {
         page = pick_page();
-        if (failed_pages_.count(page)) return;
+        if (failed_pages_.count(page) || page_held(page)) return;
       }
       uint64_t addr = region_.prot_base + page * 4096 + (rng_() % 64) * 64;
       if (!line_free(addr)) return;
@@ -636,7 +681,8 @@ class Bench {
   void drain(const char* what) {
     uint64_t start = cycle_;
     progress_ = cycle_;
-    while ((outstanding() > 0 || ctr_hold_ || mac_hold_ || !mac_queue_.empty() || !probe_pages_.empty()) &&
+    while ((outstanding() > 0 || ctr_hold_ || mac_hold_ || !mac_queue_.empty() || !probe_pages_.empty() ||
+            !resend_.empty()) &&
            cycle_ - start < 200000) {
       issue(!probe_pages_.empty());
       tick();
@@ -664,6 +710,43 @@ class Bench {
       ctr_hold_ = true;
     }
     drain("in a directed fault case");
+  }
+
+  // Lookups of a cold page's counter line in every clock while it is fetched, verified
+  // and installed. The stream stops at a random point, so the install lands in it or just
+  // after it. Every lookup must be answered once with the modelled minors, and the line
+  // must never be fetched a second time while its minors are on chip.
+  void install_race() {
+    uint64_t pages = region_.pages();
+    uint64_t ans_before = ans_count_;
+    for (unsigned round = 0; round < 8; round++) {
+      uint64_t page = pages / 2 + 20000 + round * 131;
+      uint64_t start = cycle_;
+      uint64_t length = 100 + rng_() % 500;
+      unsigned next = 0;
+      progress_ = cycle_;
+      while (cycle_ - start < length) {
+        issue(false);
+        if (!ctr_hold_) {
+          int e = free_entry();
+          for (unsigned k = 0; k < 64 && e >= 0; k++) {
+            uint64_t addr = region_.prot_base + page * 4096 + ((next + k) % 64) * 64;
+            if (!line_free(addr)) continue;
+            Entry& entry = entries_[e];
+            entry = Entry{true, rng_() % 2 ? Op::CtrInc : Op::CtrRead, addr, false, cycle_};
+            ctr_req_ = entry;
+            ctr_entry_ = static_cast<unsigned>(e);
+            ctr_hold_ = true;
+            issued_++;
+            next = (next + k + 1) % 64;
+            break;
+          }
+        }
+        tick();
+      }
+      drain("after lookups around an install");
+    }
+    check(ans_count_ > ans_before, "lookups around an install answered from the fill's list", cycle_);
   }
 
   // Cold tampered, poisoned and replayed lines, one at a time
@@ -925,6 +1008,9 @@ class Bench {
         std::printf("  missing log class %u line %llx\n", entry.first, (unsigned long long)entry.second);
       }
     }
+    std::printf("wait lists: %llu answers from a fill, %llu handed back, %llu sent again\n",
+                (unsigned long long)ans_count_, (unsigned long long)again_count_, (unsigned long long)resent_);
+    check(again_count_ == resent_, "every request handed back was sent again", cycle_);
     std::printf("seed %u: %llu requests, %llu increments, %llu metadata reads, %llu metadata writes, %u replays, "
                 "%zu log entries, %llu cycles, %llu GHASH grants after %llu waiting cycles\n",
                 seed_, (unsigned long long)issued_, (unsigned long long)counted_incs_,
@@ -972,6 +1058,11 @@ class Bench {
   uint64_t hot_page_ = 0;
 
   bool ctr_hold_ = false;
+  std::deque<unsigned> resend_;
+  std::map<uint64_t, uint64_t> page_hold_;
+  uint64_t ans_count_ = 0;
+  uint64_t again_count_ = 0;
+  uint64_t resent_ = 0;
   Entry ctr_req_;
   unsigned ctr_entry_ = 0;
   bool mac_hold_ = false;

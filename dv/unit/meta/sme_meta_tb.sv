@@ -25,6 +25,14 @@ module sme_meta_tb
     output logic       [   SME_MINOR_W-1:0] ctr_rsp_minor,
     output logic                            ctr_rsp_overflow,
     output logic                            ctr_rsp_fail,
+    output logic                            ctr_rsp_again,
+    output logic                            ctr_ans_valid,
+    output logic       [               6:0] ctr_ans_entry,
+    output logic       [   SME_MAJOR_W-1:0] ctr_ans_major,
+    output logic       [   SME_MINOR_W-1:0] ctr_ans_minor,
+    output logic                            ctr_ans_overflow,
+    output logic                            ctr_ans_fail,
+    output logic                            ctr_ans_again,
     input  logic                            mac_req_valid,
     output logic                            mac_req_ready,
     input  logic                            mac_req_write,
@@ -130,6 +138,14 @@ module sme_meta_tb
   assign ctr_rsp_minor = meta_bus.ctr_rsp_minor;
   assign ctr_rsp_overflow = meta_bus.ctr_rsp_overflow;
   assign ctr_rsp_fail = meta_bus.ctr_rsp_fail;
+  assign ctr_rsp_again = meta_bus.ctr_rsp_again;
+  assign ctr_ans_valid = meta_bus.ctr_ans_valid;
+  assign ctr_ans_entry = meta_bus.ctr_ans_entry;
+  assign ctr_ans_major = meta_bus.ctr_ans_major;
+  assign ctr_ans_minor = meta_bus.ctr_ans_minor;
+  assign ctr_ans_overflow = meta_bus.ctr_ans_overflow;
+  assign ctr_ans_fail = meta_bus.ctr_ans_fail;
+  assign ctr_ans_again = meta_bus.ctr_ans_again;
   assign meta_bus.mac_req_valid = mac_req_valid;
   assign meta_bus.mac_req_write = mac_req_write;
   assign meta_bus.mac_req_line = mac_req_line;
@@ -257,41 +273,45 @@ module sme_meta_tb
   sme_meta_trust_chk #(
       .IMAGE_PORTS(4)
   ) u_meta_trust_chk (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg            (cfg_bus.cfg),
-      .inval_done     (inval_bus.done),
-      .aw_valid       (1'b0),
-      .aw_ready       (1'b0),
-      .aw_line        ('0),
-      .aw_len         ('0),
-      .w_valid        (1'b0),
-      .w_ready        (1'b0),
-      .w_data         ('0),
-      .w_strb         ('0),
-      .image_valid    (image_valid),
-      .image_line     (image_line),
-      .image_data     (image_data),
-      .mshr_state     (u_mcache.u_mshr.state),
-      .mshr_line      (u_mcache.u_mshr.line),
-      .mshr_mac       (u_mcache.u_mshr.mac),
-      .mshr_data      (u_mcache.u_mshr.data),
-      .mshr_dirty     (u_mcache.u_mshr.dirty),
-      .mshr_bump      (u_mcache.u_mshr.c_bump),
-      .mshr_bump_idx  (u_mcache.u_mshr.c_bump_idx),
-      .mshr_bump_slot (u_mcache.u_mshr.c_bump_slot),
-      .walk           (walk_bus),
-      .aes_take       (aes_bus.req_valid && aes_bus.req_ready),
-      .aes_j0         (aes_bus.req_data),
-      .aes_id         (aes_bus.req_tag),
-      .ghash_take     (ghash_bus.req_valid && ghash_bus.req_ready),
-      .ghash_line     (ghash_bus.req_line),
-      .ghash_data     (ghash_bus.req_data),
-      .ghash_id       (ghash_bus.req_entry),
-      .ghash_rsp_valid(ghash_bus.rsp_valid),
-      .ghash_rsp_id   (ghash_bus.rsp_entry),
-      .ghash_rsp_match(ghash_bus.rsp_match),
-      .top_version    (u_walk.u_top.top)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg_bus.cfg),
+      .inval_done      (inval_bus.done),
+      .aw_valid        (1'b0),
+      .aw_ready        (1'b0),
+      .aw_line         ('0),
+      .aw_len          ('0),
+      .w_valid         (1'b0),
+      .w_ready         (1'b0),
+      .w_data          ('0),
+      .w_strb          ('0),
+      .image_valid     (image_valid),
+      .image_line      (image_line),
+      .image_data      (image_data),
+      .mshr_state      (u_mcache.u_mshr.state),
+      .mshr_line       (u_mcache.u_mshr.line),
+      .mshr_mac        (u_mcache.u_mshr.mac),
+      .mshr_data       (u_mcache.u_mshr.data),
+      .mshr_dirty      (u_mcache.u_mshr.dirty),
+      .mshr_bump       (u_mcache.u_mshr.c_bump),
+      .mshr_bump_idx   (u_mcache.u_mshr.c_bump_idx),
+      .mshr_bump_slot  (u_mcache.u_mshr.c_bump_slot),
+      .mshr_minor      (u_mcache.u_mshr.c_write),
+      .mshr_minor_idx  (u_mcache.u_mshr.c_write_idx),
+      .mshr_minor_slot (u_mcache.u_mshr.c_write_slot),
+      .mshr_minor_value(u_mcache.u_mshr.c_write_minor),
+      .walk            (walk_bus),
+      .aes_take        (aes_bus.req_valid && aes_bus.req_ready),
+      .aes_j0          (aes_bus.req_data),
+      .aes_id          (aes_bus.req_tag),
+      .ghash_take      (ghash_bus.req_valid && ghash_bus.req_ready),
+      .ghash_line      (ghash_bus.req_line),
+      .ghash_data      (ghash_bus.req_data),
+      .ghash_id        (ghash_bus.req_entry),
+      .ghash_rsp_valid (ghash_bus.rsp_valid),
+      .ghash_rsp_id    (ghash_bus.rsp_entry),
+      .ghash_rsp_match (ghash_bus.rsp_match),
+      .top_version     (u_walk.u_top.top)
   );
 
 endmodule
