@@ -685,7 +685,7 @@ module sme_mcache_bankc
   logic [        SME_MSHRS-1:0] pin_at_install;
   logic                         unpin_mshr;
   logic                         ans_busy;
-  assign wait_info = {d_req.write, d_req.line[SME_PAGE_LINES_LOG2-1:0]};
+  assign wait_info   = {d_req.write, d_req.line[SME_PAGE_LINES_LOG2-1:0]};
   assign ins_pin_new = pin_at_install[d_mshr];
 
   // Search table updates of this decision
@@ -759,9 +759,8 @@ module sme_mcache_bankc
     if (d_valid) begin
       case (d_in)
         IN_TRK: begin
-          if (d_stale || !mshr_pick_fresh) begin
-            // Hits from before the last decision, or picks from before the last
-            // allocation: the tracker sends it again
+          if (d_stale) begin
+            // Hits from before the last decision: the tracker sends it again
             d_out.op = OP_AGAIN;
           end else if (d_way_hit) begin
             d_out.op = OP_RSP;
@@ -781,6 +780,9 @@ module sme_mcache_bankc
           end else if (wb_hit) begin
             wait_append = 1'b1;
             wait_list   = LIST_W'(SME_MSHRS) + LIST_W'(wb_hit_idx);
+          end else if (!mshr_pick_fresh) begin
+            // Picks from before the last allocation
+            d_out.op = OP_AGAIN;
           end else if (!walk_free || !chain_room) begin
             wait_append = 1'b1;
           end else begin
@@ -1153,12 +1155,35 @@ module sme_mcache_bankc
 
   // The RAM misses the writes of the three clocks since the read, so the line comes
   // from the youngest of them
-  sme_data_t m_line;
+  sme_data_t       m_line;
+  sme_data_t       m_source[4];
+  logic      [3:0] m_pick;
   always_comb begin
-    m_line = m_ram;
-    if (h2_valid && h2_set == m_stage.set && h2_way == m_stage.way) m_line = h2_data;
-    if (h1_valid && h1_set == m_stage.set && h1_way == m_stage.way) m_line = h1_data;
-    if (w_valid && w_set == m_stage.set && w_way == m_stage.way) m_line = w_data;
+    m_source[0] = m_ram;
+    m_source[1] = h2_data;
+    m_source[2] = h1_data;
+    m_source[3] = w_data;
+    m_pick = 4'b0001;
+    if (h2_valid && h2_set == m_stage.set && h2_way == m_stage.way) m_pick = 4'b0010;
+    if (h1_valid && h1_set == m_stage.set && h1_way == m_stage.way) m_pick = 4'b0100;
+    if (w_valid && w_set == m_stage.set && w_way == m_stage.way) m_pick = 4'b1000;
+    m_line = '0;
+    for (int unsigned k = 0; k < 4; k++) m_line = m_line | (m_source[k] & {SME_DATA_W{m_pick[k]}});
+  end
+
+  // Major and version increments of every source, ahead of the pick, so that no wide
+  // increment follows the forwarding select
+  logic         [SME_MAJOR_W-1:0] m_major_up;
+  sme_version_t                   m_version_up;
+  always_comb begin
+    m_major_up   = '0;
+    m_version_up = '0;
+    for (int unsigned k = 0; k < 4; k++) begin
+      m_major_up = m_major_up |
+          ((m_source[k][SME_CTR_MAJOR_LSB+:SME_MAJOR_W] + 1'b1) & {SME_MAJOR_W{m_pick[k]}});
+      m_version_up = m_version_up | (sme_version_next(sme_node_version(m_source[k], m_stage.slot)) &
+                                     {SME_VERSION_W{m_pick[k]}});
+    end
   end
 
   // Modify
@@ -1181,7 +1206,7 @@ module sme_mcache_bankc
         if (m_roll) begin
           m_write = 1'b1;
           m_new[SME_CTR_MINOR_LSB+:SME_CTR_MAJOR_LSB] = '0;
-          m_new[SME_CTR_MAJOR_LSB+:SME_MAJOR_W] = m_major + 1'b1;
+          m_new[SME_CTR_MAJOR_LSB+:SME_MAJOR_W] = m_major_up;
         end else if (m_stage.req.write && !m_overflow) begin
           m_write = 1'b1;
           m_new[SME_MINOR_W*m_line_idx+:SME_MINOR_W] = m_minor + 1'b1;
@@ -1193,7 +1218,7 @@ module sme_mcache_bankc
       end
       OP_BUMP: begin
         m_write = 1'b1;
-        m_new   = sme_node_bump(m_line, m_stage.slot);
+        m_new[SME_VERSION_W*m_stage.slot+:SME_VERSION_W] = m_version_up;
       end
       default: ;
     endcase
@@ -1243,9 +1268,7 @@ module sme_mcache_bankc
   assign bump_rsp_status = m_stage.bump;
   assign bump_rsp_holder = m_stage.holder;
   assign bump_rsp_anchor = m_stage.levels;
-  assign bump_rsp_version = (m_stage.op == OP_BUMP) ? sme_node_version(
-      m_line, m_stage.slot
-  ) + 1'b1 : m_stage.version;
+  assign bump_rsp_version = (m_stage.op == OP_BUMP) ? m_version_up : m_stage.version;
 
   // Victim copy to its write-back entry
   assign wb_fill = (m_stage.op == OP_INSTALL) && m_stage.victim;

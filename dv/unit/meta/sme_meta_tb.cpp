@@ -396,6 +396,7 @@ class Bench {
 
     // Responses
     if (top_->ctr_rsp_valid) {
+      rsp_again_count_ += top_->ctr_rsp_again;
       counter_response({top_->ctr_rsp_entry, top_->ctr_rsp_major, top_->ctr_rsp_minor, top_->ctr_rsp_overflow != 0,
                         top_->ctr_rsp_fail != 0, top_->ctr_rsp_again != 0});
     }
@@ -720,7 +721,7 @@ class Bench {
     uint64_t pages = region_.pages();
     uint64_t ans_before = ans_count_;
     for (unsigned round = 0; round < 8; round++) {
-      uint64_t page = pages / 2 + 20000 + round * 131;
+      uint64_t page = pages / 2 + 70000 + round * 131;
       uint64_t start = cycle_;
       uint64_t length = 100 + rng_() % 500;
       unsigned next = 0;
@@ -1008,8 +1009,9 @@ class Bench {
         std::printf("  missing log class %u line %llx\n", entry.first, (unsigned long long)entry.second);
       }
     }
-    std::printf("wait lists: %llu answers from a fill, %llu handed back, %llu sent again\n",
-                (unsigned long long)ans_count_, (unsigned long long)again_count_, (unsigned long long)resent_);
+    std::printf("wait lists: %llu answers from a fill, %llu handed back (%llu by the pipeline), %llu sent again\n",
+                (unsigned long long)ans_count_, (unsigned long long)again_count_,
+                (unsigned long long)rsp_again_count_, (unsigned long long)resent_);
     check(again_count_ == resent_, "every request handed back was sent again", cycle_);
     std::printf("seed %u: %llu requests, %llu increments, %llu metadata reads, %llu metadata writes, %u replays, "
                 "%zu log entries, %llu cycles, %llu GHASH grants after %llu waiting cycles\n",
@@ -1062,6 +1064,7 @@ class Bench {
   std::map<uint64_t, uint64_t> page_hold_;
   uint64_t ans_count_ = 0;
   uint64_t again_count_ = 0;
+  uint64_t rsp_again_count_ = 0;
   uint64_t resent_ = 0;
   Entry ctr_req_;
   unsigned ctr_entry_ = 0;
