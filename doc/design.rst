@@ -354,8 +354,9 @@ Metadata cache and walker (``sme_mcache``, ``sme_walk``)
 The cache has two banks, C for counter lines and tree nodes and M for MAC
 lines, each 8-way with half of the capacity and its data in eight 64-bit
 column RAMs. Both banks share a file of 32 MSHRs, an 8-entry write-back
-buffer (four entries per bank) and one master-port client, and each bank has
-a 32-entry pending table for requests that must wait. Every part is its own
+buffer (four entries per bank) and one master-port client. Requests that must
+wait sit in wait lists in bank C and in a 32-entry pending table in bank M.
+Every part is its own
 module under ``rtl/mcache``, and ``sme_mcache`` only holds the geometry, the
 invalidation of a region build and the wiring.
 
@@ -368,8 +369,8 @@ pages pushes older counter lines out of bank C but leaves the MAC line of
 lines 8 to 15 of an older page dirty in its way. A test that wants a page's
 MAC lines back in DRAM has to spread its writes over the line offsets as well.
 
-A bank C pass looks up exactly one line. It is a tracker request or a waiting
-request (its counter line), one level of an ancestor search, an install from
+A bank C pass looks up exactly one line. It is a tracker request (its counter
+line), one level of an ancestor search, an install from
 the walker, one level of an eviction walk's parent bump, or the clearing of a
 pin. Every pass goes through seven stages:
 
@@ -391,16 +392,17 @@ pin. Every pass goes through seven stages:
        also goes to the MSHR file and the write-back buffer, which compare it
        in flops and answer at D.
    * - D
-     - Decide: respond, wait, fail, take the first MSHR of a miss, take the
-       next level of a search, start a walk, install, bump or claim an
-       eviction buffer. The dirty bit is set here and the column read is
-       issued.
+     - Decide: respond, append to a wait list, hand back, fail, take the
+       first MSHR of a miss, take the next level of a search, start a walk,
+       install, bump or claim an eviction buffer. The dirty bit is set here
+       and the column read is issued.
    * - R
      - RAM read. A bump in an MSHR or write-back copy takes its new version,
        which that entry registered at D.
    * - M
      - Forward the youngest of the last three writes, then increment, bump or
-       assemble an install. Responses and walk starts leave here.
+       assemble an install. Walk starts leave here, and the counter response
+       is registered for the next clock.
    * - W
      - Write the column (or the whole line of an install).
 
@@ -414,8 +416,12 @@ D (installs and dirty bits at D, clean-again overflows and pins at M, unpins),
 so D chooses an install's victim from current state. The hits, on the other
 hand, are one clock old at D. D therefore keeps the lines whose place its own
 previous decision changed (the MSHR it allocated, a line it installed and that
-install's victim, the eviction buffer it claimed). A pass that meets one of
-them, or an MSHR hit that has been freed since, looks up again at once. For
+install's victim, the eviction buffer it claimed). A search or bump pass that
+meets one of them, or an MSHR hit that has been freed since, looks up again at
+once. A tracker request in that case is handed back with ``ctr_rsp_again``
+and the tracker sends it again. We chose that over a re-lookup because a
+re-lookup needs a place to hold the request inside the bank. The same
+happens to a miss whose MSHR picks are a clock older than an allocation. For
 example, two cold pages under one node whose searches reach the node on
 consecutive clocks would otherwise both allocate it. The second one sees the
 first's allocation at D and goes round again, and then anchors its walk on the
@@ -455,7 +461,7 @@ Misses and ancestor searches
 
 A request whose counter line is in no way, MSHR or write-back entry misses. At
 that first miss D takes an MSHR for the counter line, so its DRAM fetch starts
-at once, takes a walk slot, and parks the request on that MSHR as before. It
+at once, takes a walk slot, and appends the request to that MSHR's wait list. It
 also reserves MSHRs for every node level up to the top (6 more at 16 GiB),
 because nobody knows yet how many levels are missing. The walk slot's entry in
 the search table then holds the page, the next level and the counter line's
@@ -477,6 +483,72 @@ anchors on level 2. The grant takes one more MSHR for level 1 and gives back
 all 6 reserved ones. A search pass is picked about every four clocks, so the
 node's fetch starts some eight clocks after the counter line's fetch, well
 inside the 60 to 100 cycles of DRAM latency.
+
+Wait lists of bank C
+~~~~~~~~~~~~~~~~~~~~
+
+A counter request that cannot be answered from a way waits on a list, and the
+bank never takes a second pass for it. The lists live in ``sme_mcache_wait``,
+a table indexed by the request's entry (the client bit from
+``sme_mcache_port`` and seven bits of tracker or rekey entry), so every entry
+can wait at once and the request port never closes for lack of room. Each
+entry holds its next pointer and its line's slot in the page with the
+increment flag. ``sme_mcache_bankc_ans`` owns the table and answers from it.
+There are 41 lists:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - List
+     - Who is appended
+     - How it is answered
+   * - MSHR 0 to 31
+     - A request that meets the MSHR in D, and the first miss that takes it
+     - From the MSHR's copy once it is verified, or with fail if the fetch
+       or its walk failed
+   * - Write-back 0 to 3
+     - A request that meets a write-back entry
+     - With again once the entry is free (its B came back), or with fail if
+       its eviction walk failed twice (``SME_WB_STUCK``)
+   * - Retry
+     - A miss that finds no free walk slot or not enough MSHRs for its chain
+     - With again, one request for each released MSHR or walk slot
+
+The engine picks one list that is ready, pops its head in the next clock and
+reads the MSHR copy with it, and answers in the clock after that from a
+register on the ``ctr_ans_*`` channel, so answers from a list and from the
+pipeline can leave in the same clock. A read takes the major and its minor.
+A counter write takes minor + 1, which is written back into the copy (the
+MSHR becomes dirty and its install dirty). The copy was read before the
+previous answer's minor landed, so that one minor is forwarded. Requests that
+meet the MSHR meanwhile are appended behind, so one line's requests are
+answered in the order they reached D. Every answer carries the whole line as
+it was before the request, which the rekey unit reads.
+
+A write whose minor is already 63 is answered with overflow and drains the
+list: every request still on it, and every one appended later until the MSHR
+is freed, gets again, and the tracker's page hold takes them. If pins are on,
+the MSHR remembers the overflow and its install pins the new way, exactly as a
+way hit pins its way at M. An unpin that finds the line still in its MSHR
+clears that flag instead. A roll that meets an MSHR is handed back with again
+at once, because rolls come from the rekey unit for a pinned line and only
+wait for its install.
+
+An install is acked only when its MSHR's list is empty, no answer of that list
+is still in flight, and no tracker lookup of the same line sits in T or C.
+Otherwise it is nacked and the walker tries again. Those lookups read the tags
+before the install and would meet only the MSHR at D. If the MSHR were freed
+under them, they would miss and fetch a second copy of a line whose new
+minors exist only on chip. Lookups that pick the line in P in the install's
+clock or later see the new way through the tag forwarding. A failed counter
+line's MSHR is likewise dropped only once its list is empty.
+
+Retry credits count released MSHRs (installs, MAC releases and dropped failed
+lines) and finished walks, at most two a clock, and saturate at 7. They are
+kept while the retry list is empty, because a release can happen while the
+request that waits for it is still between P and D. An unused credit only
+hands one later retry back early.
 
 A search holds no MSHR above the counter line while it waits. This matters
 because an eviction walk waits on any parent sitting unverified in an MSHR. If
@@ -519,10 +591,9 @@ looked up. The claim makes the line visible to every other lookup, so no
 demand search or other eviction walk can bring it on chip while the bump is
 still climbing. A bump that has to wait drops its claims. Above the highest
 node level the bump ends at the on-chip top. While one bump climbs, another
-walk's bump request waits at P without holding back the pending table, and a
-tracker request is taken only when no pending entry is ready. Without that,
-P could take a tracker request that the port had not been told it was ready
-for, and the request would be answered twice.
+walk's bump request waits at P, and the request port stays not ready while it
+does. Without that, P could take a tracker request that the port had not been
+told it was ready for, and the request would be answered twice.
 
 Bank M runs P, T, L (compare) and D the same way, with one line per pass, its
 tags in a RAM row per set (64x224) and its valid masks, dirty bits and pointers
@@ -710,10 +781,10 @@ counters and the registered steps together, so the events of the clear's own
 clock are not counted.
 
 A tracker request counts as a metadata hit when its first lookup answers it
-with the line. Bank C answers five clocks after it takes a request and bank M
+with the line. Bank C answers six clocks after it takes a request and bank M
 four, so ``sme_mcache`` delays each request's entry by that much and compares
-it with the response of that clock. A request that waits in a pending table,
-starts a walk or fails counts as a miss. If the bank pipelines change length,
+it with the response of that clock. A request that waits on a list or in a
+pending table, is handed back, starts a walk or fails counts as a miss. If the bank pipelines change length,
 these two delays must change with them. ``SME_STAT_EVICTIONS`` counts lines of
 either bank sent from the write-back buffer to DRAM. Ancestors that an
 eviction walk writes straight through are not counted.
