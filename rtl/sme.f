@@ -1,5 +1,6 @@
 rtl/pkg/sme_pkg.sv
 rtl/mcache/sme_meta_pkg.sv
+rtl/mcache/sme_mcache_bankc_pkg.sv
 rtl/axi_in/sme_axi_in_pkg.sv
 rtl/trk/sme_trk_pkg.sv
 rtl/if/sme_run_if.sv
@@ -66,6 +67,9 @@ rtl/mcache/sme_mcache_wb.sv
 rtl/mcache/sme_mcache_dram.sv
 rtl/mcache/sme_mcache_wait.sv
 rtl/mcache/sme_mcache_bankc_ans.sv
+rtl/mcache/sme_mcache_bankc_tags.sv
+rtl/mcache/sme_mcache_bankc_search.sv
+rtl/mcache/sme_mcache_bankc_data.sv
 rtl/mcache/sme_mcache_bankc.sv
 rtl/mcache/sme_mcache_bankm.sv
 rtl/mcache/sme_mcache.sv

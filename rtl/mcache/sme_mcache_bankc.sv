@@ -6,6 +6,7 @@
 module sme_mcache_bankc
   import sme_pkg::*;
   import sme_meta_pkg::*;
+  import sme_mcache_bankc_pkg::*;
 #(
     parameter  int unsigned META_KB = SME_META_KB_MAX,
     parameter  int unsigned ENTRY_W = 7,
@@ -163,16 +164,6 @@ module sme_mcache_bankc
     sme_tag_t           tag;
   } req_t;
 
-  typedef enum logic [2:0] {
-    OP_NONE    = 3'd0,
-    OP_RSP     = 3'd1,
-    OP_FAIL    = 3'd2,
-    OP_START   = 3'd3,
-    OP_INSTALL = 3'd4,
-    OP_BUMP    = 3'd5,
-    OP_BUMPRSP = 3'd6,
-    OP_AGAIN   = 3'd7
-  } op_e;
 
   typedef enum logic [2:0] {
     IN_TRK     = 3'd0,
@@ -182,20 +173,7 @@ module sme_mcache_bankc
     IN_UNPIN   = 3'd5
   } in_e;
 
-  // Where a bump's new version is read after D
-  typedef enum logic [1:0] {
-    SRC_RAM  = 2'd0,
-    SRC_MSHR = 2'd1,
-    SRC_WB   = 2'd2
-  } src_e;
 
-  // Ancestor search of a walk slot
-  typedef enum logic [1:0] {
-    WS_IDLE   = 2'd0,
-    WS_PROBE  = 2'd1,
-    WS_FLIGHT = 2'd2,
-    WS_WAIT   = 2'd3
-  } search_e;
 
   typedef logic [SME_CHAIN-1:0][SME_MSHR_W-1:0] chain_mshr_t;
 
@@ -210,7 +188,7 @@ module sme_mcache_bankc
   } ways_t;
 
   typedef struct packed {
-    op_e                   op;
+    sme_cop_e              op;
     req_t                  req;
     set_t                  set;
     way_t                  way;
@@ -227,7 +205,7 @@ module sme_mcache_bankc
     sme_bump_e             bump;
     sme_evict_idx_t        evict;
     sme_evict_idx_t        holder;
-    src_e                  src;
+    sme_csrc_e             src;
     sme_version_t          version;
   } stage_t;
 
@@ -252,45 +230,30 @@ module sme_mcache_bankc
     return SME_PAGE_W'(index >> SME_PAGE_LINES_LOG2);
   endfunction
 
-  // Tag arrays: tags and levels in a RAM row per set, the reset state in flops
-  typedef struct packed {
-    logic [WAYS-1:0][2:0]        level;
-    logic [WAYS-1:0][TAGF_W-1:0] tag;
-  } row_t;
-
-  logic       [WAYS-1:0] tag_valid     [SETS];
-  logic       [WAYS-1:0] dirty         [SETS];
-  logic       [WAYS-1:0] pin           [SETS];
-  way_t                  rr            [SETS];
-  row_t                  row_read;
-  row_t                  row_write;
-
   // Writes to the tag arrays in this clock, also forwarded into the sets held in C and D
-  logic                  ins_we;
-  set_t                  ins_set;
-  way_t                  ins_way;
-  logic                  ins_dirty_new;
-  logic                  ins_pin_new;
-  tagf_t                 ins_tag;
-  sme_level_t            ins_level;
-  logic                  set_dirty;
-  set_t                  dirty_set;
-  way_t                  dirty_way;
-  logic                  undirty;
-  logic                  pin_we;
-  logic                  unpin_we;
-  set_t                  unpin_set;
-  way_t                  unpin_way;
+  logic       ins_we;
+  set_t       ins_set;
+  way_t       ins_way;
+  logic       ins_dirty_new;
+  logic       ins_pin_new;
+  tagf_t      ins_tag;
+  sme_level_t ins_level;
+  logic       set_dirty;
+  set_t       dirty_set;
+  way_t       dirty_way;
+  logic       undirty;
+  logic       pin_we;
+  logic       unpin_we;
+  set_t       unpin_set;
+  way_t       unpin_way;
 
-  // The version source is spent in R
-  /* verilator lint_off UNUSEDSIGNAL */
-  stage_t                m_stage;
-  /* verilator lint_on UNUSEDSIGNAL */
+  set_t       m_set;
+  way_t       m_way;
 
   function automatic ways_t forward(ways_t ways, set_t set);
     ways_t next;
     next = ways;
-    if (undirty && m_stage.set == set) next.dirty[m_stage.way] = 1'b0;
+    if (undirty && m_set == set) next.dirty[m_way] = 1'b0;
     if (set_dirty && dirty_set == set) next.dirty[dirty_way] = 1'b1;
     if (ins_we && ins_set == set) begin
       next.valid[ins_way] = 1'b1;
@@ -300,7 +263,7 @@ module sme_mcache_bankc
       next.tag[ins_way]   = ins_tag;
       next.rr             = ins_way + 1'b1;
     end
-    if (pin_we && m_stage.set == set) next.pin[m_stage.way] = 1'b1;
+    if (pin_we && m_set == set) next.pin[m_way] = 1'b1;
     if (unpin_we && unpin_set == set) next.pin[unpin_way] = 1'b0;
     return next;
   endfunction
@@ -309,51 +272,37 @@ module sme_mcache_bankc
   // ---------------------------------------------------------------------------------
   // Search table and the bump in flight
 
-  search_e                        ws_state     [SME_WALKS];
-  sme_page_t                      ws_page      [SME_WALKS];
-  sme_level_t                     ws_level     [SME_WALKS];
-  sme_mshr_idx_t                  ws_mshr      [SME_WALKS];
-  logic          [ SME_WALKS-1:0] ws_clean;
-
-  logic                           search_valid;
-  logic          [SME_WALK_W-1:0] search_pick;
-  always_comb begin
-    search_valid = 1'b0;
-    search_pick  = '0;
-    for (int w = SME_WALKS - 1; w >= 0; w--) begin
-      if (ws_state[w] == WS_PROBE) begin
-        search_valid = 1'b1;
-        search_pick  = SME_WALK_W'(w);
-      end
-    end
-  end
-
-  // An eviction walk's bump climbs one level per pass, claiming every missing level in
-  // the eviction buffers as it goes so that no other walk can bring it on chip
-  logic                           bs_probe;
-  logic                           bs_busy;
-  sme_page_t                      bs_page;
-  sme_level_t                     bs_level;
-  logic           [SME_CHAIN-1:0] bs_claim;
-  sme_evict_idx_t                 bs_walk;
+  logic                            search_valid;
+  logic           [SME_WALK_W-1:0] search_pick;
+  sme_page_t                       search_page;
+  sme_level_t                      search_level;
+  logic                            bs_probe;
+  logic                            bs_busy;
+  sme_page_t                       bs_page;
+  sme_level_t                      bs_level;
+  logic           [ SME_CHAIN-1:0] bs_claim;
+  sme_evict_idx_t                  bs_walk;
+  logic                            walk_free;
+  logic                            d_clean;
+  sme_mshr_idx_t                   d_walk_mshr;
 
   // Unpin waiting for its pass
-  logic                           up_valid;
-  sme_line_t                      up_line;
+  logic                            up_valid;
+  sme_line_t                       up_line;
 
   // ---------------------------------------------------------------------------------
   // P: pick one line
 
-  logic                           sel_unpin;
-  logic                           sel_bs;
-  logic                           sel_search;
-  logic                           sel_install;
-  logic                           sel_bump;
-  logic                           sel_trk;
+  logic                            sel_unpin;
+  logic                            sel_bs;
+  logic                            sel_search;
+  logic                            sel_install;
+  logic                            sel_bump;
+  logic                            sel_trk;
 
   // A bump can ask while another walk's bump still climbs, and it then must not let a
   // tracker request in past it
-  logic                           bump_go;
+  logic                            bump_go;
   assign bump_go = bump_valid && !bs_busy;
 
   always_comb begin
@@ -378,6 +327,17 @@ module sme_mcache_bankc
         sel_trk = 1'b1;
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      up_valid <= 1'b0;
+    end else if (unpin_valid) begin
+      up_valid <= 1'b1;
+    end else if (sel_unpin) begin
+      up_valid <= 1'b0;
+    end
+    if (unpin_valid) up_line <= unpin_line;
   end
 
   assign req_ready = enable && enable_trk && !up_valid && !bs_probe && !search_valid &&
@@ -410,8 +370,8 @@ module sme_mcache_bankc
       p_level = bs_level;
     end else if (sel_search) begin
       p_in = IN_SEARCH;
-      p_page = ws_page[search_pick];
-      p_level = ws_level[search_pick];
+      p_page = search_page;
+      p_level = search_level;
     end else if (sel_install) begin
       p_in = IN_INSTALL;
       p_level = mshr_level[install_mshr];
@@ -456,40 +416,10 @@ module sme_mcache_bankc
     t_mshr <= install_mshr;
   end
 
-  // The row was read at the end of P, so it misses an install of that clock
-  logic       last_ins;
-  set_t       last_set;
-  way_t       last_way;
-  tagf_t      last_tag;
-  sme_level_t last_level;
+  logic                           last_ins;
+  way_t                           last_way;
+  ways_t                          t_ways;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      last_ins <= 1'b0;
-    end else begin
-      last_ins <= ins_we;
-    end
-    last_set   <= ins_set;
-    last_way   <= ins_way;
-    last_tag   <= ins_tag;
-    last_level <= ins_level;
-  end
-
-  ways_t t_ways;
-  always_comb begin
-    set_t s;
-    s = set_of(t_line);
-    t_ways.valid = tag_valid[s];
-    t_ways.dirty = dirty[s];
-    t_ways.pin = pin[s];
-    t_ways.rr = rr[s];
-    t_ways.level = row_read.level;
-    t_ways.tag = row_read.tag;
-    if (last_ins && last_set == s) begin
-      t_ways.level[last_way] = last_level;
-      t_ways.tag[last_way]   = last_tag;
-    end
-  end
 
   // ---------------------------------------------------------------------------------
   // C: tag compare here, MSHR and buffer compares next door
@@ -590,20 +520,6 @@ module sme_mcache_bankc
   logic above;
   assign above = d_level > geom.levels;
 
-  // Free walk slot
-  logic                  walk_free;
-  logic [SME_WALK_W-1:0] walk_new;
-  always_comb begin
-    walk_free = 1'b0;
-    walk_new  = '0;
-    for (int w = SME_DEMAND_WALKS - 1; w >= 0; w--) begin
-      if (!walk_busy[w]) begin
-        walk_free = 1'b1;
-        walk_new  = SME_WALK_W'(w);
-      end
-    end
-  end
-
   // A first miss reserves MSHRs for every level up to the top, and takes one of them
   logic       chain_room;
   sme_level_t chain_lines;
@@ -613,9 +529,6 @@ module sme_mcache_bankc
   // Node lines that the previous decision brought on chip (the levels of a walk grant or
   // a bump's claim). A search that already passed one of them as off chip starts again.
   logic       event_valid;
-  sme_page_t  event_page;
-  sme_level_t event_low;
-  sme_level_t event_high;
 
   // Anchor of a search pass and the MSHRs for the levels below it, which take the
   // bank's picks from the second level up. A failed MSHR still anchors while other walks
@@ -708,7 +621,7 @@ module sme_mcache_bankc
 
   always_comb begin
     d_chain_mshr = '0;
-    d_chain_mshr[0] = ws_mshr[d_walk];
+    d_chain_mshr[0] = d_walk_mshr;
     for (int unsigned j = 1; j < SME_CHAIN; j++) begin
       d_chain_mshr[j] = mshr_pick[j-1];
     end
@@ -761,28 +674,28 @@ module sme_mcache_bankc
         IN_TRK: begin
           if (d_stale) begin
             // Hits from before the last decision: the tracker sends it again
-            d_out.op = OP_AGAIN;
+            d_out.op = SME_COP_AGAIN;
           end else if (d_way_hit) begin
-            d_out.op = OP_RSP;
+            d_out.op = SME_COP_RSP;
             d_out.was_dirty = d_ways.dirty[d_way];
             rd_en = 1'b1;
             set_dirty = d_req.write;
           end else if (mshr_hit && mshr_state[mshr_hit_idx] == SME_MSHR_FAILED) begin
-            d_out.op = OP_FAIL;
+            d_out.op = SME_COP_FAIL;
           end else if (mshr_hit && d_req.write && d_req.tag[0]) begin
             // A roll never waits on a fill; it comes back once the line is installed
-            d_out.op = OP_AGAIN;
+            d_out.op = SME_COP_AGAIN;
           end else if (mshr_hit) begin
             wait_append = 1'b1;
             wait_list   = LIST_W'(mshr_hit_idx);
           end else if (wb_hit && wb_state[wb_hit_idx] == SME_WB_STUCK) begin
-            d_out.op = OP_FAIL;
+            d_out.op = SME_COP_FAIL;
           end else if (wb_hit) begin
             wait_append = 1'b1;
             wait_list   = LIST_W'(SME_MSHRS) + LIST_W'(wb_hit_idx);
           end else if (!mshr_pick_fresh) begin
             // Picks from before the last allocation
-            d_out.op = OP_AGAIN;
+            d_out.op = SME_COP_AGAIN;
           end else if (!walk_free || !chain_room) begin
             wait_append = 1'b1;
           end else begin
@@ -804,14 +717,14 @@ module sme_mcache_bankc
           d_out.slot = bump_slot;
           if (d_stale || event_valid) begin
             ws_retry = 1'b1;
-          end else if (!ws_clean[d_walk]) begin
+          end else if (!d_clean) begin
             ws_restart = 1'b1;
           end else if (search_anchor && !anchor_picks) begin
             ws_retry = 1'b1;
           end else if (search_anchor) begin
             // Walk granted: MSHRs for every level between the counter line and the anchor
             ws_start = 1'b1;
-            d_out.op = OP_START;
+            d_out.op = SME_COP_START;
             for (int unsigned j = 1; j < SME_CHAIN; j++) begin
               alloc_level[j] = sme_level_t'(j) < anchor_level;
             end
@@ -841,7 +754,7 @@ module sme_mcache_bankc
             ack = 1'b1;
             ins_we = 1'b1;
             wb_alloc = ins_dirty;
-            d_out.op = OP_INSTALL;
+            d_out.op = SME_COP_INSTALL;
             d_out.way = ins_way;
             d_out.victim = ins_dirty;
             d_out.wb = wb_new;
@@ -853,7 +766,7 @@ module sme_mcache_bankc
         end
 
         IN_BUMP: begin
-          d_out.op = OP_BUMPRSP;
+          d_out.op = SME_COP_BUMPRSP;
           d_out.levels = d_level;
           d_out.slot = bump_slot;
           if (above) begin
@@ -865,18 +778,18 @@ module sme_mcache_bankc
             d_out.bump = SME_BUMP_WAIT;
           end else if (event_valid) begin
             // The previous decision may have brought this line on chip, look again
-            d_out.op = OP_NONE;
+            d_out.op = SME_COP_NONE;
             bs_again = 1'b1;
           end else if (d_way_hit) begin
             bs_done = 1'b1;
-            d_out.op = OP_BUMP;
+            d_out.op = SME_COP_BUMP;
             d_out.bump = SME_BUMP_OK;
             rd_en = 1'b1;
             set_dirty = 1'b1;
           end else if (mshr_hit && mshr_state[mshr_hit_idx] == SME_MSHR_VERIFIED) begin
             bs_done = 1'b1;
             d_out.bump = SME_BUMP_OK;
-            d_out.src = SRC_MSHR;
+            d_out.src = SME_CSRC_MSHR;
             d_out.anchor_mshr = mshr_hit_idx;
             mshr_bump = 1'b1;
             mshr_bump_idx = mshr_hit_idx;
@@ -885,7 +798,7 @@ module sme_mcache_bankc
             // A node entry takes bumps until its own walk reads it for its tag
             bs_done = 1'b1;
             d_out.bump = SME_BUMP_OK;
-            d_out.src = SRC_WB;
+            d_out.src = SME_CSRC_WB;
             d_out.wb = wb_hit_idx;
             wb_bump = 1'b1;
             wb_bump_idx = wb_hit_idx;
@@ -901,7 +814,7 @@ module sme_mcache_bankc
             d_out.bump = SME_BUMP_WAIT;
           end else begin
             // Off chip: claim it and look one level higher
-            d_out.op = OP_NONE;
+            d_out.op = SME_COP_NONE;
             bs_next = 1'b1;
             evb_alloc[d_level] = 1'b1;
           end
@@ -953,334 +866,61 @@ module sme_mcache_bankc
     victim_line <= vic_line;
   end
 
-  // Node events for the next clock
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      event_valid <= 1'b0;
-    end else begin
-      event_valid <= (ws_start && alloc) || (evb_alloc != '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    event_page <= d_page;
-    event_low  <= ws_start ? sme_level_t'(1) : d_level;
-    event_high <= ws_start ? anchor_level - 1'b1 : d_level;
-  end
-
-  // Searches that passed an event's line as off chip. Two pages share their chain line
-  // at a level exactly when their page numbers agree above that level's bits, and
-  // sharing one level means sharing every level above it.
-  logic [SME_WALKS-1:0] passed;
-  always_comb begin
-    for (int unsigned w = 0; w < SME_WALKS; w++) begin
-      sme_level_t probed;
-      sme_level_t shared;
-      sme_page_t  differ;
-      probed = ws_level[w] - 1'b1;
-      shared = (probed < event_high) ? probed : event_high;
-      differ = ws_page[w] ^ event_page;
-      passed[w] = event_valid && ws_state[w] != WS_IDLE && shared >= event_low &&
-          (differ >> (3 * shared)) == '0;
-    end
-  end
-
-  // Search table, reservations and the bump in flight
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      for (int unsigned w = 0; w < SME_WALKS; w++) begin
-        ws_state[w] <= WS_IDLE;
-        ws_level[w] <= sme_level_t'(1);
-      end
-      ws_clean  <= '0;
-      walk_busy <= '0;
-      reserved  <= '0;
-      bs_probe  <= 1'b0;
-      bs_busy   <= 1'b0;
-      bs_claim  <= '0;
-      up_valid  <= 1'b0;
-    end else begin
-      for (int unsigned w = 0; w < SME_WALKS; w++) begin
-        if (ws_state[w] == WS_WAIT && progress) ws_state[w] <= WS_PROBE;
-        if (walk_done[w]) walk_busy[w] <= 1'b0;
-        // The search starts again at its next decision, because a pass of it may be
-        // leaving P in this clock with the old level
-        if (passed[w]) ws_clean[w] <= 1'b0;
-      end
-      if (sel_search) ws_state[search_pick] <= WS_FLIGHT;
-      if (first_miss) begin
-        walk_busy[walk_new] <= 1'b1;
-        ws_state[walk_new]  <= WS_PROBE;
-        ws_clean[walk_new]  <= 1'b1;
-      end
-      if (ws_next || ws_retry || ws_restart) ws_state[d_walk] <= WS_PROBE;
-      if (ws_restart) ws_clean[d_walk] <= 1'b1;
-      if (first_miss) ws_level[walk_new] <= sme_level_t'(1);
-      if (ws_next) ws_level[d_walk] <= d_level + 1'b1;
-      if (ws_restart) ws_level[d_walk] <= sme_level_t'(1);
-      if (ws_wait) ws_state[d_walk] <= WS_WAIT;
-      if (ws_start) ws_state[d_walk] <= WS_IDLE;
-
-      // A first miss reserves the levels above the counter line, and the walk grant
-      // takes what it needs of them and gives back the rest
-      if (first_miss) reserved <= reserved + CNT_W'(geom.levels);
-      if (ws_start) reserved <= reserved - CNT_W'(geom.levels);
-
-      if (sel_bump) begin
-        bs_busy  <= 1'b1;
-        bs_claim <= '0;
-      end
-      if (sel_bs) bs_probe <= 1'b0;
-      if (bs_next || bs_again) bs_probe <= 1'b1;
-      if (bs_next) bs_claim[d_level] <= 1'b1;
-      if (bs_done) bs_busy <= 1'b0;
-
-      if (unpin_valid) up_valid <= 1'b1;
-      else if (sel_unpin) up_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (first_miss) begin
-      ws_page[walk_new] <= d_page;
-      ws_mshr[walk_new] <= mshr_pick[0];
-    end
-    if (sel_bump) begin
-      bs_page  <= bump_page;
-      bs_level <= bump_level + 1'b1;
-      bs_walk  <= bump_walk;
-    end
-    if (bs_next) bs_level <= d_level + 1'b1;
-    if (unpin_valid) up_line <= unpin_line;
-  end
-
   // ---------------------------------------------------------------------------------
   // Data array, R, M and W
 
-  sme_data_t rd_data;
-  logic      wr_en;
-  addr_t     wr_addr;
-  sme_data_t wr_data;
+  logic data_busy;
 
-  sme_mcache_lines #(
-      .DEPTH(DEPTH)
-  ) u_lines (
-      .clk    (clk),
-      .rd_en  (rd_en),
-      .rd_addr(rd_addr),
-      .rd_data(rd_data),
-      .wr_en  ({SME_COLS{wr_en}}),
-      .wr_addr(wr_addr),
-      .wr_data(wr_data)
+  sme_mcache_bankc_data #(
+      .stage_t(stage_t),
+      .ENTRY_W(ENTRY_W),
+      .SETS   (SETS)
+  ) u_data (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .d_out            (d_out),
+      .rd_en            (rd_en),
+      .rd_addr          (rd_addr),
+      .d_mshr           (d_mshr),
+      .mshr_data        (mshr_data),
+      .mshr_bumped      (mshr_bumped),
+      .wb_bumped        (wb_bumped),
+      .pin_enable       (pin_enable),
+      .undirty          (undirty),
+      .pin_we           (pin_we),
+      .m_set            (m_set),
+      .m_way            (m_way),
+      .rsp_valid        (rsp_valid),
+      .rsp_entry        (rsp_entry),
+      .rsp_major        (rsp_major),
+      .rsp_minor        (rsp_minor),
+      .rsp_overflow     (rsp_overflow),
+      .rsp_fail         (rsp_fail),
+      .rsp_line         (rsp_line),
+      .rsp_again        (rsp_again),
+      .start_valid      (start_valid),
+      .start_walk       (start_walk),
+      .start_page       (start_page),
+      .start_levels     (start_levels),
+      .start_mshr       (start_mshr),
+      .start_anchor     (start_anchor),
+      .start_anchor_mshr(start_anchor_mshr),
+      .start_version    (start_version),
+      .bump_rsp_valid   (bump_rsp_valid),
+      .bump_rsp_walk    (bump_rsp_walk),
+      .bump_rsp_page    (bump_rsp_page),
+      .bump_rsp_status  (bump_rsp_status),
+      .bump_rsp_anchor  (bump_rsp_anchor),
+      .bump_rsp_version (bump_rsp_version),
+      .bump_rsp_holder  (bump_rsp_holder),
+      .wb_fill          (wb_fill),
+      .wb_fill_idx      (wb_fill_idx),
+      .wb_fill_data     (wb_fill_data),
+      .busy             (data_busy)
   );
-
-  logic      m_write;
-  sme_data_t m_new;
-
-  stage_t    r_stage;
-  sme_data_t r_install;
-  sme_data_t m_install;
-  sme_data_t m_ram;
-
-  logic      w_valid;
-  set_t      w_set;
-  way_t      w_way;
-  sme_data_t w_data;
-  logic      h1_valid;
-  set_t      h1_set;
-  way_t      h1_way;
-  sme_data_t h1_data;
-  logic      h2_valid;
-  set_t      h2_set;
-  way_t      h2_way;
-  sme_data_t h2_data;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      w_valid  <= 1'b0;
-      h1_valid <= 1'b0;
-      h2_valid <= 1'b0;
-    end else begin
-      w_valid  <= m_write;
-      h1_valid <= w_valid;
-      h2_valid <= h1_valid;
-    end
-  end
-
-  // MSHR line of an install, an AND-OR of one-hot selects
-  sme_data_t install_read;
-  always_comb begin
-    install_read = '0;
-    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
-      install_read = install_read | (mshr_data[x] & {SME_DATA_W{d_mshr == SME_MSHR_W'(x)}});
-    end
-  end
-
-  // A bump in an MSHR or write-back entry lands at the end of D, and the entry registers
-  // the new version for R
-  sme_version_t r_version;
-  always_comb begin
-    case (r_stage.src)
-      SRC_MSHR: r_version = mshr_bumped;
-      SRC_WB:   r_version = wb_bumped;
-      default:  r_version = r_stage.version;
-    endcase
-  end
-
-  always_ff @(posedge clk) begin
-    r_stage <= d_out;
-    r_install <= install_read;
-    m_stage <= r_stage;
-    m_stage.version <= r_version;
-    m_install <= r_install;
-    m_ram <= rd_data;
-    w_set <= m_stage.set;
-    w_way <= m_stage.way;
-    w_data <= m_new;
-    h1_set <= w_set;
-    h1_way <= w_way;
-    h1_data <= w_data;
-    h2_set <= h1_set;
-    h2_way <= h1_way;
-    h2_data <= h1_data;
-    if (!rst_n) begin
-      r_stage.op <= OP_NONE;
-      m_stage.op <= OP_NONE;
-    end
-  end
-
-  assign wr_en   = w_valid;
-  assign wr_addr = addr_of(w_set, w_way);
-  assign wr_data = w_data;
-
-  // The RAM misses the writes of the three clocks since the read, so the line comes
-  // from the youngest of them
-  sme_data_t       m_line;
-  sme_data_t       m_source[4];
-  logic      [3:0] m_pick;
-  always_comb begin
-    m_source[0] = m_ram;
-    m_source[1] = h2_data;
-    m_source[2] = h1_data;
-    m_source[3] = w_data;
-    m_pick = 4'b0001;
-    if (h2_valid && h2_set == m_stage.set && h2_way == m_stage.way) m_pick = 4'b0010;
-    if (h1_valid && h1_set == m_stage.set && h1_way == m_stage.way) m_pick = 4'b0100;
-    if (w_valid && w_set == m_stage.set && w_way == m_stage.way) m_pick = 4'b1000;
-    m_line = '0;
-    for (int unsigned k = 0; k < 4; k++) m_line = m_line | (m_source[k] & {SME_DATA_W{m_pick[k]}});
-  end
-
-  // Major and version increments of every source, ahead of the pick, so that no wide
-  // increment follows the forwarding select
-  logic         [SME_MAJOR_W-1:0] m_major_up;
-  sme_version_t                   m_version_up;
-  always_comb begin
-    m_major_up   = '0;
-    m_version_up = '0;
-    for (int unsigned k = 0; k < 4; k++) begin
-      m_major_up = m_major_up |
-          ((m_source[k][SME_CTR_MAJOR_LSB+:SME_MAJOR_W] + 1'b1) & {SME_MAJOR_W{m_pick[k]}});
-      m_version_up = m_version_up | (sme_version_next(sme_node_version(m_source[k], m_stage.slot)) &
-                                     {SME_VERSION_W{m_pick[k]}});
-    end
-  end
-
-  // Modify
-  logic [        SME_MINOR_W-1:0] m_minor;
-  logic [        SME_MAJOR_W-1:0] m_major;
-  logic                           m_overflow;
-  logic                           m_roll;
-  logic [SME_PAGE_LINES_LOG2-1:0] m_line_idx;
-
-  always_comb begin
-    m_line_idx = m_stage.req.line[SME_PAGE_LINES_LOG2-1:0];
-    m_minor = m_line[SME_MINOR_W*m_line_idx+:SME_MINOR_W];
-    m_major = m_line[SME_CTR_MAJOR_LSB+:SME_MAJOR_W];
-    m_roll = m_stage.req.write && m_stage.req.tag[0];
-    m_overflow = m_stage.req.write && !m_roll && (m_minor == '1);
-    m_write = 1'b0;
-    m_new = m_line;
-    case (m_stage.op)
-      OP_RSP: begin
-        if (m_roll) begin
-          m_write = 1'b1;
-          m_new[SME_CTR_MINOR_LSB+:SME_CTR_MAJOR_LSB] = '0;
-          m_new[SME_CTR_MAJOR_LSB+:SME_MAJOR_W] = m_major_up;
-        end else if (m_stage.req.write && !m_overflow) begin
-          m_write = 1'b1;
-          m_new[SME_MINOR_W*m_line_idx+:SME_MINOR_W] = m_minor + 1'b1;
-        end
-      end
-      OP_INSTALL: begin
-        m_write = 1'b1;
-        m_new   = m_install;
-      end
-      OP_BUMP: begin
-        m_write = 1'b1;
-        m_new[SME_VERSION_W*m_stage.slot+:SME_VERSION_W] = m_version_up;
-      end
-      default: ;
-    endcase
-  end
-
-  // An overflow changes nothing, so it takes back the dirty bit that its lookup set,
-  // unless the line was dirty before or a younger write or install in R has set it again
-  always_comb begin
-    undirty = m_stage.op == OP_RSP && m_overflow && !m_stage.was_dirty;
-    if (r_stage.set == m_stage.set && r_stage.way == m_stage.way &&
-        ((r_stage.op == OP_RSP && r_stage.req.write) || r_stage.op == OP_INSTALL ||
-         r_stage.op == OP_BUMP)) begin
-      undirty = 1'b0;
-    end
-  end
-
-  // Counter responses, registered
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      rsp_valid <= 1'b0;
-    end else begin
-      rsp_valid <= (m_stage.op == OP_RSP) || (m_stage.op == OP_FAIL) || (m_stage.op == OP_AGAIN);
-    end
-    rsp_entry <= m_stage.req.entry;
-    rsp_major <= m_major;
-    rsp_minor <= m_stage.req.write && !m_overflow && !m_roll ? m_minor + 1'b1 : m_minor;
-    rsp_overflow <= (m_stage.op == OP_RSP) && m_overflow;
-    rsp_fail <= (m_stage.op == OP_FAIL);
-    rsp_again <= (m_stage.op == OP_AGAIN);
-    rsp_line <= m_line;
-  end
-
-  // Walk start
-  assign start_valid = (m_stage.op == OP_START);
-  assign start_walk = m_stage.walk_slot;
-  assign start_page = m_stage.page;
-  assign start_levels = m_stage.levels;
-  assign start_mshr = m_stage.mshr;
-  assign start_anchor = m_stage.anchor;
-  assign start_anchor_mshr = m_stage.anchor_mshr;
-  assign start_version = sme_node_version(m_line, m_stage.slot);
-
-  // Bump result
-  assign bump_rsp_valid = (m_stage.op == OP_BUMP) || (m_stage.op == OP_BUMPRSP);
-  assign bump_rsp_walk = m_stage.evict;
-  assign bump_rsp_page = m_stage.page;
-  assign bump_rsp_status = m_stage.bump;
-  assign bump_rsp_holder = m_stage.holder;
-  assign bump_rsp_anchor = m_stage.levels;
-  assign bump_rsp_version = (m_stage.op == OP_BUMP) ? m_version_up : m_stage.version;
-
-  // Victim copy to its write-back entry
-  assign wb_fill = (m_stage.op == OP_INSTALL) && m_stage.victim;
-  assign wb_fill_idx = m_stage.wb;
-  assign wb_fill_data = m_line;
-
-
-  assign pin_we = pin_enable && m_stage.op == OP_RSP && m_overflow;
-
-  assign busy = t_valid || c_valid || d_valid || (r_stage.op != OP_NONE) ||
-      (m_stage.op != OP_NONE) || w_valid || up_valid || bs_busy || (walk_busy != '0) ||
-      ans_busy;
+  assign busy = t_valid || c_valid || d_valid || data_busy || up_valid || bs_busy ||
+      (walk_busy != '0) || ans_busy;
 
   // ---------------------------------------------------------------------------------
   // Wait lists and their answers
@@ -1321,49 +961,93 @@ module sme_mcache_bankc
   );
 
   // ---------------------------------------------------------------------------------
-  // Tag array writes
+  // Search table and the bump in flight
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      for (int unsigned s = 0; s < SETS; s++) begin
-        tag_valid[s] <= '0;
-        dirty[s] <= '0;
-        pin[s] <= '0;
-        rr[s] <= '0;
-      end
-    end else begin
-      if (undirty) dirty[m_stage.set][m_stage.way] <= 1'b0;
-      if (set_dirty) dirty[dirty_set][dirty_way] <= 1'b1;
-      if (ins_we) begin
-        tag_valid[ins_set][ins_way] <= 1'b1;
-        dirty[ins_set][ins_way] <= ins_dirty_new;
-        pin[ins_set][ins_way] <= ins_pin_new;
-        rr[ins_set] <= ins_way + 1'b1;
-      end
-      if (pin_we) pin[m_stage.set][m_stage.way] <= 1'b1;
-      if (unpin_we) pin[unpin_set][unpin_way] <= 1'b0;
-    end
-  end
+  sme_mcache_bankc_search u_search (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .levels      (geom.levels),
+      .progress    (progress),
+      .search_valid(search_valid),
+      .search_pick (search_pick),
+      .search_page (search_page),
+      .search_level(search_level),
+      .sel_search  (sel_search),
+      .sel_bump    (sel_bump),
+      .sel_bs      (sel_bs),
+      .bump_walk   (bump_walk),
+      .bump_level  (bump_level),
+      .bump_page   (bump_page),
+      .d_walk      (d_walk),
+      .d_page      (d_page),
+      .d_level     (d_level),
+      .d_clean     (d_clean),
+      .d_walk_mshr (d_walk_mshr),
+      .first_miss  (first_miss),
+      .first_mshr  (mshr_pick[0]),
+      .ws_start    (ws_start),
+      .ws_next     (ws_next),
+      .ws_wait     (ws_wait),
+      .ws_retry    (ws_retry),
+      .ws_restart  (ws_restart),
+      .bs_next     (bs_next),
+      .bs_again    (bs_again),
+      .bs_done     (bs_done),
+      .alloc       (alloc),
+      .evb_alloc   (evb_alloc),
+      .anchor_level(anchor_level),
+      .walk_free   (walk_free),
+      .walk_done   (walk_done),
+      .walk_busy   (walk_busy),
+      .reserved    (reserved),
+      .event_valid (event_valid),
+      .bs_probe    (bs_probe),
+      .bs_busy     (bs_busy),
+      .bs_page     (bs_page),
+      .bs_level    (bs_level),
+      .bs_claim    (bs_claim),
+      .bs_walk     (bs_walk)
+  );
 
-  // An install writes its whole row, from the set that D holds
-  always_comb begin
-    row_write.level = d_ways.level;
-    row_write.tag = d_ways.tag;
-    row_write.level[ins_way] = ins_level;
-    row_write.tag[ins_way] = ins_tag;
-  end
+  // ---------------------------------------------------------------------------------
+  // Tag arrays
 
-  sme_ram_1r1w #(
-      .DEPTH(SETS),
-      .WIDTH($bits(row_t))
+  sme_mcache_bankc_tags #(
+      .SETS(SETS)
   ) u_tags (
-      .clk    (clk),
-      .wr_en  (ins_we),
-      .wr_addr(ins_set),
-      .wr_data(row_write),
-      .rd_en  (1'b1),
-      .rd_addr(set_of(p_line)),
-      .rd_data(row_read)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .read_set (set_of(p_line)),
+      .t_set    (set_of(t_line)),
+      .t_valid  (t_ways.valid),
+      .t_dirty  (t_ways.dirty),
+      .t_pin    (t_ways.pin),
+      .t_rr     (t_ways.rr),
+      .t_level  (t_ways.level),
+      .t_tag    (t_ways.tag),
+      .ins_we   (ins_we),
+      .ins_set  (ins_set),
+      .ins_way  (ins_way),
+      .ins_dirty(ins_dirty_new),
+      .ins_pin  (ins_pin_new),
+      .ins_tag  (ins_tag),
+      .ins_level(ins_level),
+      .row_level(d_ways.level),
+      .row_tag  (d_ways.tag),
+      .set_dirty(set_dirty),
+      .dirty_set(dirty_set),
+      .dirty_way(dirty_way),
+      .undirty  (undirty),
+      .pin_we   (pin_we),
+      .m_set    (m_set),
+      .m_way    (m_way),
+      .unpin_we (unpin_we),
+      .unpin_set(unpin_set),
+      .unpin_way(unpin_way),
+      .last_ins (last_ins),
+      .last_way (last_way)
   );
 
 endmodule

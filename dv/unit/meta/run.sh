@@ -58,6 +58,7 @@ build_one() {
     -Mdir "$build/$name" --top-module sme_meta_tb \
     "$root/rtl/pkg/sme_pkg.sv" \
     "$root/rtl/mcache/sme_meta_pkg.sv" \
+    "$root/rtl/mcache/sme_mcache_bankc_pkg.sv" \
     "$root/rtl/if/sme_cfg_if.sv" \
     "$root/rtl/if/sme_run_if.sv" \
     "$root/rtl/if/sme_meta_if.sv" \
@@ -78,6 +79,9 @@ build_one() {
     "$root/rtl/mcache/sme_mcache_dram.sv" \
     "$root/rtl/mcache/sme_mcache_wait.sv" \
     "$root/rtl/mcache/sme_mcache_bankc_ans.sv" \
+    "$root/rtl/mcache/sme_mcache_bankc_tags.sv" \
+    "$root/rtl/mcache/sme_mcache_bankc_search.sv" \
+    "$root/rtl/mcache/sme_mcache_bankc_data.sv" \
     "$root/rtl/mcache/sme_mcache_bankc.sv" \
     "$root/rtl/mcache/sme_mcache_bankm.sv" \
     "$root/rtl/mcache/sme_mcache.sv" \

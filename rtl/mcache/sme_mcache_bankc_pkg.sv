@@ -1,0 +1,22 @@
+// Pass kinds of bank C's pipeline after D
+package sme_mcache_bankc_pkg;
+
+  typedef enum logic [2:0] {
+    SME_COP_NONE    = 3'd0,
+    SME_COP_RSP     = 3'd1,
+    SME_COP_FAIL    = 3'd2,
+    SME_COP_START   = 3'd3,
+    SME_COP_INSTALL = 3'd4,
+    SME_COP_BUMP    = 3'd5,
+    SME_COP_BUMPRSP = 3'd6,
+    SME_COP_AGAIN   = 3'd7
+  } sme_cop_e;
+
+  // Where a bump's new version is read after D
+  typedef enum logic [1:0] {
+    SME_CSRC_RAM  = 2'd0,
+    SME_CSRC_MSHR = 2'd1,
+    SME_CSRC_WB   = 2'd2
+  } sme_csrc_e;
+
+endpackage
