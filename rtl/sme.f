@@ -34,6 +34,8 @@ rtl/axi_in/sme_axi_in_split.sv
 rtl/axi_in/sme_axi_in.sv
 rtl/trk/sme_trk_idxq.sv
 rtl/trk/sme_trk_lineq.sv
+rtl/trk/sme_trk_lineq2.sv
+rtl/trk/sme_trk_slots.sv
 rtl/trk/sme_trk_pick_first.sv
 rtl/trk/sme_trk_pick_second.sv
 rtl/trk/sme_trk_pick.sv

@@ -301,20 +301,25 @@ module sme_rekey_chk
   // A page GHASH entry holds its pass (0 check, 1 new tag) right above its ring slot
   localparam int unsigned HASH_PASS_BIT = 3;
 
-  logic                           ctr_failed;
-  logic       [        LINES-1:0] fetch_bad;
-  logic       [        LINES-1:0] slot_bad;
-  logic       [        LINES-1:0] check_bad;
-  sme_keyid_t                     slot_key       [           LINES];
-  logic       [   LINE_IDX_W-1:0] check_line     [1<<HASH_PASS_BIT];
-  logic       [HASH_PASS_BIT-1:0] check_slot_req;
-  logic       [HASH_PASS_BIT-1:0] check_slot_rsp;
-  logic       [   LINE_IDX_W-1:0] mac_line;
-  logic                           check_grant;
-  logic                           check_result;
-  logic       [ SME_MAX_KEYS-1:0] keys_gcm;
-  logic                           key_gcm;
-  logic                           line_failed;
+  logic                                               ctr_failed;
+  logic       [        LINES-1:0]                     fetch_bad;
+  logic       [        LINES-1:0]                     slot_bad;
+  logic       [        LINES-1:0]                     check_bad;
+  sme_keyid_t                                         slot_key       [           LINES];
+  logic       [   LINE_IDX_W-1:0]                     check_line     [1<<HASH_PASS_BIT];
+  logic       [HASH_PASS_BIT-1:0]                     check_slot_req;
+  logic       [HASH_PASS_BIT-1:0]                     check_slot_rsp;
+  logic       [              1:0]                     mac_valid;
+  logic       [              1:0][    LINE_IDX_W-1:0] mac_line;
+  logic       [              1:0][SME_MAC_SLOT_W-1:0] mac_slot;
+  logic       [              1:0]                     mac_fail;
+  logic       [              1:0]                     mac_again;
+  logic       [        LINES-1:0]                     mac_rd_out;
+  logic                                               check_grant;
+  logic                                               check_result;
+  logic       [ SME_MAX_KEYS-1:0]                     keys_gcm;
+  logic                                               key_gcm;
+  logic                                               line_failed;
 
   assign check_slot_req = ghash.req_entry[HASH_PASS_BIT-1:0];
   assign check_slot_rsp = ghash.rsp_entry[HASH_PASS_BIT-1:0];
@@ -322,7 +327,30 @@ module sme_rekey_chk
       ghash.req_entry[HASH_ENTRY_TOP] && !ghash.req_entry[HASH_PASS_BIT];
   assign check_result = ghash.rsp_valid && ghash.rsp_entry[HASH_ENTRY_TOP] &&
       !ghash.rsp_entry[HASH_PASS_BIT];
-  assign mac_line = meta.mac_rsp_entry[LINE_IDX_W-1:0];
+
+  // Slot reads of the page from both answer channels. A read handed back is sent again,
+  // and a slot write's answer says nothing about the line's old slot.
+  assign mac_valid = {meta.mac_ans_valid, meta.mac_rsp_valid};
+  assign mac_line = {meta.mac_ans_entry[LINE_IDX_W-1:0], meta.mac_rsp_entry[LINE_IDX_W-1:0]};
+  assign mac_slot = {meta.mac_ans_slot, meta.mac_rsp_slot};
+  assign mac_fail = {meta.mac_ans_fail, meta.mac_rsp_fail};
+  assign mac_again = {meta.mac_ans_again, meta.mac_rsp_again};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mac_rd_out <= '0;
+    end else begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (mac_valid[k]) mac_rd_out[mac_line[k]] <= 1'b0;
+      end
+      if (meta.mac_req_valid && meta.mac_req_ready && !meta.mac_req_write) begin
+        mac_rd_out[meta.mac_req_entry[LINE_IDX_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  a_page_slot_answer :
+  assert property (meta.mac_rsp_valid && meta.mac_ans_valid |-> mac_line[0] != mac_line[1]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -338,14 +366,21 @@ module sme_rekey_chk
       check_bad    <= '0;
       line_written <= '0;
     end else begin
-      if (meta.ctr_rsp_valid && !meta.ctr_rsp_entry[0] && meta.ctr_rsp_fail) begin
+      if (meta.ctr_rsp_valid && !meta.ctr_rsp_entry[0] && !meta.ctr_rsp_again &&
+          meta.ctr_rsp_fail) begin
+        ctr_failed <= 1'b1;
+      end
+      if (meta.ctr_ans_valid && !meta.ctr_ans_entry[0] && !meta.ctr_ans_again &&
+          meta.ctr_ans_fail) begin
         ctr_failed <= 1'b1;
       end
       if (dram.r_valid) begin
         fetch_bad[r_line] <= dram.r_poison || (dram.r_resp != SME_RESP_OKAY);
       end
-      if (meta.mac_rsp_valid) begin
-        slot_bad[mac_line] <= meta.mac_rsp_fail || meta.mac_rsp_slot[SME_MAC_RSVD_BIT];
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (mac_valid[k] && !mac_again[k] && mac_rd_out[mac_line[k]]) begin
+          slot_bad[mac_line[k]] <= mac_fail[k] || mac_slot[k][SME_MAC_RSVD_BIT];
+        end
       end
       if (check_result) begin
         check_bad[check_line[check_slot_rsp]] <= !ghash.rsp_match;
@@ -357,8 +392,10 @@ module sme_rekey_chk
   end
 
   always_ff @(posedge clk) begin
-    if (meta.mac_rsp_valid) begin
-      slot_key[mac_line] <= meta.mac_rsp_slot[SME_MAC_KEYID_LSB+:SME_KEYID_W];
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (mac_valid[k] && !mac_again[k] && mac_rd_out[mac_line[k]]) begin
+        slot_key[mac_line[k]] <= mac_slot[k][SME_MAC_KEYID_LSB+:SME_KEYID_W];
+      end
     end
     if (check_grant) begin
       check_line[check_slot_req] <= ghash.req_line[LINE_IDX_W-1:0];

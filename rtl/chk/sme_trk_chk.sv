@@ -11,6 +11,7 @@ module sme_trk_chk
     // before priority, the passes in flight and, with a full landing queue, the return
     // of every DRAM read already sent at up to 100 cycles of latency.
     parameter int unsigned DROP_BOUND = 512,
+    parameter bit MAC_WRITE_ACK = 1'b0,
     localparam int unsigned IDX_W = $clog2(NUM_TRK),
     localparam int unsigned PWT_W = $clog2(NUM_PWT)
 ) (
@@ -142,10 +143,22 @@ module sme_trk_chk
   logic [NUM_TRK-1:0][SME_MAJOR_W-1:0] chk_major_q;
   logic [NUM_TRK-1:0][SME_MINOR_W-1:0] chk_minor_q;
   logic [IDX_W-1:0] ctr_req_entry;
-  logic [IDX_W-1:0] ctr_rsp_entry;
   logic [IDX_W-1:0] mac_req_entry;
-  logic [IDX_W-1:0] mac_rsp_entry;
   logic [IDX_W-1:0] gh_rsp_entry;
+
+  // Answers of both channels, pipeline first, and those that answer something
+  logic [1:0] ctr_valid;
+  logic [1:0] ctr_done;
+  logic [1:0][IDX_W-1:0] ctr_entry;
+  logic [1:0][SME_MAJOR_W-1:0] ctr_major;
+  logic [1:0][SME_MINOR_W-1:0] ctr_minor;
+  logic [1:0] ctr_fail;
+  logic [1:0] ctr_overflow;
+  logic [1:0] mac_valid;
+  logic [1:0] mac_done;
+  logic [1:0][IDX_W-1:0] mac_entry;
+  logic [1:0][SME_MAC_SLOT_W-1:0] mac_slot;
+  logic [1:0] mac_fail;
 
   typedef struct packed {
     sme_keyid_t keyid;
@@ -160,10 +173,52 @@ module sme_trk_chk
   logic iv_repeat;
 
   assign ctr_req_entry = IDX_W'(meta.ctr_req_entry);
-  assign ctr_rsp_entry = IDX_W'(meta.ctr_rsp_entry);
   assign mac_req_entry = IDX_W'(meta.mac_req_entry);
-  assign mac_rsp_entry = IDX_W'(meta.mac_rsp_entry);
   assign gh_rsp_entry  = IDX_W'(ghash_rd.rsp_entry);
+
+  assign ctr_valid     = {meta.ctr_ans_valid, meta.ctr_rsp_valid};
+  assign ctr_done      = ctr_valid & ~{meta.ctr_ans_again, meta.ctr_rsp_again};
+  assign ctr_entry     = {IDX_W'(meta.ctr_ans_entry), IDX_W'(meta.ctr_rsp_entry)};
+  assign ctr_major     = {meta.ctr_ans_major, meta.ctr_rsp_major};
+  assign ctr_minor     = {meta.ctr_ans_minor, meta.ctr_rsp_minor};
+  assign ctr_fail      = {meta.ctr_ans_fail, meta.ctr_rsp_fail};
+  assign ctr_overflow  = {meta.ctr_ans_overflow, meta.ctr_rsp_overflow};
+  assign mac_valid     = {meta.mac_ans_valid, meta.mac_rsp_valid};
+  assign mac_done      = mac_valid & ~{meta.mac_ans_again, meta.mac_rsp_again};
+  assign mac_entry     = {IDX_W'(meta.mac_ans_entry), IDX_W'(meta.mac_rsp_entry)};
+  assign mac_slot      = {meta.mac_ans_slot, meta.mac_rsp_slot};
+  assign mac_fail      = {meta.mac_ans_fail, meta.mac_rsp_fail};
+
+  // Requests out at the cache, by entry. Every request is answered once, or handed back
+  // and sent again, and an entry never has two of one kind out.
+  logic [NUM_TRK-1:0] ctr_out_q;
+  logic [NUM_TRK-1:0] mac_rd_out_q;
+  logic [NUM_TRK-1:0] mac_wr_out_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctr_out_q    <= '0;
+      mac_rd_out_q <= '0;
+      mac_wr_out_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (ctr_valid[k]) ctr_out_q[ctr_entry[k]] <= 1'b0;
+        if (mac_valid[k]) begin
+          mac_rd_out_q[mac_entry[k]] <= 1'b0;
+          mac_wr_out_q[mac_entry[k]] <= 1'b0;
+        end
+      end
+      if (meta.ctr_req_valid && meta.ctr_req_ready) ctr_out_q[ctr_req_entry] <= 1'b1;
+      if (meta.mac_req_valid && meta.mac_req_ready) begin
+        if (meta.mac_req_write) begin
+          mac_wr_out_q[mac_req_entry] <= MAC_WRITE_ACK;
+        end else begin
+          mac_rd_out_q[mac_req_entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -184,17 +239,19 @@ module sme_trk_chk
         chk_slot_q[mac_req_entry]   <= 1'b0;
         chk_mac_ok_q[mac_req_entry] <= 1'b0;
       end
-      if (meta.ctr_rsp_valid) begin
-        chk_zero_q[ctr_rsp_entry] <= !meta.ctr_rsp_fail && (meta.ctr_rsp_major == '0) &&
-            (meta.ctr_rsp_minor == '0) && !chk_inc_q[ctr_rsp_entry];
-        chk_ctr_ok_q[ctr_rsp_entry] <= !meta.ctr_rsp_fail;
-        chk_major_q[ctr_rsp_entry] <= meta.ctr_rsp_major;
-        chk_minor_q[ctr_rsp_entry] <= meta.ctr_rsp_minor;
-      end
-      if (meta.mac_rsp_valid) begin
-        chk_slot_q[mac_rsp_entry] <= !meta.mac_rsp_slot[SME_MAC_RSVD_BIT] &&
-            (meta.mac_rsp_slot[SME_MAC_KEYID_LSB+:SME_KEYID_W] == e_keyid[mac_rsp_entry]);
-        chk_mac_ok_q[mac_rsp_entry] <= !meta.mac_rsp_fail;
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (ctr_done[k]) begin
+          chk_zero_q[ctr_entry[k]] <= !ctr_fail[k] && (ctr_major[k] == '0) &&
+              (ctr_minor[k] == '0) && !chk_inc_q[ctr_entry[k]];
+          chk_ctr_ok_q[ctr_entry[k]] <= !ctr_fail[k];
+          chk_major_q[ctr_entry[k]] <= ctr_major[k];
+          chk_minor_q[ctr_entry[k]] <= ctr_minor[k];
+        end
+        if (mac_done[k] && mac_rd_out_q[mac_entry[k]]) begin
+          chk_slot_q[mac_entry[k]] <= !mac_slot[k][SME_MAC_RSVD_BIT] &&
+              (mac_slot[k][SME_MAC_KEYID_LSB+:SME_KEYID_W] == e_keyid[mac_entry[k]]);
+          chk_mac_ok_q[mac_entry[k]] <= !mac_fail[k];
+        end
       end
       if (ghash_rd.rsp_valid) begin
         chk_tag_q[gh_rsp_entry] <= ghash_rd.rsp_match;
@@ -247,12 +304,15 @@ module sme_trk_chk
       end
       if (meta.ctr_req_valid && meta.ctr_req_ready) begin
         chk_fresh_req_q[ctr_req_entry] <= meta.ctr_req_inc || chk_released_q[ctr_req_entry];
-        chk_released_q[ctr_req_entry]  <= 1'b0;
         chk_fresh_q[ctr_req_entry]     <= 1'b0;
       end
-      if (meta.ctr_rsp_valid) begin
-        chk_fresh_q[ctr_rsp_entry] <= chk_fresh_req_q[ctr_rsp_entry] && !meta.ctr_rsp_fail &&
-            !(chk_inc_q[ctr_rsp_entry] && meta.ctr_rsp_overflow);
+      // A released write handed back asks again without an increment
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (ctr_done[k]) begin
+          chk_released_q[ctr_entry[k]] <= 1'b0;
+          chk_fresh_q[ctr_entry[k]] <= chk_fresh_req_q[ctr_entry[k]] && !ctr_fail[k] &&
+              !(chk_inc_q[ctr_entry[k]] && ctr_overflow[k]);
+        end
       end
     end
   end
@@ -304,6 +364,23 @@ module sme_trk_chk
   endclocking
 
   default disable iff (!rst_n);
+
+  // Answers of the metadata cache, on either channel
+  for (genvar k = 0; k < 2; k++) begin : g_answer_chk
+    assert property (ctr_valid[k] |-> ctr_out_q[ctr_entry[k]]);
+    assert property (ctr_valid[k] |-> e_gcm[ctr_entry[k]] && entry_valid[ctr_entry[k]]);
+  end
+
+  // Slot writes are answered only when the cache is built to answer them
+  for (genvar k = 0; k < 2; k++) begin : g_slot_answer_chk
+    assert property (mac_valid[k] |-> mac_rd_out_q[mac_entry[k]] || mac_wr_out_q[mac_entry[k]]);
+  end
+
+  assert property (meta.ctr_req_valid && meta.ctr_req_ready |-> !ctr_out_q[ctr_req_entry]);
+  assert property (meta.mac_req_valid && meta.mac_req_ready |->
+                   !mac_rd_out_q[mac_req_entry] && !mac_wr_out_q[mac_req_entry]);
+  assert property (&ctr_valid |-> ctr_entry[0] != ctr_entry[1]);
+  assert property (&mac_valid |-> mac_entry[0] != mac_entry[1]);
 
   // Known handshakes
   a_valid_known :
@@ -503,10 +580,11 @@ module sme_trk_chk
 endmodule
 
 bind sme_trk sme_trk_chk #(
-    .NUM_TRK  (NUM_TRK),
-    .NUM_PWT  (NUM_PWT),
-    .LQ_DEPTH (LQ_DEPTH),
-    .WOQ_DEPTH(WOQ_DEPTH)
+    .NUM_TRK(NUM_TRK),
+    .NUM_PWT(NUM_PWT),
+    .LQ_DEPTH(LQ_DEPTH),
+    .WOQ_DEPTH(WOQ_DEPTH),
+    .MAC_WRITE_ACK(MAC_WRITE_ACK)
 ) u_trk_chk (
     .clk(clk),
     .rst_n(rst_n),

@@ -7,7 +7,9 @@ module sme_rekey
   import sme_pkg::*;
   import sme_meta_pkg::*;
 #(
-    parameter int unsigned NUM_KEYS = 128
+    parameter int unsigned NUM_KEYS = 128,
+    // The cache answers MAC writes, and a write counts as taken at its answer
+    parameter bit MAC_WRITE_ACK = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -298,7 +300,8 @@ module sme_rekey
   );
 
   sme_rekey_page #(
-      .NUM_KEYS(NUM_KEYS)
+      .NUM_KEYS     (NUM_KEYS),
+      .MAC_WRITE_ACK(MAC_WRITE_ACK)
   ) u_page (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -7,7 +7,9 @@
 module sme_rekey_page
   import sme_pkg::*;
 #(
-    parameter int unsigned NUM_KEYS = 128
+    parameter int unsigned NUM_KEYS = 128,
+    // A MAC write counts as taken at its answer instead of at the request handshake
+    parameter bit MAC_WRITE_ACK = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -88,104 +90,126 @@ module sme_rekey_page
     GRANT_NEW  = 2'd2
   } sme_grant_e;
 
-  sme_rekey_page_e                      state;
-  logic            [        PAGE_W-1:0] page_q;
-  logic            [    LINE_IDX_W-1:0] ovf_line_q;
-  sme_keyid_t                           ovf_keyid_q;
-  logic            [               1:0] settle_q;
+  sme_rekey_page_e                                          state;
+  logic            [        PAGE_W-1:0]                     page_q;
+  logic            [    LINE_IDX_W-1:0]                     ovf_line_q;
+  sme_keyid_t                                               ovf_keyid_q;
+  logic            [               1:0]                     settle_q;
 
   // Counter line and MAC slots
-  logic                                 ctr_known_q;
-  logic                                 ctr_read_rsp;
-  logic                                 ctr_fail_q;
-  logic            [   SME_MAJOR_W-1:0] major_q;
-  logic            [   SME_MINOR_W-1:0] minor_q         [LINES];
-  logic            [SME_MAC_SLOT_W-1:0] slot_q          [LINES];
-  logic            [         LINES-1:0] slot_valid_q;
-  logic            [         LINES-1:0] slot_fail_q;
-  logic            [         PTR_W-1:0] mac_ptr_q;
-  logic                                 mac_rd_valid;
-  logic                                 mac_rd_take;
+  logic                                                     ctr_known_q;
+  logic                                                     ctr_read_rsp;
+  logic                                                     ctr_any_valid;
+  logic                                                     ctr_any_roll;
+  logic                                                     ctr_any_again;
+  logic                                                     ctr_any_fail;
+  sme_data_t                                                ctr_any_line;
+  logic                                                     ctr_read_back;
+  logic                                                     ctr_redo_q;
+  logic                                                     roll_rsp;
+  logic                                                     ctr_fail_q;
+  logic            [   SME_MAJOR_W-1:0]                     major_q;
+  logic            [   SME_MINOR_W-1:0]                     minor_q         [LINES];
+  logic            [SME_MAC_SLOT_W-1:0]                     slot_q          [LINES];
+  logic            [         LINES-1:0]                     slot_valid_q;
+  logic            [         LINES-1:0]                     slot_fail_q;
+  logic            [         PTR_W-1:0]                     mac_ptr_q;
+  logic                                                     mac_rd_valid;
+  logic                                                     mac_rd_take;
+  logic            [    LINE_IDX_W-1:0]                     mac_rd_line;
+  logic            [         LINES-1:0]                     mac_redo_q;
+  logic                                                     mac_redo_any;
+  logic            [    LINE_IDX_W-1:0]                     mac_redo_line;
+  logic                                                     mac_ptr_skip;
+  logic            [               1:0]                     ma_valid;
+  logic            [               1:0][    LINE_IDX_W-1:0] ma_line;
+  logic            [               1:0]                     ma_again;
+  logic            [               1:0]                     ma_fail;
+  logic            [               1:0][SME_MAC_SLOT_W-1:0] ma_slot;
+  logic            [               1:0]                     ma_wr;
 
   // Data line fetches
-  logic            [         PTR_W-1:0] rd_ptr_q;
-  logic            [         LINES-1:0] arrived_q;
-  logic            [         LINES-1:0] poison_q;
-  logic            [         LINES-1:0] rderr_q;
-  logic                                 rd_need;
-  logic            [    LINE_IDX_W-1:0] r_line;
-  sme_data_t                            old_rd_data;
-  logic                                 old_rd_en;
-  logic            [    LINE_IDX_W-1:0] old_rd_addr;
+  logic            [         PTR_W-1:0]                     rd_ptr_q;
+  logic            [         LINES-1:0]                     arrived_q;
+  logic            [         LINES-1:0]                     poison_q;
+  logic            [         LINES-1:0]                     rderr_q;
+  logic                                                     rd_need;
+  logic            [    LINE_IDX_W-1:0]                     r_line;
+  sme_data_t                                                old_rd_data;
+  logic                                                     old_rd_en;
+  logic            [    LINE_IDX_W-1:0]                     old_rd_addr;
 
   // Line info, one line ahead of the AES grants
-  logic            [         PTR_W-1:0] seq_ptr_q;
-  logic                                 seq_ready;
-  logic                                 seq_load;
-  logic                                 info_valid_q;
-  logic            [    LINE_IDX_W-1:0] info_line_q;
-  sme_line_kind_e                       info_kind_q;
-  sme_keyid_t                           info_key_q;
-  sme_keyid_t                           info_slot_key_q;
-  logic            [     SME_TAG_W-1:0] info_tag_q;
-  logic            [      SME_IV_W-1:0] info_iv_old_q;
-  logic            [      SME_IV_W-1:0] info_iv_new_q;
-  sme_grant_e                           grant_q;
-  logic                                 grant_go;
-  logic                                 grant_last;
-  sme_line_kind_e                       seq_kind;
-  logic            [  SME_MAX_KEYS-1:0] key_gcm;
-  sme_keyid_t                           seq_slot_key;
-  logic            [       INDEX_W-1:0] index_mask;
-  logic            [       INDEX_W-1:0] seq_index;
+  logic            [         PTR_W-1:0]                     seq_ptr_q;
+  logic                                                     seq_ready;
+  logic                                                     seq_load;
+  logic                                                     info_valid_q;
+  logic            [    LINE_IDX_W-1:0]                     info_line_q;
+  sme_line_kind_e                                           info_kind_q;
+  sme_keyid_t                                               info_key_q;
+  sme_keyid_t                                               info_slot_key_q;
+  logic            [     SME_TAG_W-1:0]                     info_tag_q;
+  logic            [      SME_IV_W-1:0]                     info_iv_old_q;
+  logic            [      SME_IV_W-1:0]                     info_iv_new_q;
+  sme_grant_e                                               grant_q;
+  logic                                                     grant_go;
+  logic                                                     grant_last;
+  sme_line_kind_e                                           seq_kind;
+  logic            [  SME_MAX_KEYS-1:0]                     key_gcm;
+  sme_keyid_t                                               seq_slot_key;
+  logic            [       INDEX_W-1:0]                     index_mask;
+  logic            [       INDEX_W-1:0]                     seq_index;
 
   // Ring of lines between the AES grants and the writes
-  logic            [    LINE_IDX_W-1:0] ring_line       [ RING];
-  sme_line_kind_e                       ring_kind       [ RING];
-  sme_keyid_t                           ring_key        [ RING];
-  sme_keyid_t                           ring_slot_key   [ RING];
-  logic            [     SME_TAG_W-1:0] ring_tag        [ RING];
-  logic            [     SME_TAG_W-1:0] ring_mask_old   [ RING];
-  logic            [     SME_TAG_W-1:0] ring_mask_new   [ RING];
-  sme_data_t                            ring_pads       [ RING];
-  sme_data_t                            ring_cipher     [ RING];
-  logic            [     SME_TAG_W-1:0] ring_tag_new    [ RING];
-  logic            [          RING-1:0] ring_match;
-  logic            [          RING-1:0] ring_built;
-  logic            [          RING-1:0] ring_hashed;
-  logic            [        RING_W-1:0] alloc_ptr_q;
-  logic            [        RING_W-1:0] line_slot_q;
-  logic            [        RING_W-1:0] grant_slot;
-  logic            [        RING_W-1:0] hash_ptr_q;
-  logic            [        RING_W-1:0] write_ptr_q;
-  logic            [         OCC_W-1:0] occupancy_q;
-  logic                                 hash_step_q;
-  logic                                 old_pending_q;
-  logic            [        RING_W-1:0] old_slot_q;
-  logic            [        RING_W-1:0] rsp_slot;
-  sme_grant_e                           rsp_grant;
+  logic            [    LINE_IDX_W-1:0]                     ring_line       [ RING];
+  sme_line_kind_e                                           ring_kind       [ RING];
+  sme_keyid_t                                               ring_key        [ RING];
+  sme_keyid_t                                               ring_slot_key   [ RING];
+  logic            [     SME_TAG_W-1:0]                     ring_tag        [ RING];
+  logic            [     SME_TAG_W-1:0]                     ring_mask_old   [ RING];
+  logic            [     SME_TAG_W-1:0]                     ring_mask_new   [ RING];
+  sme_data_t                                                ring_pads       [ RING];
+  sme_data_t                                                ring_cipher     [ RING];
+  logic            [     SME_TAG_W-1:0]                     ring_tag_new    [ RING];
+  logic            [          RING-1:0]                     ring_match;
+  logic            [          RING-1:0]                     ring_built;
+  logic            [          RING-1:0]                     ring_hashed;
+  logic            [        RING_W-1:0]                     alloc_ptr_q;
+  logic            [        RING_W-1:0]                     line_slot_q;
+  logic            [        RING_W-1:0]                     grant_slot;
+  logic            [        RING_W-1:0]                     hash_ptr_q;
+  logic            [        RING_W-1:0]                     write_ptr_q;
+  logic            [         OCC_W-1:0]                     occupancy_q;
+  logic                                                     hash_step_q;
+  logic                                                     old_pending_q;
+  logic            [        RING_W-1:0]                     old_slot_q;
+  logic            [        RING_W-1:0]                     rsp_slot;
+  sme_grant_e                                               rsp_grant;
 
   // Writes of a line: data, MAC slot and log entry
-  logic                                 wr_valid;
-  logic                                 wr_ok;
-  sme_keyid_t                           wr_key;
-  sme_keyid_t                           written_key_q   [LINES];
-  logic                                 wr_log;
-  sme_log_class_e                       wr_log_class;
-  logic                                 wr_dram_done_q;
-  logic                                 wr_mac_done_q;
-  logic                                 wr_log_done_q;
-  logic                                 wr_dram_now;
-  logic                                 wr_mac_now;
-  logic                                 wr_log_now;
-  logic                                 wr_finish;
-  logic            [       COUNT_W-1:0] outstanding_q;
-  logic            [         LINES-1:0] wrerr_q;
-  logic            [         PTR_W-1:0] wrerr_ptr_q;
+  logic                                                     wr_valid;
+  logic                                                     wr_ok;
+  sme_keyid_t                                               wr_key;
+  sme_keyid_t                                               written_key_q   [LINES];
+  logic                                                     wr_log;
+  sme_log_class_e                                           wr_log_class;
+  logic                                                     wr_dram_done_q;
+  logic                                                     wr_mac_done_q;
+  logic                                                     wr_mac_sent_q;
+  logic                                                     wr_mac_taken;
+  logic                                                     wr_mac_back;
+  logic                                                     wr_log_done_q;
+  logic                                                     wr_dram_now;
+  logic                                                     wr_mac_now;
+  logic                                                     wr_log_now;
+  logic                                                     wr_finish;
+  logic            [       COUNT_W-1:0]                     outstanding_q;
+  logic            [         LINES-1:0]                     wrerr_q;
+  logic            [         PTR_W-1:0]                     wrerr_ptr_q;
 
-  logic                                 page_quiet;
-  logic                                 lines_done;
-  logic                                 ring_empty;
+  logic                                                     page_quiet;
+  logic                                                     lines_done;
+  logic                                                     ring_empty;
 
   assign active = (state != PAGE_IDLE);
   assign drain_valid = (state == PAGE_SETTLE) || (state == PAGE_DRAIN);
@@ -239,7 +263,7 @@ module sme_rekey_page
         end
 
         PAGE_LINES: begin
-          if (lines_done && ring_empty && (mac_ptr_q == PTR_W'(LINES))) begin
+          if (lines_done && ring_empty && (mac_ptr_q == PTR_W'(LINES)) && !mac_redo_any) begin
             state <= PAGE_ROLL_REQ;
           end
         end
@@ -251,8 +275,8 @@ module sme_rekey_page
         end
 
         PAGE_ROLL_WAIT: begin
-          if (meta.ctr_rsp_valid && meta.ctr_rsp_entry[0]) begin
-            state <= PAGE_FLUSH;
+          if (roll_rsp) begin
+            state <= ctr_any_again ? PAGE_ROLL_REQ : PAGE_FLUSH;
           end
         end
 
@@ -284,23 +308,52 @@ module sme_rekey_page
 
   assign done = (state == PAGE_DONE);
 
-  // Counter line read, then the roll. Entry 0 is the read and entry 1 the roll.
-  assign meta.ctr_req_valid = (state == PAGE_CTR_REQ) || (state == PAGE_ROLL_REQ);
+  // Counter line read, then the roll. Entry 0 is the read and entry 1 the roll. A read
+  // handed back goes again while the lines wait for it.
+  assign meta.ctr_req_valid = (state == PAGE_CTR_REQ) || (state == PAGE_ROLL_REQ) ||
+      ((state == PAGE_LINES) && ctr_redo_q);
   assign meta.ctr_req_inc = (state == PAGE_ROLL_REQ);
   assign meta.ctr_req_roll = (state == PAGE_ROLL_REQ);
   assign meta.ctr_req_line = line_of(page_q, ovf_line_q);
   assign meta.ctr_req_keyid = ovf_keyid_q;
   assign meta.ctr_req_entry = META_ENTRY_W'(state == PAGE_ROLL_REQ);
 
-  assign ctr_read_rsp = meta.ctr_rsp_valid && !meta.ctr_rsp_entry[0];
+  // The page has one counter request out, so at most one channel answers it
+  assign ctr_any_valid = meta.ctr_rsp_valid || meta.ctr_ans_valid;
+  assign ctr_any_roll = meta.ctr_ans_valid ? meta.ctr_ans_entry[0] : meta.ctr_rsp_entry[0];
+  assign ctr_any_again = meta.ctr_ans_valid ? meta.ctr_ans_again : meta.ctr_rsp_again;
+  assign ctr_any_fail = meta.ctr_ans_valid ? meta.ctr_ans_fail : meta.ctr_rsp_fail;
+  assign ctr_any_line = meta.ctr_ans_valid ? meta.ctr_ans_line : meta.ctr_rsp_line;
+  assign ctr_read_rsp = ctr_any_valid && !ctr_any_roll && !ctr_any_again;
+  assign ctr_read_back = ctr_any_valid && !ctr_any_roll && ctr_any_again;
+  assign roll_rsp = ctr_any_valid && ctr_any_roll;
 
   // The whole line carries what the page needs, and the pinned line never overflows
   /* verilator lint_off UNUSEDSIGNAL */
   logic ctr_rsp_unused;
   assign ctr_rsp_unused = ^{
-    meta.ctr_rsp_entry, meta.ctr_rsp_major, meta.ctr_rsp_minor, meta.ctr_rsp_overflow
+    meta.ctr_rsp_entry,
+    meta.ctr_rsp_major,
+    meta.ctr_rsp_minor,
+    meta.ctr_rsp_overflow,
+    meta.ctr_ans_entry,
+    meta.ctr_ans_major,
+    meta.ctr_ans_minor,
+    meta.ctr_ans_overflow
   };
   /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctr_redo_q <= 1'b0;
+    end else if (start) begin
+      ctr_redo_q <= 1'b0;
+    end else if (ctr_read_back) begin
+      ctr_redo_q <= 1'b1;
+    end else if ((state == PAGE_LINES) && meta.ctr_req_ready) begin
+      ctr_redo_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -311,62 +364,95 @@ module sme_rekey_page
       ctr_fail_q  <= 1'b0;
     end else if (ctr_read_rsp) begin
       ctr_known_q <= 1'b1;
-      ctr_fail_q  <= meta.ctr_rsp_fail;
+      ctr_fail_q  <= ctr_any_fail;
     end
   end
 
   always_ff @(posedge clk) begin
     if (ctr_read_rsp) begin
-      major_q <= meta.ctr_rsp_line[SME_CTR_MAJOR_LSB+:SME_MAJOR_W];
+      major_q <= ctr_any_line[SME_CTR_MAJOR_LSB+:SME_MAJOR_W];
       for (int unsigned i = 0; i < LINES; i++) begin
-        minor_q[i] <= meta.ctr_rsp_line[SME_CTR_MINOR_LSB+SME_MINOR_W*i+:SME_MINOR_W];
+        minor_q[i] <= ctr_any_line[SME_CTR_MINOR_LSB+SME_MINOR_W*i+:SME_MINOR_W];
       end
     end
   end
 
-  // MAC slot reads of every line but the overflowing one, behind the slot writes
-  assign mac_rd_valid = (state == PAGE_LINES) && (mac_ptr_q != PTR_W'(LINES)) &&
-      (mac_ptr_q[LINE_IDX_W-1:0] != ovf_line_q);
+  // MAC answers from both channels. The head line's slot write is the only write out,
+  // and every read of that line has been answered before it, so the entry tells the two
+  // apart.
+  assign ma_valid = {meta.mac_ans_valid, meta.mac_rsp_valid};
+  assign ma_line  = {meta.mac_ans_entry[LINE_IDX_W-1:0], meta.mac_rsp_entry[LINE_IDX_W-1:0]};
+  assign ma_again = {meta.mac_ans_again, meta.mac_rsp_again};
+  assign ma_fail  = {meta.mac_ans_fail, meta.mac_rsp_fail};
+  assign ma_slot  = {meta.mac_ans_slot, meta.mac_rsp_slot};
+
+  for (genvar k = 0; k < 2; k++) begin : g_mac_wr
+    assign ma_wr[k] = wr_mac_sent_q && (ma_line[k] == ring_line[write_ptr_q]);
+  end
+
+  // MAC slot reads of every line but the overflowing one, behind the slot writes. Reads
+  // handed back go first, lowest line first.
+  always_comb begin
+    mac_redo_line = '0;
+    for (int i = LINES - 1; i >= 0; i--) begin
+      if (mac_redo_q[i]) mac_redo_line = LINE_IDX_W'(i);
+    end
+  end
+
+  assign mac_redo_any = (mac_redo_q != '0);
+  assign mac_ptr_skip = (mac_ptr_q[LINE_IDX_W-1:0] == ovf_line_q);
+  assign mac_rd_valid = (state == PAGE_LINES) &&
+      (mac_redo_any || ((mac_ptr_q != PTR_W'(LINES)) && !mac_ptr_skip));
+  assign mac_rd_line = mac_redo_any ? mac_redo_line : mac_ptr_q[LINE_IDX_W-1:0];
   assign mac_rd_take = mac_rd_valid && !wr_mac_now && meta.mac_req_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mac_ptr_q    <= '0;
+      mac_redo_q   <= '0;
       slot_valid_q <= '0;
       slot_fail_q  <= '0;
     end else if (start) begin
       mac_ptr_q    <= '0;
+      mac_redo_q   <= '0;
       slot_valid_q <= '0;
       slot_fail_q  <= '0;
     end else begin
-      if ((state == PAGE_LINES) && (mac_ptr_q != PTR_W'(LINES)) && (!mac_rd_valid || mac_rd_take))
-      begin
+      if ((state == PAGE_LINES) && (mac_ptr_q != PTR_W'(LINES)) && !mac_redo_any &&
+          (mac_ptr_skip || mac_rd_take)) begin
         mac_ptr_q <= mac_ptr_q + 1'b1;
       end
-      if (meta.mac_rsp_valid) begin
-        slot_valid_q[meta.mac_rsp_entry[LINE_IDX_W-1:0]] <= 1'b1;
-        slot_fail_q[meta.mac_rsp_entry[LINE_IDX_W-1:0]]  <= meta.mac_rsp_fail;
+      if (mac_rd_take && mac_redo_any) begin
+        mac_redo_q[mac_redo_line] <= 1'b0;
+      end
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (ma_valid[k] && !ma_wr[k]) begin
+          if (ma_again[k]) begin
+            mac_redo_q[ma_line[k]] <= 1'b1;
+          end else begin
+            slot_valid_q[ma_line[k]] <= 1'b1;
+            slot_fail_q[ma_line[k]]  <= ma_fail[k];
+          end
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (meta.mac_rsp_valid) begin
-      slot_q[meta.mac_rsp_entry[LINE_IDX_W-1:0]] <= meta.mac_rsp_slot;
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (ma_valid[k] && !ma_wr[k] && !ma_again[k]) begin
+        slot_q[ma_line[k]] <= ma_slot[k];
+      end
     end
   end
 
   // MAC port: the slot write of the head line first
   assign meta.mac_req_valid = wr_mac_now || mac_rd_valid;
   assign meta.mac_req_write = wr_mac_now;
-  assign meta.mac_req_line = line_of(
-      page_q, wr_mac_now ? ring_line[write_ptr_q] : mac_ptr_q[LINE_IDX_W-1:0]
-  );
+  assign meta.mac_req_line = line_of(page_q, wr_mac_now ? ring_line[write_ptr_q] : mac_rd_line);
   assign meta.mac_req_tag = wr_ok ? ring_tag_new[write_ptr_q] : '0;
   assign meta.mac_req_keyid = wr_key;
-  assign meta.mac_req_entry = META_ENTRY_W'(
-      wr_mac_now ? ring_line[write_ptr_q] : mac_ptr_q[LINE_IDX_W-1:0]
-  );
+  assign meta.mac_req_entry = META_ENTRY_W'(wr_mac_now ? ring_line[write_ptr_q] : mac_rd_line);
 
   // Fetch every line that has been written since the build. The line that overflowed
   // is not read, because its new content comes from its write.
@@ -632,10 +718,21 @@ module sme_rekey_page
   end
 
   assign wr_dram_now = wr_valid && !wr_dram_done_q;
-  assign wr_mac_now = wr_valid && !wr_mac_done_q;
+  assign wr_mac_now = wr_valid && !wr_mac_done_q && !wr_mac_sent_q;
+
+  // The slot write is taken at the handshake, or at its answer when the cache answers
+  // writes. One handed back is sent again.
+  assign wr_mac_back = ma_valid[0] && ma_wr[0] && ma_again[0] ||
+      ma_valid[1] && ma_wr[1] && ma_again[1];
+  if (MAC_WRITE_ACK) begin : g_take_answer
+    assign wr_mac_taken = ma_valid[0] && ma_wr[0] && !ma_again[0] ||
+        ma_valid[1] && ma_wr[1] && !ma_again[1];
+  end else begin : g_take_ready
+    assign wr_mac_taken = wr_mac_now && meta.mac_req_ready;
+  end
   assign wr_log_now = wr_valid && wr_log && !wr_log_done_q && (state == PAGE_LINES);
   assign wr_finish = wr_valid && (wr_dram_done_q || dram.w_ready) &&
-      (wr_mac_done_q || meta.mac_req_ready) && (!wr_log || wr_log_done_q || log_ready);
+      (wr_mac_done_q || wr_mac_taken) && (!wr_log || wr_log_done_q || log_ready);
 
   assign dram.w_valid = wr_dram_now;
   assign dram.w_idx = {1'b1, ring_line[write_ptr_q]};
@@ -672,6 +769,7 @@ module sme_rekey_page
       ring_match     <= '0;
       wr_dram_done_q <= 1'b0;
       wr_mac_done_q  <= 1'b0;
+      wr_mac_sent_q  <= 1'b0;
       wr_log_done_q  <= 1'b0;
     end else begin
       if (grant_go && (grant_q == GRANT_MASK)) begin
@@ -700,6 +798,7 @@ module sme_rekey_page
       if (wr_finish) begin
         wr_dram_done_q <= 1'b0;
         wr_mac_done_q <= 1'b0;
+        wr_mac_sent_q <= 1'b0;
         wr_log_done_q <= 1'b0;
         ring_built[write_ptr_q] <= 1'b0;
         ring_hashed[write_ptr_q] <= 1'b0;
@@ -708,8 +807,15 @@ module sme_rekey_page
         if (dram.w_valid && dram.w_ready) begin
           wr_dram_done_q <= 1'b1;
         end
-        if (meta.mac_req_valid && meta.mac_req_write && meta.mac_req_ready) begin
+        if (wr_mac_now && meta.mac_req_ready) begin
+          wr_mac_sent_q <= 1'b1;
+        end
+        if (wr_mac_taken) begin
           wr_mac_done_q <= 1'b1;
+          wr_mac_sent_q <= 1'b0;
+        end
+        if (wr_mac_back) begin
+          wr_mac_sent_q <= 1'b0;
         end
         if (wr_log_now && log_ready) begin
           wr_log_done_q <= 1'b1;

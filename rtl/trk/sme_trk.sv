@@ -15,7 +15,9 @@ module sme_trk
     parameter int unsigned NUM_PWT = SME_PWT_MAX,
     parameter int unsigned NUM_BQ = NUM_TRK,
     parameter int unsigned LQ_DEPTH = 32,
-    parameter int unsigned WOQ_DEPTH = 32
+    parameter int unsigned WOQ_DEPTH = 32,
+    // The cache answers MAC writes, and a write counts as taken at its answer
+    parameter bit MAC_WRITE_ACK = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -191,6 +193,8 @@ module sme_trk
   logic [NUM_TRK-1:0] g_start;
   logic [NUM_TRK-1:0] g_start_inc;
   logic [NUM_TRK-1:0] g_start_keep;
+  logic [NUM_TRK-1:0] g_again;
+  logic [NUM_TRK-1:0] g_again_go;
   logic [NUM_TRK-1:0] g_ready;
   logic [NUM_TRK-1:0] g_pend;
   logic [NUM_TRK-1:0] g_zero;
@@ -225,8 +229,8 @@ module sme_trk
   logic [NUM_TRK-1:0] hold_keep;
   logic [NUM_TRK-1:0] hold_ar;
   logic hold_busy;
-  logic ovf_valid;
-  logic [IDX_W-1:0] ovf_idx;
+  logic [1:0] ovf_valid;
+  logic [1:0][IDX_W-1:0] ovf_idx;
 
   // Log
   logic log_rd_valid;
@@ -368,6 +372,8 @@ module sme_trk
       .g_start       (g_start),
       .g_start_inc   (g_start_inc),
       .g_start_keep  (g_start_keep),
+      .g_again       (g_again),
+      .g_again_go    (g_again_go),
       .hold_go       (hold_go),
       .hold_block    (hold_block),
       .hold_held     (hold_held),
@@ -710,7 +716,8 @@ module sme_trk
 
   // Counters, MAC slots, pads and masks of GCM lines
   sme_trk_gcm #(
-      .NUM_TRK(NUM_TRK)
+      .NUM_TRK      (NUM_TRK),
+      .MAC_WRITE_ACK(MAC_WRITE_ACK)
   ) u_gcm (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -720,6 +727,8 @@ module sme_trk
       .start        (g_start),
       .start_inc    (g_start_inc),
       .start_keep   (g_start_keep),
+      .again        (g_again),
+      .again_go     (g_again_go),
       .derr_valid   (derr_valid),
       .derr_idx     (derr_idx),
       .meta         (meta),

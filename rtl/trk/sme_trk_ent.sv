@@ -75,6 +75,8 @@ module sme_trk_ent
     output logic [NUM_TRK-1:0] g_start,
     output logic [NUM_TRK-1:0] g_start_inc,
     output logic [NUM_TRK-1:0] g_start_keep,
+    input  logic [NUM_TRK-1:0] g_again,
+    output logic [NUM_TRK-1:0] g_again_go,
 
     // Page hold: lines that would start now, and the hold's answer
     output logic [NUM_TRK-1:0] hold_go,
@@ -182,7 +184,9 @@ module sme_trk_ent
   assign rd_issue_idx[2] = pwt_wake_idx;
 
   // Counter requests of GCM lines, in the cycle they may go and when a partial write's
-  // read has passed
+  // read has passed. A counter request handed back by the cache goes again at once if
+  // it is a read, because its DRAM read is out and it must finish under the counter of
+  // that read. A write goes through the page hold again.
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
       logic may_go;
@@ -195,8 +199,9 @@ module sme_trk_ent
             (pwt_wake_valid && (pwt_wake_idx == IDX_W'(i)))));
       rmw_pass = (state_q[i] == SME_TST_DEC) && e_rmw[i] && rrb_valid &&
           (rrb_idx == IDX_W'(i)) && (rrb_kind != SME_RRB_ERR);
-      hold_go[i] = e_gcm[i] && (may_go || rmw_pass);
-      g_start[i] = (hold_go[i] && !hold_block[i]) || hold_retry[i];
+      hold_go[i] = e_gcm[i] && (may_go || rmw_pass || (g_again[i] && e_wr[i]));
+      g_start[i] = (e_gcm[i] && (may_go || rmw_pass) && !hold_block[i]) || hold_retry[i];
+      g_again_go[i] = g_again[i] && !(e_wr[i] && hold_block[i]);
       g_start_keep[i] = hold_retry[i] && hold_keep[i];
       if (hold_retry[i]) begin
         g_start_inc[i] = e_wr[i] && (state_q[i] == SME_TST_META);

@@ -26,10 +26,10 @@ module sme_trk_hold
     input sme_line_t   [NUM_PWT-1:0] p_line,
 
     // Lines that would start, and overflowing writes
-    input logic [NUM_TRK-1:0] go,
-    input logic               ovf_valid,
-    input logic [  IDX_W-1:0] ovf_idx,
-    input logic [NUM_TRK-1:0] pick_ar,
+    input logic [NUM_TRK-1:0]            go,
+    input logic [        1:0]            ovf_valid,
+    input logic [        1:0][IDX_W-1:0] ovf_idx,
+    input logic [NUM_TRK-1:0]            pick_ar,
 
     // Hold state towards the entries
     output logic [NUM_TRK-1:0] block,
@@ -106,8 +106,10 @@ module sme_trk_hold
             held[i]    <= 1'b1;
             armed_q[i] <= 1'b1;
           end
-          if (ovf_valid && (ovf_idx == IDX_W'(i))) begin
-            held[i] <= 1'b1;
+          for (int unsigned k = 0; k < 2; k++) begin
+            if (ovf_valid[k] && (ovf_idx[k] == IDX_W'(i))) begin
+              held[i] <= 1'b1;
+            end
           end
           if (held[i] && block[i]) begin
             armed_q[i] <= 1'b1;
@@ -123,11 +125,12 @@ module sme_trk_hold
     end
   end
 
-  // Overflowing writes, in the order they overflowed. One that is already armed has its
-  // page queued by another write, so it only waits.
+  // Overflowing writes, in the order they overflowed, the pipeline's answer first when
+  // both channels overflow in one clock. One that is already armed has its page queued
+  // by another write, so it only waits.
   sme_trk_idxq #(
       .DEPTH     (NUM_TRK),
-      .PUSH      (1),
+      .PUSH      (2),
       .POP       (1),
       .RESET_FULL(1'b0)
   ) u_ovf_q (
