@@ -531,9 +531,10 @@ list: every request still on it, and every one appended later until the MSHR
 is freed, gets again, and the tracker's page hold takes them. If pins are on,
 the MSHR remembers the overflow and its install pins the new way, exactly as a
 way hit pins its way at M. An unpin that finds the line still in its MSHR
-clears that flag instead. A roll that meets an MSHR is handed back with again
-at once, because rolls come from the rekey unit for a pinned line and only
-wait for its install.
+clears that flag instead. A roll that meets an MSHR, or misses and starts the
+fetch, is handed back with again at once, because the lists answer only reads
+and increments. Rolls come from the rekey unit for a pinned line, so they
+normally hit.
 
 An install is acked only when its MSHR's list is empty, no answer of that list
 is still in flight, and no tracker lookup of the same line sits in T or C.
@@ -784,8 +785,8 @@ A tracker request counts as a metadata hit when its first lookup answers it
 with the line. Bank C answers six clocks after it takes a request and bank M
 four, so ``sme_mcache`` delays each request's entry by that much and compares
 it with the response of that clock. A request that waits on a list or in a
-pending table, is handed back, starts a walk or fails counts as a miss. If the bank pipelines change length,
-these two delays must change with them. ``SME_STAT_EVICTIONS`` counts lines of
+pending table, is handed back, starts a walk or fails counts as a miss. If the
+bank pipelines change length, these two delays must change with them. ``SME_STAT_EVICTIONS`` counts lines of
 either bank sent from the write-back buffer to DRAM. Ancestors that an
 eviction walk writes straight through are not counted.
 

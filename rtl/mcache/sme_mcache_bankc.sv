@@ -683,7 +683,8 @@ module sme_mcache_bankc
           end else if (mshr_hit && mshr_state[mshr_hit_idx] == SME_MSHR_FAILED) begin
             d_out.op = SME_COP_FAIL;
           end else if (mshr_hit && d_req.write && d_req.tag[0]) begin
-            // A roll never waits on a fill; it comes back once the line is installed
+            // A roll never waits on a fill, because a list answers only reads and
+            // increments. It comes back until the line is installed.
             d_out.op = SME_COP_AGAIN;
           end else if (mshr_hit) begin
             wait_append = 1'b1;
@@ -705,8 +706,12 @@ module sme_mcache_bankc
             alloc_level[0] = 1'b1;
             alloc_idx[0] = mshr_pick[0];
             first_miss = 1'b1;
-            wait_append = 1'b1;
-            wait_list = LIST_W'(mshr_pick[0]);
+            if (d_req.write && d_req.tag[0]) begin
+              d_out.op = SME_COP_AGAIN;
+            end else begin
+              wait_append = 1'b1;
+              wait_list   = LIST_W'(mshr_pick[0]);
+            end
           end
         end
 
