@@ -23,6 +23,13 @@ module sme_mcache_bankc_ans
     input logic [ENTRY_W-1:0] append_entry,
     input logic [ INFO_W-1:0] append_info,
 
+    // Tracker lookups decided in D. One that was handed back from the retry list and
+    // neither took a walk nor went back on that list passes its credit on.
+    input logic               look_valid,
+    input logic [ENTRY_W-1:0] look_entry,
+    input logic               look_again,
+    input logic               look_took,
+
     // What the lists wait for
     input sme_mshr_state_e                 mshr_state[SME_MSHRS],
     input sme_data_t                       mshr_data [SME_MSHRS],
@@ -169,6 +176,7 @@ module sme_mcache_bankc_ans
   logic          [ INFO_W-1:0] a_info;
   sme_mshr_idx_t               a_mshr;
   logic                        a_copy;
+  logic                        a_retry;
   sme_data_t                   a_line;
 
   always_ff @(posedge clk) begin
@@ -182,6 +190,7 @@ module sme_mcache_bankc_ans
     a_info  <= head_info;
     a_mshr  <= serve_mshr;
     a_copy  <= serve_list < LIST_W'(SME_MSHRS);
+    a_retry <= serve_list == LIST_W'(RETRY_LIST);
     a_line  <= copy_read;
   end
 
@@ -243,8 +252,18 @@ module sme_mcache_bankc_ans
   // ---------------------------------------------------------------------------------
   // Per-MSHR state, credits
 
+  // Without the pass-on, the lines of a cold page that all wait on the retry list would
+  // need a release each, although only the first of them takes a walk
+  localparam int unsigned ENTRIES = 1 << ENTRY_W;
+  logic [ENTRIES-1:0] retried;
+  logic               look_retry;
+  logic               pass_on;
+  assign look_retry = append && append_list == LIST_W'(RETRY_LIST);
+  assign pass_on = look_valid && retried[look_entry] && !look_again && !look_took && !look_retry;
+
   logic [3:0] credit_next;
-  assign credit_next = 4'(credit) + 4'(released) - 4'(pop && serve_list == LIST_W'(RETRY_LIST));
+  assign credit_next = 4'(credit) + 4'(released) + 4'(pass_on) -
+      4'(pop && serve_list == LIST_W'(RETRY_LIST));
 
   logic overflow_now;
   assign overflow_now = a_valid && a_kind == KIND_ANSWER && a_copy && !again && overflow;
@@ -254,18 +273,22 @@ module sme_mcache_bankc_ans
       drain <= '0;
       pin_at_install <= '0;
       credit <= '0;
+      retried <= '0;
     end else begin
       for (int unsigned x = 0; x < SME_MSHRS; x++) begin
-        if (mshr_state[x] == SME_MSHR_FREE) begin
-          drain[x] <= 1'b0;
-          pin_at_install[x] <= 1'b0;
-        end
+        // The requests behind an overflow go back; later ones are answered again,
+        // as a way answers them, because the tracker holds the page
+        if (!mshr_hold[x]) drain[x] <= 1'b0;
+        if (mshr_state[x] == SME_MSHR_FREE) pin_at_install[x] <= 1'b0;
       end
       if (overflow_now) begin
         drain[a_mshr] <= 1'b1;
         if (pin_enable) pin_at_install[a_mshr] <= 1'b1;
       end
       if (unpin) pin_at_install[unpin_idx] <= 1'b0;
+
+      if (look_valid && !look_again) retried[look_entry] <= 1'b0;
+      if (a_valid && a_retry) retried[a_entry] <= 1'b1;
 
       // Saturating, and kept while the list is empty, because a release can come while
       // the request that waits for it is still on its way to D
