@@ -527,8 +527,11 @@ answered in the order they reached D. Every answer carries the whole line as
 it was before the request, which the rekey unit reads.
 
 A write whose minor is already 63 is answered with overflow and drains the
-list: every request still on it, and every one appended later until the MSHR
-is freed, gets again, and the tracker's page hold takes them. If pins are on,
+list: every request still on it, and every one appended before the list runs
+empty, gets again, and the tracker's page hold takes them. Requests appended
+after that are answered from the copy as a way would answer them. We first
+kept the drain until the MSHR was freed, but a read handed back that way is
+sent again at once, so it kept the list busy and the install was never acked. If pins are on,
 the MSHR remembers the overflow and its install pins the new way, exactly as a
 way hit pins its way at M. An unpin that finds the line still in its MSHR
 clears that flag instead. A roll that meets an MSHR, or misses and starts the
@@ -549,7 +552,13 @@ Retry credits count released MSHRs (installs, MAC releases and dropped failed
 lines) and finished walks, at most two a clock, and saturate at 7. They are
 kept while the retry list is empty, because a release can happen while the
 request that waits for it is still between P and D. An unused credit only
-hands one later retry back early.
+hands one later retry back early. A request handed back from the retry list
+is marked by its entry, and when it comes back to D and neither starts a walk
+nor goes back on the retry list (it meets the MSHR of the page's first miss,
+for example), it passes its credit on to the next one. Without that, the lines
+of a cold page that all found the walk slots busy would need one release each,
+although only the first of them takes a walk, and the rest would wait for
+good once the walks ran out.
 
 A search holds no MSHR above the counter line while it waits. This matters
 because an eviction walk waits on any parent sitting unverified in an MSHR. If

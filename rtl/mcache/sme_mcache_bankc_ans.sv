@@ -276,8 +276,9 @@ module sme_mcache_bankc_ans
       retried <= '0;
     end else begin
       for (int unsigned x = 0; x < SME_MSHRS; x++) begin
-        // The requests behind an overflow go back; later ones are answered again,
-        // as a way answers them, because the tracker holds the page
+        // The requests behind an overflow go back. Once they are gone, later ones are
+        // answered from the copy as a way would answer them, and the tracker's page
+        // hold sorts them out.
         if (!mshr_hold[x]) drain[x] <= 1'b0;
         if (mshr_state[x] == SME_MSHR_FREE) pin_at_install[x] <= 1'b0;
       end
