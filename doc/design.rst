@@ -529,9 +529,10 @@ it was before the request, which the rekey unit reads.
 A write whose minor is already 63 is answered with overflow and drains the
 list: every request still on it, and every one appended before the list runs
 empty, gets again, and the tracker's page hold takes them. Requests appended
-after that are answered from the copy as a way would answer them. We first
-kept the drain until the MSHR was freed, but a read handed back that way is
-sent again at once, so it kept the list busy and the install was never acked. If pins are on,
+after that are answered from the copy as a way would answer them. The drain
+cannot last until the install, because the tracker sends a handed-back read
+again at once, so the list would never run empty and the install would never
+be acked. If pins are on,
 the MSHR remembers the overflow and its install pins the new way, exactly as a
 way hit pins its way at M. An unpin that finds the line still in its MSHR
 clears that flag instead. A roll that meets an MSHR, or misses and starts the
