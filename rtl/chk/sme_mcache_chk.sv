@@ -17,21 +17,21 @@ module sme_mcache_chk
     sme_walk_if.cache  walk,
     sme_meta_if.cache  meta,
 
-    input sme_mshr_state_e                       m_state         [SME_MSHRS],
-    input sme_line_t                             m_line          [SME_MSHRS],
+    input sme_mshr_state_e                       m_state      [SME_MSHRS],
+    input sme_line_t                             m_line       [SME_MSHRS],
     input logic            [      SME_MSHRS-1:0] m_mac,
-    input logic            [                3:0] m_deps          [SME_MSHRS],
-    input logic            [           WAYS-1:0] c_valid         [     SETS],
-    input logic            [WAYS*(TAGF_W+3)-1:0] c_rows          [     SETS],
-    input logic            [                7:0] b_mask          [     SETS][WAYS],
-    input logic            [    WAYS*TAGF_W-1:0] b_rows          [     SETS],
-    input sme_wb_state_e                         w_state         [   SME_WB],
-    input sme_line_t                             w_line          [   SME_WB],
+    input logic            [                3:0] m_deps       [SME_MSHRS],
+    input logic            [           WAYS-1:0] c_valid      [     SETS],
+    input logic            [WAYS*(TAGF_W+3)-1:0] c_rows       [     SETS],
+    input logic            [                7:0] b_mask       [     SETS][WAYS],
+    input logic            [    WAYS*TAGF_W-1:0] b_rows       [     SETS],
+    input sme_wb_state_e                         w_state      [   SME_WB],
+    input sme_line_t                             w_line       [   SME_WB],
     input logic                                  c_install,
     input sme_mshr_idx_t                         c_l_mshr,
-    input logic            [      SME_MSHRS-1:0] c_mshr_hold,
-    input logic                                  c_mshr_write,
-    input sme_mshr_idx_t                         c_mshr_write_idx,
+    input logic            [      SME_MSHRS-1:0] c_hold,
+    input logic                                  c_minor,
+    input sme_mshr_idx_t                         c_minor_idx,
     input logic                                  mo_pend_write,
     input logic                                  m_l_pend,
     input logic            [     SME_PEND_W-1:0] mo_pend_slot,
@@ -120,14 +120,12 @@ module sme_mcache_chk
   // Bank C's wait lists: an install leaves no request behind on its MSHR's list, and a
   // minor is written only into a verified counter line
   a_install_list_done :
-  assert property (c_install |-> !c_mshr_hold[c_l_mshr]);
+  assert property (c_install |-> !c_hold[c_l_mshr]);
   a_minor_verified :
-  assert property (c_mshr_write |-> m_state[c_mshr_write_idx] == SME_MSHR_VERIFIED &&
-      !m_mac[c_mshr_write_idx]);
+  assert property (c_minor |-> m_state[c_minor_idx] == SME_MSHR_VERIFIED && !m_mac[c_minor_idx]);
   for (genvar x = 0; x < SME_MSHRS; x++) begin : g_failed_list
     a_failed_list_done :
-    assert property (m_state[x] == SME_MSHR_FAILED && c_mshr_hold[x] |=>
-        m_state[x] != SME_MSHR_FREE);
+    assert property (m_state[x] == SME_MSHR_FAILED && c_hold[x] |=> m_state[x] != SME_MSHR_FREE);
   end
 
   a_verify_arrived :
@@ -195,33 +193,33 @@ endmodule
 bind sme_mcache sme_mcache_chk #(
     .META_KB(META_KB)
 ) u_mcache_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .dram            (dram),
-    .walk            (walk),
-    .meta            (meta),
-    .m_state         (m_state),
-    .m_line          (m_line),
-    .m_mac           (m_mac),
-    .m_deps          (m_deps),
-    .c_valid         (u_bankc.u_tags.tag_valid),
-    .c_rows          (u_bankc.u_tags.u_row.g_array.mem),
-    .b_mask          (u_bankm.tag_mask),
-    .b_rows          (u_bankm.u_tags.g_array.mem),
-    .w_state         (w_state),
-    .w_line          (w_line),
-    .c_install       (c_install),
-    .c_l_mshr        (c_l_mshr),
-    .c_mshr_hold     (c_mshr_hold),
-    .c_mshr_write    (c_mshr_write),
-    .c_mshr_write_idx(c_mshr_write_idx),
-    .mo_pend_write   (mo_pend_write),
-    .m_l_pend        (m_l_pend),
-    .mo_pend_slot    (mo_pend_slot),
-    .pm_valid        (pm_valid),
-    .m_free          (m_free),
-    .c_reserved      (c_reserved),
-    .unpin_valid     (unpin_valid),
-    .unpin_held      (u_bankc.up_valid),
-    .unpin_taken     (u_bankc.sel_unpin)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .dram         (dram),
+    .walk         (walk),
+    .meta         (meta),
+    .m_state      (m_state),
+    .m_line       (m_line),
+    .m_mac        (m_mac),
+    .m_deps       (m_deps),
+    .c_valid      (u_bankc.u_tags.tag_valid),
+    .c_rows       (u_bankc.u_tags.u_row.g_array.mem),
+    .b_mask       (u_bankm.tag_mask),
+    .b_rows       (u_bankm.u_tags.g_array.mem),
+    .w_state      (w_state),
+    .w_line       (w_line),
+    .c_install    (c_install),
+    .c_l_mshr     (c_l_mshr),
+    .c_hold       (c_mshr_hold),
+    .c_minor      (c_mshr_write),
+    .c_minor_idx  (c_mshr_write_idx),
+    .mo_pend_write(mo_pend_write),
+    .m_l_pend     (m_l_pend),
+    .mo_pend_slot (mo_pend_slot),
+    .pm_valid     (pm_valid),
+    .m_free       (m_free),
+    .c_reserved   (c_reserved),
+    .unpin_valid  (unpin_valid),
+    .unpin_held   (u_bankc.up_valid),
+    .unpin_taken  (u_bankc.sel_unpin)
 );
