@@ -17,26 +17,22 @@ module sme_mcache_chk
     sme_walk_if.cache  walk,
     sme_meta_if.cache  meta,
 
-    input sme_mshr_state_e                       m_state      [SME_MSHRS],
-    input sme_line_t                             m_line       [SME_MSHRS],
+    input sme_mshr_state_e                       m_state     [SME_MSHRS],
+    input sme_line_t                             m_line      [SME_MSHRS],
     input logic            [      SME_MSHRS-1:0] m_mac,
-    input logic            [                3:0] m_deps       [SME_MSHRS],
-    input logic            [           WAYS-1:0] c_valid      [     SETS],
-    input logic            [WAYS*(TAGF_W+3)-1:0] c_rows       [     SETS],
-    input logic            [                7:0] b_mask       [     SETS][WAYS],
-    input logic            [    WAYS*TAGF_W-1:0] b_rows       [     SETS],
-    input sme_wb_state_e                         w_state      [   SME_WB],
-    input sme_line_t                             w_line       [   SME_WB],
+    input logic            [                3:0] m_deps      [SME_MSHRS],
+    input logic            [           WAYS-1:0] c_valid     [     SETS],
+    input logic            [WAYS*(TAGF_W+3)-1:0] c_rows      [     SETS],
+    input logic            [                7:0] b_mask      [     SETS][WAYS],
+    input logic            [    WAYS*TAGF_W-1:0] b_rows      [     SETS],
+    input sme_wb_state_e                         w_state     [   SME_WB],
+    input sme_line_t                             w_line      [   SME_WB],
     input logic                                  c_install,
     input sme_mshr_idx_t                         c_l_mshr,
     input logic                                  c_pend_write,
     input logic                                  c_l_pend,
     input logic            [     SME_PEND_W-1:0] c_pend_slot,
     input logic            [       SME_PEND-1:0] pc_valid,
-    input logic                                  mo_pend_write,
-    input logic                                  m_l_pend,
-    input logic            [     SME_PEND_W-1:0] mo_pend_slot,
-    input logic            [       SME_PEND-1:0] pm_valid,
     input logic            [      SME_MSHRS-1:0] m_free,
     input logic            [          CNT_W-1:0] c_reserved,
     input logic                                  unpin_valid,
@@ -133,11 +129,9 @@ module sme_mcache_chk
   a_unpin_room :
   assert property (unpin_valid |-> !unpin_held || unpin_taken);
 
-  // Pending tables: a new request takes a free entry
+  // Pending table: a new request takes a free entry
   a_pend_c_free :
   assert property (c_pend_write && !c_l_pend |-> !pc_valid[c_pend_slot]);
-  a_pend_m_free :
-  assert property (mo_pend_write && !m_l_pend |-> !pm_valid[mo_pend_slot]);
 
   // DRAM handshakes: stable until taken, and every response has its owner
   a_ar_stable :
@@ -176,34 +170,30 @@ endmodule
 bind sme_mcache sme_mcache_chk #(
     .META_KB(META_KB)
 ) u_mcache_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .dram         (dram),
-    .walk         (walk),
-    .meta         (meta),
-    .m_state      (m_state),
-    .m_line       (m_line),
-    .m_mac        (m_mac),
-    .m_deps       (m_deps),
-    .c_valid      (u_bankc.tag_valid),
-    .c_rows       (u_bankc.u_tags.g_array.mem),
-    .b_mask       (u_bankm.tag_mask),
-    .b_rows       (u_bankm.u_tags.g_array.mem),
-    .w_state      (w_state),
-    .w_line       (w_line),
-    .c_install    (c_install),
-    .c_l_mshr     (c_l_mshr),
-    .c_pend_write (c_pend_write),
-    .c_l_pend     (c_l_pend),
-    .c_pend_slot  (c_pend_slot),
-    .pc_valid     (pc_valid),
-    .mo_pend_write(mo_pend_write),
-    .m_l_pend     (m_l_pend),
-    .mo_pend_slot (mo_pend_slot),
-    .pm_valid     (pm_valid),
-    .m_free       (m_free),
-    .c_reserved   (c_reserved),
-    .unpin_valid  (unpin_valid),
-    .unpin_held   (u_bankc.up_valid),
-    .unpin_taken  (u_bankc.sel_unpin)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .dram        (dram),
+    .walk        (walk),
+    .meta        (meta),
+    .m_state     (m_state),
+    .m_line      (m_line),
+    .m_mac       (m_mac),
+    .m_deps      (m_deps),
+    .c_valid     (u_bankc.tag_valid),
+    .c_rows      (u_bankc.u_tags.g_array.mem),
+    .b_mask      (u_bankm.tag_mask),
+    .b_rows      (u_bankm.u_tags.g_array.mem),
+    .w_state     (w_state),
+    .w_line      (w_line),
+    .c_install   (c_install),
+    .c_l_mshr    (c_l_mshr),
+    .c_pend_write(c_pend_write),
+    .c_l_pend    (c_l_pend),
+    .c_pend_slot (c_pend_slot),
+    .pc_valid    (pc_valid),
+    .m_free      (m_free),
+    .c_reserved  (c_reserved),
+    .unpin_valid (unpin_valid),
+    .unpin_held  (u_bankc.up_valid),
+    .unpin_taken (u_bankc.sel_unpin)
 );

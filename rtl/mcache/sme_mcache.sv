@@ -45,16 +45,16 @@ module sme_mcache
   // Signals between the parts
 
   // MSHR file
-  sme_mshr_state_e                                      m_state            [SME_MSHRS];
-  sme_line_t                                            m_line             [SME_MSHRS];
+  sme_mshr_state_e                                      m_state          [SME_MSHRS];
+  sme_line_t                                            m_line           [SME_MSHRS];
   logic            [     SME_MSHRS-1:0]                 m_mac;
-  sme_level_t                                           m_level            [SME_MSHRS];
-  sme_data_t                                            m_data             [SME_MSHRS];
-  logic            [               7:0]                 m_mask             [SME_MSHRS];
+  sme_level_t                                           m_level          [SME_MSHRS];
+  sme_data_t                                            m_data           [SME_MSHRS];
+  logic            [               7:0]                 m_mask           [SME_MSHRS];
   sme_version_t                                         m_bumped;
   logic            [     SME_MSHRS-1:0]                 m_dirty;
   logic            [     SME_MSHRS-1:0]                 m_poison;
-  logic            [    SME_DEPS_W-1:0]                 m_deps             [SME_MSHRS];
+  logic            [    SME_DEPS_W-1:0]                 m_deps           [SME_MSHRS];
   logic            [     SME_MSHRS-1:0]                 m_free;
   logic            [     SME_MSHRS-1:0]                 m_failed;
   logic            [     SME_MSHRS-1:0]                 m_alloc_state;
@@ -73,12 +73,12 @@ module sme_mcache
   logic                                                 mm_room;
 
   // Write-back buffer
-  sme_wb_state_e                                        w_state            [   SME_WB];
-  sme_line_t                                            w_line             [   SME_WB];
-  sme_level_t                                           w_level            [   SME_WB];
-  sme_page_t                                            w_page             [   SME_WB];
-  sme_data_t                                            w_data             [   SME_WB];
-  logic            [               7:0]                 w_mask             [   SME_WB];
+  sme_wb_state_e                                        w_state          [   SME_WB];
+  sme_line_t                                            w_line           [   SME_WB];
+  sme_level_t                                           w_level          [   SME_WB];
+  sme_page_t                                            w_page           [   SME_WB];
+  sme_data_t                                            w_data           [   SME_WB];
+  logic            [               7:0]                 w_mask           [   SME_WB];
   sme_version_t                                         w_bumped;
   logic            [        SME_WB-1:0]                 w_ok;
   logic            [        SME_WB-1:0]                 w_hashed;
@@ -104,7 +104,7 @@ module sme_mcache
   logic                                                 c_alloc;
   logic            [     SME_CHAIN-1:0]                 c_alloc_level;
   logic            [     SME_CHAIN-1:0][SME_MSHR_W-1:0] c_alloc_idx;
-  sme_line_t                                            c_alloc_chain      [SME_CHAIN];
+  sme_line_t                                            c_alloc_chain    [SME_CHAIN];
   logic            [         CNT_W-1:0]                 c_reserved;
   logic                                                 c_dep;
   sme_mshr_idx_t                                        c_dep_idx;
@@ -142,8 +142,8 @@ module sme_mcache
   sme_data_t                                            b_move_data;
   logic                                                 b_mshr_write;
   sme_mshr_idx_t                                        b_mshr_write_idx;
-  logic            [               2:0]                 b_mshr_write_slot;
-  logic            [SME_MAC_SLOT_W-1:0]                 b_mshr_write_value;
+  logic            [               2:0]                 b_write_slot;
+  logic            [SME_MAC_SLOT_W-1:0]                 b_write_value;
   logic                                                 b_release;
   sme_mshr_idx_t                                        b_release_idx;
   logic                                                 b_wb_alloc;
@@ -152,6 +152,8 @@ module sme_mcache
   logic                                                 b_wb_fill;
   sme_wb_idx_t                                          b_wb_fill_idx;
   sme_data_t                                            b_wb_fill_data;
+  logic                                                 b_wb_write;
+  sme_wb_idx_t                                          b_wb_write_idx;
   logic                                                 b_busy;
 
   // Pending tables
@@ -172,25 +174,6 @@ module sme_mcache
   logic            [    SME_PEND_W-1:0]                 c_pend_free_slot;
   logic            [      SME_PEND-1:0]                 pc_valid;
   logic                                                 c_l_pend;
-
-  logic                                                 pm_pick_valid;
-  logic            [    SME_PEND_W-1:0]                 pm_pick;
-  logic            [         REQ_W-1:0]                 pm_pick_req;
-  logic                                                 pm_pick_fail;
-  logic                                                 pm_take;
-  logic            [      SME_PEND_W:0]                 pm_free_count;
-  logic            [    SME_PEND_W-1:0]                 pm_new;
-  logic                                                 mo_pend_write;
-  logic            [    SME_PEND_W-1:0]                 mo_pend_slot;
-  logic            [         REQ_W-1:0]                 m_pend_req;
-  sme_wait_e                                            m_pend_kind;
-  sme_mshr_idx_t                                        m_pend_idx;
-  logic                                                 m_pend_go;
-  logic                                                 m_pend_free;
-  logic            [    SME_PEND_W-1:0]                 m_pend_free_slot;
-  logic            [      SME_PEND-1:0]                 pm_valid;
-  logic            [         REQ_W-1:0]                 pm_held            [ SME_PEND];
-  logic                                                 m_l_pend;
 
   // DRAM port
   logic                                                 ar_taken;
@@ -343,81 +326,73 @@ module sme_mcache
       .META_KB(META_KB),
       .ENTRY_W(ENTRY_W)
   ) u_bankm (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .clear           (inval_clear),
-      .enable          (enable),
-      .enable_trk      (enable_trk),
-      .geom            (geom),
-      .progress        (progress_recent),
-      .req_valid       (meta.mac_req_valid),
-      .req_ready       (meta.mac_req_ready),
-      .req_write       (meta.mac_req_write),
-      .req_line        (meta.mac_req_line),
-      .req_keyid       (meta.mac_req_keyid),
-      .req_entry       (meta.mac_req_entry),
-      .req_tag         (meta.mac_req_tag),
-      .rsp_valid       (meta.mac_rsp_valid),
-      .rsp_entry       (meta.mac_rsp_entry),
-      .rsp_slot        (meta.mac_rsp_slot),
-      .rsp_fail        (meta.mac_rsp_fail),
-      .pend_pick_valid (pm_pick_valid),
-      .pend_pick       (pm_pick),
-      .pend_pick_req   (pm_pick_req),
-      .pend_pick_fail  (pm_pick_fail),
-      .pend_pick_take  (pm_take),
-      .pend_free_count (pm_free_count),
-      .pend_valid      (pm_valid),
-      .pend_held       (pm_held),
-      .pend_new_slot   (pm_new),
-      .pend_write      (mo_pend_write),
-      .pend_write_slot (mo_pend_slot),
-      .pend_write_req  (m_pend_req),
-      .pend_write_kind (m_pend_kind),
-      .pend_write_idx  (m_pend_idx),
-      .pend_write_go   (m_pend_go),
-      .pend_free       (m_pend_free),
-      .pend_free_slot  (m_pend_free_slot),
-      .pend_own        (m_l_pend),
-      .look_line       (b_look),
-      .mshr_hit        (mm_hit),
-      .mshr_hit_idx    (mm_idx),
-      .wb_hit          (wm_hit),
-      .wb_hit_idx      (wm_idx),
-      .mshr_pick_valid (mm_pick_valid),
-      .mshr_pick       (mm_pick),
-      .mshr_room       (mm_room),
-      .mshr_state      (m_state),
-      .mshr_mac        (m_mac),
-      .mshr_line       (m_line),
-      .mshr_data       (m_data),
-      .mshr_mask       (m_mask),
-      .mshr_dirty      (m_dirty),
-      .mshr_poison     (m_poison),
-      .wb_room         (wm_room),
-      .wb_new          (wm_new),
-      .alloc           (b_alloc),
-      .alloc_idx       (b_alloc_idx),
-      .alloc_move      (b_alloc_move),
-      .alloc_line      (b_alloc_line),
-      .alloc_mask      (b_alloc_mask),
-      .alloc_dirty     (b_alloc_dirty),
-      .move            (b_move),
-      .move_idx        (b_move_idx),
-      .move_data       (b_move_data),
-      .mshr_write      (b_mshr_write),
-      .mshr_write_idx  (b_mshr_write_idx),
-      .mshr_write_slot (b_mshr_write_slot),
-      .mshr_write_value(b_mshr_write_value),
-      .release_mshr    (b_release),
-      .release_idx     (b_release_idx),
-      .wb_alloc        (b_wb_alloc),
-      .wb_alloc_line   (b_wb_line),
-      .wb_alloc_mask   (b_wb_mask),
-      .wb_fill         (b_wb_fill),
-      .wb_fill_idx     (b_wb_fill_idx),
-      .wb_fill_data    (b_wb_fill_data),
-      .busy            (b_busy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (inval_clear),
+      .enable         (enable),
+      .enable_trk     (enable_trk),
+      .geom           (geom),
+      .release_any    (progress),
+      .req_valid      (meta.mac_req_valid),
+      .req_ready      (meta.mac_req_ready),
+      .req_write      (meta.mac_req_write),
+      .req_line       (meta.mac_req_line),
+      .req_keyid      (meta.mac_req_keyid),
+      .req_entry      (meta.mac_req_entry),
+      .req_tag        (meta.mac_req_tag),
+      .rsp_valid      (meta.mac_rsp_valid),
+      .rsp_entry      (meta.mac_rsp_entry),
+      .rsp_slot       (meta.mac_rsp_slot),
+      .rsp_fail       (meta.mac_rsp_fail),
+      .ans_valid      (meta.mac_ans_valid),
+      .ans_entry      (meta.mac_ans_entry),
+      .ans_slot       (meta.mac_ans_slot),
+      .ans_fail       (meta.mac_ans_fail),
+      .ans_again      (meta.mac_ans_again),
+      .look_line      (b_look),
+      .mshr_hit       (mm_hit),
+      .mshr_hit_idx   (mm_idx),
+      .wb_hit         (wm_hit),
+      .wb_hit_idx     (wm_idx),
+      .mshr_pick_valid(mm_pick_valid),
+      .mshr_pick      (mm_pick),
+      .mshr_room      (mm_room),
+      .mshr_state     (m_state),
+      .mshr_mac       (m_mac),
+      .mshr_line      (m_line),
+      .mshr_data      (m_data),
+      .mshr_mask      (m_mask),
+      .mshr_dirty     (m_dirty),
+      .mshr_poison    (m_poison),
+      .wb_state       (w_state),
+      .wb_room        (wm_room),
+      .wb_new         (wm_new),
+      .wb_b           (b_valid),
+      .wb_b_idx       (b_wb),
+      .alloc          (b_alloc),
+      .alloc_idx      (b_alloc_idx),
+      .alloc_move     (b_alloc_move),
+      .alloc_line     (b_alloc_line),
+      .alloc_mask     (b_alloc_mask),
+      .alloc_dirty    (b_alloc_dirty),
+      .move           (b_move),
+      .move_idx       (b_move_idx),
+      .move_data      (b_move_data),
+      .mshr_write     (b_mshr_write),
+      .mshr_write_idx (b_mshr_write_idx),
+      .write_slot     (b_write_slot),
+      .write_value    (b_write_value),
+      .release_mshr   (b_release),
+      .release_idx    (b_release_idx),
+      .wb_alloc       (b_wb_alloc),
+      .wb_alloc_line  (b_wb_line),
+      .wb_alloc_mask  (b_wb_mask),
+      .wb_fill        (b_wb_fill),
+      .wb_fill_idx    (b_wb_fill_idx),
+      .wb_fill_data   (b_wb_fill_data),
+      .wb_write       (b_wb_write),
+      .wb_write_idx   (b_wb_write_idx),
+      .busy           (b_busy)
   );
 
   sme_mcache_pend #(
@@ -451,36 +426,6 @@ module sme_mcache
       /* verilator lint_off PINCONNECTEMPTY */
       .held       ()
       /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  sme_mcache_pend #(
-      .REQ_W     (REQ_W),
-      .FAIL_WRITE(1'b0)
-  ) u_pend_m (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (inval_clear),
-      .mshr_free  (m_free),
-      .mshr_failed(m_failed),
-      .wb_free    (w_free),
-      .progress   (progress),
-      .pick_valid (pm_pick_valid),
-      .pick       (pm_pick),
-      .pick_req   (pm_pick_req),
-      .pick_fail  (pm_pick_fail),
-      .pick_take  (pm_take),
-      .free_count (pm_free_count),
-      .new_slot   (pm_new),
-      .write      (mo_pend_write),
-      .write_slot (mo_pend_slot),
-      .write_req  (m_pend_req),
-      .write_kind (m_pend_kind),
-      .write_idx  (m_pend_idx),
-      .write_go   (m_pend_go),
-      .free       (m_pend_free),
-      .free_slot  (m_pend_free_slot),
-      .valid      (pm_valid),
-      .held       (pm_held)
   );
 
   sme_mcache_mshr u_mshr (
@@ -524,8 +469,8 @@ module sme_mcache
       .m_move_data  (b_move_data),
       .m_write      (b_mshr_write),
       .m_write_idx  (b_mshr_write_idx),
-      .m_write_slot (b_mshr_write_slot),
-      .m_write_value(b_mshr_write_value),
+      .m_write_slot (b_write_slot),
+      .m_write_value(b_write_value),
       .m_release    (b_release),
       .m_release_idx(b_release_idx),
       .ar_taken     (ar_taken),
@@ -584,6 +529,10 @@ module sme_mcache
       .m_fill         (b_wb_fill),
       .m_fill_idx     (b_wb_fill_idx),
       .m_fill_data    (b_wb_fill_data),
+      .m_write        (b_wb_write),
+      .m_write_idx    (b_wb_write_idx),
+      .m_write_slot   (b_write_slot),
+      .m_write_value  (b_write_value),
       .c_bump         (c_wb_bump),
       .c_bump_idx     (c_wb_bump_idx),
       .c_bump_slot    (c_bump_slot),
@@ -737,12 +686,12 @@ module sme_mcache
   // Statistics
 
   // A tracker request hits when its first lookup answers it with the line. That answer
-  // leaves bank C five clocks and bank M four clocks after the request is taken, so each
+  // leaves bank C five clocks and bank M five clocks after the request is taken, so each
   // request's entry is delayed by as much and compared with the response of that clock.
   // The top entry bit marks the rekey unit's requests (sme_mcache_port), which are not
   // counted.
   localparam int unsigned CTR_FIRST_RSP = 5;
-  localparam int unsigned MAC_FIRST_RSP = 4;
+  localparam int unsigned MAC_FIRST_RSP = 5;
 
   logic [CTR_FIRST_RSP-1:0] ctr_first_valid;
   logic [      ENTRY_W-1:0] ctr_first_entry [CTR_FIRST_RSP];
@@ -797,11 +746,8 @@ module sme_mcache
   assign meta.ctr_ans_fail = 1'b0;
   assign meta.ctr_ans_line = '0;
   assign meta.ctr_ans_again = 1'b0;
+
+  // Bank M forwards every stale hit, so it never hands a request back from its pipeline
   assign meta.mac_rsp_again = 1'b0;
-  assign meta.mac_ans_valid = 1'b0;
-  assign meta.mac_ans_entry = '0;
-  assign meta.mac_ans_slot = '0;
-  assign meta.mac_ans_fail = 1'b0;
-  assign meta.mac_ans_again = 1'b0;
 
 endmodule

@@ -1,8 +1,10 @@
 // Bank M of the metadata cache: MAC lines, write-validate with a valid mask per slot.
 // An operation is picked in P, reads its set in T, compares in L, and decides and
-// reaches the data array in D. The set read in T takes the writes of later decisions on
-// its way to D, and D retries an operation whose line the previous decision moved,
-// because its hits are one clock old.
+// reaches the data array in D. Reads that meet a MAC line in flight wait on its MSHR's
+// list and are answered from the copy (sme_mcache_bankm_ans), while writes always merge
+// into the copy they meet. The set read in T takes the writes of later decisions on its
+// way to D, and the MSHR and write-back entry that the previous decision took are
+// forwarded to D, so a decision never works from stale hits.
 module sme_mcache_bankm
   import sme_pkg::*;
   import sme_meta_pkg::*;
@@ -14,7 +16,8 @@ module sme_mcache_bankm
     localparam int unsigned WAYS    = SME_META_WAYS,
     localparam int unsigned WAY_W   = $clog2(WAYS),
     localparam int unsigned TAGF_W  = SME_LINE_W - SET_W,
-    localparam int unsigned REQ_W   = 1 + SME_LINE_W + SME_KEYID_W + ENTRY_W + SME_TAG_W
+    localparam int unsigned LISTS   = SME_MSHRS + SME_WB_BANK + 1,
+    localparam int unsigned LIST_W  = $clog2(LISTS)
 ) (
     input logic      clk,
     input logic      rst_n,
@@ -25,9 +28,9 @@ module sme_mcache_bankm
     /* verilator lint_off UNUSEDSIGNAL */
     input sme_geom_t geom,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic      progress,
+    input logic      release_any,
 
-    // Tracker MAC requests and responses
+    // MAC requests, pipeline responses and list answers
     input  logic                            req_valid,
     output logic                            req_ready,
     input  logic                            req_write,
@@ -39,26 +42,11 @@ module sme_mcache_bankm
     output logic       [       ENTRY_W-1:0] rsp_entry,
     output logic       [SME_MAC_SLOT_W-1:0] rsp_slot,
     output logic                            rsp_fail,
-
-    // Pending table
-    input  logic                           pend_pick_valid,
-    input  logic          [SME_PEND_W-1:0] pend_pick,
-    input  logic          [     REQ_W-1:0] pend_pick_req,
-    input  logic                           pend_pick_fail,
-    output logic                           pend_pick_take,
-    input  logic          [  SME_PEND_W:0] pend_free_count,
-    input  logic          [  SME_PEND-1:0] pend_valid,
-    input  logic          [     REQ_W-1:0] pend_held      [SME_PEND],
-    input  logic          [SME_PEND_W-1:0] pend_new_slot,
-    output logic                           pend_write,
-    output logic          [SME_PEND_W-1:0] pend_write_slot,
-    output logic          [     REQ_W-1:0] pend_write_req,
-    output sme_wait_e                      pend_write_kind,
-    output sme_mshr_idx_t                  pend_write_idx,
-    output logic                           pend_write_go,
-    output logic                           pend_free,
-    output logic          [SME_PEND_W-1:0] pend_free_slot,
-    output logic                           pend_own,
+    output logic                            ans_valid,
+    output logic       [       ENTRY_W-1:0] ans_entry,
+    output logic       [SME_MAC_SLOT_W-1:0] ans_slot,
+    output logic                            ans_fail,
+    output logic                            ans_again,
 
     // Lookup into the MSHR file and the write-back buffer
     output sme_line_t                       look_line,
@@ -76,8 +64,11 @@ module sme_mcache_bankm
     input  logic            [          7:0] mshr_mask      [SME_MSHRS],
     input  logic            [SME_MSHRS-1:0] mshr_dirty,
     input  logic            [SME_MSHRS-1:0] mshr_poison,
+    input  sme_wb_state_e                   wb_state       [   SME_WB],
     input  logic                            wb_room,
     input  sme_wb_idx_t                     wb_new,
+    input  logic                            wb_b,
+    input  sme_wb_idx_t                     wb_b_idx,
 
     // MSHR and write-back updates
     output logic                               alloc,
@@ -91,8 +82,8 @@ module sme_mcache_bankm
     output sme_data_t                          move_data,
     output logic                               mshr_write,
     output sme_mshr_idx_t                      mshr_write_idx,
-    output logic          [               2:0] mshr_write_slot,
-    output logic          [SME_MAC_SLOT_W-1:0] mshr_write_value,
+    output logic          [               2:0] write_slot,
+    output logic          [SME_MAC_SLOT_W-1:0] write_value,
     output logic                               release_mshr,
     output sme_mshr_idx_t                      release_idx,
     output logic                               wb_alloc,
@@ -101,6 +92,8 @@ module sme_mcache_bankm
     output logic                               wb_fill,
     output sme_wb_idx_t                        wb_fill_idx,
     output sme_data_t                          wb_fill_data,
+    output logic                               wb_write,
+    output sme_wb_idx_t                        wb_write_idx,
 
     output logic busy
 );
@@ -121,10 +114,9 @@ module sme_mcache_bankm
     sme_tag_t           tag;
   } req_t;
 
-  typedef enum logic [1:0] {
-    IN_REQ     = 2'd0,
-    IN_FAIL    = 2'd1,
-    IN_INSTALL = 2'd2
+  typedef enum logic {
+    IN_REQ     = 1'b0,
+    IN_INSTALL = 1'b1
   } in_e;
 
   typedef enum logic [2:0] {
@@ -191,16 +183,19 @@ module sme_mcache_bankm
   endfunction
 
   // ---------------------------------------------------------------------------------
-  // P: MSHR installs first, then waiting requests, then the tracker
+  // P: MSHR installs first, then the tracker
 
-  logic          inst_valid;
-  sme_mshr_idx_t inst_pick;
+  logic          [LISTS-1:0] nonempty;
+
+  // A line installs once its list has been answered
+  logic                      inst_valid;
+  sme_mshr_idx_t             inst_pick;
   always_comb begin
     inst_valid = 1'b0;
     inst_pick  = '0;
     for (int x = SME_MSHRS - 1; x >= 0; x--) begin
-      if (mshr_mac[x] && (mshr_state[x] == SME_MSHR_ARRIVED || mshr_state[x] == SME_MSHR_FAILED))
-      begin
+      if (mshr_mac[x] && !nonempty[x] &&
+          (mshr_state[x] == SME_MSHR_ARRIVED || mshr_state[x] == SME_MSHR_FAILED)) begin
         inst_valid = 1'b1;
         inst_pick  = sme_mshr_idx_t'(x);
       end
@@ -217,51 +212,36 @@ module sme_mcache_bankm
   in_e           d_in;
   sme_mshr_idx_t d_mshr;
 
-  // An install in T, L or D cannot be picked again before its MSHR is free
+  // An install in T, L or D cannot be picked again before it has decided
   logic          inst_busy;
   assign inst_busy = (t_valid && t_in == IN_INSTALL && t_mshr == inst_pick) ||
       (l_valid && l_in == IN_INSTALL && l_mshr == inst_pick) ||
       (d_valid && d_in == IN_INSTALL && d_mshr == inst_pick);
 
   logic sel_install;
-  logic sel_pend;
   logic sel_trk;
-  logic pend_room;
-  assign pend_room = pend_free_count >= (SME_PEND_W + 1)'(4);
-  always_comb begin
-    sel_install = enable && inst_valid && !inst_busy;
-    sel_pend = enable && !sel_install && pend_pick_valid;
-    sel_trk = enable_trk && !sel_install && !pend_pick_valid && req_valid && pend_room;
-  end
-  assign req_ready = enable_trk && !sel_install && !pend_pick_valid && pend_room;
-  assign pend_pick_take = sel_pend;
+  assign sel_install = enable && inst_valid && !inst_busy;
+  assign sel_trk = enable_trk && !sel_install && req_valid;
+  assign req_ready = enable_trk && !sel_install;
 
   req_t p_req;
-  always_comb begin
-    if (sel_pend) begin
-      p_req = req_t'(pend_pick_req);
-    end else begin
-      p_req.write = req_write;
-      p_req.line  = req_line;
-      p_req.keyid = req_keyid;
-      p_req.entry = req_entry;
-      p_req.tag   = req_tag;
-    end
-  end
+  assign p_req.write = req_write;
+  assign p_req.line  = req_line;
+  assign p_req.keyid = req_keyid;
+  assign p_req.entry = req_entry;
+  assign p_req.tag   = req_tag;
 
   // ---------------------------------------------------------------------------------
   // T: read the set
 
-  req_t                       t_req;
-  logic                       t_pend;
-  logic      [SME_PEND_W-1:0] t_pend_idx;
-  sme_line_t                  t_line;
+  req_t      t_req;
+  sme_line_t t_line;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       t_valid <= 1'b0;
     end else begin
-      t_valid <= sel_install || sel_pend || sel_trk;
+      t_valid <= sel_install || sel_trk;
     end
   end
 
@@ -270,10 +250,8 @@ module sme_mcache_bankm
       geom.mac_base + ((p_req.line & geom.index_mask) >> 3);
 
   always_ff @(posedge clk) begin
-    t_in <= sel_install ? IN_INSTALL : (sel_pend && pend_pick_fail) ? IN_FAIL : IN_REQ;
-    t_req <= p_req;
-    t_pend <= sel_pend;
-    t_pend_idx <= pend_pick;
+    t_in   <= sel_install ? IN_INSTALL : IN_REQ;
+    t_req  <= p_req;
     t_mshr <= inst_pick;
     t_line <= p_line;
   end
@@ -311,11 +289,10 @@ module sme_mcache_bankm
   // ---------------------------------------------------------------------------------
   // L: compares
 
-  req_t                       l_req;
-  logic                       l_pend;
-  logic      [SME_PEND_W-1:0] l_pend_idx;
-  sme_line_t                  l_line;
-  ways_t                      l_ways;
+  req_t      l_req;
+  sme_line_t l_line;
+  ways_t     l_ways;
+  ways_t     l_ways_now;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -326,23 +303,20 @@ module sme_mcache_bankm
   end
 
   always_ff @(posedge clk) begin
-    l_in <= t_in;
-    l_req <= t_req;
-    l_pend <= t_pend;
-    l_pend_idx <= t_pend_idx;
+    l_in   <= t_in;
+    l_req  <= t_req;
     l_mshr <= t_mshr;
     l_line <= t_line;
     l_ways <= forward(t_ways, set_of(t_line));
   end
 
-  assign look_line = l_line;
+  assign look_line  = l_line;
+  assign l_ways_now = forward(l_ways, set_of(l_line));
 
-  req_t                   d_req;
-  logic                   d_pend;
-  logic  [SME_PEND_W-1:0] d_pend_idx;
-  ways_t                  d_ways;
-  logic                   d_way_hit;
-  way_t                   d_way;
+  req_t  d_req;
+  ways_t d_ways;
+  logic  d_way_hit;
+  way_t  d_way;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -352,43 +326,18 @@ module sme_mcache_bankm
     end
   end
 
-  // Pending entries older than each entry. A request parked from the tracker is younger
-  // than every entry already in the table, and a re-parked one keeps its row.
-  logic [SME_PEND-1:0] older  [SME_PEND];
-
-  // MAC writes of the same data line parked in the pending table. A read waits for any of
-  // them, a write only for older ones, so that writes of one line reach the slot in age order.
-  logic [SME_PEND-1:0] l_held;
-  always_comb begin
-    for (int unsigned p = 0; p < SME_PEND; p++) begin
-      l_held[p] = pend_valid[p] && pend_held[p][REQ_W-1] &&
-          pend_held[p][REQ_W-2-:SME_LINE_W] == l_req.line;
-      if (l_req.write && l_pend && !older[l_pend_idx][p]) l_held[p] = 1'b0;
-    end
-  end
-
-  logic                  d_held;
-  logic [SME_PEND_W-1:0] d_held_slot;
-  always_ff @(posedge clk) begin
-    d_held <= l_held != '0;
-    d_held_slot <= '0;
-    for (int p = SME_PEND - 1; p >= 0; p--) begin
-      if (l_held[p]) d_held_slot <= SME_PEND_W'(p);
-    end
-  end
-
+  // The compare sees this clock's decision, so a line that D installs or evicts now is
+  // found or missed correctly one clock later
   always_ff @(posedge clk) begin
     d_in <= l_in;
     d_req <= l_req;
-    d_pend <= l_pend;
-    d_pend_idx <= l_pend_idx;
     d_mshr <= l_mshr;
     d_line <= l_line;
-    d_ways <= forward(l_ways, set_of(l_line));
+    d_ways <= l_ways_now;
     d_way_hit <= 1'b0;
     d_way <= '0;
     for (int unsigned w = 0; w < WAYS; w++) begin
-      if (l_ways.mask[w] != '0 && l_ways.tag[w] == tag_of(l_line)) begin
+      if (l_ways_now.mask[w] != '0 && l_ways_now.tag[w] == tag_of(l_line)) begin
         d_way_hit <= 1'b1;
         d_way <= way_t'(w);
       end
@@ -404,6 +353,34 @@ module sme_mcache_bankm
   sme_line_t       vic_line;
   assign set  = set_of(d_line);
   assign slot = 3'(d_req.line);
+
+  // The MSHR and write-back entry that the previous decision took are not in this
+  // lookup's hits yet
+  logic          taken_mshr;
+  sme_mshr_idx_t taken_mshr_idx;
+  sme_line_t     taken_mshr_line;
+  logic          taken_wb;
+  sme_wb_idx_t   taken_wb_idx;
+  sme_line_t     taken_wb_line;
+
+  logic          fwd_mshr;
+  logic          fwd_wb;
+  logic          in_mshr;
+  sme_mshr_idx_t mshr_idx;
+  logic          in_wb;
+  sme_wb_idx_t   wb_idx;
+  sme_wb_state_e wb_now;
+  logic          wb_unsent;
+  assign fwd_mshr  = taken_mshr && taken_mshr_line == d_line;
+  assign in_mshr   = mshr_hit || fwd_mshr;
+  assign mshr_idx  = fwd_mshr ? taken_mshr_idx : mshr_hit_idx;
+  assign fwd_wb    = taken_wb && taken_wb_line == d_line;
+  assign wb_idx    = fwd_wb ? taken_wb_idx : wb_hit_idx;
+  assign wb_now    = wb_state[wb_idx];
+  assign wb_unsent = wb_now == SME_WB_FILLING || wb_now == SME_WB_SEND;
+
+  // A B between the lookup and D takes the line off chip, so the request misses
+  assign in_wb     = fwd_wb || (wb_hit && wb_now != SME_WB_FREE);
 
   // One MSHR read serves the install of D and the slot of a request that hits an MSHR. It
   // is an AND-OR of one-hot selects, which maps to half the cells of a mux tree.
@@ -428,62 +405,79 @@ module sme_mcache_bankm
   end
   assign vic_line = {d_ways.tag[vic], set};
 
-  // Lines that the previous decision moved
-  logic      moved_valid;
-  sme_line_t moved_line;
-  logic      moved_victim;
-  sme_line_t victim_line;
-  logic      d_stale;
-  assign d_stale = (moved_valid && moved_line == d_line) ||
-      (moved_victim && victim_line == d_line) ||
-      (mshr_hit && mshr_state[mshr_hit_idx] == SME_MSHR_FREE);
+  function automatic logic [LIST_W-1:0] wb_list(sme_wb_idx_t e);
+    return LIST_W'(SME_MSHRS + int'(e) - SME_WB_BANK);
+  endfunction
 
+  localparam logic [LIST_W-1:0] RETRY = LIST_W'(SME_MSHRS + SME_WB_BANK);
+
+  // A write-back entry is given out again only once its list has drained
+  logic wb_ok;
   logic mshr_ok;
+  assign wb_ok   = wb_room && !nonempty[wb_list(wb_new)];
   assign mshr_ok = mshr_room && mshr_pick_valid;
 
-  // A write that the previous decision parked is not in the hits of L yet
-  logic                       parked_valid;
-  sme_line_t                  parked_line;
-  logic      [SME_PEND_W-1:0] parked_slot;
-  logic                       held;
-  logic      [SME_PEND_W-1:0] held_slot;
-  always_comb begin
-    held = d_held && pend_valid[d_held_slot];
-    held_slot = d_held_slot;
-    if (parked_valid && parked_line == d_req.line &&
-        !(d_req.write && d_pend && !older[d_pend_idx][parked_slot])) begin
-      held = 1'b1;
-      held_slot = parked_slot;
-    end
-  end
+  // An install waits while a lookup of its line is behind it in T or L, because that
+  // lookup found the MSHR and would miss it in D
+  logic inst_clear;
+  assign inst_clear = !nonempty[LIST_W'(d_mshr)] &&
+      !(t_valid && t_in == IN_REQ && t_line == d_line) &&
+      !(l_valid && l_in == IN_REQ && l_line == d_line);
 
   // Slots lost to poisoned MAC fills that failed re-encryption reads, one row per MAC line
-  // of the page. The rekey unit reads a page's slots faster than the pending table takes
-  // them, so a read can arrive after the failed MSHR has been released. We fail it here
-  // instead of letting it fetch the line again, and every lost slot is cleared when a
-  // write reaches it. Only one page is re-encrypted at a time, and all of its slot reads
-  // are answered before the next page starts, so a failure on another page replaces the
-  // record.
+  // of the page. The rekey unit reads a page's slots quickly, so a read can arrive after
+  // the failed MSHR has been released. We fail it here instead of letting it fetch the
+  // line again, and every lost slot is cleared when a write reaches it. Only one page is
+  // re-encrypted at a time, and all of its slot reads are answered before the next page
+  // starts, so a failure on another page replaces the record.
   localparam int unsigned PAGE_MACS = SME_PAGE_LINES / SME_MAC_SLOTS;
   localparam int unsigned ROW_W = $clog2(PAGE_MACS);
 
   typedef logic [SME_LINE_W-ROW_W-1:0] mac_page_t;
 
-  mac_page_t                      lost_page;
-  logic      [PAGE_MACS-1:0][7:0] lost_slots;
-  logic      [    ROW_W-1:0]      row;
-  logic                           lost_page_hit;
+  typedef struct packed {
+    mac_page_t                 page;
+    logic [PAGE_MACS-1:0][7:0] slots;
+  } lost_t;
+
+  // The first failure of a MAC line marks its other seven slots, and every later failure
+  // or landed write clears its own slot. A row that has been cleared out has answered all
+  // of its reads, so a failure there starts it again.
+  function automatic lost_t lost_step(lost_t now, logic failed, logic landed, sme_line_t line,
+                                      logic [2:0] at);
+    lost_t             next;
+    logic  [ROW_W-1:0] r;
+    logic              same;
+    next = now;
+    r    = line[ROW_W-1:0];
+    same = now.page == line[SME_LINE_W-1:ROW_W];
+    if (failed && !same) begin
+      next.page     = line[SME_LINE_W-1:ROW_W];
+      next.slots    = '0;
+      next.slots[r] = ~(8'd1 << at);
+    end else if (failed && now.slots[r] == '0) begin
+      next.slots[r] = ~(8'd1 << at);
+    end else if ((failed || landed) && same) begin
+      next.slots[r][at] = 1'b0;
+    end
+    return next;
+  endfunction
+
+  lost_t                          lost;
   logic                           lost_hit;
-  logic                           rekey_fail;
-  assign row = d_line[ROW_W-1:0];
-  assign lost_page_hit = lost_page == d_line[SME_LINE_W-1:ROW_W];
-  assign lost_hit = lost_page_hit && lost_slots[row][slot] && d_req.entry[ENTRY_W-1];
+  logic                           lost_valid;
+  sme_line_t                      lost_line;
+  logic      [               2:0] lost_slot;
   logic      [SME_MAC_SLOT_W-1:0] value;
   op_e                            op;
   logic                           rd;
   logic      [      SME_COLS-1:0] wr;
   sme_data_t                      wr_data;
+  logic                           append;
+  logic      [        LIST_W-1:0] append_list;
 
+  assign lost_hit = lost.page == d_line[SME_LINE_W-1:ROW_W] &&
+      lost.slots[d_line[ROW_W-1:0]][slot] && d_req.entry[ENTRY_W-1];
   assign value = {1'b0, d_req.keyid, d_req.tag};
 
   always_comb begin
@@ -492,218 +486,150 @@ module sme_mcache_bankm
     rd = 1'b0;
     wr = '0;
     wr_data = {SME_COLS{value}};
-    pend_write = 1'b0;
-    pend_write_slot = d_pend ? d_pend_idx : pend_new_slot;
-    pend_write_kind = SME_WAIT_RETRY;
-    pend_write_idx = '0;
-    pend_write_go = 1'b0;
-    pend_free = 1'b0;
+    append = 1'b0;
+    append_list = RETRY;
     way_write = 1'b0;
     way_new = 1'b0;
     way_mask = '0;
     way_dirty = 1'b0;
     way = d_way;
     wb_alloc = 1'b0;
+    wb_write = 1'b0;
     alloc = 1'b0;
     alloc_move = 1'b0;
     mshr_write = 1'b0;
     release_mshr = 1'b0;
     install_mask = mshr_poison[d_mshr] ? mshr_mask[d_mshr] : '1;
 
-    if (d_valid) begin
-      case (d_in)
-        IN_FAIL: begin
+    if (d_valid && d_in == IN_REQ) begin
+      if (!d_req.write) begin
+        if (d_way_hit && d_ways.mask[d_way][slot]) begin
+          op = OP_RSP;
+          rd = 1'b1;
+        end else if (in_mshr && !fwd_mshr && mshr_mask[mshr_idx][slot]) begin
+          op = OP_MSHR;
+        end else if (lost_hit) begin
+          // A partly valid line that kept its valid slots after the poisoned fill
+          // must not move out for a second fetch either
           op = OP_FAIL;
+        end else if (in_mshr && mshr_state[mshr_idx] == SME_MSHR_FAILED) begin
+          op = OP_FAIL;
+        end else if (in_mshr) begin
+          append = 1'b1;
+          append_list = LIST_W'(mshr_idx);
+        end else if (d_way_hit && mshr_ok) begin
+          // Partly valid line moves into an MSHR for its fill
+          op = OP_MOVE;
+          rd = 1'b1;
+          way_write = 1'b1;
+          alloc = 1'b1;
+          alloc_move = 1'b1;
+          append = 1'b1;
+          append_list = LIST_W'(mshr_pick);
+        end else if (d_way_hit) begin
+          append = 1'b1;
+        end else if (in_wb) begin
+          append = 1'b1;
+          append_list = wb_list(wb_idx);
+        end else if (mshr_ok) begin
+          alloc = 1'b1;
+          append = 1'b1;
+          append_list = LIST_W'(mshr_pick);
+        end else begin
+          append = 1'b1;
         end
-
-        IN_REQ: begin
-          if (d_stale) begin
-            // Hits from before the last decision, look up again at once
-            pend_write = 1'b1;
-            pend_write_go = 1'b1;
-          end else if (!d_req.write) begin
-            if (held) begin
-              // The parked write holds this slot's newest tag, which no way, MSHR or
-              // fill has yet, so the read waits until that write has left the table
-              pend_write = 1'b1;
-              pend_write_kind = SME_WAIT_PEND;
-              pend_write_idx = sme_mshr_idx_t'(held_slot);
-            end else if (d_way_hit && d_ways.mask[d_way][slot]) begin
-              op = OP_RSP;
-              rd = 1'b1;
-              pend_free = d_pend;
-            end else if (mshr_hit && mshr_mask[mshr_hit_idx][slot]) begin
-              op = OP_MSHR;
-              pend_free = d_pend;
-            end else if (lost_hit) begin
-              // A partly valid line that kept its valid slots after the poisoned fill
-              // must not move out for a second fetch either
-              op = OP_FAIL;
-              pend_free = d_pend;
-            end else if (d_way_hit && mshr_ok) begin
-              // Partly valid line moves into an MSHR for its fill
-              op = OP_MOVE;
-              rd = 1'b1;
-              way_write = 1'b1;
-              alloc = 1'b1;
-              alloc_move = 1'b1;
-              pend_write = 1'b1;
-              pend_write_kind = SME_WAIT_MSHR;
-              pend_write_idx = mshr_pick;
-            end else if (d_way_hit) begin
-              pend_write = 1'b1;
-              pend_write_go = progress;
-            end else if (mshr_hit && mshr_state[mshr_hit_idx] == SME_MSHR_FAILED) begin
-              op = OP_FAIL;
-              pend_free = d_pend;
-            end else if (mshr_hit) begin
-              pend_write = 1'b1;
-              pend_write_kind = SME_WAIT_MSHR;
-              pend_write_idx = mshr_hit_idx;
-            end else if (wb_hit) begin
-              pend_write = 1'b1;
-              pend_write_kind = SME_WAIT_WB;
-              pend_write_idx = sme_mshr_idx_t'(wb_hit_idx);
-            end else if (mshr_ok) begin
-              alloc = 1'b1;
-              pend_write = 1'b1;
-              pend_write_kind = SME_WAIT_MSHR;
-              pend_write_idx = mshr_pick;
-            end else begin
-              pend_write = 1'b1;
-              pend_write_go = progress;
-            end
-          end else begin
-            if (held) begin
-              // An older write of this slot is parked, and it must not land after us
-              pend_write = 1'b1;
-              pend_write_kind = SME_WAIT_PEND;
-              pend_write_idx = sme_mshr_idx_t'(held_slot);
-            end else if (d_way_hit) begin
-              wr[slot]  = 1'b1;
-              way_write = 1'b1;
-              way_mask  = d_ways.mask[d_way] | (8'd1 << slot);
-              way_dirty = 1'b1;
-              pend_free = d_pend;
-            end else if (mshr_hit) begin
-              mshr_write = 1'b1;
-              pend_free  = d_pend;
-            end else if (wb_hit) begin
-              pend_write = 1'b1;
-              pend_write_kind = SME_WAIT_WB;
-              pend_write_idx = sme_mshr_idx_t'(wb_hit_idx);
-            end else if (!vic_dirty || wb_room) begin
-              // Write-validate: the line starts with this slot alone
-              way = vic;
-              way_write = 1'b1;
-              way_new = 1'b1;
-              way_mask = 8'd1 << slot;
-              way_dirty = 1'b1;
-              wr[slot] = 1'b1;
-              rd = vic_dirty;
-              wb_alloc = vic_dirty;
-              op = vic_dirty ? OP_VICTIM : OP_NONE;
-              pend_free = d_pend;
-            end else begin
-              pend_write = 1'b1;
-              pend_write_go = progress;
-            end
-          end
+      end else begin
+        if (d_way_hit) begin
+          wr[slot]  = 1'b1;
+          way_write = 1'b1;
+          way_mask  = d_ways.mask[d_way] | (8'd1 << slot);
+          way_dirty = 1'b1;
+        end else if (in_mshr) begin
+          mshr_write = 1'b1;
+        end else if (in_wb && wb_unsent) begin
+          wb_write = 1'b1;
+        end else if (in_wb) begin
+          // Sent already: the write goes again with its own fields after the B
+          append = 1'b1;
+          append_list = wb_list(wb_idx);
+        end else if (!vic_dirty || wb_ok) begin
+          // Write-validate: the line starts with this slot alone
+          way = vic;
+          way_write = 1'b1;
+          way_new = 1'b1;
+          way_mask = 8'd1 << slot;
+          way_dirty = 1'b1;
+          wr[slot] = 1'b1;
+          rd = vic_dirty;
+          wb_alloc = vic_dirty;
+          op = vic_dirty ? OP_VICTIM : OP_NONE;
+        end else begin
+          append = 1'b1;
         end
+      end
+    end
 
-        IN_INSTALL: begin
-          if (install_mask == '0) begin
-            release_mshr = 1'b1;
-          end else if (!vic_dirty || wb_room) begin
-            way = vic;
-            way_write = 1'b1;
-            way_new = 1'b1;
-            way_mask = install_mask;
-            way_dirty = mshr_dirty[d_mshr];
-            wr = '1;
-            wr_data = mshr_line_read;
-            rd = vic_dirty;
-            wb_alloc = vic_dirty;
-            op = vic_dirty ? OP_VICTIM : OP_NONE;
-            release_mshr = 1'b1;
-          end
-        end
-
-        default: ;
-      endcase
+    if (d_valid && d_in == IN_INSTALL && inst_clear) begin
+      if (install_mask == '0) begin
+        release_mshr = 1'b1;
+      end else if (!vic_dirty || wb_ok) begin
+        way = vic;
+        way_write = 1'b1;
+        way_new = 1'b1;
+        way_mask = install_mask;
+        way_dirty = mshr_dirty[d_mshr];
+        wr = '1;
+        wr_data = mshr_line_read;
+        rd = vic_dirty;
+        wb_alloc = vic_dirty;
+        op = vic_dirty ? OP_VICTIM : OP_NONE;
+        release_mshr = 1'b1;
+      end
     end
   end
 
-  // Lost slot record
-  assign rekey_fail = d_valid && d_in != IN_INSTALL && d_req.entry[ENTRY_W-1] &&
-      (d_in == IN_FAIL || op == OP_FAIL);
+  // Lost slot record, from the failures of D and of the list answers
+  logic d_lost;
+  logic d_landed;
+  assign d_lost   = d_valid && d_in == IN_REQ && d_req.entry[ENTRY_W-1] && op == OP_FAIL;
+  assign d_landed = d_valid && d_in == IN_REQ && d_req.write && (wr != '0 || mshr_write);
 
-  // The first failure of a MAC line marks its other seven slots, and every later failure
-  // or landed write clears its own slot. A row that has been cleared out has answered all
-  // of its reads, so a failure there starts it again.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      lost_page  <= '0;
-      lost_slots <= '0;
-    end else if (rekey_fail && !lost_page_hit) begin
-      lost_page       <= d_line[SME_LINE_W-1:ROW_W];
-      lost_slots      <= '0;
-      lost_slots[row] <= ~(8'd1 << slot);
-    end else if (rekey_fail && lost_slots[row] == '0) begin
-      lost_slots[row] <= ~(8'd1 << slot);
-    end else if (rekey_fail) begin
-      lost_slots[row][slot] <= 1'b0;
-    end else if (d_valid && d_in == IN_REQ && d_req.write && lost_page_hit &&
-                 (wr != '0 || mshr_write)) begin
-      lost_slots[row][slot] <= 1'b0;
+      lost <= '0;
+    end else begin
+      lost <= lost_step(lost_step(lost, d_lost, d_landed, d_line, slot), lost_valid, 1'b0,
+                        lost_line, lost_slot);
     end
   end
 
-  assign pend_write_req = REQ_W'(d_req);
-  assign pend_free_slot = d_pend_idx;
-  assign pend_own = d_pend;
   assign alloc_idx = mshr_pick;
   assign alloc_line = d_line;
   assign alloc_mask = alloc_move ? d_ways.mask[d_way] : '0;
   assign alloc_dirty = alloc_move && d_ways.dirty[d_way];
-  assign mshr_write_idx = mshr_hit_idx;
-  assign mshr_write_slot = slot;
-  assign mshr_write_value = value;
+  assign mshr_write_idx = mshr_idx;
+  assign wb_write_idx = wb_idx;
+  assign write_slot = slot;
+  assign write_value = value;
   assign release_idx = d_mshr;
   assign wb_alloc_line = vic_line;
   assign wb_alloc_mask = d_ways.mask[vic];
 
-  // Moved lines and parked writes for the next decision
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      moved_valid  <= 1'b0;
-      moved_victim <= 1'b0;
-      parked_valid <= 1'b0;
+      taken_mshr <= 1'b0;
+      taken_wb   <= 1'b0;
     end else begin
-      moved_valid  <= alloc || way_new || release_mshr;
-      moved_victim <= way_new && d_ways.mask[vic] != '0;
-      parked_valid <= pend_write && d_in == IN_REQ && d_req.write;
+      taken_mshr <= alloc;
+      taken_wb   <= wb_alloc;
     end
   end
 
   always_ff @(posedge clk) begin
-    moved_line  <= d_line;
-    victim_line <= vic_line;
-    parked_line <= d_req.line;
-    parked_slot <= pend_write_slot;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      for (int unsigned p = 0; p < SME_PEND; p++) begin
-        older[p] <= '0;
-      end
-    end else if (pend_write && !d_pend) begin
-      for (int unsigned p = 0; p < SME_PEND; p++) begin
-        older[p][pend_write_slot] <= 1'b0;
-      end
-      older[pend_write_slot] <= pend_valid & ~(SME_PEND'(1) << pend_write_slot);
-    end
+    taken_mshr_idx  <= mshr_pick;
+    taken_mshr_line <= d_line;
+    taken_wb_idx    <= wb_new;
+    taken_wb_line   <= vic_line;
   end
 
   // Data array, every access in D
@@ -720,7 +646,7 @@ module sme_mcache_bankm
       .wr_data(wr_data)
   );
 
-  // S: responses and the data of a move or a victim
+  // S: the data of a move or a victim, and the slot of a response
   op_e                                s_op;
   logic          [       ENTRY_W-1:0] s_entry;
   logic          [               2:0] s_slot;
@@ -744,11 +670,6 @@ module sme_mcache_bankm
     s_mshr <= mshr_pick;
   end
 
-  assign rsp_valid = (s_op == OP_RSP) || (s_op == OP_MSHR) || (s_op == OP_FAIL);
-  assign rsp_entry = s_entry;
-  assign rsp_slot = (s_op == OP_MSHR) ? s_mshr_slot : rd_data[SME_MAC_SLOT_W*s_slot+:SME_MAC_SLOT_W];
-  assign rsp_fail = (s_op == OP_FAIL);
-
   assign move = (s_op == OP_MOVE);
   assign move_idx = s_mshr;
   assign move_data = rd_data;
@@ -756,7 +677,72 @@ module sme_mcache_bankm
   assign wb_fill_idx = s_wb;
   assign wb_fill_data = rd_data;
 
-  assign busy = t_valid || l_valid || d_valid || (s_op != OP_NONE);
+  // R: responses from a register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid <= 1'b0;
+    end else begin
+      rsp_valid <= s_op == OP_RSP || s_op == OP_MSHR || s_op == OP_FAIL;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rsp_entry <= s_entry;
+    rsp_slot  <= (s_op == OP_MSHR) ? s_mshr_slot : rd_data[SME_MAC_SLOT_W*s_slot+:SME_MAC_SLOT_W];
+    rsp_fail  <= s_op == OP_FAIL;
+  end
+
+  // ---------------------------------------------------------------------------------
+  // Wait lists and their answers
+
+  logic release_seen;
+  logic room;
+  logic room_last;
+  logic ans_busy;
+  assign room = mshr_ok && wb_ok;
+
+  // Room that comes back without a release (a walk search that gave back its MSHRs)
+  // must wake the retry list too
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      room_last <= 1'b0;
+    end else begin
+      room_last <= room;
+    end
+  end
+  assign release_seen = release_any || (room && !room_last);
+
+  sme_mcache_bankm_ans #(
+      .ENTRY_W(ENTRY_W)
+  ) u_ans (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .append      (append),
+      .append_list (append_list),
+      .append_entry(d_req.entry),
+      .append_slot (slot),
+      .nonempty    (nonempty),
+      .mshr_state  (mshr_state),
+      .mshr_mac    (mshr_mac),
+      .mshr_line   (mshr_line),
+      .mshr_data   (mshr_data),
+      .mshr_mask   (mshr_mask),
+      .wb_b        (wb_b),
+      .wb_b_idx    (wb_b_idx),
+      .release_any (release_seen),
+      .ans_valid   (ans_valid),
+      .ans_entry   (ans_entry),
+      .ans_slot    (ans_slot),
+      .ans_fail    (ans_fail),
+      .ans_again   (ans_again),
+      .lost_valid  (lost_valid),
+      .lost_line   (lost_line),
+      .lost_slot   (lost_slot),
+      .busy        (ans_busy)
+  );
+
+  assign busy = t_valid || l_valid || d_valid || (s_op != OP_NONE) || rsp_valid || ans_busy;
 
   // ---------------------------------------------------------------------------------
   // Tags

@@ -41,6 +41,12 @@ module sme_mcache_wb
     input sme_wb_idx_t       m_fill_idx,
     input sme_data_t         m_fill_data,
 
+    // MAC slot write into an unsent bank M entry, which wins over the fill of its clock
+    input logic                             m_write,
+    input sme_wb_idx_t                      m_write_idx,
+    input logic        [               2:0] m_write_slot,
+    input logic        [SME_MAC_SLOT_W-1:0] m_write_value,
+
     // Parent bump in an unsent entry, and the eviction buffers that a bump claims one
     // level at a time for its walk and drops again if it has to wait
     input logic                                 c_bump,
@@ -236,6 +242,7 @@ module sme_mcache_wb
       page[m_alloc_idx]  <= '0;
       mask[m_alloc_idx]  <= m_alloc_mask;
     end
+    if (m_write) mask[m_write_idx][m_write_slot] <= 1'b1;
     for (int unsigned j = 1; j < SME_CHAIN; j++) begin
       if (evb_alloc[j]) e_line[evb_walk][j] <= evb_line;
     end
@@ -276,12 +283,20 @@ module sme_mcache_wb
       sme_data_t bump_mask;
       sme_data_t tag_mask;
       sme_data_t fill_data;
+      sme_data_t write_mask;
+      write_mask = '0;
       if (e < SME_WB_BANK) begin
         fill_mask = {SME_DATA_W{c_fill && c_fill_idx == sme_wb_idx_t'(e)}};
         fill_data = c_fill_data;
       end else begin
         fill_mask = {SME_DATA_W{m_fill && m_fill_idx == sme_wb_idx_t'(e)}};
         fill_data = m_fill_data;
+        for (int unsigned s = 0; s < SME_MAC_SLOTS; s++) begin
+          write_mask[SME_MAC_SLOT_W*s+:SME_MAC_SLOT_W] = {SME_MAC_SLOT_W{
+            m_write && m_write_idx == sme_wb_idx_t'(e) && m_write_slot == 3'(s)
+          }};
+        end
+        fill_mask = fill_mask & ~write_mask;
       end
       bump_mask = '0;
       for (int unsigned f = 0; f < SME_TREE_ARITY; f++) begin
@@ -289,8 +304,9 @@ module sme_mcache_wb
             {SME_VERSION_W{c_bump && c_bump_idx == sme_wb_idx_t'(e) && c_bump_slot == 3'(f)}};
       end
       tag_mask = {{SME_TAG_W{tag_valid && tag_idx == sme_wb_idx_t'(e)}}, SME_META_TAG_LSB'(0)};
-      data_next[e] = (data[e] & ~(fill_mask | bump_mask | tag_mask)) | (fill_data & fill_mask) |
-          (bump_bus & bump_mask) | (tag_bus & tag_mask);
+      data_next[e] = (data[e] & ~(fill_mask | bump_mask | tag_mask | write_mask)) |
+          (fill_data & fill_mask) | (bump_bus & bump_mask) | (tag_bus & tag_mask) |
+          ({SME_MAC_SLOTS{m_write_value}} & write_mask);
     end
   end
 

@@ -76,7 +76,9 @@ build_one() {
     "$root/rtl/mcache/sme_mcache_mshr.sv" \
     "$root/rtl/mcache/sme_mcache_wb.sv" \
     "$root/rtl/mcache/sme_mcache_dram.sv" \
+    "$root/rtl/mcache/sme_mcache_wait.sv" \
     "$root/rtl/mcache/sme_mcache_bankc.sv" \
+    "$root/rtl/mcache/sme_mcache_bankm_ans.sv" \
     "$root/rtl/mcache/sme_mcache_bankm.sv" \
     "$root/rtl/mcache/sme_mcache.sv" \
     "$root/rtl/walk/sme_walk_top.sv" \
