@@ -11,8 +11,6 @@ module sme_mcache_mshr_chk
     input logic                                            c_look_hit,
     input sme_mshr_idx_t                                   c_look_idx,
     input sme_line_t                                       m_look_line,
-    input logic                                            m_look_hit,
-    input sme_mshr_idx_t                                   m_look_idx,
     input logic                                            c_alloc,
     input logic            [SME_CHAIN-1:0]                 c_alloc_level,
     input logic            [SME_CHAIN-1:0][SME_MSHR_W-1:0] c_alloc_idx,
@@ -98,10 +96,11 @@ module sme_mcache_mshr_chk
   assert property (c_bump |-> c_look_hit && c_look_idx == c_bump_idx &&
       line[c_bump_idx] == c_looked && state[c_bump_idx] == SME_MSHR_VERIFIED && !mac[c_bump_idx]);
 
-  // A slot write lands in the MAC line that bank M's lookup found
+  // A slot write lands in the MAC line that bank M looked up, found by the lookup or
+  // taken by bank M's decision of the clock before
   a_mshr_write_target :
-  assert property (m_write |-> m_look_hit && m_look_idx == m_write_idx &&
-      line[m_write_idx] == m_looked && mac[m_write_idx] && state[m_write_idx] != SME_MSHR_FREE);
+  assert property (m_write |-> line[m_write_idx] == m_looked && mac[m_write_idx] &&
+      state[m_write_idx] != SME_MSHR_FREE);
 
 endmodule
 
@@ -113,8 +112,6 @@ bind sme_mcache_mshr sme_mcache_mshr_chk u_mshr_chk (
     .c_look_hit   (c_look_hit),
     .c_look_idx   (c_look_idx),
     .m_look_line  (m_look_line),
-    .m_look_hit   (m_look_hit),
-    .m_look_idx   (m_look_idx),
     .c_alloc      (c_alloc),
     .c_alloc_level(c_alloc_level),
     .c_alloc_idx  (c_alloc_idx),

@@ -1,10 +1,10 @@
 // Bank M of the metadata cache: MAC lines, write-validate with a valid mask per slot.
 // An operation is picked in P, reads its set in T, compares in L, and decides and
 // reaches the data array in D. Reads that meet a MAC line in flight wait on its MSHR's
-// list and are answered from the copy (sme_mcache_bankm_ans), while writes always merge
-// into the copy they meet. The set read in T takes the writes of later decisions on its
-// way to D, and the MSHR and write-back entry that the previous decision took are
-// forwarded to D, so a decision never works from stale hits.
+// list and are answered from the copy (sme_mcache_bankm_ans), while a write merges into
+// the copy it meets and is answered once it has. The set read in T takes the writes of
+// later decisions on its way to D, and the MSHR and write-back entry that the previous
+// decision took are forwarded to D, so a decision never works from stale hits.
 module sme_mcache_bankm
   import sme_pkg::*;
   import sme_meta_pkg::*;
@@ -646,8 +646,13 @@ module sme_mcache_bankm
       .wr_data(wr_data)
   );
 
+  // Every write that merged is answered, so its client knows it was taken
+  logic wrote;
+  assign wrote = d_valid && d_in == IN_REQ && d_req.write && !append;
+
   // S: the data of a move or a victim, and the slot of a response
   op_e                                s_op;
+  logic                               s_wrote;
   logic          [       ENTRY_W-1:0] s_entry;
   logic          [               2:0] s_slot;
   logic          [SME_MAC_SLOT_W-1:0] s_mshr_slot;
@@ -656,9 +661,11 @@ module sme_mcache_bankm
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s_op <= OP_NONE;
+      s_op    <= OP_NONE;
+      s_wrote <= 1'b0;
     end else begin
-      s_op <= op;
+      s_op    <= op;
+      s_wrote <= wrote;
     end
   end
 
@@ -682,7 +689,7 @@ module sme_mcache_bankm
     if (!rst_n) begin
       rsp_valid <= 1'b0;
     end else begin
-      rsp_valid <= s_op == OP_RSP || s_op == OP_MSHR || s_op == OP_FAIL;
+      rsp_valid <= s_op == OP_RSP || s_op == OP_MSHR || s_op == OP_FAIL || s_wrote;
     end
   end
 
@@ -742,7 +749,8 @@ module sme_mcache_bankm
       .busy        (ans_busy)
   );
 
-  assign busy = t_valid || l_valid || d_valid || (s_op != OP_NONE) || rsp_valid || ans_busy;
+  assign busy = t_valid || l_valid || d_valid || (s_op != OP_NONE) || s_wrote || rsp_valid ||
+      ans_busy;
 
   // ---------------------------------------------------------------------------------
   // Tags

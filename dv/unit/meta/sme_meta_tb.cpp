@@ -33,6 +33,7 @@ constexpr int kEntries = 128;
 constexpr uint64_t kWatchdog = 20000;
 constexpr unsigned kBurstRounds = 6;
 constexpr unsigned kBurstMacs = 24;
+constexpr unsigned kColdMacs = 48;
 
 int passed = 0;
 int failed = 0;
@@ -111,6 +112,10 @@ struct Entry {
   uint64_t addr = 0;  // data line byte address
   bool expect_fail = false;
   uint64_t issued = 0;
+  // Tag and key ID of a MAC write, kept until the write is answered, so that one handed
+  // back goes again with its own fields
+  bool has_value = false;
+  uint64_t value = 0;
 };
 
 struct Event {
@@ -141,6 +146,7 @@ class Bench {
     reset();
     directed_faults();
     rekey_lost_slots();
+    mac_fill_wait();
     log_burst();
     traffic(requests_, true);
     drain("after traffic");
@@ -369,23 +375,29 @@ class Bench {
     if (ctr_hold_ && top_->ctr_req_ready) ctr_hold_ = false;
     if (mac_hold_ && top_->mac_req_ready) {
       mac_hold_ = false;
-      // A MAC write counts from its handshake, since a write-back of its line may go out
-      // while the request still waits for ready
+      // A MAC write's value counts from its handshake, since a write-back of its line may
+      // go out while the request still waits for ready. The entry stays busy until the
+      // cache answers the write.
       if (mac_req_.op == Op::MacWrite) {
         slots_[mac_req_.addr] = mac_value_;
         slot_writes_[mac_req_.addr].taken = cycle_;
         slot_writes_[mac_req_.addr].landing = true;
-        entries_[mac_entry_].busy = false;
-        // The data write's B can come a few clocks after the cache took its MAC write, and a
-        // read of the line may start right then
-        busy_until_[mac_req_.addr] = cycle_ + (rng_() % 2 ? 3 + rng_() % 16 : 600);
         progress_ = cycle_;
       }
     }
 
-    // Responses
+    // Responses from the pipelines and answers from the wait lists, both in one clock
     if (top_->ctr_rsp_valid) counter_response();
-    if (top_->mac_rsp_valid) mac_response();
+    if (top_->mac_rsp_valid && top_->mac_ans_valid) {
+      check(top_->mac_rsp_entry != top_->mac_ans_entry, "MAC response and answer for two entries", cycle_);
+    }
+    if (top_->mac_rsp_valid) {
+      mac_response(top_->mac_rsp_entry, top_->mac_rsp_slot, top_->mac_rsp_fail, top_->mac_rsp_again);
+    }
+    if (top_->mac_ans_valid) {
+      mac_answers_++;
+      mac_response(top_->mac_ans_entry, top_->mac_ans_slot, top_->mac_ans_fail, top_->mac_ans_again);
+    }
 
     if (top_->log_valid) {
       logs_.push_back({top_->log_class, uint64_t(top_->log_line) << 6});
@@ -450,24 +462,42 @@ class Bench {
     }
   }
 
-  void mac_response() {
-    unsigned e = top_->mac_rsp_entry;
+  void mac_response(unsigned e, uint64_t slot, bool fail, bool again) {
     Entry& entry = entries_[e];
     progress_ = cycle_;
-    check(entry.busy && entry.op == Op::MacRead, "MAC response to a waiting read", cycle_);
+    bool sent = mac_hold_ && mac_entry_ == e;
+    check(entry.busy && (entry.op == Op::MacRead || entry.op == Op::MacWrite) && !sent,
+          "MAC answer to a request that the cache took", cycle_);
     if (!entry.busy) return;
-    entry.busy = false;
-    if (entry.expect_fail) {
-      check(top_->mac_rsp_fail, "MAC read fails on a poisoned fill", cycle_);
+
+    // Handed back: the tracker sends the same request again
+    if (again) {
+      check(!fail, "a request handed back does not fail", cycle_);
+      mac_agains_++;
+      mac_queue_.push_back(e);
       return;
     }
-    check(!top_->mac_rsp_fail, "MAC read without poison", cycle_);
+
+    entry.busy = false;
+    if (entry.op == Op::MacWrite) {
+      check(!fail, "a MAC write does not fail", cycle_);
+      entry.has_value = false;
+      // The data write's B can come a few clocks after the cache took its MAC write, and a
+      // read of the line may start right then
+      busy_until_[entry.addr] = cycle_ + (rng_() % 2 ? 3 + rng_() % 16 : 600);
+      return;
+    }
+    if (entry.expect_fail) {
+      check(fail, "MAC read fails on a poisoned fill", cycle_);
+      return;
+    }
+    check(!fail, "MAC read without poison", cycle_);
     uint64_t expect = slots_.count(entry.addr) ? slots_[entry.addr] : 0;
-    check(top_->mac_rsp_slot == expect, "MAC slot read back", cycle_);
-    if (top_->mac_rsp_slot == expect) slot_writes_[entry.addr].landing = false;
-    if (top_->mac_rsp_slot != expect && failed < 30) {
+    check(slot == expect, "MAC slot read back", cycle_);
+    if (slot == expect) slot_writes_[entry.addr].landing = false;
+    if (slot != expect && failed < 30) {
       std::printf("  line %llx slot %016llx expected %016llx\n", (unsigned long long)entry.addr,
-                  (unsigned long long)top_->mac_rsp_slot, (unsigned long long)expect);
+                  (unsigned long long)slot, (unsigned long long)expect);
     }
   }
 
@@ -580,15 +610,20 @@ class Bench {
     if (!mac_hold_ && !mac_queue_.empty()) {
       mac_entry_ = mac_queue_.front();
       mac_queue_.pop_front();
-      mac_req_ = entries_[mac_entry_];
+      Entry& entry = entries_[mac_entry_];
       mac_hold_ = true;
-      if (mac_req_.op == Op::MacWrite) {
+      if (entry.op == Op::MacWrite && entry.has_value) {
+        mac_value_ = entry.value;
+      } else if (entry.op == Op::MacWrite) {
         mac_value_ = (rng_() & ((uint64_t{1} << 56) - 1)) | (uint64_t(rng_() % 128) << 56);
-        SlotWrite& history = slot_writes_[mac_req_.addr];
-        history.before = slots_.count(mac_req_.addr) ? slots_[mac_req_.addr] : dram_slot(mac_req_.addr);
+        entry.has_value = true;
+        entry.value = mac_value_;
+        SlotWrite& history = slot_writes_[entry.addr];
+        history.before = slots_.count(entry.addr) ? slots_[entry.addr] : dram_slot(entry.addr);
         history.presented = cycle_;
         history.taken = 0;
       }
+      mac_req_ = entry;
     }
     if (!ctr_hold_ && more) {
       int e = free_entry();
@@ -797,6 +832,44 @@ class Bench {
                 (unsigned long long)(mac_fetches_ - fetches));
   }
 
+  // MAC requests that meet a line in flight. Reads wait on the fill and writes merge into
+  // the copy, with and without poison on the fill. Then cold reads on more MAC lines than
+  // there are free MSHRs, which must all be answered through the retry list.
+  void mac_request(Op op, uint64_t addr, bool fail) {
+    int e = free_entry();
+    entries_[e] = Entry{true, op, addr, fail, cycle_};
+    mac_queue_.push_back(static_cast<unsigned>(e));
+  }
+
+  void mac_fill_wait() {
+    uint64_t pages = region_.pages();
+    for (bool poison : {false, true}) {
+      uint64_t line = region_.prot_base + (pages / 2 + (poison ? 46000 : 45000)) * 4096;
+      uint64_t mac = region_.mac_line_addr(line);
+      if (poison) {
+        poison_.insert(mac);
+        expected_logs_.insert({6, mac});
+      }
+      mac_request(Op::MacRead, line, poison);
+      mac_request(Op::MacWrite, line + 64, false);
+      mac_request(Op::MacRead, line + 128, poison);
+      mac_request(Op::MacRead, line + 64, false);
+      mac_request(Op::MacRead, line + 192, poison);
+      drain(poison ? "after a poisoned MAC fill with a merged write" : "after a MAC fill with a merged write");
+      poison_.erase(mac);
+      mac_request(Op::MacRead, line + 64, false);
+      mac_request(Op::MacRead, line + 256, false);
+      drain("after the read-back of a merged write");
+    }
+
+    uint64_t agains = mac_agains_;
+    uint64_t first = region_.prot_base + (pages / 2 + 47000) * 4096;
+    for (unsigned i = 0; i < kColdMacs; i++) mac_request(Op::MacRead, first + i * 512, false);
+    drain("after cold MAC reads beyond the free MSHRs");
+    std::printf("MAC fill wait: %u cold MAC lines, %llu requests handed back\n", kColdMacs,
+                (unsigned long long)(mac_agains_ - agains));
+  }
+
   void rekey_read(uint64_t addr) {
     int e = -1;
     for (int i = kEntries / 2; i < kEntries && e < 0; i++) {
@@ -926,10 +999,13 @@ class Bench {
       }
     }
     std::printf("seed %u: %llu requests, %llu increments, %llu metadata reads, %llu metadata writes, %u replays, "
-                "%zu log entries, %llu cycles, %llu GHASH grants after %llu waiting cycles\n",
+                "%zu log entries, %llu cycles, %llu GHASH grants after %llu waiting cycles, %llu MAC list "
+                "answers, %llu MAC requests handed back\n",
                 seed_, (unsigned long long)issued_, (unsigned long long)counted_incs_,
                 (unsigned long long)dram_reads_, (unsigned long long)dram_writes_, replays_, logs_.size(),
-                (unsigned long long)cycle_, (unsigned long long)ghash_grants_, (unsigned long long)ghash_waits_);
+                (unsigned long long)cycle_, (unsigned long long)ghash_grants_, (unsigned long long)ghash_waits_,
+                (unsigned long long)mac_answers_, (unsigned long long)mac_agains_);
+    check(mac_answers_ > 0, "MAC reads were answered from a wait list", cycle_);
     check(ghash_waits_ > 0, "metadata GHASH requests waited behind other clients", cycle_);
   }
 
@@ -978,6 +1054,8 @@ class Bench {
   Entry mac_req_;
   unsigned mac_entry_ = 0;
   uint64_t mac_value_ = 0;
+  uint64_t mac_answers_ = 0;
+  uint64_t mac_agains_ = 0;
   bool ghash_storm_ = false;
   std::deque<uint64_t> ghash_due_[4];
   uint64_t ghash_waits_ = 0;

@@ -36,6 +36,12 @@ module sme_meta_tb
     output logic       [               6:0] mac_rsp_entry,
     output logic       [SME_MAC_SLOT_W-1:0] mac_rsp_slot,
     output logic                            mac_rsp_fail,
+    output logic                            mac_rsp_again,
+    output logic                            mac_ans_valid,
+    output logic       [               6:0] mac_ans_entry,
+    output logic       [SME_MAC_SLOT_W-1:0] mac_ans_slot,
+    output logic                            mac_ans_fail,
+    output logic                            mac_ans_again,
 
     // Invalidation
     input  logic inval_req,
@@ -141,6 +147,12 @@ module sme_meta_tb
   assign mac_rsp_entry = meta_bus.mac_rsp_entry;
   assign mac_rsp_slot = meta_bus.mac_rsp_slot;
   assign mac_rsp_fail = meta_bus.mac_rsp_fail;
+  assign mac_rsp_again = meta_bus.mac_rsp_again;
+  assign mac_ans_valid = meta_bus.mac_ans_valid;
+  assign mac_ans_entry = meta_bus.mac_ans_entry;
+  assign mac_ans_slot = meta_bus.mac_ans_slot;
+  assign mac_ans_fail = meta_bus.mac_ans_fail;
+  assign mac_ans_again = meta_bus.mac_ans_again;
 
   assign inval_bus.req = inval_req;
   assign inval_done = inval_bus.done;
