@@ -355,7 +355,8 @@ The cache has two banks, C for counter lines and tree nodes and M for MAC
 lines, each 8-way with half of the capacity and its data in eight 64-bit
 column RAMs. Both banks share a file of 32 MSHRs, an 8-entry write-back
 buffer (four entries per bank) and one master-port client, and each bank has
-a 32-entry pending table for requests that must wait. Every part is its own
+its own place for requests that must wait (a 32-entry pending table in bank C,
+wait lists in bank M). Every part is its own
 module under ``rtl/mcache``, and ``sme_mcache`` only holds the geometry, the
 invalidation of a region build and the wiring.
 
@@ -527,19 +528,80 @@ for, and the request would be answered twice.
 Bank M runs P, T, L (compare) and D the same way, with one line per pass, its
 tags in a RAM row per set (64x224) and its valid masks, dirty bits and pointers
 in flops. It touches its data array only in D, so it needs no data forwarding.
+The compare in L uses the set as the decision in D of the same clock leaves
+it, and D also sees the MSHR and the write-back entry that the decision of the
+clock before took, so no decision works from stale hits and no request is
+handed back from the pipeline.
 
-A MAC write can wait in bank M's pending table (for a write-back entry, or for
-a victim's write-back room) after the tracker has counted it as taken and sent
-the line's data to DRAM. A read of that line can then arrive from the
-tracker, and the way, MSHR or DRAM copy it would find still holds the old
-tag. So bank M compares a read in L against the lines of the writes in its
-pending table, and D also checks the write that the previous decision parked.
-A read that matches waits in the table until that entry is gone.
+MAC requests that cannot be answered in D wait in lists threaded through a
+table indexed by their 8-bit entry (``sme_mcache_wait``), with one list per
+MSHR, one per bank M write-back entry and one retry list, 37 in all. The
+table holds the slot of each waiting read. ``sme_mcache_bankm_ans`` pops one
+list per clock and answers from a register on the ``mac_ans`` channel, two
+clocks after the pop. A request in D takes one of these outcomes:
 
-A re-encryption asks for the MAC slot of every line of its page, and these
-reads can fill the pending table. So when a poisoned MAC fill fails a
-re-encryption read, the later reads of the same MAC line may reach D only
-after its MSHR has been released, and a second fetch would come back clean.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Request in D meets
+     - Outcome
+   * - Way with its slot valid (read)
+     - Answered on ``mac_rsp`` from the data array
+   * - MSHR with its slot valid (read)
+     - Answered on ``mac_rsp`` from the MSHR copy
+   * - MSHR without its slot (read)
+     - Appended to the MSHR's list, or fails at once if the fill came back poisoned
+   * - Way, MSHR or unsent write-back entry (write)
+     - The slot merges into that copy and its valid bit is set, answered on ``mac_rsp``
+   * - Write-back entry (read), sent write-back entry (write)
+     - Appended to the entry's list, answered with again after the entry's B
+   * - Nothing (read)
+     - New MSHR, appended to its list
+   * - Nothing (write)
+     - Write-validate into a victim way, answered on ``mac_rsp``
+   * - No MSHR for a miss or a move, or no write-back room for a dirty victim
+     - Appended to the retry list
+
+Once an MSHR holds its line (the fill merged under the valid mask, or a
+poisoned fill), its list is answered in order, one read per clock, from the
+MSHR copy without a bank pass. A poisoned fill merges nothing, so reads of the
+slots that writes merged get the merged value and the others fail. The MSHR
+then installs exactly the valid slots (or is freed if there are none). For
+example, a read of slot 0 misses and takes an MSHR, a write of slot 1 merges
+into the MSHR copy in the next clock, and a read of slot 2 is appended. If the
+fill comes back poisoned, the reads of slots 0 and 2 fail, a later read of
+slot 1 gets the written tag, and the way holds slot 1 alone.
+
+A MAC write never waits on an MSHR list. Its client frees its entry once the
+write is taken, so a list pointer under that entry could be overwritten by
+the next user of the entry. A write is taken when bank M answers it on
+``mac_rsp`` after the merge, and one that met a write-back entry already sent
+is handed back with again at the B and sent again by its client with its own
+fields. The tracker and ``sme_rekey`` must therefore count a MAC write as
+taken at its answer, not at the request handshake, and keep same-line order
+until then.
+
+An install is picked at P only when its MSHR's list is empty, goes through T,
+L and D like any pass, and writes the way and frees the MSHR in D only if the
+list is still empty and no lookup of the same line is in T or L. Otherwise it
+is dropped and picked again. Without the check, a lookup that found the MSHR
+in L would reach D after the MSHR was freed. A write-back entry of bank M is
+given out again only once its list has drained.
+
+Requests on a write-back entry's list are handed back with again, one per
+clock, after the entry's B. The retry list pops one request with again per
+release of any MSHR, walk slot or write-back entry, and also when room for a
+miss comes back without a release (a walk search that gives back its
+reserved MSHRs). Each pop is one credit of a two-bit counter, and the credits
+are dropped while the list is empty. MAC lines have no eviction walk, so a
+bank M write-back entry can never be stuck, and a request on its list always
+gets its B.
+
+A re-encryption asks for the MAC slot of every line of its page, and a
+poisoned MAC fill fails the reads on its list. The later reads of the same MAC
+line may reach D only after its MSHR has been released, and a second fetch
+would come back clean.
 Bank M therefore keeps a record of the slots that such fills lost, fails
 re-encryption reads of those slots in D, and clears a slot when a write reaches
 it. Other reads are not affected. The record covers the whole page under
@@ -551,7 +613,9 @@ kept, and a late read of line 2's slot 4 still fails. The row is indexed by
 the low three bits of the MAC line address, which works because the MAC lines
 of a page are eight consecutive lines in the aligned carve-out. The first
 failure of a MAC line marks its other seven slots, and each later failure or
-landed write clears its own slot. A failure on another page replaces the
+landed write clears its own slot. Failures come from D and from the list
+answers, and both can update the record in one clock. A failure on another
+page replaces the
 record, which is safe because ``sme_rekey`` works on one page at a time and
 answers every slot read of a page before it starts the next.
 
@@ -560,18 +624,6 @@ poisoned fill installs the line's valid slots, so the way can hold the line
 without the slot that a late read asks for, and moving it out would fetch the
 line a second time. A slot that is still valid in the way or in an MSHR is
 answered from there as usual.
-
-A later write to the same data line can arrive in the same way, because the
-tracker only holds it until the DRAM B of the first one. If the later write
-reached the slot first (for example by write-validating a fresh way once the
-write-back the first one waits for is done), the first write would then
-overwrite it with the older tag, and the next read would fail with a false
-DATA_TAG. So a MAC write makes the same comparison and waits
-behind a parked write of its data line that is older than itself. Age is kept
-as a small matrix beside the pending table, with one row per entry that is
-filled when a request from the tracker parks (every valid entry is older than
-it). The row stays as the entry re-parks, so two writes that wake together
-still land in arrival order and not in the order of their pending slots.
 
 An increment that overflows changes nothing, so M clears the dirty bit that D
 set for it, unless the line was dirty before or a younger write or install
@@ -711,7 +763,7 @@ clock are not counted.
 
 A tracker request counts as a metadata hit when its first lookup answers it
 with the line. Bank C answers five clocks after it takes a request and bank M
-four, so ``sme_mcache`` delays each request's entry by that much and compares
+five, so ``sme_mcache`` delays each request's entry by that much and compares
 it with the response of that clock. A request that waits in a pending table,
 starts a walk or fails counts as a miss. If the bank pipelines change length,
 these two delays must change with them. ``SME_STAT_EVICTIONS`` counts lines of

@@ -9,6 +9,9 @@ covers it. Where the covering test does not exist yet, the row says so.
 Rows R7 and C7 to C9 were added with their directed tests. R7 is a corner
 case of the requirements, and C7 to C9 are counterexamples 7 to 9 of the
 pipeline model in "Integrity metadata protocol", section "Counterexamples".
+Rows W1 to W5 come from a reading of the change that keeps waiting metadata
+requests in lists and answers them from the fill. The rows below give bank
+M's part.
 
 .. list-table::
    :header-rows: 1
@@ -237,3 +240,39 @@ pipeline model in "Integrity metadata protocol", section "Counterexamples".
        set across a fill into that set, and checks every increment in DRAM.
        Passes on seeds 1 and 2 of the default build and seed 1 of the min
        build.
+   * - W1
+     - Random reads with every counter line on chip: no walk runs, bank M's
+       MAC misses take the 25 MSHRs that walks do not keep, and the 26th
+       waits for room that only a walk's end would announce. Its ID hangs.
+     - high
+     - The retry list pops one request with again per release of any MSHR,
+       walk slot or write-back entry, and also when room for a miss comes
+       back without a release.
+     - Metadata unit testbench, 48 cold MAC lines read at once
+       (``dv/unit/meta``). At the top level, ``e_mac_wait_cold_slots``.
+   * - W3
+     - A posted write's MAC write meets a MAC MSHR and is appended under its
+       tracker entry. The entry is freed and reused, and the new user's list
+       pointer overwrites the first list.
+     - critical
+     - A MAC write never waits on an MSHR list. It merges into the way, MSHR
+       copy or unsent write-back entry it meets and is answered, and only the
+       answer counts as taken. One that meets a sent write-back entry is
+       handed back at the B and sent again with its own fields.
+     - ``a_write_no_mshr_list``. Metadata unit testbench, a write merged
+       into an MSHR during its fill. At the top level, ``e_mac_wait_merge``.
+   * - W4
+     - A poisoned MAC fill fails a MAC write waiting on its list, so a
+       write that got OKAY reads back as tampered.
+     - high
+     - Covered by W3. A poisoned fill merges nothing and installs exactly
+       the slots that writes merged, and only reads of other slots fail.
+     - Metadata unit testbench, a write merged into an MSHR whose fill
+       comes back poisoned, with reads of the written slot and of others.
+   * - W5
+     - A node's eviction walk fails twice and its entry stays in the
+       write-back buffer for good, so a read on that entry's list hangs.
+     - high
+     - Bank M cannot meet such an entry: MAC lines have no eviction walk, so
+       a bank M write-back entry always gets its B.
+     - ``a_wb_no_walk`` in every test that binds the checkers.

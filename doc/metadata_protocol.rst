@@ -57,11 +57,11 @@ Requests
    even one that failed on a poisoned MAC fill, because the line needs no MAC.
    We ask for both at once for throughput: a cold read then waits for one
    metadata round trip instead of a counter miss followed by a MAC miss. By
-   rule 6 every older write to the line has handed its MAC write to bank M
-   before the read starts, but that write may still wait in bank M's pending
-   table (for a write-back entry, or for room for its victim). A slot read of
-   the same data line then waits in the table until the write has left it,
-   because every copy it could find still holds the old tag.
+   rule 6 every older write to the line has had its MAC write taken by bank M
+   before the read starts. Bank M answers a MAC write once it has merged into
+   a way, an MSHR copy or an unsent write-back entry, and only that answer
+   counts as taken. A write that meets a sent write-back entry is handed back
+   at the B and sent again, and its line stays held in the tracker until then.
 9. MAC lines are write-validate. A read that needs a slot missing from a partly
    valid line moves the whole line into an MSHR for the fill, which keeps rule
    1. The fill is merged under the valid mask, and a partly valid line is

@@ -387,12 +387,12 @@ The MSHR file and the write-back buffer write their line data as AND-OR terms
 of one-hot selects, so two writers that meet in one entry in one clock would
 OR their values instead of one of them winning. The design keeps them apart
 by state, and three bound checkers assert what the logic around the two
-files must keep: ``sme_mcache_mshr_chk``, ``sme_mcache_wb_chk`` and the
-record check in ``sme_mcache_bankm_chk``. They are listed in
-``rtl/chk/sme_chk.f`` and in ``dv/unit/meta/run.sh``, so they run in every
-top-level test and in the metadata unit testbench. They read only the ports
-of the file they are bound into, apart from the record check, which reads
-bank M's decision stage.
+files must keep: ``sme_mcache_mshr_chk``, ``sme_mcache_wb_chk`` and
+``sme_mcache_bankm_chk``, which also checks bank M's wait lists. They are
+listed in ``rtl/chk/sme_chk.f`` and in ``dv/unit/meta/run.sh``, so they run
+in every top-level test and in the metadata unit testbench. They read only the
+ports of the file they are bound into, apart from ``sme_mcache_bankm_chk``,
+which reads bank M's decision stage and its list pop.
 
 
 Assertion                  What must hold
@@ -405,8 +405,9 @@ Assertion                  What must hold
 ``a_mshr_bump_target``     A bump goes to the MSHR that bank C's lookup of the clock before
                            hit. That MSHR holds the looked-up line, is verified and is not a
                            MAC line.
-``a_mshr_write_target``    A slot write goes to the MSHR that bank M's lookup hit, which
-                           holds that MAC line and is not free.
+``a_mshr_write_target``    A slot write goes to an MSHR that holds the MAC line bank M
+                           looked up and is not free (the lookup's hit, or the MSHR that
+                           bank M took in the clock before).
 ``a_wb_c_half``            Bank C allocates, fills, bumps, walks, tags and marks stuck only
                            entries 0 to 3.
 ``a_wb_m_half``            Bank M allocates and fills only entries 4 to 7.
@@ -421,6 +422,17 @@ Assertion                  What must hold
                            allocates an MSHR (for a fetch or a move) until the slot has been
                            answered or written. The checker keeps its own record for all
                            eight MAC lines of the page.
+``a_write_no_mshr_list``   A MAC write never waits on an MSHR's list.
+``a_write_list_sent``      A MAC write waits on a write-back entry's list only once that
+                           entry has been sent.
+``a_wb_write_unsent``      A MAC write merges into a write-back entry only before it is sent.
+``a_install_clear``        Bank M frees an MSHR only with its list empty and no lookup of
+                           its line in T or L.
+``a_mshr_hit_live``        An MSHR that bank M's lookup found is still busy in D.
+``a_wb_no_walk``           Bank M's write-back entries never need, run or fail an eviction
+                           walk, so a request on their lists always gets the B.
+``a_append_once``,         A client entry is on at most one of bank M's lists, and only a
+``a_pop_waiting``          waiting entry is popped.
 =========================  ==================================================================
 
 The metadata unit testbench has a re-encryption phase for the record. It
@@ -579,6 +591,15 @@ Test                                  Checks
                                       bank M short of write-back room. Gaps, B latencies and read
                                       shapes (single lines, INCR, WRAP) are crossed in 189 rounds,
                                       and every read must return the new data with OKAY.
+``e_mac_wait_merge``                  A read starts the fetch of a cold MAC line whose counter line is
+                                      on chip, and a full write of another line under that MAC line
+                                      follows 0 to 124 cycles later, so its MAC write merges into the
+                                      MSHR before, during or after the fill. Both lines read back, and
+                                      after the metadata is pushed out every written line reads back.
+``e_mac_wait_cold_slots``             Sixteen pages with their counter lines on chip and their MAC
+                                      lines in DRAM, and 1,024 random single-line reads with up to 64
+                                      in flight, so MAC misses exceed the MSHRs outside the walks'
+                                      share and reads wait for room. Every read must be answered.
 ``e_evict_parent_poison_once``,       A dirty counter line whose eviction walk finds its parent
 ``e_evict_parent_tamper_once``        poisoned or flipped once: the walk is retried, nothing locks
                                       down, and the line reads back (counterexample 5).
