@@ -442,6 +442,25 @@ DRAM is clean again and the other 14 slots of both lines are read. Every
 read must fail, and DRAM must see no further MAC line fetch. On the design,
 all 14 late reads failed with no fetch.
 
+A MAC phase follows it. The bench reads slot 0 of a cold MAC line, writes
+slot 1 in the next clock (the write merges into the MSHR that the read has
+just taken) and reads slots 2, 1 and 3, first with a clean fill and then with
+a poisoned one. With poison, the reads of slots 0, 2 and 3 must fail and the
+read of slot 1 must return the written tag, and after the poison is gone a
+read of slot 1 (from the installed way) and of slot 4 (which moves the partly
+valid line out for a fetch) must return their values. Then it reads 48 cold
+MAC lines at once, more than the MSHRs outside the walks' share, and every
+read must be answered. The bench models the tracker's side of the MAC
+channels: it keeps a write's entry until the write is answered, takes answers
+from ``mac_rsp`` and ``mac_ans`` in one clock, and sends a request handed back
+with again once more with its own fields. A run fails if no MAC read was
+answered from a list. With ``dv/unit/meta/run.sh`` on the wait-list design,
+the three 16 GiB seeds (16 KiB cache) answered 53,246, 51,112 and 52,324 MAC
+reads from lists and handed back 51,054, 48,798 and 50,112 requests, and the
+1 GiB seed 3 (64 KiB cache) answered 7,690 and handed back 2,474. All four
+passed (12,289,237, 12,180,188, 12,345,098 and 15,008,037 checks, 0 failed).
+In the cold phase, 30 of the 48 reads were handed back at least once.
+
 Each assertion was shown to fire with a one-line fault in a copy of the RTL.
 Each fault was selected by a plusarg in the copy only, one per run, and run
 with ``dv/unit/meta/run.sh --quick`` on that copy (16 GiB, 16 KiB cache, seed
