@@ -459,7 +459,7 @@ the three 16 GiB seeds (16 KiB cache) answered 53,246, 51,112 and 52,324 MAC
 reads from lists and handed back 51,054, 48,798 and 50,112 requests, and the
 1 GiB seed 3 (64 KiB cache) answered 7,690 and handed back 2,474. All four
 passed (12,289,237, 12,180,188, 12,345,098 and 15,008,037 checks, 0 failed).
-In the cold phase, 30 of the 48 reads were handed back at least once.
+In the cold phase, 30 requests were handed back.
 
 Each assertion was shown to fire with a one-line fault in a copy of the RTL.
 Each fault was selected by a plusarg in the copy only, one per run, and run
