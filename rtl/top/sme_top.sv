@@ -202,8 +202,9 @@ module sme_top
 
   // Line tracker
   sme_trk #(
-      .NUM_KEYS(NUM_KEYS),
-      .NUM_TRK (NUM_TRK)
+      .NUM_KEYS     (NUM_KEYS),
+      .NUM_TRK      (NUM_TRK),
+      .MAC_WRITE_ACK(1'b1)
   ) u_trk (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -357,7 +358,8 @@ module sme_top
 
   // Page re-encryption and region build
   sme_rekey #(
-      .NUM_KEYS(NUM_KEYS)
+      .NUM_KEYS     (NUM_KEYS),
+      .MAC_WRITE_ACK(1'b1)
   ) u_rekey (
       .clk        (clk),
       .rst_n      (rst_n),
