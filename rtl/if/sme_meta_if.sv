@@ -4,8 +4,9 @@
 // are always accepted. A read asks for its counter and its MAC slot together, and the
 // two answers may come in either order; the slot of a zero counter is dropped. A write
 // takes its next minor with an increment and later stores its tag and key ID with a
-// MAC write, which has no response. The rekey unit uses a second port of the same
-// kind.
+// MAC write. The cache answers a MAC write once the slot has merged (its slot and fail
+// mean nothing), and the write counts as taken only then. The rekey unit uses a second
+// port of the same kind.
 //
 // Each kind of answer has two channels: the bank's pipeline (rsp) and the wait lists
 // that a fill answers from its own copy (ans). Both can carry an answer in one clock,
