@@ -578,9 +578,9 @@ write is taken, so a list pointer under that entry could be overwritten by
 the next user of the entry. A write is taken when bank M answers it on
 ``mac_rsp`` after the merge, and one that met a write-back entry already sent
 is handed back with again at the B and sent again by its client with its own
-fields. The tracker and ``sme_rekey`` must therefore count a MAC write as
-taken at its answer, not at the request handshake, and keep same-line order
-until then.
+fields. ``sme_top`` therefore sets ``MAC_WRITE_ACK`` on ``sme_trk`` and
+``sme_rekey``, so both count a MAC write as taken at its answer, not at the
+request handshake, and keep same-line order until then.
 
 An install is picked at P only when its MSHR's list is empty, goes through T,
 L and D like any pass, and writes the way and frees the MSHR in D only if the
