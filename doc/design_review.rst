@@ -249,7 +249,8 @@ M's part.
        walk slot or write-back entry, and also when room for a miss comes
        back without a release.
      - Metadata unit testbench, 48 cold MAC lines read at once
-       (``dv/unit/meta``). At the top level, ``e_mac_wait_cold_slots``.
+       (``dv/unit/meta``, passes on all four runs). At the top level,
+       ``e_mac_wait_cold_slots`` (passes on seed 1 of the default build).
    * - W3
      - A posted write's MAC write meets a MAC MSHR and is appended under its
        tracker entry. The entry is freed and reused, and the new user's list
@@ -260,7 +261,8 @@ M's part.
        answer counts as taken. One that meets a sent write-back entry is
        handed back at the B and sent again with its own fields.
      - ``a_write_no_mshr_list``. Metadata unit testbench, a write merged
-       into an MSHR during its fill. At the top level, ``e_mac_wait_merge``.
+       into an MSHR during its fill. At the top level, ``e_mac_wait_merge``
+       (passes on seed 1 of the default build).
    * - W4
      - A poisoned MAC fill fails a MAC write waiting on its list, so a
        write that got OKAY reads back as tampered.
@@ -269,6 +271,7 @@ M's part.
        the slots that writes merged, and only reads of other slots fail.
      - Metadata unit testbench, a write merged into an MSHR whose fill
        comes back poisoned, with reads of the written slot and of others.
+       The top-level test with controller poison is not written yet.
    * - W5
      - A node's eviction walk fails twice and its entry stays in the
        write-back buffer for good, so a read on that entry's list hangs.
