@@ -387,12 +387,12 @@ The MSHR file and the write-back buffer write their line data as AND-OR terms
 of one-hot selects, so two writers that meet in one entry in one clock would
 OR their values instead of one of them winning. The design keeps them apart
 by state, and three bound checkers assert what the logic around the two
-files must keep: ``sme_mcache_mshr_chk``, ``sme_mcache_wb_chk`` and the
-record check in ``sme_mcache_bankm_chk``. They are listed in
-``rtl/chk/sme_chk.f`` and in ``dv/unit/meta/run.sh``, so they run in every
-top-level test and in the metadata unit testbench. They read only the ports
-of the file they are bound into, apart from the record check, which reads
-bank M's decision stage.
+files must keep: ``sme_mcache_mshr_chk``, ``sme_mcache_wb_chk`` and
+``sme_mcache_bankm_chk``, which also checks bank M's wait lists. They are
+listed in ``rtl/chk/sme_chk.f`` and in ``dv/unit/meta/run.sh``, so they run
+in every top-level test and in the metadata unit testbench. They read only the
+ports of the file they are bound into, apart from ``sme_mcache_bankm_chk``,
+which reads bank M's decision stage and its list pop.
 
 
 Assertion                  What must hold
@@ -405,8 +405,9 @@ Assertion                  What must hold
 ``a_mshr_bump_target``     A bump goes to the MSHR that bank C's lookup of the clock before
                            hit. That MSHR holds the looked-up line, is verified and is not a
                            MAC line.
-``a_mshr_write_target``    A slot write goes to the MSHR that bank M's lookup hit, which
-                           holds that MAC line and is not free.
+``a_mshr_write_target``    A slot write goes to an MSHR that holds the MAC line bank M
+                           looked up and is not free (the lookup's hit, or the MSHR that
+                           bank M took in the clock before).
 ``a_wb_c_half``            Bank C allocates, fills, bumps, walks, tags and marks stuck only
                            entries 0 to 3.
 ``a_wb_m_half``            Bank M allocates and fills only entries 4 to 7.
@@ -421,6 +422,17 @@ Assertion                  What must hold
                            allocates an MSHR (for a fetch or a move) until the slot has been
                            answered or written. The checker keeps its own record for all
                            eight MAC lines of the page.
+``a_write_no_mshr_list``   A MAC write never waits on an MSHR's list.
+``a_write_list_sent``      A MAC write waits on a write-back entry's list only once that
+                           entry has been sent.
+``a_wb_write_unsent``      A MAC write merges into a write-back entry only before it is sent.
+``a_install_clear``        Bank M frees an MSHR only with its list empty and no lookup of
+                           its line in T or L.
+``a_mshr_hit_live``        An MSHR that bank M's lookup found is still busy in D.
+``a_wb_no_walk``           Bank M's write-back entries never need, run or fail an eviction
+                           walk, so a request on their lists always gets the B.
+``a_append_once``,         A client entry is on at most one of bank M's lists, and only a
+``a_pop_waiting``          waiting entry is popped.
 =========================  ==================================================================
 
 The metadata unit testbench has a re-encryption phase for the record. It
@@ -429,6 +441,25 @@ MAC lines of one page, and DRAM poisons both fills. Once both have failed,
 DRAM is clean again and the other 14 slots of both lines are read. Every
 read must fail, and DRAM must see no further MAC line fetch. On the design,
 all 14 late reads failed with no fetch.
+
+A MAC phase follows it. The bench reads slot 0 of a cold MAC line, writes
+slot 1 in the next clock (the write merges into the MSHR that the read has
+just taken) and reads slots 2, 1 and 3, first with a clean fill and then with
+a poisoned one. With poison, the reads of slots 0, 2 and 3 must fail and the
+read of slot 1 must return the written tag, and after the poison is gone a
+read of slot 1 (from the installed way) and of slot 4 (which moves the partly
+valid line out for a fetch) must return their values. Then it reads 48 cold
+MAC lines at once, more than the MSHRs outside the walks' share, and every
+read must be answered. The bench models the tracker's side of the MAC
+channels: it keeps a write's entry until the write is answered, takes answers
+from ``mac_rsp`` and ``mac_ans`` in one clock, and sends a request handed back
+with again once more with its own fields. A run fails if no MAC read was
+answered from a list. With ``dv/unit/meta/run.sh`` on the wait-list design,
+the three 16 GiB seeds (16 KiB cache) answered 53,246, 51,112 and 52,324 MAC
+reads from lists and handed back 51,054, 48,798 and 50,112 requests, and the
+1 GiB seed 3 (64 KiB cache) answered 7,690 and handed back 2,474. All four
+passed (12,289,237, 12,180,188, 12,345,098 and 15,008,037 checks, 0 failed).
+In the cold phase, 30 requests were handed back.
 
 Each assertion was shown to fire with a one-line fault in a copy of the RTL.
 Each fault was selected by a plusarg in the copy only, one per run, and run
@@ -579,6 +610,15 @@ Test                                  Checks
                                       bank M short of write-back room. Gaps, B latencies and read
                                       shapes (single lines, INCR, WRAP) are crossed in 189 rounds,
                                       and every read must return the new data with OKAY.
+``e_mac_wait_merge``                  A read starts the fetch of a cold MAC line whose counter line is
+                                      on chip, and a full write of another line under that MAC line
+                                      follows 0 to 124 cycles later, so its MAC write merges into the
+                                      MSHR before, during or after the fill. Both lines read back, and
+                                      after the metadata is pushed out every written line reads back.
+``e_mac_wait_cold_slots``             Sixteen pages with their counter lines on chip and their MAC
+                                      lines in DRAM, and 1,024 random single-line reads with up to 64
+                                      in flight, so MAC misses exceed the MSHRs outside the walks'
+                                      share and reads wait for room. Every read must be answered.
 ``e_evict_parent_poison_once``,       A dirty counter line whose eviction walk finds its parent
 ``e_evict_parent_tamper_once``        poisoned or flipped once: the walk is retried, nothing locks
                                       down, and the line reads back (counterexample 5).

@@ -63,7 +63,6 @@ rtl/xts/sme_xts.sv
 rtl/ghash/sme_ghash_mul.sv
 rtl/ghash/sme_ghash.sv
 rtl/mcache/sme_mcache_lines.sv
-rtl/mcache/sme_mcache_pend.sv
 rtl/mcache/sme_mcache_mshr.sv
 rtl/mcache/sme_mcache_wb.sv
 rtl/mcache/sme_mcache_dram.sv
@@ -73,6 +72,7 @@ rtl/mcache/sme_mcache_bankc_tags.sv
 rtl/mcache/sme_mcache_bankc_search.sv
 rtl/mcache/sme_mcache_bankc_data.sv
 rtl/mcache/sme_mcache_bankc.sv
+rtl/mcache/sme_mcache_bankm_ans.sv
 rtl/mcache/sme_mcache_bankm.sv
 rtl/mcache/sme_mcache.sv
 rtl/mcache/sme_mcache_port.sv

@@ -17,8 +17,6 @@ package sme_meta_pkg;
   localparam int unsigned SME_EVICT_WALKS = SME_WB_BANK;
   localparam int unsigned SME_DEMAND_WALKS = SME_WALKS - SME_EVICT_WALKS;
   localparam int unsigned SME_EVICT_W = $clog2(SME_EVICT_WALKS);
-  localparam int unsigned SME_PEND = 32;
-  localparam int unsigned SME_PEND_W = $clog2(SME_PEND);
   localparam int unsigned SME_COLS = SME_DATA_W / 64;
   localparam int unsigned SME_TOP_W = $clog2(SME_TOP_VERSIONS);
   localparam int unsigned SME_CHECK_ID_W = 8;
@@ -67,13 +65,6 @@ package sme_meta_pkg;
     SME_WB_STUCK    = 3'd6
   } sme_wb_state_e;
 
-  // What a request that cannot finish its lookup waits for
-  typedef enum logic [1:0] {
-    SME_WAIT_MSHR  = 2'd0,
-    SME_WAIT_WB    = 2'd1,
-    SME_WAIT_RETRY = 2'd2,
-    SME_WAIT_PEND  = 2'd3
-  } sme_wait_e;
 
   // Region geometry, registered from the configuration
   typedef struct packed {

@@ -83,6 +83,7 @@ build_one() {
     "$root/rtl/mcache/sme_mcache_bankc_search.sv" \
     "$root/rtl/mcache/sme_mcache_bankc_data.sv" \
     "$root/rtl/mcache/sme_mcache_bankc.sv" \
+    "$root/rtl/mcache/sme_mcache_bankm_ans.sv" \
     "$root/rtl/mcache/sme_mcache_bankm.sv" \
     "$root/rtl/mcache/sme_mcache.sv" \
     "$root/rtl/walk/sme_walk_top.sv" \
