@@ -187,6 +187,18 @@ count the cycles in which the stream had reads (or writes) pending and no R
 (or W) beat was taken. Each figure is a ``MEASURE`` line of the test, named
 ``gcm_<stream>_<phase>_<figure>``, printed with four significant digits.
 
+A few figures come from inside the engine. ``sme_perf_mon`` is bound into
+``sme_top`` and hands the testbench, every clock out of reset, the number of
+tracker entries waiting on DRAM (state ``DRAM``), on a counter (asked for or
+not yet answered), on a MAC slot read and on response order (ready to answer
+behind an older read of the same ID), and whether each metadata bank took a
+pass (a request, install, search or bump entering its pipeline). The test
+prints the passes of bank C and bank M per page and the average number of
+entries in each waiting state over the phase. Every cold and warm throughput is
+also printed as a percentage of the bypass read stream
+(``gcm_<stream>_<phase>_percent_of_bypass_read_lat100``), beside the one
+against the bypass stream of the same kind, which the targets use.
+
 The table gives the cold phases of seed 1 on each build. ``make test`` prints
 the default build's figures and ``make long`` the min build's, and the runs
 below were made with the script behind both (``dv/tb/run_tests.sh

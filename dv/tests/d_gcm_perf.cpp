@@ -5,6 +5,7 @@
 #include <memory>
 
 #include "d_gcm_common.h"
+#include "sme_tb_perf.h"
 #include "sme_tb_port.h"
 
 using namespace sme_tb;
@@ -52,6 +53,10 @@ struct PhaseMeter {
   uint64_t latency_max = 0;
   uint64_t latency_count = 0;
 
+  // Waiting tracker entries and bank passes from the RTL monitor, over the phase
+  PerfCounts perf_start;
+  PerfCounts perf;
+
   explicit PhaseMeter(const sme_ref::RegionMap& map) : region(&map) {}
 
   void start() {
@@ -59,7 +64,13 @@ struct PhaseMeter {
     fresh.dram_reads_out = dram_reads_out;
     fresh.host_reads = host_reads;
     *this = fresh;
+    perf_start = perf_counts();
     running = true;
+  }
+
+  void stop() {
+    perf = perf_counts() - perf_start;
+    running = false;
   }
 
   int kind_of(uint64_t addr) const {
@@ -125,6 +136,13 @@ struct PhaseMeter {
     tb.measure(prefix + "eviction_walk_reads_per_page", double(eviction_reads) / pages);
     tb.measure(prefix + "eviction_walk_writes_per_page", double(eviction_writes) / pages);
     tb.measure(prefix + "dram_reads_outstanding_avg_of_96", cycles ? double(occupancy) / double(cycles) : 0.0);
+    tb.measure(prefix + "bankc_passes_per_page", double(perf.bankc_passes) / pages);
+    tb.measure(prefix + "bankm_passes_per_page", double(perf.bankm_passes) / pages);
+    double monitor_cycles = perf.cycles ? double(perf.cycles) : 1.0;
+    tb.measure(prefix + "entries_on_dram_avg", double(perf.on_dram) / monitor_cycles);
+    tb.measure(prefix + "entries_on_counter_avg", double(perf.on_counter) / monitor_cycles);
+    tb.measure(prefix + "entries_on_slot_avg", double(perf.on_slot) / monitor_cycles);
+    tb.measure(prefix + "entries_on_order_avg", double(perf.on_order) / monitor_cycles);
     if (reads) {
       tb.measure(prefix + "host_read_latency_avg", latency_count ? double(latency_sum) / double(latency_count) : 0.0);
       tb.measure(prefix + "host_read_latency_max", double(latency_max));
@@ -170,7 +188,7 @@ double stream_rate(Tb& tb, Stream stream, uint8_t keyid, uint64_t base, int page
     tb.tick();
   }
   tb.drain();
-  if (meter) meter->running = false;
+  if (meter) meter->stop();
   tb.cache.on_r = old_r;
   tb.cache.on_w = old_w;
 
@@ -215,6 +233,7 @@ SME_TEST(d_gcm_perf, 1) {
     double bypass;
   };
   std::vector<Figure> figures;
+  double bypass_read_rate = 0.0;
   const Stream kinds[] = {Stream::Read, Stream::Write, Stream::Mix};
   const char* names[] = {"read", "write", "mix"};
   struct Breakdown {
@@ -228,6 +247,7 @@ SME_TEST(d_gcm_perf, 1) {
     uint64_t plain = kPlainBase + uint64_t(k) * 0x100000;
     uint64_t protect = page_addr(1000 + uint64_t(k) * 1000);
     double bypass_rate = stream_rate(tb, kinds[k], bypass, plain, kStreamPages);
+    if (kinds[k] == Stream::Read) bypass_read_rate = bypass_rate;
 
     // cold: pages written once long ago, metadata pushed out since
     if (kinds[k] != Stream::Write) stream_rate(tb, Stream::Write, key, protect, kStreamPages);
@@ -260,6 +280,7 @@ SME_TEST(d_gcm_perf, 1) {
     tb.measure("bypass_" + figure.name.substr(0, figure.name.find('_')) + "_lines_per_clock_lat100", figure.bypass);
     tb.measure("gcm_" + figure.name + "_lines_per_clock_lat100", figure.gcm);
     tb.measure("gcm_" + figure.name + "_percent_of_bypass_lat100", 100.0 * figure.gcm / figure.bypass);
+    tb.measure("gcm_" + figure.name + "_percent_of_bypass_read_lat100", 100.0 * figure.gcm / bypass_read_rate);
   }
   tb.measure("bypass_read_latency_lat100", bypass_latency);
   tb.measure("gcm_read_latency_hit_lat100", gcm_latency);
