@@ -140,6 +140,39 @@ hash passes and takes the first cycle without a pass result, and the landing
 line of that cycle goes to the landing queue. If that queue is full, new DRAM
 reads are held as well until the failure is through.
 
+Each kind of metadata answer reaches the tracker on two channels: the bank's
+pipeline and the bank's wait lists, which answer waiting requests from a fill's
+own copy. Both can carry an answer in one clock, for different entries, and
+the tracker takes both without a stall. Each counter channel has its own IV
+stage, and the pad and mask queues take two pushes per clock (even and odd
+positions sit in two RAM banks of half the depth). The read slots go to two
+RAMs, one per channel, and a flag per entry says which of the two holds the
+entry's slot. Overflows and dropped writes can also come two at a time.
+
+An answer with again set answers nothing, and the tracker sends the request
+again:
+
+- A read's counter request goes again at once, even on a page that is held,
+  because its DRAM read is already out and it must finish under the counter
+  that its data was written with. The page's drain waits for it, as for any
+  read that has started.
+- A write's counter request goes back through the page hold. If its page is
+  queued for re-encryption, the write is held like one that never had a
+  counter, and its retry asks for a counter again. This is the case for the
+  writes left on a counter line's wait list behind an overflowing write.
+- A slot read rejoins the slot read queue. It is not sent a second time
+  while the first is out, so an entry is never on two wait lists.
+- A slot write is sent again with its tag, which the tracker keeps per entry
+  until the write is taken.
+
+An entry whose slot write is out stays until the write is taken, and only then
+may its DRAM write go and the entry be freed. By default the cache takes a
+slot write at its request handshake. A cache that can put a slot write on a
+wait list must answer every slot write instead (again clear once it has
+merged, again set to hand it back), and is built with ``MAC_WRITE_ACK`` set on
+``sme_trk`` and ``sme_rekey``, so that an entry is never reused while a wait
+list still holds it.
+
 The AES and GHASH grants are combinational in their own units, on the
 requests of the same cycle. We never let such a grant reach a tracker pick or
 a buffer read address in the cycle it is given, because the pick alone takes
@@ -292,6 +325,11 @@ new page, so that every line is re-encrypted under one state of the keys.
    in one bank C pass. Once every line write has its B, any write error is
    logged, the page leaves the queue, its counter line is unpinned and
    ``page_done`` pulses for one clock.
+
+The unit takes both answer channels of its metadata port. A counter read or
+a roll that is handed back is sent again, a slot read that is handed back is
+read again before the remaining slots, and a slot write that is handed back is
+sent again before the head line is done.
 
 The overflowing line is neither read nor written by the unit. Its write is
 released with a keep flag, asks for its counter without an increment, gets
