@@ -161,11 +161,26 @@ module sme_walk_evict
     return sme_node_version(parent, sme_child_slot(page, j)) + 1'b1;
   endfunction
 
+  // Own bump of each buffered line, registered one clock behind the line so that the
+  // version increment stays off the write data and the GHASH request. The write and the
+  // tag read a line many clocks after its last fetch or join.
+  sme_version_t ev_bump_version[SME_CHAIN];
+  always_ff @(posedge clk) begin
+    ev_bump_version[0] <= '0;
+    for (int unsigned j = 1; j < SME_CHAIN; j++) begin
+      ev_bump_version[j] <=
+          sme_version_next(sme_node_version(ev_orig[j], sme_child_slot(ev_page, j - 1)));
+    end
+  end
+
   sme_data_t ev_bumped[SME_CHAIN];
   always_comb begin
     for (int unsigned j = 0; j < SME_CHAIN; j++) begin
-      ev_bumped[j] = (j == 0) ? ev_orig[j] :
-          sme_node_bump(ev_orig[j], sme_child_slot(ev_page, j - 1));
+      ev_bumped[j] = ev_orig[j];
+      if (j != 0) begin
+        ev_bumped[j][SME_VERSION_W*sme_child_slot(ev_page, j-1)+:SME_VERSION_W] =
+            ev_bump_version[j];
+      end
     end
   end
 
@@ -370,8 +385,8 @@ module sme_walk_evict
               ev_state <= (ev_woken || wake) ? EV_BUMP : EV_WAIT;
             end else begin
               ev_anchor <= bump_rsp_anchor;
-              if (bump_rsp_status == SME_BUMP_TOP) ev_av <= top_version + 1'b1;
-              else if (bump_rsp_status == SME_BUMP_JOIN) ev_av <= join_version + 1'b1;
+              if (bump_rsp_status == SME_BUMP_TOP) ev_av <= sme_version_next(top_version);
+              else if (bump_rsp_status == SME_BUMP_JOIN) ev_av <= sme_version_next(join_version);
               else ev_av <= bump_rsp_version;
               ev_sent <= '0;
               ev_arrived <= '0;
@@ -480,7 +495,7 @@ module sme_walk_evict
   always_ff @(posedge clk) begin
     if (r_valid) ev_orig[r_level] <= r_data;
     if (hold_valid) begin
-      ev_orig[hold_level][SME_VERSION_W*hold_slot+:SME_VERSION_W] <= hold_version + 1'b1;
+      ev_orig[hold_level][SME_VERSION_W*hold_slot+:SME_VERSION_W] <= sme_version_next(hold_version);
     end
   end
 

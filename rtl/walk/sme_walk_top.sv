@@ -31,7 +31,7 @@ module sme_walk_top
           top[t] <= '0;
         end
       end
-      if (evict_bump) top[evict_idx] <= top[evict_idx] + 1'b1;
+      if (evict_bump) top[evict_idx] <= sme_version_next(top[evict_idx]);
     end
   end
 
