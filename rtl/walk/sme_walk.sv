@@ -360,10 +360,19 @@ module sme_walk
       ev_hold_open[walk.bump_rsp_holder][join_level];
   assign join_version = ev_hold_version[walk.bump_rsp_holder];
 
-  // A waiting eviction walk tries again when a line may have changed its place or state
+  // A waiting eviction walk tries again when a line may have changed its place or state.
+  // The wake is registered, because the releases behind it come from the bump answer.
+  // A clock late it can only repeat a bump, never miss one, since a walk also takes the
+  // wake of the clock its bump was accepted.
+  logic ev_wake_now;
   logic ev_wake;
-  assign ev_wake = walk.wake || (ev_checked != '0) || (ev_release != '0) ||
+  assign ev_wake_now = walk.wake || (ev_checked != '0) || (ev_release != '0) ||
       (walk.mshr_verify != '0) || (walk.mshr_fail != '0) || walk.install_ack;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ev_wake <= 1'b0;
+    else ev_wake <= ev_wake_now;
+  end
 
   // ---------------------------------------------------------------------------------
   // DRAM reads and writes, by age among the walks. The index carries walk and level.

@@ -125,6 +125,8 @@ module sme_walk_evict
   sme_level_t                   ev_level;
   sme_page_t                    ev_page;
   sme_level_t                   ev_anchor;
+  sme_version_t                 ev_av_taken;
+  logic                         ev_av_add;
   sme_version_t                 ev_av;
   logic                         ev_attempt;
   sme_data_t                    ev_orig     [SME_CHAIN];
@@ -155,21 +157,24 @@ module sme_walk_evict
     return sme_node_version(parent, sme_child_slot(page, j));
   endfunction
 
-  function automatic sme_version_t ev_new(int unsigned j, sme_level_t anchor, sme_version_t av,
-                                          sme_data_t parent, sme_page_t page);
-    if (sme_level_t'(j) == anchor - 1'b1) return av;
-    return sme_node_version(parent, sme_child_slot(page, j)) + 1'b1;
-  endfunction
+  localparam int unsigned HALF_W = SME_VERSION_W / 2;
 
-  // Own bump of each buffered line, registered one clock behind the line so that the
-  // version increment stays off the write data and the GHASH request. The write and the
+  // Own bump of each buffered line, kept off the write data and the GHASH request. A
+  // 56-bit increment does not fit one clock behind the slot select, so the low half and
+  // its carry are registered first and the high half a clock later. The write and the
   // tag read a line many clocks after its last fetch or join.
-  sme_version_t ev_bump_version[SME_CHAIN];
+  logic         [            HALF_W-1:0] ev_bump_low    [SME_CHAIN];
+  logic                                  ev_bump_carry  [SME_CHAIN];
+  logic         [SME_VERSION_W-1:HALF_W] ev_bump_high   [SME_CHAIN];
+  sme_version_t                          ev_bump_version[SME_CHAIN];
   always_ff @(posedge clk) begin
-    ev_bump_version[0] <= '0;
-    for (int unsigned j = 1; j < SME_CHAIN; j++) begin
-      ev_bump_version[j] <=
-          sme_version_next(sme_node_version(ev_orig[j], sme_child_slot(ev_page, j - 1)));
+    for (int unsigned j = 0; j < SME_CHAIN; j++) begin
+      sme_version_t own;
+      own = (j == 0) ? '0 : sme_node_version(ev_orig[j], sme_child_slot(ev_page, j - 1));
+      ev_bump_low[j] <= own[HALF_W-1:0] + 1'b1;
+      ev_bump_carry[j] <= &own[HALF_W-1:0];
+      ev_bump_high[j] <= own[SME_VERSION_W-1:HALF_W];
+      ev_bump_version[j] <= {ev_bump_high[j] + HALF_W'(ev_bump_carry[j]), ev_bump_low[j]};
     end
   end
 
@@ -184,32 +189,49 @@ module sme_walk_evict
     end
   end
 
-  // Anchor version before its bump. The decrement is split over two clocks, because a
-  // full-width borrow chain does not fit one. A check starts at least one DRAM round trip
-  // after the anchor version is set.
-  localparam int unsigned HALF_W = SME_VERSION_W / 2;
-
+  // Anchor version after and before its bump. A top or join answer gives the version
+  // before, and bank C the version after. Both are taken as answered and adjusted over
+  // the next clocks, so that no increment sits behind the answer selects. The tag of the
+  // anchor's child reads the version after at least two clocks after the answer, and a
+  // check reads the version before at least one DRAM round trip after it.
+  logic         [HALF_W-1:0] ev_av_low_next;
+  logic                      ev_av_low_carry;
   logic         [HALF_W-1:0] ev_av_low_prev;
   logic                      ev_av_low_borrow;
   sme_version_t              ev_av_prev;
 
   always_ff @(posedge clk) begin
-    ev_av_low_prev   <= ev_av[HALF_W-1:0] - 1'b1;
-    ev_av_low_borrow <= ev_av[HALF_W-1:0] == '0;
+    ev_av_low_next   <= ev_av_taken[HALF_W-1:0] + 1'b1;
+    ev_av_low_carry  <= &ev_av_taken[HALF_W-1:0];
+    ev_av_low_prev   <= ev_av_taken[HALF_W-1:0] - 1'b1;
+    ev_av_low_borrow <= ev_av_taken[HALF_W-1:0] == '0;
   end
 
-  assign ev_av_prev = {ev_av[SME_VERSION_W-1:HALF_W] - HALF_W'(ev_av_low_borrow), ev_av_low_prev};
+  assign ev_av = ev_av_add ?
+      {ev_av_taken[SME_VERSION_W-1:HALF_W] + HALF_W'(ev_av_low_carry), ev_av_low_next} :
+      ev_av_taken;
+  assign ev_av_prev = ev_av_add ? ev_av_taken :
+      {ev_av_taken[SME_VERSION_W-1:HALF_W] - HALF_W'(ev_av_low_borrow), ev_av_low_prev};
+
+  // Chain lines of the victim's page, a clock behind the page
+  sme_line_t ev_line[SME_CHAIN];
+  always_ff @(posedge clk) begin
+    for (int unsigned j = 0; j < SME_CHAIN; j++) begin
+      ev_line[j] <= sme_chain_line(geom, ev_page, j);
+    end
+  end
 
   // Check and tag versions per level, victim included. They are registered to keep the
   // version arithmetic off the lane request. This is safe because the anchor and the
-  // fetched lines settle at least one clock before EV_CHECK or EV_TAG reads them, and the
-  // anchor version at least two.
+  // fetched lines settle at least one clock before EV_CHECK reads them and four before
+  // EV_TAG, and the anchor version at least two.
   sme_version_t ev_check_v[SME_CHAIN];
   sme_version_t ev_tag_v  [SME_CHAIN];
   always_ff @(posedge clk) begin
     for (int unsigned j = 0; j < SME_CHAIN; j++) begin
       ev_check_v[j] <= ev_old(j, ev_anchor, ev_av_prev, ev_orig[(j+1)%SME_CHAIN], ev_page);
-      ev_tag_v[j]   <= ev_new(j, ev_anchor, ev_av, ev_orig[(j+1)%SME_CHAIN], ev_page);
+      ev_tag_v[j] <= (sme_level_t'(j) == ev_anchor - 1'b1) ? ev_av :
+          ev_bump_version[(j+1)%SME_CHAIN];
     end
   end
 
@@ -248,10 +270,10 @@ module sme_walk_evict
 
   assign ar_valid = (ev_state == EV_FETCH) && ev_fetch_left;
   assign ar_level = ev_next_fetch;
-  assign ar_line  = sme_chain_line(geom, ev_page, int'(ev_next_fetch));
+  assign ar_line  = ev_line[ev_next_fetch];
   assign w_valid  = (ev_state == EV_WRITE) && ev_write_left;
   assign w_level  = ev_next_write;
-  assign w_line   = sme_chain_line(geom, ev_page, int'(ev_next_write));
+  assign w_line   = ev_line[ev_next_write];
   always_comb begin
     w_data = ev_bumped[ev_next_write];
     w_data[SME_META_TAG_LSB+:SME_TAG_W] = ev_tag[ev_next_write];
@@ -273,7 +295,7 @@ module sme_walk_evict
       aes_version = ev_tag_v[ev_ptr];
     end
   end
-  assign aes_j0 = sme_meta_j0(sme_chain_line(geom, ev_page, int'(ev_ptr)), aes_version);
+  assign aes_j0 = sme_meta_j0(ev_line[ev_ptr], aes_version);
 
   // Old contents are checked, new ones tagged; the victim comes from its write-back entry
   always_comb begin
@@ -281,7 +303,7 @@ module sme_walk_evict
     else if (mq_level == ev_level) mq_data = wb_rd_data;
     else mq_data = ev_bumped[mq_level];
   end
-  assign mq_line = sme_chain_line(geom, ev_page, int'(mq_level));
+  assign mq_line = ev_line[mq_level];
 
   logic ev_checks_done;
   logic ev_tags_done;
@@ -304,7 +326,7 @@ module sme_walk_evict
   assign ev_log_wait = ev_fail_now && ev_attempt && !log_ready;
 
   assign log_valid = ev_fail_now && ev_attempt;
-  assign log_line = sme_chain_line(geom, ev_page, int'(ev_level));
+  assign log_line = ev_line[ev_level];
   logic wb_stuck_valid;
   assign wb_stuck_valid = log_valid && log_ready;
   assign wb_stuck_idx   = ev_wb;
@@ -385,9 +407,10 @@ module sme_walk_evict
               ev_state <= (ev_woken || wake) ? EV_BUMP : EV_WAIT;
             end else begin
               ev_anchor <= bump_rsp_anchor;
-              if (bump_rsp_status == SME_BUMP_TOP) ev_av <= sme_version_next(top_version);
-              else if (bump_rsp_status == SME_BUMP_JOIN) ev_av <= sme_version_next(join_version);
-              else ev_av <= bump_rsp_version;
+              ev_av_add <= bump_rsp_status == SME_BUMP_TOP || bump_rsp_status == SME_BUMP_JOIN;
+              if (bump_rsp_status == SME_BUMP_TOP) ev_av_taken <= top_version;
+              else if (bump_rsp_status == SME_BUMP_JOIN) ev_av_taken <= join_version;
+              else ev_av_taken <= bump_rsp_version;
               ev_sent <= '0;
               ev_arrived <= '0;
               ev_poison <= '0;
@@ -491,11 +514,31 @@ module sme_walk_evict
     end
   end
 
-  // A joiner's bump lands in the checked copy, which the write and the tag read next
+  // A joiner's bump lands in the checked copy, which the write and the tag read next. It
+  // is written a clock after the join, so that the increment follows a register and not
+  // the line and slot selects. Two joins never meet on one slot, because each one bumps
+  // the version of its own child line.
+  logic               ev_join_pend;
+  sme_level_t         ev_join_pend_level;
+  logic         [2:0] ev_join_pend_slot;
+  sme_version_t       ev_join_pend_version;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ev_join_pend <= 1'b0;
+    else ev_join_pend <= hold_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    ev_join_pend_level   <= hold_level;
+    ev_join_pend_slot    <= hold_slot;
+    ev_join_pend_version <= hold_version;
+  end
+
   always_ff @(posedge clk) begin
     if (r_valid) ev_orig[r_level] <= r_data;
-    if (hold_valid) begin
-      ev_orig[hold_level][SME_VERSION_W*hold_slot+:SME_VERSION_W] <= sme_version_next(hold_version);
+    if (ev_join_pend) begin
+      ev_orig[ev_join_pend_level][SME_VERSION_W*ev_join_pend_slot+:SME_VERSION_W] <=
+          sme_version_next(ev_join_pend_version);
     end
   end
 
