@@ -606,8 +606,8 @@ too, so no MSHR read reaches the lane or GHASH request in the same clock.
 An eviction walk whose bump meets another walk's buffer asks that walk in the
 clock of the answer. The holder accepts while it is in its tag state and has
 not yet asked for the tag of that level, which means its checks have passed.
-It then adds one to the joiner's slot in its checked copy, and the joiner
-takes the new version as its anchor version. Otherwise the joiner drops its
+It then adds one to the joiner's slot in its checked copy, one clock after
+the join, and the joiner takes the new version as its anchor version. Otherwise the joiner drops its
 claims and waits. For example, C0 and C1 share the off-chip node N1. C1's
 walk claims N1, fetches and checks it, and starts its tags. C0's bump then
 meets N1 in C1's buffer and joins, C0 is tagged under its new version in N1,
@@ -630,9 +630,18 @@ is ever pushed into a full queue.
 
 The eviction walk registers the old and the new version of every level of its
 chain before it asks the lane for checks and tags, because each of them comes
-out of a 56-bit increment or decrement. The anchor version is set at least
-two clocks before the first check, and the decrement that gives the anchor's
-old version is split into two halves over those two clocks. A failing demand
+out of a 56-bit increment or decrement, and a 56-bit carry does not fit one
+clock behind a select. Each buffered line's own bump is added in two halves
+over two clocks after the line arrives, and the write data and the tags read
+it from there. A top or join answer is stored as the version before the bump,
+and the anchor's new version is added up in halves over the next two clocks.
+A bank C answer gives the new version, and the decrement that gives the
+anchor's old version is split the same way. The anchor version is set at
+least two clocks before the first tag or check. The on-chip top writes an
+eviction bump one clock after the answer and hands the pending version to any
+read of that entry in between. The chain lines of the victim's page are
+registered per level when the walk starts, so no line sum reaches the DRAM,
+lane or GHASH requests. A failing demand
 walk hands its log entry to ``sme_walk_log`` one clock after its decision,
 and the chain line of the failing level is added up from registered values in
 that clock.

@@ -53,8 +53,11 @@ module sme_meta_trust_chk
     input logic       [SME_CHECK_ID_W-1:0] ghash_rsp_id,
     input logic                            ghash_rsp_match,
 
-    // On-chip top
-    input sme_version_t top_version[SME_TOP_VERSIONS]
+    // On-chip top and its pending eviction bump
+    input sme_version_t                 top_version   [SME_TOP_VERSIONS],
+    input logic                         top_bump_valid,
+    input logic         [SME_TOP_W-1:0] top_bump_index,
+    input sme_version_t                 top_bump_value
 );
 
   sme_geom_t geom;
@@ -275,6 +278,10 @@ module sme_meta_trust_chk
             assert (walk.start_levels == geom.levels + 1'b1)
             else $error("walk of page %h anchored on the top below the top level", walk.start_page);
             walk_version[w] = top_version[SME_TOP_W'(walk.start_page>>(3*geom.levels))];
+            if (top_bump_valid &&
+                top_bump_index == SME_TOP_W'(walk.start_page >> (3 * geom.levels))) begin
+              walk_version[w] = top_bump_value;
+            end
             count_anchor_top++;
           end
           SME_ANCHOR_WAY: begin
@@ -438,5 +445,8 @@ bind sme_top sme_meta_trust_chk u_meta_trust_chk (
     .ghash_rsp_valid(ghash_meta_bus.rsp_valid),
     .ghash_rsp_id   (ghash_meta_bus.rsp_entry),
     .ghash_rsp_match(ghash_meta_bus.rsp_match),
-    .top_version    (u_walk.u_top.top)
+    .top_version    (u_walk.u_top.top),
+    .top_bump_valid (u_walk.u_top.pend),
+    .top_bump_index (u_walk.u_top.pend_idx),
+    .top_bump_value (u_walk.u_top.pend_version)
 );

@@ -291,7 +291,10 @@ module sme_meta_tb
       .ghash_rsp_valid(ghash_bus.rsp_valid),
       .ghash_rsp_id   (ghash_bus.rsp_entry),
       .ghash_rsp_match(ghash_bus.rsp_match),
-      .top_version    (u_walk.u_top.top)
+      .top_version    (u_walk.u_top.top),
+      .top_bump_valid (u_walk.u_top.pend),
+      .top_bump_index (u_walk.u_top.pend_idx),
+      .top_bump_value (u_walk.u_top.pend_version)
   );
 
 endmodule
