@@ -584,6 +584,27 @@ Test                                  Checks
                                       down, and the line reads back (counterexample 5).
 ``e_evict_parent_fail_twice``         The same parent failing twice: EVICT_FAIL, lockdown, and GCM
                                       bursts refused.
+``e_fill_mac_retry``                  Every line of 256 pages written and each counter line cached,
+                                      then 4,000 random reads with up to 112 in flight, so that MAC
+                                      misses alone run out of MSHRs, and a COMMIT of the key ID a
+                                      quarter of the way in. No counter line may be fetched, at least
+                                      18 MAC fetches must be out at once, and the COMMIT and every
+                                      read must end correct.
+``e_fill_mac_merge``                  Full writes of one to three slots of a MAC line that is being
+                                      fetched for a read of another slot, 0 to 40 cycles after the
+                                      fetch's AR, then reads of the whole group, and again after the
+                                      MAC lines are swept out. At least half of the writes must reach
+                                      the engine before the fill returns.
+``e_fill_mac_poison``                 Controller poison on such a MAC fill while reads of one to four
+                                      slots wait on it and a full write of another slot meets it. The
+                                      reads fail with SLVERR and poison, exactly one META_POISON entry
+                                      names the MAC line, and the written line and the rest of the
+                                      group read back correctly then and after a sweep.
+``e_fill_cold_pages``                 50 cold pages, each with 16 to 40 reads and writes issued back
+                                      to back and as many again 0 to 60 cycles after its counter line
+                                      returns from DRAM. Every written line is read back with its
+                                      counter line cached and again after a sweep, and every counter
+                                      line write-back is checked in DRAM.
 ``e_rebuild_write_back_in_flight``    A second build while an eviction write-back is stalled in
                                       the controller (counterexample 3).
 ``e_rebuild_dirty_cache``             A second build over a dirty counter line (counterexample 4).

@@ -97,7 +97,7 @@ tally_top() {
 # Integrity tests build a 1 GiB region first (300,000 cycles) and run for minutes each.
 # The suite runs the first HEAVY_SEEDS seeds of each and the first CAMPAIGN_SEEDS of the
 # fault campaign's twenty, and starts them first; `make long` runs every seed of them.
-heavy='^(d_gcm_|e_attack_campaign|e_node_|e_mac_|e_evict_|e_rebuild_|e_reset_mid_|g_noisy_|g_stat_|f_rekey_)'
+heavy='^(d_gcm_|e_attack_campaign|e_node_|e_mac_|e_fill_|e_evict_|e_rebuild_|e_reset_mid_|g_noisy_|g_stat_|f_rekey_)'
 # The eviction tests steer lines into the 16 KiB cache's sets and run on the min build only
 min_only='^e_evict_(siblings|concurrent|join_gap|wb_bump|grandparent|demand_meets|slots_full)$'
 heavy_seeds=${HEAVY_SEEDS:-1}
