@@ -5,6 +5,7 @@
 
 #include "Vsme_top.h"
 #include "e_integrity.h"
+#include "sme_tb_port.h"
 #include "verilated.h"
 
 using namespace sme_tb;
@@ -290,6 +291,115 @@ void evict_parent_fail(Tb& tb, IntegrityBench& bench, bool tamper, int failures)
 SME_SHARED_TEST(e_evict_parent_poison_once, IntegrityBench, bench, 1) { evict_parent_fail(tb, bench, false, 1); }
 SME_SHARED_TEST(e_evict_parent_tamper_once, IntegrityBench, bench, 1) { evict_parent_fail(tb, bench, true, 1); }
 SME_SHARED_TEST(e_evict_parent_fail_twice, IntegrityBench, bench, 1) { evict_parent_fail(tb, bench, false, 2); }
+
+namespace {
+
+// A dirty counter line whose level-1 parent has a flipped bit, so that its eviction walk fails
+// twice and the line stays in the write-back buffer. A read of the victim's page is issued at the
+// first eviction fetch of the parent and waits on that entry. It must end with SLVERR and poison,
+// and a read of the page after the lockdown must end too.
+void evict_stuck_wait(Tb& tb, IntegrityBench& bench) {
+  bench.pressure.setup(tb, bench.poller, 3072);
+  const std::vector<uint64_t>& pressure = bench.pressure.lines;
+
+  for (int attempt = 0; attempt < 8; attempt++) {
+    uint64_t page = tb.rand(0, 131071);
+    unsigned offset = static_cast<unsigned>(tb.rand(0, 63));
+    uint64_t line = data_line(page, offset);
+    uint64_t waiting_line = data_line(page, (offset + 1 + static_cast<unsigned>(tb.rand(0, 62))) % 64);
+    bench.write(line);
+    bench.write(waiting_line);
+    bench.settle_all();
+    bench.read(line);
+    bench.settle_all();
+    expect_clean(tb, *bench.score, "lines written before the eviction");
+
+    uint64_t parent = bench.layout.node_line(line, 1);
+    int eviction_fetches = 0;
+    BurstPtr waiting;
+    uint64_t first_fetch = 0;
+    tb.on_cycle.push_back([&](const Snapshot& snap) {
+      if (waiting || !snap.m.ar.fire() || line_of(snap.m.ar.addr) != parent || ((snap.m.ar.id >> 7) & 3) != 2) return;
+      first_fetch = snap.cycle;
+      waiting = read_lines(tb, static_cast<uint16_t>(tb.rand(0, 15)), waiting_line, 1, kGcmKey);
+    });
+    tb.dram.on_read = [&](uint64_t addr, uint16_t id, uint8_t, bool) {
+      if (addr == parent && ((id >> 7) & 3) == 2) eviction_fetches++;
+    };
+    bench.score->allow_refused = true;
+    const Injection& flip = tb.dram.flip_node(line, 1, static_cast<int>(tb.rand(0, 511)), tb.seed());
+
+    // pressure until the parent has failed twice, then the waiting read must end
+    for (uint64_t pressure_line : pressure) {
+      if (eviction_fetches >= 2) break;
+      while (tb.cache.pending() >= 48) {
+        bench.poller.poll();
+        tb.tick();
+      }
+      bench.read(pressure_line);
+    }
+    if (waiting) {
+      uint64_t limit = tb.cycle() + 50000;
+      while (!waiting->done && tb.cycle() < limit) {
+        bench.poller.poll();
+        tb.tick();
+      }
+      if (!waiting->done) {
+        std::vector<LogEntry> entries = bench.poller.take();
+        std::string classes;
+        for (const LogEntry& entry : entries) classes += " " + std::to_string(entry.log_class);
+        tb.fail("read of 0x%010llx issued at cycle %llu, at the first eviction fetch of node 0x%010llx, has not "
+                "ended after %d eviction fetches of the node and 50,000 cycles (SME_STATUS 0x%08x, log classes:%s)",
+                static_cast<unsigned long long>(waiting_line), static_cast<unsigned long long>(first_fetch),
+                static_cast<unsigned long long>(parent), eviction_fetches, tb.apb_read(REG_STATUS).data,
+                classes.c_str());
+      }
+    }
+    bench.settle_all();
+    tb.on_cycle.back() = [](const Snapshot&) {};
+    tb.dram.on_read = nullptr;
+
+    std::vector<LogEntry> entries = bench.poller.take();
+    std::vector<LineResult> results = bench.score->take();
+    if (eviction_fetches == 0) {
+      tb.note("attempt %d: no eviction walk fetched node 0x%010llx", attempt, static_cast<unsigned long long>(parent));
+      tb.dram.repair(flip);
+      for (const LineResult& result : results)
+        tb.check(result.resp == RESP_OKAY && result.correct, "pressure read of 0x%010llx failed",
+                 static_cast<unsigned long long>(result.line));
+      tb.check(entries.empty(), "log entries without a failed fetch");
+      bench.score->allow_refused = false;
+      continue;
+    }
+    uint32_t status = tb.apb_read(REG_STATUS).data;
+    tb.note("attempt %d: node 0x%010llx fetched %d times by eviction walks from cycle %llu, waiting read ended at "
+            "%llu, %zu log entries, SME_STATUS 0x%08x",
+            attempt, static_cast<unsigned long long>(parent), eviction_fetches,
+            static_cast<unsigned long long>(first_fetch),
+            static_cast<unsigned long long>(waiting && waiting->done ? waiting->beats[0].cycle : 0), entries.size(),
+            status);
+    tb.check(waiting && waiting->done, "no read of the victim's page was issued while the eviction walk ran");
+    tb.check(waiting->beats[0].resp == RESP_SLVERR && waiting->beats[0].poison,
+             "read of 0x%010llx waiting on the stuck write-back entry: resp %u poison %d, expected SLVERR with poison",
+             static_cast<unsigned long long>(waiting_line), waiting->beats[0].resp, waiting->beats[0].poison);
+    bool evict_fail = std::any_of(entries.begin(), entries.end(), [](auto& e) { return e.log_class == LOG_EVICT_FAIL; });
+    tb.check(evict_fail, "two failed parent fetches logged no EVICT_FAIL");
+    tb.check((status & 0x8) != 0, "two failed parent fetches did not lock integrity mode down (SME_STATUS 0x%08x)",
+             status);
+
+    BurstPtr later = read_lines(tb, 1, waiting_line, 1, kGcmKey);
+    tb.run_until([&] { return later->done; }, 20000, "a later read of the victim's page");
+    tb.check(later->beats[0].resp == RESP_SLVERR, "later read of the victim's page under lockdown: resp %u",
+             later->beats[0].resp);
+    return;
+  }
+  tb.fail("no eviction walk fetched the parent of a dirty counter line in 8 attempts");
+}
+
+}  // namespace
+
+// A read that waits on a write-back entry whose eviction walk fails twice
+SME_SHARED_TEST(e_evict_stuck_wait, IntegrityBench, bench, 1) { evict_stuck_wait(tb, bench); }
 
 namespace {
 
