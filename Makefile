@@ -62,12 +62,13 @@ LONG_TESTS := d_gcm_build d_gcm_traffic d_gcm_poison d_gcm_rmw_fail d_gcm_key_up
   g_noisy_poison g_noisy_hammer g_noisy_reset_walk g_noisy_reset_rekey g_stat_rekey g_stat_zero g_size_region f_rekey_hammer_count \
   d_gcm_mode_switch e_node_evict_under_walk \
   f_rekey_inflight f_rekey_read_burst f_rekey_ctr_miss f_rekey_two_keys f_rekey_flipped f_rekey_reset \
-  f_rekey_key_update f_rekey_perf f_rekey_double f_rekey_mac_poison f_rekey_mac_poison_twice
+  f_rekey_key_update f_rekey_perf f_rekey_double f_rekey_mac_poison f_rekey_mac_poison_twice \
+  e_fill_mac_retry e_fill_mac_merge e_fill_mac_poison e_fill_cold_pages e_evict_stuck_wait
 # The 16 GiB case runs again on the min build, because the eviction deadlock case of the
 # design review (row 1) is to be run with the smallest cache. The eviction tests run only there,
 # and d_gcm_perf runs there a second time for the 16 KiB cache's figures.
 LONG_MIN_TESTS := g_size_region:3 d_gcm_perf:1 e_evict_siblings e_evict_concurrent e_evict_join_gap \
-  e_evict_wb_bump e_evict_grandparent e_evict_demand_meets e_evict_slots_full
+  e_evict_wb_bump e_evict_grandparent e_evict_demand_meets e_evict_slots_full e_fill_cold_pages
 long:
 	status=0; \
 	dv/tb/run_tests.sh --build $(BUILD)/long --jobs $(JOBS) --timeout 7200 $(LONG_TESTS) || status=1; \

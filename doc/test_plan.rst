@@ -17,10 +17,11 @@ of that simulation (``dv/tb/README.rst``). ``d_gcm_poison`` and
 ``d_gcm_build`` still build the region for themselves.
 In ``make test`` the min build (16 key IDs, 32 tracker entries, 16 KiB
 metadata cache) runs every test that the default build runs on all its seeds,
-and seed 1 of ``d_gcm_traffic``, ``d_gcm_hammer`` and ``e_evict_node_behind_b``.
+and seed 1 of ``d_gcm_traffic``, ``d_gcm_hammer``, ``e_evict_node_behind_b`` and
+``e_fill_cold_pages``.
 The seven tests of "Eviction walks that meet" run on the min build only, seed 1
 in ``make test`` and every seed in ``make long``, which also runs
-``d_gcm_perf`` on the min build.
+``d_gcm_perf`` and every seed of ``e_fill_cold_pages`` on the min build.
 Tests that name key IDs or wait for tracker occupancy take them from the
 build's sizes (``SME_TB_NUM_KEYS`` and ``SME_TB_NUM_TRK``). For example,
 ``r_reenc_owners`` uses key IDs 21 to 23 on the default build and 5 to 7 on

@@ -127,7 +127,8 @@ default_list=("${heavy_list[@]}" "${light_list[@]}")
 min_list=(a_smoke "${light_list[@]}")
 min_jobs=$(((jobs + 3) / 4))
 run_top min "$min_jobs" e_evict_slots_full:1 e_evict_concurrent:1 e_evict_join_gap:1 e_evict_wb_bump:1 \
-  e_evict_grandparent:1 e_evict_demand_meets:1 e_evict_siblings:1 d_gcm_traffic:1 d_gcm_hammer:1 e_evict_node_behind_b:1 "${min_list[@]}" &
+  e_evict_grandparent:1 e_evict_demand_meets:1 e_evict_siblings:1 d_gcm_traffic:1 d_gcm_hammer:1 e_evict_node_behind_b:1 \
+  e_fill_cold_pages:1 "${min_list[@]}" &
 min_pid=$!
 # e_mac_partial_writeback runs 4 of its 24 rounds here (about 40 CPU minutes for all 24) and
 # every round in make long

@@ -21,6 +21,8 @@ struct FetchWatch {
   std::map<uint16_t, std::deque<uint64_t>> out;
   std::map<uint64_t, uint64_t> ar_cycle;
   std::map<uint64_t, uint64_t> r_cycle;
+  std::map<uint64_t, std::vector<uint64_t>> counter_reads;
+  std::map<uint64_t, std::vector<uint64_t>> counter_writes;
   int mac_out = 0;
   int mac_peak = 0;
   uint64_t counter_fetches = 0;
@@ -53,8 +55,11 @@ struct FetchWatch {
         mac_peak = std::max(mac_peak, ++mac_out);
       } else if (kind == MetaKind::Counter) {
         counter_fetches++;
+        counter_reads[addr].push_back(snap.cycle);
       }
     }
+    if (snap.m.aw.fire() && region.meta_kind(snap.m.aw.addr) == MetaKind::Counter)
+      counter_writes[line_of(snap.m.aw.addr)].push_back(snap.cycle);
   }
 
   void reset_peak() { mac_peak = mac_out; }
@@ -280,8 +285,8 @@ SME_SHARED_TEST(e_fill_mac_poison, BuiltGcmBench, bench, 1, 2) {
              static_cast<unsigned long long>(seen.empty() ? 0 : seen[0].addr), static_cast<unsigned long long>(mac));
     for (const sme_ref::Registers::LogEntry& entry : bench.model.log_expected()) {
       tb.check(entry.log_class == sme_ref::LogClass::MetaPoison && entry.addr == mac,
-               "round %zu: the model expects a log entry of class %s at 0x%010llx", round, sme_ref::name(entry.log_class),
-               static_cast<unsigned long long>(entry.addr));
+               "round %zu: the model expects a log entry of class %s at 0x%010llx", round,
+               sme_ref::name(entry.log_class), static_cast<unsigned long long>(entry.addr));
       bench.model.log_popped(entry);
     }
 
@@ -321,12 +326,14 @@ SME_SHARED_TEST(e_fill_cold_pages, BuiltGcmBench, bench, 1, 2) {
   std::shuffle(pages.begin(), pages.end(), tb.rng());
   std::map<uint64_t, uint8_t> written;
 
-  auto batch = [&](uint64_t page, int count) {
+  std::set<uint64_t> dirtied;
+  auto batch = [&](uint64_t page, int count, bool first) {
     for (int n = 0; n < count; n++) {
       uint64_t line = page_addr(page) + tb.rand(0, 63) * 64;
       if (tb.chance(0.5)) {
         tb.cache.write(uint16_t(tb.rand(0, 15)), line, 0, key, {tb.random_line()});
         written[line] = key;
+        if (first) dirtied.insert(page);
       } else {
         tb.cache.read(uint16_t(tb.rand(0, 15)), line, 0, key);
       }
@@ -337,16 +344,36 @@ SME_SHARED_TEST(e_fill_cold_pages, BuiltGcmBench, bench, 1, 2) {
   for (uint64_t page : pages) {
     uint64_t counter = region.counter_line_addr(page_addr(page));
     uint64_t start = tb.cycle();
-    batch(page, int(tb.rand(16, 40)));
+    batch(page, int(tb.rand(16, 40)), true);
     tb.run_until([&] { return watch.last_r(counter) >= start; }, 20000, "the counter line of a cold page");
     int gap = int(tb.rand(0, 60));
     tb.tick(gap);
     if (tb.cache.pending() > 0) timed++;
-    batch(page, int(tb.rand(16, 40)));
+    batch(page, int(tb.rand(16, 40)), false);
     if (tb.chance(0.5)) tb.drain();
   }
   tb.drain();
   tb.note("%d of %zu second batches started with the first one still in flight", timed, pages.size());
+
+  // A counter line written in the first batch leaves the chip only through a write-back, so a second fetch with no
+  // write of the line since the first is a second copy
+  int refetched = 0;
+  for (uint64_t page : dirtied) {
+    uint64_t counter = region.counter_line_addr(page_addr(page));
+    const std::vector<uint64_t>& reads = watch.counter_reads[counter];
+    const std::vector<uint64_t>& writes = watch.counter_writes[counter];
+    for (size_t n = 1; n < reads.size(); n++) {
+      refetched++;
+      bool written_back = std::any_of(writes.begin(), writes.end(),
+                                      [&](uint64_t cycle) { return cycle > reads[n - 1] && cycle < reads[n]; });
+      tb.check(written_back,
+               "counter line 0x%010llx of page %llu fetched at cycle %llu and again at %llu with no write of it "
+               "in between",
+               static_cast<unsigned long long>(counter), static_cast<unsigned long long>(page),
+               static_cast<unsigned long long>(reads[n - 1]), static_cast<unsigned long long>(reads[n]));
+    }
+  }
+  tb.note("%d counter lines of the cold pages fetched again after their write-back", refetched);
   tb.check(timed * 2 >= int(pages.size()), "only %d of %zu second batches met the first", timed, pages.size());
 
   // every written line again, once with its counter line cached and once after a sweep

@@ -382,7 +382,8 @@ void evict_stuck_wait(Tb& tb, IntegrityBench& bench) {
     tb.check(waiting->beats[0].resp == RESP_SLVERR && waiting->beats[0].poison,
              "read of 0x%010llx waiting on the stuck write-back entry: resp %u poison %d, expected SLVERR with poison",
              static_cast<unsigned long long>(waiting_line), waiting->beats[0].resp, waiting->beats[0].poison);
-    bool evict_fail = std::any_of(entries.begin(), entries.end(), [](auto& e) { return e.log_class == LOG_EVICT_FAIL; });
+    bool evict_fail =
+        std::any_of(entries.begin(), entries.end(), [](auto& e) { return e.log_class == LOG_EVICT_FAIL; });
     tb.check(evict_fail, "two failed parent fetches logged no EVICT_FAIL");
     tb.check((status & 0x8) != 0, "two failed parent fetches did not lock integrity mode down (SME_STATUS 0x%08x)",
              status);
