@@ -585,7 +585,7 @@ Test                                  Checks
                                       down, and the line reads back (counterexample 5).
 ``e_evict_parent_fail_twice``         The same parent failing twice: EVICT_FAIL, lockdown, and GCM
                                       bursts refused.
-``e_evict_stuck_wait``               A flipped parent under a dirty counter line, so its eviction
+``e_evict_stuck_wait``                A flipped parent under a dirty counter line, so its eviction
                                       walk fails twice, with a read of the victim's page issued at the
                                       walk's first parent fetch. The waiting read must end with SLVERR
                                       and poison within 50,000 cycles, EVICT_FAIL and lockdown follow,
