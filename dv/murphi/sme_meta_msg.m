@@ -3,7 +3,7 @@
 const
   -- Defaults are the tree configuration. run.sh overrides them for the
   -- other configurations and for the rejected rules.
-  CFG : 1;                -- 1 tree, 2 evict, 3 lockdown, 4 mac, 5 update, 6 build
+  CFG : 1;                -- 1 tree, 2 evict, 3 lockdown, 4 mac, 5 update, 6 build, 7 hold
   NUM_TRACKERS : 2;
   NUM_MSHRS : 3;
   NUM_WB : 2;
@@ -31,6 +31,7 @@ const
   MAC : 4;
   UPDATE : 5;
   BUILD : 6;
+  HOLD : 7;
 
   -- metadata lines
   C0 : 0;
@@ -1779,7 +1780,7 @@ cover "integrity mode locked down"
   CFG != LOCKDOWN | locked;
 
 cover "page re-encrypted"
-  (CFG != TREE & CFG != MAC) | committed[page_of(OVF_LINE)].maj = 1;
+  (CFG != HOLD & CFG != MAC) | committed[page_of(OVF_LINE)].maj = 1;
 
 cover "eviction walk takes over an N0 fetch"
   CFG != EVICT | EVICT_PARENT_RULE != 1 | exists m : mshr_t do
@@ -1808,12 +1809,12 @@ cover "region build about to drop a queued dirty victim"
     & exists b : wb_t do wb[b].st = WB_WAIT endexists);
 
 cover "overflow while a write with its counter is in flight on the page"
-  CFG != TREE | (rk.st = RK_HOLD & exists e : trk_t do
+  CFG != HOLD | (rk.st = RK_HOLD & exists e : trk_t do
     trk[e].st != T_FREE & trk[e].op = OP_WR & page_of(trk[e].line) = rk.page
     & (trk[e].st = T_CIPHER | trk[e].st = T_POSTED) endexists);
 
 cover "overflow while a read with its fetch out waits for its counter"
-  CFG != TREE | (rk.st = RK_HOLD & exists e : trk_t do
+  CFG != HOLD | (rk.st = RK_HOLD & exists e : trk_t do
     trk[e].st = T_RUN & trk[e].op = OP_RD & page_of(trk[e].line) = rk.page
     & !trk[e].has_ctr endexists);
 

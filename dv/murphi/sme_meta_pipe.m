@@ -5,6 +5,7 @@ const
   NUM_MSHRS : 1;
   NUM_WB : 1;
   NUM_WAYS : 2;
+  PINS : true;     -- false: no way is pinned for re-encryption
 
   -- Rule variants. The settled rules are 0.
   FWD_RULE : 0;    -- 1: forward from the write stage only
@@ -404,7 +405,7 @@ endruleset;
 
 ruleset w : way_t do
   rule "pin a way"
-    tag[w].valid & !exists v : way_t do tag[v].pin endexists
+    PINS & tag[w].valid & !exists v : way_t do tag[v].pin endexists
   ==>
   begin
     tag[w].pin := true;
