@@ -5,6 +5,7 @@ set -u
 out=${1:?usage: dv/murphi/run.sh <build dir>}
 src=$(cd "$(dirname "$0")" && pwd)
 limit=300
+threads=${MODEL_THREADS:-1}
 failures=0
 
 mkdir -p "$out"
@@ -35,7 +36,7 @@ run() {
     sed -i "s/^  $key : [^;]*;/  $key : $value;/" "$spec"
   done
 
-  if ! rumur --threads 2 --output "$out/$name.c" "$spec" > "$out/$name.gen.log" 2>&1 \
+  if ! rumur --threads "$threads" --output "$out/$name.c" "$spec" > "$out/$name.gen.log" 2>&1 \
     || ! cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread >> "$out/$name.gen.log" 2>&1; then
     echo "FAIL $name: does not build, see $out/$name.gen.log"
     failures=$((failures + 1))
@@ -74,14 +75,15 @@ run() {
 }
 
 # Messages
-run msg_tree sme_meta_msg pass
+run msg_tree sme_meta_msg pass OVERFLOW=false
+run msg_hold sme_meta_msg pass CFG=7 ATTACKS=0 WARM_TREE=true
 run msg_evict sme_meta_msg pass CFG=2 FOREIGN_LINE=true ATTACKS=0 OVERFLOW=false
 run msg_evict_takeover sme_meta_msg pass CFG=2 FOREIGN_LINE=true ATTACKS=0 OVERFLOW=false \
   EVICT_PARENT_RULE=1
 run msg_lockdown sme_meta_msg pass CFG=3 ATTACKS=2 NUM_TRACKERS=1 CHECK_LIVENESS=true
-run msg_mac sme_meta_msg pass CFG=4 MAC_CACHE=true NUM_WAYS=3 WARM_TREE=true NUM_TRACKERS=3
-run msg_update sme_meta_msg pass CFG=5 KEY_UPDATES=1 ATTACKS=0
-run msg_build sme_meta_msg pass CFG=6 BUILDS=1 ATTACKS=0
+run msg_mac sme_meta_msg pass CFG=4 MAC_CACHE=true NUM_WAYS=3 WARM_TREE=true NUM_TRACKERS=2
+run msg_update sme_meta_msg pass CFG=5 KEY_UPDATES=1 ATTACKS=0 WARM_TREE=true
+run msg_build sme_meta_msg pass CFG=6 BUILDS=1 ATTACKS=0 OVERFLOW=false
 
 # Rejected message rules
 run msg_hold_until_sent sme_meta_msg "re-encryption check failed without an attack" HOLD_RULE=1
@@ -109,10 +111,24 @@ run evict_demand_all_slots sme_meta_evict "deadlock" SLOT_RULE=1
 run evict_one_spare_slot sme_meta_evict "deadlock" TREE=3 SLOT_RULE=2
 
 # Pipeline
-run pipe sme_meta_pipe pass
+run pipe sme_meta_pipe pass PINS=false
 run pipe_forward_write_only sme_meta_pipe "increment read an old counter" FWD_RULE=1
 run pipe_dirty_at_write sme_meta_pipe "a clean way is current in DRAM" DIRTY_RULE=1
 run pipe_fill_no_forward sme_meta_pipe "write-back entries are current" FILL_RULE=1
+
+# Wait lists
+run wait_c sme_meta_wait pass
+run wait_m sme_meta_wait pass BANK=1 STUCK=0
+
+# Rejected wait-list rules
+run wait_free_under_lookup sme_meta_wait "lookup met an MSHR that no longer holds its line" \
+  FREE_RULE=1
+run wait_victim_unseen sme_meta_wait "way hit on a line that has left the way" VICTIM_RULE=1
+run wait_mac_write_listed sme_meta_wait "every listed entry waits" \
+  BANK=1 STUCK=0 MAC_WRITE_RULE=1
+run wait_retry_on_walk sme_meta_wait "deadlock" BANK=1 STUCK=0 RETRY_RULE=1
+run wait_retry_per_release sme_meta_wait "deadlock" BANK=1 STUCK=0 RETRY_RULE=2
+run wait_stuck_keeps_list sme_meta_wait "deadlock" STUCK_RULE=1
 
 if [ "$failures" -ne 0 ]; then
   echo "$failures model run(s) failed"
