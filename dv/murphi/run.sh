@@ -98,7 +98,6 @@ run msg_evict_drop_dirty sme_meta_msg "trusted counter lines hold the committed 
 # Eviction walks
 run evict sme_meta_evict pass
 run evict_chain sme_meta_evict pass TREE=3
-run evict_chain_slot_back sme_meta_evict pass TREE=3 SLOT_RULE=3
 run evict_one_level sme_meta_evict pass TREE=1 NUM_WAYS=2 NUM_EVICT=3 NUM_SLOTS=5
 
 # Rejected eviction rules

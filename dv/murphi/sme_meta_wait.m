@@ -42,7 +42,8 @@ type
     vld : array [slot_t] of boolean;
   end;
 
-  -- A list threaded through the table indexed by tracker entry
+  -- Tracker entries in append order. The banks thread the same lists through
+  -- a table indexed by tracker entry, so an entry can be on one list only.
   list_t : record
     n : count_t;
     q : array [pos_t] of trk_t;
