@@ -58,10 +58,10 @@ Requests
    We ask for both at once for throughput: a cold read then waits for one
    metadata round trip instead of a counter miss followed by a MAC miss. By
    rule 6 every older write to the line has handed its MAC write to bank M
-   before the read starts, but that write may still wait in bank M's pending
-   table (for a write-back entry, or for room for its victim). A slot read of
-   the same data line then waits in the table until the write has left it,
-   because every copy it could find still holds the old tag.
+   before the read starts. That write has merged into the copy it met, unless
+   it met a write-back entry already sent. Then it waits on that entry's list
+   (rule 22), and a slot read of the same data line meets the same entry and
+   waits behind it, because the entry still holds the old tag.
 9. MAC lines are write-validate. A read that needs a slot missing from a partly
    valid line moves the whole line into an MSHR for the fill, which keeps rule
    1. The fill is merged under the valid mask, and a partly valid line is
@@ -197,6 +197,72 @@ Keys and region builds
     which drops dirty victims still queued. Only then is the first build write
     issued.
 
+Wait lists
+----------
+
+A cold page sends 64 counter lookups into bank C and 64 slot reads into bank
+M, and all but the first of each group meet an MSHR. They wait in lists
+threaded through a table indexed by tracker entry (a next pointer, the slot in
+the metadata line and, in bank C, the increment flag). Each MSHR and each
+write-back entry has a head and a tail, and there is one retry list per bank.
+A tracker entry is on at most one list, so every entry can wait at once and
+the request port never closes for lack of room.
+
+20. A counter request or MAC slot read whose lookup meets an MSHR in D is
+    appended to that MSHR's list. Once the MSHR holds a trusted line (a
+    verified counter line, or a MAC fill merged under its valid mask), it
+    answers the list in order, one request per clock, from its own copy. A
+    read takes the major and its minor, or its MAC slot. A counter write takes
+    minor + 1, which is written into the copy, so the next write on the list
+    sees it.
+21. A counter write whose minor is already 63 is answered as an overflow and
+    ends the list. The requests still on the list go back to the tracker
+    unanswered, and the re-encryption hold takes them as requests without a
+    counter. A failed fill answers every request on its list with a failure.
+22. A request that meets a write-back entry waits on that entry's list (a MAC
+    write into an entry not yet sent merges instead, see rule 23), and at
+    the B every request on it goes back to the tracker and is sent again with
+    its own fields. A request whose lookup met the entry in C and reaches D
+    after the B is sent again in the same way. If the entry's eviction walk
+    fails a second time, every request on its list is answered with SLVERR and
+    poison, and a later lookup that meets the stuck entry fails at once.
+23. MAC writes never wait on an MSHR. A MAC write merges into the copy it meets
+    (a way, an MSHR copy under its valid mask, or a write-back entry not yet
+    sent) and only then counts as taken, so its DRAM write may go and its
+    tracker entry is freed and can be reused at once. Only a MAC write that
+    meets a sent write-back entry waits, on that entry's list, keeping its
+    tracker entry. A poisoned MAC fill installs exactly the merged slots, and
+    only reads of other slots fail.
+24. A miss that cannot start (no free MSHR, or in bank C no walk slot) is put
+    on the retry list. Whenever a miss could start again (an MSHR free and, in
+    bank C, a walk slot free) and no re-lookup is already in P to D, P takes
+    the head of the retry list ahead of new requests. A re-lookup that misses
+    again goes back on the retry list.
+25. The install of a drained MSHR, and the last pass of a failed one, go
+    through P, T, C and D like a lookup. At D the MSHR is freed only if its
+    list is still empty and no lookup of its line is in T or C. Otherwise the
+    pass changes nothing, the MSHR answers the requests that were appended
+    meanwhile and then sends its install again.
+26. D acts on the compare that C made one clock earlier, corrected for the
+    lines that the previous decision moved: a line that was given an MSHR, a
+    line written into the way (an install or a MAC write-validate), and the
+    victim that went to the write-back buffer or was dropped clean. The tag
+    write of D is also forwarded into the set read for the lookup in T and the
+    one leaving P.
+
+Rule 24 differs from sending one re-lookup per released MSHR or walk slot. A
+release can be spent on a request that no longer needs it, for example a slot
+read whose MAC line was meanwhile written into a way by a MAC write. The
+requests behind it on the retry list then wait for a release that never comes
+(counterexample 20).
+
+For example, take a read of line A whose counter line sits in an MSHR with an
+empty list, and whose install is in D. A second read of A that is in C has
+compared the MSHRs and found it there. If D freed the MSHR, the read would be
+appended in the next clock to an MSHR that no longer exists and would never
+be answered (counterexample 16). By rule 25 the install changes nothing, the
+read is appended and answered from the copy, and the install goes again.
+
 Bank C pipeline
 ---------------
 
@@ -314,23 +380,48 @@ Decisions
    * - Demand walk meeting a line in an eviction buffer
      - Wait for its B.
      - Fetching it from DRAM makes a second, stale copy (counterexample 14).
+   * - When is an MSHR freed after its install?
+     - At D, with its list empty and no lookup of its line in T or C (rule
+       25).
+     - Freeing it while a lookup in C has matched it loses that lookup
+       (counterexample 16).
+   * - Lookup in C whose line the decision in D moves
+     - D corrects the compare for the lines the previous decision moved,
+       victims included (rule 26).
+     - Without the victim, a read is answered from the way after another line
+       replaced it (counterexample 17).
+   * - MAC write that meets an MSHR
+     - Merge into the copy, never wait on the list (rule 23).
+     - A listed write whose tracker entry is freed leaves a stale entry on
+       the list, which a reuse then puts on a second list (counterexample
+       18).
+   * - When does the retry list go again?
+     - Whenever a miss could start and no re-lookup is in flight (rule 24).
+     - Waking it only on a walk slot release hangs bank M (counterexample
+       19), and one re-lookup per release hangs too (counterexample 20).
+   * - Requests on the list of a stuck write-back entry
+     - Answered with SLVERR and poison when the walk fails the second time
+       (rule 22).
+     - Otherwise they wait forever (counterexample 21).
 
 Models
 ------
 
 ``dv/murphi/run.sh <build dir>`` generates each model with rumur, compiles it
-with ``cc -O2 -mcx16`` and runs it on two threads with a 5-minute limit. ``make
-model`` calls it with ``build/model``. The script fails if a model reports an
-error, misses a cover point, does not build or does not finish, and it also
-fails if a rejected rule is not caught. The whole run takes about 35 minutes
-on two cores and stays outside CI.
+with ``cc -O2 -mcx16`` and runs it on one thread (``MODEL_THREADS`` gives
+more) with a 5-minute limit. ``make model`` calls it with ``build/model``. The
+script fails if a model reports an error, misses a cover point, does not build
+or does not finish, and it also fails if a rejected rule is not caught. The
+whole run stays outside CI.
 
-All three models keep values relative to the committed ones rather than as numbers. A
-counter line copy is either current or stale, a data image or MAC slot is
-current, stale, written for the next major by a running re-encryption, or junk,
-and a node version is equal to, behind or one ahead of its child's newest DRAM
-image. The models check the same orderings as with numbers, and the state count
-no longer grows with the counter values.
+The message, eviction and pipeline models keep values relative to the
+committed ones rather than as numbers. A counter line copy is either current or
+stale, a data image or MAC slot is current, stale, written for the next major
+by a running re-encryption, or junk, and a node version is equal to, behind or
+one ahead of its child's newest DRAM image. The models check the same orderings
+as with numbers, and the state count no longer grows with the counter values.
+The wait-list model keeps small numbers instead, because it checks that no
+minor is taken twice.
 
 The message model (``sme_meta_msg.m``) has these parts:
 
@@ -364,7 +455,7 @@ Checked properties:
 * deadlock: a state in which every enabled rule only waits is reported. In the
   lockdown configuration rumur also proves that each state can drain.
 
-The full model is too large for 5 minutes, so it runs as six configurations.
+The full model is too large for 5 minutes, so it runs as seven configurations.
 
 .. list-table::
    :header-rows: 1
@@ -374,9 +465,11 @@ The full model is too large for 5 minutes, so it runs as six configurations.
      - Setting
      - What it adds or leaves out
    * - tree
-     - Defaults: MAC slots in an on-chip table, one attack per run
-     - Walks, merges, dirty evictions, retry after one failure, re-encryption
-       holds
+     - MAC slots in an on-chip table, one attack per run, no overflow
+     - Walks, merges, dirty evictions, retry after one failure
+   * - hold
+     - Bank C warm with C0, C1 and N0, no attack
+     - Re-encryption holds. No walks or evictions.
    * - evict
      - Line X of another subtree can be installed while a demand walk runs, no
        attack, no overflow
@@ -386,14 +479,25 @@ The full model is too large for 5 minutes, so it runs as six configurations.
      - One tracker, two attacks, drain proof
      - Retry and lockdown
    * - mac
-     - Bank M with one way, bank C warm with three ways, three trackers
+     - Bank M with one way, bank C warm with three ways
      - MAC misses, fills, poison and write-backs. No counter evictions or walks.
    * - update
-     - One key update, no attack
-     - Key drain with re-encryption. New requests stop after the update.
+     - One key update, no attack, bank C warm
+     - Key drain with re-encryption. New requests stop after the update. No
+       walks or evictions.
    * - build
-     - One region build, no attack
+     - One region build, no attack, no overflow
      - Build drain and invalidation. New requests stop after the build.
+
+The configurations were cut to fit 5 minutes on one thread. The old tree
+configuration, with the overflow, took 346 s for 3,244,250 states, and the
+update and build configurations had about 2.8 million states each. A hold
+configuration with a cold tree and three ways still took 248 s, and the MAC
+configuration with three trackers had 1,964,990 states, so it now has two. So no pass run
+has an overflow together with a walk, an eviction or an attack, and no key
+update meets a walk. The rejected hold rules still run with the defaults
+(cold tree, overflow, one attack) and stop on their errors well inside the
+limit.
 
 The pipeline model (``sme_meta_pipe.m``) steps the four stages of bank C one
 clock per rule, with the RAM read returning old data. It has three lines in one
@@ -404,6 +508,9 @@ increment, a fill or nothing. The model checks that no increment reads an old
 value, that a line has one copy, that a line off chip or clean in a way is
 current in DRAM, that write-back entries are current, and that a drained bank
 holds current lines. The deadlock check is the same as in the message model.
+On one thread the model with a pinned way had reached 1.8 million of its
+4,326,041 states after 200 s, so ``pipe`` runs with ``PINS`` off. A fill's wait for an
+unpinned victim is then checked only in the message model.
 
 Eviction model
 ~~~~~~~~~~~~~~
@@ -498,10 +605,6 @@ under a used version), the eviction model checks these:
    * - evict_chain
      - chain
      - Defaults
-   * - evict_chain_slot_back
-     - chain
-     - One spare slot, given back by a waiting eviction walk, so two demand
-       walks run
    * - evict_one_level
      - one level
      - 2 ways, 3 eviction walks and 5 slots, so two demand walks run
@@ -546,12 +649,110 @@ The eviction model was cut down to run in 5 minutes. A second way and a fourth
 walk slot in the two-level trees each ran past the limit, so those trees have
 one way, 2 eviction walks and 3 slots (the engine has 8 slots and 4 eviction
 walks). With one demand walk the chain cannot reach the case of
-counterexample 10 under the settled split, and only ``evict_chain_slot_back``
-reaches it with a rule that passes. The chain with 4 slots and a 2-entry
+counterexample 10 under the settled split. The chain with ``SLOT_RULE`` set to
+3 reaches it with a rule that passes (``evict_chain_slot_back``, 815,689
+states), but on one thread it took 300 s, so it left ``run.sh``. It checks a
+rule that the design did not take. The chain with 4 slots and a 2-entry
 write-back buffer under the settled split (two demand walks, so the case of
 counterexample 10 is reached) was run once by hand on the same model and
 passed with every cover point hit (1,327,557 states, 179 s). It is not in
 ``run.sh`` because it comes too close to the limit on a loaded machine.
+
+Wait-list model
+~~~~~~~~~~~~~~~
+
+The wait-list model (``sme_meta_wait.m``) steps the lookup stages P, T, C and
+D of one bank clock by clock, with the wait lists, the fill answers and the
+installs. It runs as bank C (counter lines, increments, walks that can fail,
+eviction walks that can fail twice) or as bank M (MAC lines, write-validate,
+poisoned fills). It has these parts:
+
+* metadata lines X0 and X1 in one set of one way, each with two slots,
+* one MSHR, one write-back entry, and in bank C one walk slot,
+* three tracker entries, each a read or a counter write in bank C, or a
+  slot read or a MAC write in bank M, and four requests per run,
+* a list per MSHR and per write-back entry and the retry list, each an
+  ordered list of tracker entries,
+* one failed fill per run (a failed walk in bank C, controller poison in bank
+  M), and in bank C one eviction walk that fails twice.
+
+The minor counter has the values 0 and 1, so the second write of a slot
+overflows. A MAC slot holds the number of writes merged into it. A fill, a
+B, a send and an eviction walk's failure each happen between clocks, in any
+order. Each clock takes a new request, the head of the retry list, an
+install or nothing into P, and a fill list answers one request in the same
+clock. The model checks these:
+
+* one on-chip copy of each line, counting the way, the MSHR and the
+  write-back entry,
+* no tracker entry on two lists, every listed entry waiting, and every
+  waiting entry on exactly one list,
+* an answer or hand-back reaches only an entry that waits for it, so no
+  request is answered twice, and the lists answer in append order,
+* a read returns the committed value, an increment reads the committed
+  counter, no (line, slot, minor) is used twice, a fill brings the committed
+  value and a line off chip is current in DRAM, so no minor is lost,
+* a lookup that D acts on still finds its line where C saw it,
+* deadlock: rumur's check, and a proof that every state can reach one with
+  every tracker entry free,
+* a cover point for each case of the rules: two answers from one list, an
+  overflow with requests behind it, a failed fill with a list, a read of a
+  missing and of a merged slot after a poisoned fill, a MAC write merged into
+  an MSHR copy with a list and into an unsent write-back entry, a MAC write
+  waiting on a sent entry, a partly valid line moved into the MSHR, an
+  install held by a lookup in T or C, a lookup behind an install that sees
+  the way, a re-lookup from the retry list, a lookup meeting a stuck entry, a
+  B between C and D, and a lookup in C whose line is a victim or a
+  write-validate install.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 58
+
+   * - Run
+     - Bank
+     - Setting
+   * - wait_c
+     - C
+     - Defaults
+   * - wait_m
+     - M
+     - No stuck entry, because bank M has no eviction walk
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 38 26
+
+   * - Run
+     - Bank
+     - Rejected rule
+     - Caught by
+   * - wait_free_under_lookup
+     - C
+     - The MSHR is freed at D with its list empty, whatever is in T and C.
+     - lookup met an MSHR that no longer holds its line
+   * - wait_victim_unseen
+     - C
+     - D does not correct the compare for the victim of the previous
+       decision.
+     - way hit on a line that has left the way
+   * - wait_mac_write_listed
+     - M
+     - A MAC write that meets an MSHR waits on its list, and its entry is
+       freed.
+     - every listed entry waits
+   * - wait_retry_on_walk
+     - M
+     - The retry list goes again only when a walk slot is released.
+     - deadlock
+   * - wait_retry_per_release
+     - M
+     - One re-lookup per released MSHR or walk slot.
+     - deadlock
+   * - wait_stuck_keeps_list
+     - C
+     - A stuck write-back entry keeps its list.
+     - deadlock
 
 The models leave these out:
 
@@ -580,16 +781,22 @@ The models leave these out:
   its entry until its B),
 * in the pipeline model, reads and the whole-line counter write of a
   re-encryption, which use the same forwarding as increments and fills.
+* in the wait-list model, the stages R, M and W (the pipeline model checks
+  their forwarding), more than one MSHR, write-back entry or way, several
+  lists answering in one clock, the re-encryption that follows an overflow,
+  and the tracker's own order rules (every request is independent),
+* in the message and eviction models, the wait lists. A request in the
+  message model takes its counter from a way after the install, as before
+  the lists.
 
 Results
 -------
 
-These figures come from one ``make model`` run with rumur 2025.02.02 on two
-threads. The whole script took 34 minutes on a machine shared with other
-jobs (load average 15 to 29 on 8 cores), and ``msg_tree`` came within 15 s of
-the limit. A rejected rule
-passes when the model stops on the expected error. Its state count is where
-the first thread stopped, so it changes from run to run.
+These figures come from one ``make model`` run with rumur 2025.02.02 on one
+thread. The whole script took 30 minutes on a machine shared with other jobs
+(load average 11 to 17 on 8 cores), and the longest run, ``msg_tree``, took
+205 s. A rejected rule passes when the model stops on the expected error. Its
+state count is where the search stopped.
 
 .. list-table::
    :header-rows: 1
@@ -601,123 +808,123 @@ the first thread stopped, so it changes from run to run.
      - Time (s)
      - Result
    * - msg_tree
-     - 3,244,250
-     - 11,289,649
-     - 285
+     - 1,120,512
+     - 3,921,017
+     - 205
+     - pass
+   * - msg_hold
+     - 4,466
+     - 10,034
+     - 0
      - pass
    * - msg_evict
      - 1,090,396
      - 4,134,763
-     - 123
+     - 119
      - pass
    * - msg_evict_takeover
      - 1,304,512
      - 5,065,029
-     - 136
+     - 154
      - pass (the alternative to rule 12)
    * - msg_lockdown
      - 313,694
      - 830,637
-     - 32
+     - 34
      - pass, drain proved
    * - msg_mac
-     - 1,964,990
-     - 6,483,767
-     - 164
+     - 174,705
+     - 464,626
+     - 17
      - pass
    * - msg_update
-     - 2,832,103
-     - 10,419,831
-     - 178
+     - 8,952
+     - 22,450
+     - 1
      - pass
    * - msg_build
-     - 2,832,111
-     - 10,420,076
-     - 264
+     - 974,029
+     - 3,601,324
+     - 101
      - pass
    * - msg_hold_until_sent
-     - 180,115
-     - 494,949
-     - 11
+     - 150,571
+     - 412,446
+     - 13
      - caught, counterexample 1
    * - msg_hold_until_counter
-     - 592,802
-     - 1,779,800
-     - 41
+     - 617,760
+     - 1,864,377
+     - 56
      - caught, counterexample 2
    * - msg_build_no_drain
-     - 21,206
-     - 56,303
+     - 11,722
+     - 29,750
      - 1
      - caught, counterexample 3
    * - msg_build_keep_cache
-     - 9,509
-     - 24,184
+     - 6,122
+     - 15,258
      - 1
      - caught, counterexample 4
    * - msg_evict_drop_dirty
-     - 3,294
-     - 6,062
-     - 1
+     - 3,023
+     - 5,502
+     - 0
      - caught, counterexample 5
    * - evict
      - 486,620
      - 2,100,520
-     - 85
+     - 108
      - pass, drain proved
    * - evict_chain
      - 587,639
      - 2,400,338
-     - 93
+     - 127
      - pass, drain proved
-   * - evict_chain_slot_back
-     - 815,689
-     - 3,448,054
-     - 114
-     - pass, drain proved (the alternative to the slot split)
    * - evict_one_level
      - 82,780
      - 483,528
-     - 18
+     - 25
      - pass, drain proved
    * - evict_join_after_hash
-     - 4,089
-     - 14,063
-     - 0
+     - 4,644
+     - 15,938
+     - 1
      - caught, counterexample 11
    * - evict_bump_hashed_entry
-     - 6,059
-     - 16,547
+     - 4,933
+     - 13,365
      - 1
      - caught, counterexample 12
    * - evict_second_copy
-     - 16,753
-     - 51,408
-     - 2
+     - 19,778
+     - 62,015
+     - 3
      - caught, counterexample 13
    * - evict_demand_fetch
-     - 1,394
-     - 3,199
-     - 0
+     - 1,066
+     - 2,417
+     - 1
      - caught, counterexample 14
    * - evict_demand_all_slots
-     - 186,976
-     - 742,800
-     - 23
+     - 199,497
+     - 794,889
+     - 37
      - caught, counterexample 15
    * - evict_one_spare_slot
-     - 183,318
-     - 670,049
-     - 20
+     - 208,812
+     - 772,076
+     - 31
      - caught, counterexample 10
    * - pipe
-     - 4,326,041
-     - 40,036,170
-     - 238
+     - 1,460,590
+     - 11,657,186
+     - 115
      - pass
    * - pipe_forward_write_only
-     - 87
-     - 126
+     - 188
+     - 289
      - 0
      - caught, counterexample 7
    * - pipe_dirty_at_write
@@ -726,10 +933,50 @@ the first thread stopped, so it changes from run to run.
      - 0
      - caught, counterexample 8
    * - pipe_fill_no_forward
-     - 2,867
-     - 4,545
+     - 1,852
+     - 2,826
      - 0
      - caught, counterexample 9
+   * - wait_c
+     - 1,210,037
+     - 2,996,251
+     - 91
+     - pass, drain proved
+   * - wait_m
+     - 757,243
+     - 1,959,574
+     - 48
+     - pass, drain proved
+   * - wait_free_under_lookup
+     - 319,803
+     - 809,732
+     - 12
+     - caught, counterexample 16
+   * - wait_victim_unseen
+     - 1,017,776
+     - 2,505,582
+     - 40
+     - caught, counterexample 17
+   * - wait_mac_write_listed
+     - 8,167
+     - 14,835
+     - 0
+     - caught, counterexample 18
+   * - wait_retry_on_walk
+     - 561,755
+     - 1,428,986
+     - 21
+     - caught, counterexample 19
+   * - wait_retry_per_release
+     - 718,894
+     - 1,855,650
+     - 28
+     - caught, counterexample 20
+   * - wait_stuck_keeps_list
+     - 1,116,728
+     - 2,735,401
+     - 44
+     - caught, counterexample 21
 
 Counterexamples
 ---------------
@@ -831,3 +1078,50 @@ kept in the on-chip top.
     eviction walks cannot start without a slot. Expected: demand walks are
     refused the slots kept for eviction walks, the victims are written and the
     installs go on.
+
+Counterexamples 16 to 21 come from the wait-list model. In them lines A and
+B are data lines on pages whose counter lines (bank C) or MAC lines (bank M)
+fall in one set, and the set is full, so an install into it evicts the line
+that was installed first. Each step names what the cache's ports see.
+
+16. **MSHR freed under a lookup.** Read A with its counter line cold, and
+    answer the walk's counter-line fetch with controller poison, so the read
+    fails. Read A again so that its lookup is one clock behind the failed
+    MSHR's last pass. The lookup compares the MSHR in C, the pass frees it in
+    D, and in the next clock the read is appended to an MSHR that no longer
+    exists and never answers. The same holds for an install whose list has
+    just drained. Expected: the second read fails with SLVERR and poison, or
+    fetches the line again and returns its data, and its ID is not hung.
+17. **Victim moved under a lookup in C.** Read A and then B with both counter
+    lines cold, so that B's install evicts A's counter line from the set,
+    and read A again so that its lookup is one clock behind B's install. The
+    lookup found A in the way in C, and in D the way holds B's counter line,
+    so the read would take B's minor. Expected: the read misses, fetches A's
+    counter line again and returns A's data with no tag failure.
+18. **MAC write waiting on an MSHR list.** Read A with its MAC line cold, then
+    write A's neighbour A' in the same MAC line with a full write before the
+    fill returns. If the MAC write waits on the MSHR's list, its posted write
+    frees its tracker entry, and the entry's next request finds its old list
+    link still set, so two lists share it. Expected: the write's tag merges
+    into the MSHR copy, the B comes back OKAY, and reads of A and A' both
+    return their data, also when the fill carries controller poison (then
+    only the read of A fails).
+19. **Retry list woken by walks only.** With every counter line cached, read
+    A so that its MAC line misses and takes the last free MSHR, then read B
+    of another MAC line, which goes on the retry list. Let A's fill return.
+    No walk runs, so a retry list that wakes only on a walk slot release
+    never sends B again. Expected: B is looked up again when A's MSHR is
+    freed and returns its data.
+20. **One re-lookup per release.** As in 19, with reads of B and B' (two
+    lines of one MAC line) both on the retry list. When A's MSHR is freed,
+    write B'' of that MAC line with a full write so that its MAC write
+    reaches D just before the re-lookup of B, which then hits the
+    write-validated line and takes no MSHR. With one re-lookup per release,
+    B' waits for a release that never comes. Expected: B' is looked up
+    again while an MSHR is free and returns its data.
+21. **Stuck write-back entry keeps its list.** Write A so that its counter
+    line is dirty, evict it by reading other pages of the set, and answer
+    both fetches of the eviction walk's parent with a flipped image. Read A
+    while the entry waits for its walk. Expected: integrity mode locks down,
+    the read gets SLVERR and poison, and a later read of A fails at once.
+
