@@ -45,6 +45,9 @@ CONTROL = re.compile(
     r"\b(if|case|valid|ready|state|busy|hold|full|empty|count|ptr|grant|done|last|err|reject|drop|free|wait|pend|credit|age)\w*",
     re.IGNORECASE,
 )
+# Folders that hold a unit's logic; the rest are checkers, interfaces, packages and wiring
+UNITS = ["aes", "axi_in", "axi_out", "common", "csr", "ghash", "keys", "mcache", "rekey", "trk",
+         "walk", "xts"]
 SKIP = re.compile(r"^\s*(//|logic\b|input\b|output\b|localparam\b|parameter\b|import\b|module\b|typedef\b|`)")
 
 
@@ -111,11 +114,27 @@ def mutate(text, salt):
     return None, None
 
 
+def drawn_lines(rows):
+    return {(row["file"], row["old"]) for row in rows}
+
+
 def draw(args):
     rows = read_table()
-    if any(row["unit"] == args.unit for row in rows):
+    if args.unit == "all":
+        # One draw across every unit folder, for lines not yet in the table
+        taken = drawn_lines(rows)
+        lines = []
+        for unit in UNITS:
+            lines += [entry for entry in candidates(unit)
+                      if entry[0] not in args.exclude and (entry[0], entry[2].strip()) not in taken]
+    elif any(row["unit"] == args.unit for row in rows):
         sys.exit(f"{args.unit} already has rows; later draws only add units")
-    lines = candidates(args.unit)
+    else:
+        lines = candidates(args.unit)
+    if args.only:
+        taken = drawn_lines(rows)
+        lines = [entry for entry in lines
+                 if entry[0] in args.only and (entry[0], entry[2].strip()) not in taken]
     control = [entry for entry in lines if CONTROL.search(entry[2].split("//")[0])]
     data = [entry for entry in lines if entry not in control]
     want_control = (args.count + 1) // 2
@@ -127,7 +146,7 @@ def draw(args):
         rows.append(
             {
                 "id": str(next_id),
-                "unit": args.unit,
+                "unit": path.split("/")[1] if args.unit == "all" else args.unit,
                 "kind": "control" if (path, number, text) in control else "data",
                 "file": path,
                 "line": str(number),
@@ -353,6 +372,10 @@ def main():
     draw_parser.add_argument("count", type=int)
     draw_parser.add_argument("test")
     draw_parser.add_argument("--seed", default="sangamon")
+    draw_parser.add_argument("--exclude", nargs="*", default=[],
+                             help="files left out of a draw across all units")
+    draw_parser.add_argument("--only", nargs="*", default=[],
+                             help="draw only from these files of the unit")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("build")
     args = parser.parse_args()

@@ -110,6 +110,9 @@ def run_all(build, jobs, selected):
                                                                    proofs):
             print(f"{name:24s} {mode:6s} {engine:13s} depth {depth:10s} {status:8s} "
                   f"{seconds:6.1f} s", flush=True)
+            # The mutant runner counts a line that starts with FAIL as a failing check
+            if status == "FAIL":
+                print(f"FAIL {name} (counterexample)", flush=True)
             failed += status != "PASS"
     print(f"{len(proofs) - failed} passed, {failed} failed")
     return 1 if failed or not proofs else 0
