@@ -64,6 +64,7 @@ rtl/mcache/sme_mcache_pend.sv
 rtl/mcache/sme_mcache_mshr.sv
 rtl/mcache/sme_mcache_wb.sv
 rtl/mcache/sme_mcache_dram.sv
+rtl/mcache/sme_mcache_wait.sv
 rtl/mcache/sme_mcache_bankc.sv
 rtl/mcache/sme_mcache_bankm.sv
 rtl/mcache/sme_mcache.sv

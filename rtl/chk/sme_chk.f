@@ -20,6 +20,7 @@ rtl/chk/sme_axi_in_split_chk.sv
 rtl/chk/sme_grant_chk.sv
 rtl/chk/sme_csr_log_chk.sv
 rtl/chk/sme_mcache_pend_chk.sv
+rtl/chk/sme_mcache_wait_chk.sv
 rtl/chk/sme_mcache_cov.sv
 rtl/chk/sme_rekey_cov.sv
 rtl/chk/sme_rekey_page_cov.sv
