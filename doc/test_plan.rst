@@ -1115,11 +1115,19 @@ entries inside instead.
 
 ``make formal`` runs every proof, ``JOBS`` at a time (two by default), and
 prints one line per proof with its mode, engine, depth, result and time.
-Every proof runs in mode prove. With abc pdr a pass is unbounded. With
-smtbmc and yices it is a k-induction at the depth in the table, whose base
-case also checks that many cycles after reset. The target fails on any
-result but PASS, so a counterexample, an undecided induction (UNKNOWN), an
-error or a proof that runs past its limit of 300 s fails it.
+Every proof runs in mode prove, and every pass holds at any depth. With abc
+pdr the engine finds its own invariant. With smtbmc and yices it is a
+k-induction of the length in the table, whose base case also checks that
+many cycles after reset. The strengthening invariant is written into each
+harness under "Induction helpers": the write pointer of ``sme_fifo`` is the
+read pointer plus the count and the tracked entry sits in memory at its
+place, the log's pointers differ by its count, and so on. ``make formal``
+prints such a pass as ``unbounded (k=16)``. In the run for this table,
+``sme_fifo_d32`` (k = 4), ``sme_axi_in_split`` (16) and ``sme_csr_log`` (8)
+each ended in "successful proof by k-induction", so none of them is a bounded
+proof. The target fails on any result but PASS, so a counterexample, an
+undecided induction (UNKNOWN), an error or a proof that runs past its limit
+of 300 s fails it.
 
 .. list-table::
    :header-rows: 1
@@ -1135,7 +1143,7 @@ error or a proof that runs past its limit of 300 s fails it.
      - ``sme_fifo``, 4-bit entries, depths 2, 3 and 4, and 32 as in
        ``sme_walk``
      - ``sme_fifo_d2``, ``sme_fifo_d3``, ``sme_fifo_d4``, ``sme_fifo_d32``
-     - prove, abc pdr, unbounded (depth 32: smtbmc yices, depth 4)
+     - prove, abc pdr, unbounded (depth 32: smtbmc yices, k = 4, unbounded)
      - ``a_fifo_no_overflow``, ``a_fifo_no_underflow`` (``sme_fifo_chk``),
        ``a_order`` (``sme_order_chk`` inside it)
    * - The same for the two-entry slice, and a stalled output holds its entry
@@ -1158,7 +1166,7 @@ error or a proof that runs past its limit of 300 s fails it.
        lines stay in their aligned window, other fields unchanged
      - ``sme_axi_in_split``, full size
      - ``sme_axi_in_split``
-     - prove, smtbmc yices, depth 16
+     - prove, smtbmc yices, k = 16, unbounded
      - ``a_split_line_count``, ``a_split_line_address``, assumptions
        ``a_split_burst_shape``, ``a_split_advance_valid``
        (``sme_axi_in_split_chk``)
@@ -1169,7 +1177,7 @@ error or a proof that runs past its limit of 300 s fails it.
        tracker, metadata)
      - ``sme_csr_log``, full size (16 entries, 16-bit lost count)
      - ``sme_csr_log``
-     - prove, smtbmc yices, depth 8
+     - prove, smtbmc yices, k = 8, unbounded
      - ``a_log_accounted``, ``a_log_saturated``, ``a_log_lost_full``,
        ``a_log_no_overflow``, ``a_log_order`` (``sme_csr_log_chk``)
    * - A slot is valid exactly while a request is parked in it, a taken
@@ -1179,11 +1187,20 @@ error or a proof that runs past its limit of 300 s fails it.
      - ``sme_mcache_pend``, full size (16 slots), FAIL_WRITE 1 (bank C) and
        0 (bank M), 3-bit requests
      - ``sme_mcache_pend_bank_c``, ``sme_mcache_pend_bank_m``
-     - prove, smtbmc yices, depth 16
+     - prove, smtbmc yices, k = 16, unbounded
      - ``a_pend_owned``, ``a_pend_pick_once``, ``a_pend_woken_kept``,
        ``a_pend_pick_lowest``, ``a_pend_free_count``, assumptions
        ``a_pend_pick_offered``, ``a_pend_write_slot``, ``a_pend_free_slot``
        (``sme_mcache_pend_chk``)
+   * - No entry is on two lists, every appended entry is popped exactly
+       once with its info, each list pops in append order, and
+       ``nonempty`` follows the entries waiting
+     - ``sme_mcache_wait``, 4 entries, 3 lists, 2-bit info
+     - ``sme_mcache_wait``
+     - prove, smtbmc yices, k = 6, unbounded
+     - ``a_wait_one_list``, ``a_wait_order``, ``a_wait_nonempty``,
+       assumptions ``a_wait_append_free``, ``a_wait_pop_held``
+       (``sme_mcache_wait_chk``)
 
 The wait bound of ``sme_grant`` holds only while AGE_LIMIT is at least
 REQUESTERS - 1. Below that, a requester that was served while urgent can
@@ -1197,6 +1214,34 @@ reports USERERROR).
 Where a property is about state without a port, the harness reads it by
 hierarchical reference. The pending table proof reads the table's ``ready``
 and ``busy`` vectors this way.
+
+The wait-list harness keeps each list as a shadow queue of entries in append
+order. The banks may append only an entry that is on no list, or the one
+that leaves its list by the pop of the same clock, and may pop only a list
+that holds something. The table's own heads, tails and links are then
+checked against the queues: a list's head is its first entry, its tail its
+last, and the link of every entry but the last names the entry behind it.
+Together with the rule that an entry sits in at most one place of all the
+queues, this is the induction invariant, and it also means that no chain of
+links reaches an entry of another list. We first wrote the shadow as a rank
+per entry, but then the invariant needs a counting argument (distinct ranks
+below the count fill every place), and at 8 entries and 3 lists neither
+yices nor abc pdr finished in 300 s. With the queues the proof closes at
+4 entries and 3 lists in about 20 s, while 8 entries still timed out. Four
+entries already cover lists of every length from one to full, a pop and an
+append of one list in the same clock at each length and the re-append of an
+entry that leaves, and nothing in the table depends on the entry count but
+its index width. At k = 6 the base case finds a counterexample for the
+test bug below, which needs three entries on one list and a pop. At k = 2
+the induction closes as well, but the bug then ends in UNKNOWN, not in a
+counterexample.
+
+In the bound checker the same properties are read at the ports, since the
+banks may add a registered head read, and an entry that turned up on two
+lists would come out of a list it was never appended to
+(``a_wait_one_list``). The table is listed in ``rtl/sme.f``, but no bank
+instantiates it on this branch yet, so the checker runs in the top-level
+and unit testbenches only once a bank does.
 
 What the proofs leave out:
 
@@ -1270,6 +1315,10 @@ These faults are test bugs made on purpose and never enter the product.
    * - ``sme_mcache_pend_bank_m``
      - ``sme_mcache_pend.sv``: every taken pick clears its slot, not only a
        failed one
+     - FAIL (caught)
+   * - ``sme_mcache_wait``
+     - ``sme_mcache_wait.sv``: an append links its entry behind the head of
+       its list instead of the tail
      - FAIL (caught)
 
 Coverage

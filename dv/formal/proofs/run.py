@@ -93,10 +93,13 @@ def run_proof(tree, proof):
         mode = config_value(config, "mode") or "?"
         found = re.search(r"^\[engines\]\s*\n\s*(\S+ \S+)", config, re.MULTILINE)
         engine = found.group(1) if found else "?"
+        depth = config_value(config, "depth") or "20"
+        # A pass in mode prove holds for every depth: pdr finds an invariant, and smtbmc
+        # passes only when its k-induction closes at the given length
         if mode == "prove" and engine.startswith("abc"):
             depth = "unbounded"
-        else:
-            depth = config_value(config, "depth") or "20"
+        elif mode == "prove":
+            depth = f"unbounded (k={depth})" if status == "PASS" else f"k={depth}"
     return name, mode, engine, depth, status, seconds
 
 
@@ -108,7 +111,7 @@ def run_all(build, jobs, selected):
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for name, mode, engine, depth, status, seconds in pool.map(lambda p: run_proof(tree, p),
                                                                    proofs):
-            print(f"{name:24s} {mode:6s} {engine:13s} depth {depth:10s} {status:8s} "
+            print(f"{name:24s} {mode:6s} {engine:13s} depth {depth:16s} {status:8s} "
                   f"{seconds:6.1f} s", flush=True)
             # The mutant runner counts a line that starts with FAIL as a failing check
             if status == "FAIL":
