@@ -1085,6 +1085,53 @@ fault that changes behaviour. With row 16's inverted reset in ``sme_ghash``,
 and with the ``sme_mcache_wb`` loop of row 29 started at 0 instead of 1, eqy
 ended in FAIL both times.
 
+Rows 37 to 42 come from a second draw, made once every unit had rows of its
+own. ``scripts/mutants.py draw all 4 - --exclude FILES`` draws across the unit
+folders (``rtl/common`` included) with the same shuf stream and operator list,
+half in control logic, and skips lines already in the table. Files that were
+being rewritten at the time were left out: bank C and bank M,
+``sme_mcache.sv``, the pending table and ``sme_trk_gcm.sv``. The wait-list
+table was new and had no rows, so ``draw all 2 - --only
+rtl/mcache/sme_mcache_wait.sv`` drew two lines from it alone. The tests were
+chosen after the draw and committed with the rows before the first run. The
+wait-list rows run its proof, which prints a line starting with ``FAIL`` on a
+counterexample, so the runner counts it as a failing check.
+
+===  ==============================================  ====================================  ======
+Row  Unit and line                                   Test                                  Result
+===  ==============================================  ====================================  ======
+37   ``sme_csr``, BUILT cleared only when a build    ``d_gcm_build``                       killed
+     starts and ENABLE is cleared together
+38   ``sme_rekey``, build AES requests outside the   ``dv/unit/rekey/run.sh``              killed
+     line state
+39   ``sme_mcache_mshr``, bank M's lookup never      ``d_gcm_traffic:1``                   killed
+     finds an MSHR
+40   ``sme_axi_in_decode``, carve-out compare with   ``a_refusals``, ``b_reg_region``      killed
+     OR instead of XOR
+41   ``sme_mcache_wait``, ``nonempty`` not cleared   ``sme_mcache_wait`` proof             killed
+     at reset
+42   ``sme_mcache_wait``, a pop hands the head to    ``sme_mcache_wait`` proof             killed
+     an append to its list even when the list
+     does not empty
+===  ==============================================  ====================================  ======
+
+Row 39 survived its first test, the metadata unit testbench's quick run,
+twice. Reading bank M, with ``m_look_hit`` held low it no longer sees the
+MSHR that is fetching a MAC line, so a read of another slot of that line
+takes a second MSHR, and a write of a slot validates a second copy in a way. Nothing checked
+that a line is held once, so ``a_mshr_one_copy`` in ``sme_mcache_mshr_chk``
+now asserts that no two busy MSHRs hold the same line. The quick run still
+passed with it, and the row now runs ``d_gcm_traffic:1``, whose cold pages
+send many slot reads of one MAC line into bank M while it is fetched. That
+test passes on the unmodified design with the new check and stops on an
+assertion with the mutant.
+
+The table now holds 38 rows: 34 killed, 2 proved equivalent (17 and 29) and
+2 waived (5 and 6). Rows 37 to 42 were run one or two at a time
+(``MUTANT_IDS=37,38,39,40 MUTANT_JOBS=2 MUTANT_ROW_JOBS=1 scripts/mutants.py
+run build/mutants``, then rows 39, 41 and 42 again). The older rows were not
+run again for this count, so their results are the ones recorded above.
+
 Formal proofs
 -------------
 
