@@ -1118,13 +1118,11 @@ Row  Unit and line                                   Test                       
 Row 39 survived its first test, the metadata unit testbench's quick run,
 twice. Reading bank M, with ``m_look_hit`` held low it no longer sees the
 MSHR that is fetching a MAC line, so a read of another slot of that line
-takes a second MSHR, and a write of a slot validates a second copy in a way. Nothing checked
-that a line is held once, so ``a_mshr_one_copy`` in ``sme_mcache_mshr_chk``
-now asserts that no two busy MSHRs hold the same line. The quick run still
-passed with it, and the row now runs ``d_gcm_traffic:1``, whose cold pages
-send many slot reads of one MAC line into bank M while it is fetched. That
-test passes on the unmodified design with the new check and stops on an
-assertion with the mutant.
+takes a second MSHR, and a write of a slot validates a second copy in a way.
+The row now runs ``d_gcm_traffic:1``, whose cold pages send many slot reads
+of one MAC line into bank M while it is fetched. With the mutant that test
+stops at cycle 300,449 on ``a_one_copy_mshr`` in ``sme_mcache_chk`` (two busy
+MSHRs hold one line), and the unmodified design passes it.
 
 The table now holds 38 rows: 34 killed, 2 proved equivalent (17 and 29) and
 2 waived (5 and 6). Rows 37 to 42 were run one or two at a time
