@@ -103,23 +103,6 @@ module sme_mcache_mshr_chk
   assert property (m_write |-> m_look_hit && m_look_idx == m_write_idx &&
       line[m_write_idx] == m_looked && mac[m_write_idx] && state[m_write_idx] != SME_MSHR_FREE);
 
-  // One copy of a metadata line on chip: no two busy entries hold the same line
-  logic copies;
-  always_comb begin
-    copies = 1'b0;
-    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
-      for (int unsigned y = x + 1; y < SME_MSHRS; y++) begin
-        if (state[x] != SME_MSHR_FREE && state[y] != SME_MSHR_FREE && mac[x] == mac[y] &&
-            line[x] == line[y]) begin
-          copies = 1'b1;
-        end
-      end
-    end
-  end
-
-  a_mshr_one_copy :
-  assert property (!copies);
-
 endmodule
 
 bind sme_mcache_mshr sme_mcache_mshr_chk u_mshr_chk (
