@@ -251,7 +251,7 @@ M's part.
      - Metadata unit testbench, 48 cold MAC lines read at once
        (``dv/unit/meta``, passes on all four runs). At the top level,
        ``e_mac_wait_cold_slots`` (passes on seeds 1 and 2 of the default
-       build).
+       build and seed 1 of the min build).
    * - W3
      - A posted write's MAC write meets a MAC MSHR and is appended under its
        tracker entry. The entry is freed and reused, and the new user's list
@@ -263,7 +263,8 @@ M's part.
        handed back at the B and sent again with its own fields.
      - ``a_write_no_mshr_list``. Metadata unit testbench, a write merged
        into an MSHR during its fill. At the top level, ``e_mac_wait_merge``
-       (passes on seeds 1 and 2 of the default build).
+       (passes on seeds 1 and 2 of the default build and seed 1 of the min
+       build).
    * - W4
      - A poisoned MAC fill fails a MAC write waiting on its list, so a
        write that got OKAY reads back as tampered.
