@@ -717,7 +717,26 @@ module sme_mcache_bankm
       room_last <= room;
     end
   end
-  assign release_seen = release_any || (room && !room_last);
+
+  // A retried read can hit a line that a MAC write validated meanwhile, so the room its
+  // release made stays unused and no further release may come. While room lasts and
+  // requests still wait for it, we wake the retry list again every 64 clocks.
+  localparam int unsigned ROOM_TICK_W = 6;
+  logic [ROOM_TICK_W-1:0] room_wait;
+  logic                   room_tick;
+  assign room_tick = room_wait == '1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      room_wait <= '0;
+    end else if (!room || !nonempty[RETRY] || release_any) begin
+      room_wait <= '0;
+    end else begin
+      room_wait <= room_wait + 1'b1;
+    end
+  end
+
+  assign release_seen = release_any || (room && !room_last) || room_tick;
 
   sme_mcache_bankm_ans #(
       .ENTRY_W(ENTRY_W)
