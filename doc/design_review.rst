@@ -9,9 +9,11 @@ covers it. Where the covering test does not exist yet, the row says so.
 Rows R7 and C7 to C9 were added with their directed tests. R7 is a corner
 case of the requirements, and C7 to C9 are counterexamples 7 to 9 of the
 pipeline model in "Integrity metadata protocol", section "Counterexamples".
-Rows W1 to W5 come from a reading of the change that keeps waiting metadata
-requests in lists and answers them from the fill. The rows below give bank
-M's part.
+Rows E1 to E5 come from a reading of the change that lets several eviction
+walks run beside the demand walks, and rows W1 to W6 from a reading of the
+change that keeps waiting metadata requests in lists and answers them from
+the fill. Counterexamples 16 to 21 of the wait-list model, in "Integrity
+metadata protocol", are named in the W rows that they belong to.
 
 .. list-table::
    :header-rows: 1
@@ -245,13 +247,30 @@ M's part.
        MAC misses take the 25 MSHRs that walks do not keep, and the 26th
        waits for room that only a walk's end would announce. Its ID hangs.
      - high
-     - The retry list pops one request with again per release of any MSHR,
-       walk slot or write-back entry, and also when room for a miss comes
-       back without a release.
-     - Metadata unit testbench, 48 cold MAC lines read at once
-       (``dv/unit/meta``, passes on all four runs). At the top level,
-       ``e_mac_wait_cold_slots`` (passes on seeds 1 and 2 of the default
-       build and seed 1 of the min build).
+     - Each bank keeps a retry list that is handed back to the tracker one
+       request per release of an MSHR or walk slot. Bank C passes a credit
+       on when the retried request neither starts a walk nor goes back on
+       the list. Bank M also wakes the list when room comes back without a
+       release, and every 64 clocks while room lasts and the list is not
+       empty, because a retried read can hit a line that a MAC write
+       validated meanwhile and leave the room unused (counterexample 20).
+     - ``e_fill_mac_retry`` and ``e_mac_wait_cold_slots`` at the top level,
+       the metadata unit testbench's 48 cold MAC lines read at once, and
+       the wait-list model (counterexamples 19 and 20). Counterexample 20
+       has no directed test at the ports.
+   * - W2
+     - A line installs in the clock in which a lookup of it reads the tags
+       and misses. The lookup then finds neither the way nor the freed MSHR
+       and fetches a second copy whose minors are stale.
+     - critical
+     - An install is acked only when its MSHR's list is empty, no answer of
+       that list is in flight and no lookup of the line sits between T and
+       D. Later lookups see the way through the tag forwarding.
+     - Metadata unit testbench, lookups of a line in every clock around its
+       install. ``e_fill_cold_pages`` at the top level, with its check that
+       no counter line is fetched twice without a write between. The
+       one-copy assertion of the MSHR file. The wait-list model
+       (counterexample 16).
    * - W3
      - A posted write's MAC write meets a MAC MSHR and is appended under its
        tracker entry. The entry is freed and reused, and the new user's list
@@ -262,9 +281,9 @@ M's part.
        answer counts as taken. One that meets a sent write-back entry is
        handed back at the B and sent again with its own fields.
      - ``a_write_no_mshr_list``. Metadata unit testbench, a write merged
-       into an MSHR during its fill. At the top level, ``e_mac_wait_merge``
-       (passes on seeds 1 and 2 of the default build and seed 1 of the min
-       build).
+       into an MSHR during its fill. ``e_mac_wait_merge`` and
+       ``e_fill_mac_merge`` at the top level. The wait-list model
+       (counterexample 18).
    * - W4
      - A poisoned MAC fill fails a MAC write waiting on its list, so a
        write that got OKAY reads back as tampered.
@@ -272,12 +291,64 @@ M's part.
      - Covered by W3. A poisoned fill merges nothing and installs exactly
        the slots that writes merged, and only reads of other slots fail.
      - Metadata unit testbench, a write merged into an MSHR whose fill
-       comes back poisoned, with reads of the written slot and of others.
-       The top-level test with controller poison is not written yet.
+       comes back poisoned. ``e_fill_mac_poison`` at the top level, with
+       controller poison on the MAC fill.
    * - W5
      - A node's eviction walk fails twice and its entry stays in the
        write-back buffer for good, so a read on that entry's list hangs.
      - high
-     - Bank M cannot meet such an entry: MAC lines have no eviction walk, so
-       a bank M write-back entry always gets its B.
-     - ``a_wb_no_walk`` in every test that binds the checkers.
+     - Bank C answers every request on a stuck entry's list with fail, and a
+       later lookup that meets the stuck entry fails at once. Bank M cannot
+       meet such an entry, because MAC lines have no eviction walk.
+     - ``e_evict_stuck_wait`` (a flipped node under a dirty victim with a
+       read of its page waiting) and ``a_wb_no_walk``. The wait-list model
+       (counterexample 21).
+   * - W6
+     - The budget said a cold page's passes fit one pass per clock, but 66
+       passes in bank C and 72 in bank M per 64 lines do not.
+     - low
+     - The budget gives the caps of about 0.94 and 0.89 lines per clock.
+     - ``d_gcm_perf`` prints the passes of each bank per page for every
+       phase. Cold writes measure 106.6 bank C passes per page, above the
+       budget, as the known issues say.
+   * - E1
+     - A victim joins an eviction walk after the walk has hashed and sent the
+       shared node, so DRAM keeps the joiner's old version and the node's IV
+       repeats when it is written again.
+     - critical
+     - A walk takes no joiner once it starts hashing the shared line. A later
+       victim waits for that write's B and fetches the line again.
+     - ``e_evict_join_gap`` (fills of two dirty siblings 0 to 200 clocks
+       apart), with the tree audit after a flush.
+   * - E2
+     - A child's walk bumps its slot in a node's write-back entry after that
+       entry's own walk hashed it.
+     - critical
+     - A write-back entry takes bumps only until its own eviction walk starts
+       hashing it, and a child's walk then waits for the entry's B.
+     - ``e_evict_wb_bump`` under a slow AW and W channel.
+   * - E3
+     - Two walks under different off-chip parents fetch the same off-chip
+       grandparent, and both tag their parent under one parent version.
+     - critical
+     - An ancestor held in any eviction walk's buffer is never fetched a
+       second time. A walk that meets it waits for its B, and a join is
+       allowed only where the holder never waits on the joiner.
+     - ``e_evict_grandparent`` and the property of the eviction model that
+       no line is written twice under one parent version.
+   * - E4
+     - A demand walk installs a node from an eviction walk's buffer, or
+       fetches its old image before that walk's B.
+     - critical
+     - Other walks may check lines below against an eviction buffer's line
+       but never install from it, and a demand walk that needs such a line
+       waits for its B.
+     - ``e_evict_demand_meets``, whose replayed counter line must fail with
+       CTR_TAG.
+   * - E5
+     - Demand walks hold every walk slot while every write-back entry waits
+       for an eviction walk. The engine hangs.
+     - high
+     - Demand walks use four of the eight walk slots, and the other four
+       are kept for eviction walks, one per bank C write-back entry.
+     - ``e_evict_slots_full`` on the min build under the cycle watchdog.
