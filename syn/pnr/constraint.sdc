@@ -21,3 +21,23 @@ set_output_delay -min $output_min -clock clk -reference_pin $reference [all_outp
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 3.898 [all_outputs]
+
+# Round stage override
+#
+# Every port of sme_aes_round but clk and rst_n is driven straight by the
+# previous stage's flops in the lane, so those inputs are timed from a flop
+# instead of the 333.4 ps budget for ports behind logic. The delays are the
+# clock-to-output delay of DFFHQNx1_ASAP7_75t_R at no load (59 ps slow, 27 ps
+# fast) with 40 ps more on max for the wire between stages, and the flop drives
+# the port so its load is counted too. rst_n comes from reset logic and keeps
+# the common values.
+if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "sme_aes_round"} {
+  set stage_clock_to_output_max 59
+  set stage_clock_to_output_min 27
+  set stage_wire_max 40
+  set stage_inputs [delete_from_list $inputs [get_ports rst_n]]
+  set_input_delay -max [expr {$stage_clock_to_output_max + $stage_wire_max}] -clock clk \
+    -reference_pin $reference $stage_inputs
+  set_input_delay -min $stage_clock_to_output_min -clock clk -reference_pin $reference $stage_inputs
+  set_driving_cell -lib_cell DFFHQNx1_ASAP7_75t_R -pin QN -from_pin CLK $stage_inputs
+}
