@@ -73,7 +73,6 @@ build_one() {
     "$root/rtl/common/sme_ram_1r1w.sv" \
     "$root/rtl/common/sme_fifo.sv" \
     "$root/rtl/mcache/sme_mcache_lines.sv" \
-    "$root/rtl/mcache/sme_mcache_pend.sv" \
     "$root/rtl/mcache/sme_mcache_mshr.sv" \
     "$root/rtl/mcache/sme_mcache_wb.sv" \
     "$root/rtl/mcache/sme_mcache_dram.sv" \
@@ -100,6 +99,7 @@ build_one() {
     "$root/rtl/chk/sme_mcache_wb_chk.sv" \
     "$root/rtl/chk/sme_walk_chk.sv" \
     "$root/rtl/chk/sme_walk_evict_chk.sv" \
+    "$root/rtl/chk/sme_mcache_wait_chk.sv" \
     "$root/rtl/chk/sme_mcache_cov.sv" \
     "$root/rtl/chk/sme_meta_trust_chk.sv" \
     "$here/sme_meta_tb.sv" \
