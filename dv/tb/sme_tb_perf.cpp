@@ -16,6 +16,7 @@ PerfCounts PerfCounts::operator-(const PerfCounts& start) const {
   diff.on_order = on_order - start.on_order;
   diff.bankc_passes = bankc_passes - start.bankc_passes;
   diff.bankm_passes = bankm_passes - start.bankm_passes;
+  for (unsigned k = 0; k < kCauses; ++k) diff.again[k] = again[k] - start.again[k];
   return diff;
 }
 
@@ -32,4 +33,9 @@ extern "C" void sme_perf_sample(int dram, int counter, int slot, int order, int 
   t.on_order += uint64_t(order);
   t.bankc_passes += uint64_t(bankc);
   t.bankm_passes += uint64_t(bankm);
+}
+
+extern "C" void sme_perf_again(int cause, int count) {
+  if (cause >= 0 && unsigned(cause) < sme_tb::PerfCounts::kCauses)
+    sme_tb::totals.again[unsigned(cause)] += uint64_t(count);
 }

@@ -1,6 +1,7 @@
 // Counts of the bound performance monitor, summed over every clock out of reset
 #pragma once
 
+#include <array>
 #include <cstdint>
 
 namespace sme_tb {
@@ -15,6 +16,32 @@ struct PerfCounts {
   // Requests that entered each metadata bank's pipeline
   uint64_t bankc_passes = 0;
   uint64_t bankm_passes = 0;
+
+  // Requests handed back with again or put on a retry list, by cause
+  enum Cause : unsigned {
+    kCounterStale,       // bank C hits older than the last decision
+    kCounterPickStale,   // bank C MSHR picks older than the last allocation
+    kCounterAgainOther,  // bank C rolls that meet or start a fill
+    kCounterNoWalk,      // bank C first miss with every demand walk slot busy
+    kCounterNoChain,     // bank C first miss with too few MSHRs for its chain
+    kCounterRetryAgain,  // bank C retry list answers
+    kCounterDrainAgain,  // bank C answers behind an overflow
+    kCounterWbAgain,     // bank C write-back list answers
+    kSlotReadNoMshr,     // bank M read miss with no MSHR
+    kSlotPartNoMshr,     // bank M read of a partly valid line with no MSHR
+    kSlotWriteNoWb,      // bank M write with no write-back room
+    kSlotRetryAgain,     // bank M retry list answers
+    kSlotWbAgain,        // bank M write-back list answers
+    kCounterLookups,     // bank C tracker lookups decided
+    kPassTracker,        // bank C passes by kind from here on
+    kPassUnused,
+    kPassInstall,
+    kPassBump,
+    kPassSearch,
+    kPassUnpin,
+    kCauses
+  };
+  std::array<uint64_t, kCauses> again{};
 
   PerfCounts operator-(const PerfCounts& start) const;
 };

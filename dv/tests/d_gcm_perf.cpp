@@ -143,6 +143,16 @@ struct PhaseMeter {
     tb.measure(prefix + "entries_on_counter_avg", double(perf.on_counter) / monitor_cycles);
     tb.measure(prefix + "entries_on_slot_avg", double(perf.on_slot) / monitor_cycles);
     tb.measure(prefix + "entries_on_order_avg", double(perf.on_order) / monitor_cycles);
+    static const char* kCauseNames[PerfCounts::kCauses] = {
+        "bankc_again_stale",          "bankc_again_pick_stale",  "bankc_again_roll",
+        "bankc_retry_no_walk_slot",   "bankc_retry_no_chain",    "bankc_list_again_retry",
+        "bankc_list_again_overflow",  "bankc_list_again_wb",     "bankm_retry_read_no_mshr",
+        "bankm_retry_partial_no_mshr", "bankm_retry_write_no_wb", "bankm_list_again_retry",
+        "bankm_list_again_wb",        "bankc_lookups",           "bankc_passes_tracker",
+        "",                           "bankc_passes_install",    "bankc_passes_bump",
+        "bankc_passes_search",        "bankc_passes_unpin"};
+    for (unsigned k = 0; k < PerfCounts::kCauses; ++k)
+      if (kCauseNames[k][0] != '\0') tb.measure(prefix + kCauseNames[k] + "_per_page", double(perf.again[k]) / pages);
     if (reads) {
       tb.measure(prefix + "host_read_latency_avg", latency_count ? double(latency_sum) / double(latency_count) : 0.0);
       tb.measure(prefix + "host_read_latency_max", double(latency_max));
