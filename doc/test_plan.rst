@@ -200,55 +200,98 @@ also printed as a percentage of the bypass read stream
 (``gcm_<stream>_<phase>_percent_of_bypass_read_lat100``), beside the one
 against the bypass stream of the same kind, which the targets use.
 
-The table gives the cold phases of seed 1 on each build. ``make test`` prints
-the default build's figures and ``make long`` the min build's, and the runs
-below were made with the script behind both (``dv/tb/run_tests.sh
-d_gcm_perf:1``, with ``--config min`` for the min build) on the shared
-machine. The default run took 277 CPU seconds and the min run 347 CPU seconds
-(1,273,551 cycles), which is why the min run stays in ``make long``.
+The monitor also counts, from the banks' own decision signals, the requests
+that are handed back or put on a retry list, by cause, and bank C's passes by
+kind. Each is printed per page as ``gcm_<stream>_<phase>_<count>_per_page``:
 
-=========================================  =======  =======  =======  =======  =======  =======
-Cold phase                                 Default                    Min
------------------------------------------  -------------------------  -------------------------
-Figure                                     Read     Write    Mix      Read     Write    Mix
-=========================================  =======  =======  =======  =======  =======  =======
-Lines per clock                            0.137    0.336    0.215    0.131    0.277    0.176
-Percent of bypass                          16.0     33.6     23.1     47.8     27.7     42.8
-Cycles                                     13,890   6,594    10,230   15,960   7,647    12,350
-Counter line reads per page                1.00     1.00     1.00     1.00     1.00     1.00
-Node reads per page                        0.28     2.03     0.38     1.91     2.06     4.09
-MAC line reads per page                    8.00     0        5.50     8.00     0        5.50
-Counter line writes per page               1.25     1.16     1.25     1.16     1.03     1.06
-Node writes per page                       0        1.88     0.13     1.69     2.00     4.00
-MAC line writes per page                   8.00     8.00     8.00     4.00     8.00     6.00
-Eviction-walk reads per page               0        1.81     0.13     1.63     1.84     3.84
-Eviction-walk writes per page              0        1.81     0.13     1.63     1.84     3.84
-DRAM reads outstanding (of 96)             17.1     1.47     16.1     15.1     1.29     14.2
-Host read latency, average (cycles)        1,610             1,579    1,213             1,350
-Host read latency, maximum (cycles)        2,191             2,191    1,282             1,508
-Cycles with reads pending and no R beat    11,780            8,761    13,840            10,880
-Cycles with writes pending and no W beat            4,155    3,111             5,466    5,393
-=========================================  =======  =======  =======  =======  =======  =======
+==================================  ================================================================
+Count                               Event
+==================================  ================================================================
+``bankc_lookups``                   a tracker or rekey counter request decided in bank C's D stage
+``bankc_again_stale``               handed back because the previous decision moved its line
+``bankc_again_pick_stale``          handed back because the MSHR picks predate the last allocation
+``bankc_again_roll``                any other hand-back at D (a roll that meets or starts a fill)
+``bankc_retry_no_walk_slot``        a first miss put on the retry list, every demand walk slot busy
+``bankc_retry_no_chain``            a first miss put on the retry list, too few MSHRs for its chain
+``bankc_list_again_retry``          a retry list answer (again)
+``bankc_list_again_overflow``       an again behind an overflow
+``bankc_list_again_wb``             an again from a write-back entry's list
+``bankm_retry_read_no_mshr``        a slot read miss put on the retry list, no MSHR
+``bankm_retry_partial_no_mshr``     a read of a partly valid line put on the retry list, no MSHR
+``bankm_retry_write_no_wb``         a slot write put on the retry list, no write-back room
+``bankm_list_again_retry``          a retry list answer of bank M (again)
+``bankm_list_again_wb``             an again from a bank M write-back entry's list
+``bankc_passes_<kind>``             bank C passes of kind tracker, install, bump, search or unpin
+==================================  ================================================================
 
-In every warm phase of the default build no metadata line moved on the master
-port, and the warm read stream kept 80 reads outstanding on average. The min
-build's 32 tracker entries hold its bypass read stream to 0.27 lines per clock,
-so its percentages compare against a slower bypass, and its warm phases still
-fetch MAC lines (8 per page in the read stream), which its 8 KiB bank M cannot
-keep for 32 pages.
+The table gives the cold phases of seed 1 on the default build, from
+``dv/tb/run_tests.sh d_gcm_perf:1`` (about 580 CPU seconds on the shared
+machine). The min build has not been run since the wait lists came in.
 
-Read the figures this way. The cold read stream of the default build uses
-about 17 of the 96 read slots and takes no R beat in 85 % of its cycles, and
-it runs no eviction walk, because the parents of the counter lines it pushes
-out are still cached. So neither the read slots nor the eviction walk bound
-it. Per page it moves about 18 metadata lines (its counter line, all eight MAC
-lines and the nine lines it pushes out) beside its 64 data lines, and what
-holds each burst for about 1,600 cycles is not visible at the ports. The cold
-write stream is different. It keeps 1.5 reads outstanding, leaves the W
-channel idle in 63 % of its cycles and needs 1.8 eviction-walk fetches and
-writes per page, which run one walk at a time. On the min build every cold
-stream needs eviction walks (1.6 to 3.8 fetches per page), because its 16 KiB
-cache does not keep the parents.
+=========================================  =======  =======  =======
+Cold phase, default build                  Read     Write    Mix
+=========================================  =======  =======  =======
+Lines per clock                            0.483    0.629    0.560
+Percent of bypass                          56.2     62.9     60.1
+Cycles                                     4,580    4,090    3,877
+Counter line reads per page                1.00     1.00     1.00
+Node reads per page                        0.28     1.41     0.38
+MAC line reads per page                    8.00     0        5.50
+Counter line writes per page               1.22     1.13     1.25
+Node writes per page                       0        1.25     0.13
+MAC line writes per page                   8.00     8.00     8.00
+Eviction-walk reads per page               0        1.19     0.13
+Eviction-walk writes per page              0        1.19     0.13
+DRAM reads outstanding (of 96)             51.8     1.89     42.8
+Host read latency, average (cycles)        478               547
+Host read latency, maximum (cycles)        603               742
+Cycles with reads pending and no R beat    2,468             2,405
+Cycles with writes pending and no W beat            1,529    1,505
+Bank C passes per page                     77.2     106.6    77.1
+Bank M passes per page                     72.8     64.1     69.5
+Bank C lookups per page                    64.8     70.8     64.6
+Bank C hand-backs at D per page            0.78     0.56     0.56
+Bank C retry list appends per page         0        6.19     0
+Bank M retry list appends per page         0.81     0.06     0
+Entries waiting on DRAM (average)          59.2     0        46.5
+Entries waiting on a counter (average)     52.4     81.9     63.1
+Entries waiting on a MAC slot (average)    49.2     0        40.6
+Entries waiting on order (average)         46.6     0        26.2
+=========================================  =======  =======  =======
+
+Bank C's passes per page split by kind as follows (a second run of the same
+test and seed, with identical throughput figures):
+
+==============  =======  =======  =======
+Pass kind       Read     Write    Mix
+==============  =======  =======  =======
+Tracker         64.8     70.8     64.6
+Install         9.91     12.7     9.75
+Bump            1.22     21.9     1.41
+Search          1.25     1.25     1.34
+Unpin           0        0        0
+==============  =======  =======  =======
+
+Read the figures this way. Requests handed back are few. Cold writes put 6.2
+counter requests per page on the retry list (every demand walk slot busy) and
+hand back 0.6 at D, so bank C decides 70.8 lookups per page. The other 36
+passes are bumps (21.9 per page, where about two eviction bumps were
+expected) and installs (12.7 per page for about 2.4 lines fetched). Reads and
+the mix also take about 10 install passes per page for 1.3 to 1.4 lines
+fetched. An install is nacked while its MSHR's list still holds requests, and
+the walker then sends it again, which fits these repeats, although the nacks
+are not counted. At the write stream's middle-half rate of 0.629 lines per
+clock, 106.6 passes per 64 lines come to about one pass per clock, so bank C
+is what limits cold writes. Cold reads hand back under one counter and one
+slot request per page, and their bank C runs at about 0.6 passes per clock.
+
+The waits on order are within one burst. The test gives burst n the ID
+n mod 16 and keeps 24 bursts in flight, but a 64-line burst takes half of the
+128 tracker entries, so two bursts of one ID are never in the tracker
+together. What remains is the AXI rule that a burst's beats leave in order.
+A line that is ready waits for the older lines of its own burst, which still
+wait on their counter or MAC slot. The ID pattern of the test does not add
+to it.
 
 Trusted metadata checker
 ------------------------
