@@ -645,9 +645,52 @@ module sme_mcache
   // leaves bank C six clocks and bank M five clocks after the request is taken, so each
   // request's entry is delayed by as much and compared with the response of that clock.
   // The top entry bit marks the rekey unit's requests (sme_mcache_port), which are not
-  // counted.
+  // counted. A request that was handed back is counted once, at its first lookup, so its
+  // entry is marked at the hand-back and the request that comes again is skipped.
   localparam int unsigned CTR_FIRST_RSP = 6;
   localparam int unsigned MAC_FIRST_RSP = 5;
+
+  localparam int unsigned CLIENT_ENTRIES = 1 << (ENTRY_W - 1);
+
+  logic [CLIENT_ENTRIES-1:0] ctr_handed;
+  logic [CLIENT_ENTRIES-1:0] mac_handed;
+  logic [       ENTRY_W-2:0] ctr_req_client;
+  logic [       ENTRY_W-2:0] mac_req_client;
+  logic                      ctr_req_counted;
+  logic                      mac_req_counted;
+  assign ctr_req_client = meta.ctr_req_entry[ENTRY_W-2:0];
+  assign mac_req_client = meta.mac_req_entry[ENTRY_W-2:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctr_handed <= '0;
+      mac_handed <= '0;
+    end else begin
+      if (meta.ctr_req_valid && meta.ctr_req_ready && !meta.ctr_req_entry[ENTRY_W-1]) begin
+        ctr_handed[ctr_req_client] <= 1'b0;
+      end
+      if (meta.mac_req_valid && meta.mac_req_ready && !meta.mac_req_entry[ENTRY_W-1]) begin
+        mac_handed[mac_req_client] <= 1'b0;
+      end
+      if (meta.ctr_rsp_valid && meta.ctr_rsp_again && !meta.ctr_rsp_entry[ENTRY_W-1]) begin
+        ctr_handed[meta.ctr_rsp_entry[ENTRY_W-2:0]] <= 1'b1;
+      end
+      if (meta.ctr_ans_valid && meta.ctr_ans_again && !meta.ctr_ans_entry[ENTRY_W-1]) begin
+        ctr_handed[meta.ctr_ans_entry[ENTRY_W-2:0]] <= 1'b1;
+      end
+      if (meta.mac_rsp_valid && meta.mac_rsp_again && !meta.mac_rsp_entry[ENTRY_W-1]) begin
+        mac_handed[meta.mac_rsp_entry[ENTRY_W-2:0]] <= 1'b1;
+      end
+      if (meta.mac_ans_valid && meta.mac_ans_again && !meta.mac_ans_entry[ENTRY_W-1]) begin
+        mac_handed[meta.mac_ans_entry[ENTRY_W-2:0]] <= 1'b1;
+      end
+    end
+  end
+
+  assign ctr_req_counted = meta.ctr_req_valid && meta.ctr_req_ready &&
+      !meta.ctr_req_entry[ENTRY_W-1] && !ctr_handed[ctr_req_client];
+  assign mac_req_counted = meta.mac_req_valid && meta.mac_req_ready && !meta.mac_req_write &&
+      !meta.mac_req_entry[ENTRY_W-1] && !mac_handed[mac_req_client];
 
   logic [CTR_FIRST_RSP-1:0] ctr_first_valid;
   logic [      ENTRY_W-1:0] ctr_first_entry [CTR_FIRST_RSP];
@@ -661,15 +704,8 @@ module sme_mcache
       ctr_first_valid <= '0;
       mac_first_valid <= '0;
     end else begin
-      ctr_first_valid <= {
-        ctr_first_valid[CTR_FIRST_RSP-2:0],
-        meta.ctr_req_valid && meta.ctr_req_ready && !meta.ctr_req_entry[ENTRY_W-1]
-      };
-      mac_first_valid <= {
-        mac_first_valid[MAC_FIRST_RSP-2:0],
-        meta.mac_req_valid && meta.mac_req_ready && !meta.mac_req_write
-            && !meta.mac_req_entry[ENTRY_W-1]
-      };
+      ctr_first_valid <= {ctr_first_valid[CTR_FIRST_RSP-2:0], ctr_req_counted};
+      mac_first_valid <= {mac_first_valid[MAC_FIRST_RSP-2:0], mac_req_counted};
     end
   end
 

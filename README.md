@@ -54,7 +54,10 @@ Working and tested at the top level:
   as zeros. Partial writes are read-modify-write.
 - Metadata cache of 64 KiB in two 8-way banks (counter lines and nodes, MAC
   lines), 32 MSHRs, write-back buffer, MAC write-validate (MAC writes of one
-  line land in age order). Each bank looks up one line per pass, with set
+  line land in age order). Requests that meet a fill wait in lists indexed
+  by tracker entry and are answered from the fill's copy, one per clock, on
+  a second answer channel, so the request port never closes for lack of
+  room. Each bank looks up one line per pass, with set
   read, compare and decision in separate stages and its tags in RAM rows.
   A counter line miss starts its fetch at once and searches its ancestors
   one level per pass. A tree walker runs four demand walks and four
@@ -85,7 +88,7 @@ Working and tested at the top level:
 - Checks beside the scoreboard: bound checkers of every unit, a checker of
   trusted metadata (every verified or installed counter line and node equals
   the engine's last DRAM write of it, checked against a trusted parent),
-  eleven SymbiYosys proofs (`make formal`) and 30 mutant rows
+  ten SymbiYosys proofs (`make formal`) and 38 mutant rows
   (`make mutants`), all run in CI.
 
 Top-level integrity tests use 1 GiB regions, and 16 GiB regions run in the
@@ -111,10 +114,10 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | GCM read latency over bypass, metadata hit, latency 100 | at most 8 cycles | 4 | `d_gcm_perf` |
 | GCM sequential 4 KiB reads, warm metadata, latency 100 | at least 75 % of bypass | 100 % | `d_gcm_perf` |
 | GCM sequential 4 KiB writes, warm | at least 75 % | 100 % | `d_gcm_perf` |
-| GCM sequential 2:1 mix, warm | at least 75 % | 94.8 % | `d_gcm_perf` |
-| GCM sequential reads, cold metadata | at least 75 % | 43.6 % (missed) | `d_gcm_perf` |
-| GCM sequential writes, cold | at least 75 % | 30.5 % (missed) | `d_gcm_perf` |
-| GCM sequential 2:1 mix, cold | at least 75 % | 45.4 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, warm | at least 75 % | 98.0 % | `d_gcm_perf` |
+| GCM sequential reads, cold metadata | at least 75 % | 56.2 % (missed) | `d_gcm_perf` |
+| GCM sequential writes, cold | at least 75 % | 62.9 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, cold | at least 75 % | 60.1 % (missed) | `d_gcm_perf` |
 | Fault campaign, seeds 1 to 20 (20,000 faults in six classes) | at least 99.99 % of 20,000 detected | 100 % (0 missed) | `e_attack_campaign` (`make long` for all seeds) |
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
@@ -126,11 +129,16 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 
 The XTS mix figures were measured after the tracker change that keeps the AES
 and GHASH grants off its picks, and the one with random latency again after
-read slots were counted from the AR handshake (it was 96.5 % before). The GCM figures are from the current design, with four eviction walks beside
-four demand walks (with one eviction walk and eight demand walks they were
-41.5 %, 31.1 % and 47.0 % cold and 97.8 % for the warm mix), in which a
-read sends its counter and MAC slot requests together, and from a cold phase
-whose metadata sweep now writes every line offset of its pages. The earlier
+read slots were counted from the AR handshake (it was 96.5 % before). The GCM figures are from the current design, in which requests that wait
+on a metadata fill sit in wait lists and are answered from the fill's copy.
+With 32-entry pending tables and a second bank pass per waiting request they
+were 43.6 %, 30.5 % and 45.4 % cold and 94.8 % for the warm mix (four
+eviction walks), and 41.5 %, 31.1 % and 47.0 % with one eviction walk.
+`d_gcm_perf` prints a breakdown of every phase (bank passes per page by kind,
+hand-backs by cause, entries waiting on DRAM, a counter, a slot and response
+order), and the test plan's "Cold stream breakdown" gives it. A read sends
+its counter and MAC slot requests together, and the cold phase's metadata
+sweep writes every line offset of its pages. The earlier
 sweep wrote one offset per page, so it reached one bank M set in eight and
 left most MAC lines cached, and under it the cold figures were 39.5 %, 32.5 %
 and 46.8 % (44.6 % for reads with the MAC slot request sent once the counter
@@ -174,7 +182,7 @@ the metadata cache.
 | `sme_mcache` | `9cb8d20` | 310,074 | 43,111.5 | 72 | 22:42 | -800.6 ps (missed) | not rerun (-482.1 ps on `5512fe2`) |
 | `sme_rekey` | `73b76de` | 110,798 | 15,276.6 | 8 | 2:53 | +438.6 ps | +228.0 ps |
 | `sme_ghash` | `73b76de` | 77,722 | 9,789.0 | 0 | 2:36 | +1066.6 ps | +710.0 ps |
-| `sme_walk` | `c5dafd3` | 90,354 | 12,501.6 | 0 | 2:46 | -238.8 ps (missed) | not rerun |
+| `sme_walk` | this design | 270,790 | 35,496 | 0 | 6:07 | +51.0 ps | not rerun |
 | `sme_keys` | `73b76de` | 21,760 | 3,005.4 | 36 | 2:01 | +380.2 ps | +380.2 ps |
 | `sme_axi_in` | `73b76de` | 12,994 | 2,010.8 | 0 | 1:40 | +832.4 ps | +482.5 ps |
 | `sme_csr` | `73b76de` | 11,386 | 1,509.8 | 0 | 1:27 | +779.1 ps | +415.4 ps |
@@ -197,10 +205,13 @@ folder.
 the walk interface once. Before that, Yosys warned of conflicting drivers on
 191 bits of the interface and the netlist lost the undriven parts (48,131
 cells, +166.8 ps). The rewired unit with one eviction walk has no such
-warning, and it misses the clock alone by 238.8 ps (`make synth_unit
-UNIT=sme_walk`, design `c5dafd3`). Its worst paths run from the victim offer
-(`evict_valid`, `evict_wb`) to the eviction walk's DRAM request and write
-line.
+warning. With four eviction walks it missed the clock alone by 415.0 ps
+(250,854 cells), on each walk's 56-bit version bump feeding its GHASH data and
+on the chain line sums. Every version increment of the walker is now split
+over two registered stages (low half with its carry, then the high half), a
+join's bump lands in the holder's line one clock later, and the chain lines
+are registered per level at the walk's start. It then meets the clock alone
+with +51.0 ps and 270,790 cells (`make synth_unit UNIT=sme_walk`).
 
 The tracker met the clock alone once its write side's pick worked out both
 outcomes of the pad buffer grant (`sme_trk_pick_dual`) and the overflow queue
@@ -224,8 +235,11 @@ from bank C's M stage through its forwarding and node bump into its column RAM
 write data and out to the tracker, and ABC maps the 56-bit bump increments to
 ripple chains.
 
-The mutant table (`dv/mutants.tsv`) has 32 rows, and `make mutants` runs each
-against its test. Rows 17 and 29 are loop bounds that run one pass past the
+The mutant table (`dv/mutants.tsv`) has 38 rows, and `make mutants` runs each
+against its test or its proof. Rows 37 to 42 were drawn across the units
+and from the wait-list table, and each was killed when it was run alone
+(row 39, a bank M lookup that never meets its MSHR, by the one-copy
+assertion in `d_gcm_traffic`, rows 41 and 42 by the wait-list proof). Rows 17 and 29 are loop bounds that run one pass past the
 end of an array, and eqy proves each mutated unit equivalent to the original
 (`dv/formal/mutants`), so `make mutants` runs those proofs instead of their
 tests. Rows 5 and 6 are waived as equivalent, which uses the two waivers
@@ -253,10 +267,13 @@ The 16 GiB eviction deadlock case (`g_size_region:3` on the min build, in
 | All 30 of an earlier table (design `653cd3e`) | 26 killed, 2 proved, 2 waived, 0 failed | 12.4 minutes for the 30 rows, 4 side by side | `make mutants` |
 | 17, 29 | 2 proved, 0 failed | about 2 minutes of eqy on one core, after the copy's build check | `MUTANT_IDS=17,29 scripts/mutants.py run build/mutants_proof` |
 
-`make formal` runs eleven SymbiYosys proofs on small units: the
+`make formal` runs ten SymbiYosys proofs on small units: the
 FIFO and the slave port's register slice, the age-bounded grant as the AES
 and GHASH units use it, the slave port's burst split, the error log and the
-metadata pending table. All eleven pass, in 41 s with two jobs. Each property is
+metadata banks' wait-list table (4 entries and 3 lists: no entry on two
+lists, nothing lost or duplicated, append order kept). All ten pass
+unbounded, by abc pdr or by k-induction with k from 4 to 16, in 19 s with
+two jobs. Each property is
 also a concurrent assertion in a bound checker, so the simulations check it
 too. The test plan lists the properties, their depths and the deliberate
 test bugs that each proof catches.
@@ -287,6 +304,7 @@ or an antenna violation. Register-file macros come in through
 |---|---|
 | Clock `clk` | 1667 ps, 20 ps uncertainty |
 | Input delay, every input but `clk` (`rst_n` included) | 333.4 ps max, 50.0 ps min, from the clock at a register of the block |
+| Input delay of `sme_aes_round`, every input but `clk` and `rst_n` | 99 ps max (a flop's 59 ps clock-to-output delay and 40 ps of wire), 27 ps min, driven by `DFFHQNx1_ASAP7_75t_R` |
 | Output delay, every output | 333.4 ps max, 0 ps min, from the clock at a register of the block |
 | Input drive, output load | `BUFx2_ASAP7_75t_R`, 3.898 fF |
 
@@ -313,20 +331,16 @@ included. The flow time runs from floorplan to the final report.
 | `sme_mcache_port` | no size parameter | 1,102 | 72.4 um² | 6.8 % | +570.6 ps | +42.5 ps | +787.6 ps | +36.0 ps | 0 | 0 | 10 min | pass |
 | `sme_axi_out` | no size parameter | 16,226 | 1,912.2 um² | 20.2 % | +376.1 ps | +67.2 ps | +743.2 ps | +29.4 ps | 0 | 0 | 93 min | pass |
 | `sme_axi_in` | no size parameter | 16,594 | 2,274.3 um² | 17.7 % | +389.5 ps | +53.4 ps | +712.3 ps | +17.8 ps | 0 | 0 | 31 min | pass |
-| `sme_aes_round` | round 1, four blocks | 41,532 | 4,678.7 um² | 48.6 % | -214.2 ps | +21.9 ps | +551.4 ps | +22.6 ps | 0 | 0 | 84 min | fail (WC setup) |
+| `sme_aes_round` | round 1, four blocks | 40,208 | 4,563.0 um² | 47.4 % | -1.3 ps | +42.8 ps | +802.9 ps | +19.4 ps | 0 | 0 | 106 min | fail (WC setup) |
 
-A second attempt at `sme_aes_round` (`make pnr PNR_UNITS=sme_aes_round`
-with the floorplan's timing repair kept against the layout SDC and a
-placement density of 0.65) timed worse at every stage than the first: -85.7
-ps after floorplan repair, -266.1 ps after placement, -243.5 ps after clock
-tree synthesis and -269.0 ps after global routing, at the slow corner. It was
-stopped in detailed routing, so it has no final figures, and the flow was
-left as it was. Most of the gap to `make round` is in the constraints. The
-round stage's paths all start at input ports, and the layout SDC puts 333.4
-ps of input delay and 20 ps of uncertainty on them, which `make round` does
-not. The same netlist timed with the layout SDC before placement is at -90.3
-ps. The round's logic needs about 1,400 ps, so we expect only an RTL change
-(a register behind the inputs) to close it.
+The round stage's inputs are driven by the previous stage's output flops in
+its lane, so its layout times them from such a flop (its clock-to-output
+delay and a wire allowance) instead of the 333.4 ps that ports behind logic
+get. With that, the stage routes clean and misses the slow corner by 1.3 ps
+on the fanout of its encrypt or decrypt select (four buffers, 186 ps). Under
+the common port budget it had missed by 214.2 ps (41,532 cells, 84 minutes),
+and a second attempt with timing repair at floorplan and a placement density
+of 0.65 was worse at every stage and was stopped in detailed routing.
 
 `sme_mcache_port` is 350 cells after synthesis behind 2,446 port bits, so
 its die is sized by the pins on its edge (3 % utilisation asked for). The
@@ -337,7 +351,7 @@ synthesis step (`make pnr PNR_SYNTH_ONLY=1`).
 
 | Block | Cells after synthesis | Run |
 |---|---|---|
-| `sme_xts` | 3,748 and 24 `fakeregfile_32x46` macros | stopped at clock tree synthesis: hold at the macros' write data pins stays at -49.2 ps while repair adds buffers, until the flow's buffer limit (second attempt; the first was stopped in macro placement) |
+| `sme_xts` | 3,748 and 24 `fakeregfile_32x46` macros | stopped at clock tree synthesis: hold at the macros' write data pins stays at -49.2 ps while repair adds buffers, until the flow's buffer limit (second attempt; the first was stopped in macro placement). A third attempt, with the macros' write enable, address and data from flops inside the unit, failed hold at the same pins (-70.1 ps) with rising-edge flops; with falling-edge flops it passed clock tree synthesis (+184.5 ps setup, +20.3 ps hold) and global routing at 10 % utilisation, but detailed routing needed more memory than this machine has, and the change was not kept |
 
 ### Blocks not laid out here
 
@@ -352,7 +366,7 @@ build's sizes, and the slack is the full-size figure of the unit table above
 | `sme_rekey` | 114,108 | +438.6 ps |
 | `sme_keys` | 104,111 | +380.2 ps |
 | `sme_ghash` | 77,711 | +1066.6 ps |
-| `sme_walk` | 48,184 (netlist with conflicting drivers, not rerun) | -238.8 ps (missed) |
+| `sme_walk` | 48,184 (netlist with conflicting drivers, not rerun) | +51.0 ps |
 | `sme_aes` | not synthesized alone at min sizes, 563,043 cells at full size | +61.9 ps |
 | `sme_mcache` | not synthesized at 16 KiB, 310,074 cells at 64 KiB | -800.6 ps (missed) |
 
@@ -371,22 +385,24 @@ still run in `make test`, and their failures are reported but do not fail it.
   for the 88 that data may hold, so a data stream then gets 88 slots over
   102 cycles (0.863). `d_gcm_perf` measures its bypass read stream at 0.859
   lines per clock.
-- Cold GCM streams miss 75 %. With four eviction walks beside four demand
-  walks, seed 1 gives 43.6 % (reads), 30.5 % (writes) and 45.4 % (mix) cold,
-  and the warm mix fell from 97.8 % to 94.8 % (`d_gcm_perf`). Cold reads are
-  held by the metadata banks' pending tables, in which every line of a cold
-  page waits for the page's counter line. With one eviction walk they reached
-  16.0 %, 33.6 % and 23.1 % with 16 entries, 41.5 %, 31.1 % and 47.0 % with
-  32 (this version), and a copy with 64 gave 45.3 %, 30.7 % and 50.1 %. Four
-  eviction walks did not lift the cold writes, which keep about 1.4 DRAM
-  reads outstanding, and what holds them has not been traced.
+- Cold GCM streams miss 75 %. With the wait lists, seed 1 gives 56.2 %
+  (reads), 62.9 % (writes) and 60.1 % (mix) of bypass cold, and 100 %, 100 %
+  and 98.0 % warm (`d_gcm_perf`), against 43.6 %, 30.5 % and 45.4 % cold with
+  the 32-entry pending tables they replaced. Bank C limits cold writes: it
+  runs at about one pass per clock with 106.6 passes per page, of which 21.9
+  are eviction-walk bumps (about two expected) and 12.7 are install passes
+  for 2.4 lines fetched, and neither repeat has been traced to its source.
+  Cold reads keep bank C at about 0.6 passes per clock, and what sets their
+  rate has not been traced. Earlier attempts were 16-, 32- and 64-entry
+  pending tables and four eviction walks.
 - Timing: the whole design misses 1667 ps by 502.3 ps (`make synth` with
   prebuilt unit netlists, design `5f368b5`), on paths that start or end in
-  `sme_mcache`. `sme_mcache` alone misses by 800.6 ps with 310,074 cells
-  (`make synth_unit UNIT=sme_mcache`, design `9cb8d20`), against an aim of
-  200,000 cells, and `sme_walk` alone misses by 238.8 ps with 90,354 cells
-  (`make synth_unit UNIT=sme_walk`, design `c5dafd3`). Neither has been
-  synthesized with four eviction walks.
+  `sme_mcache`. `sme_mcache` alone missed by 553.9 ps with 313,861 cells on
+  the design before the wait lists (`make synth_unit UNIT=sme_mcache`), on
+  paths from bank C's M stage into its column RAM write data, against an aim
+  of 200,000 cells. `sme_walk` now meets the clock alone (+51.0 ps, 270,790
+  cells). Bank C's decision pipeline module, `sme_mcache_bankc.sv`, still
+  has about 830 lines of logic, past the house limit of about 600.
 - Four eviction walks run beside four demand walks. The eviction model
   checks their rules at a smaller size (2 eviction walks and 3 walk slots),
   and the slot give-back rule it also allows is not built.
@@ -397,11 +413,14 @@ still run in `make test`, and their failures are reported but do not fail it.
   not part of CI either.
 - `make pnr` has passed on `sme_csr`, `sme_mcache_port`, `sme_axi_out` and
   `sme_axi_in`. `sme_xts` stops at clock tree synthesis on hold at its
-  macros' write data pins (-49.2 ps, two attempts), and the AES round stage
-  is routed clean but misses setup at the slow corner by 214.2 ps after
-  placement (two attempts, `make pnr`). Its paths all start at input ports,
-  and the layout SDC's 333.4 ps input delay already leaves -90.3 ps before
-  placement (+241 ps under `make round`'s constraints). `sme_trk`, `sme_keys`, `sme_rekey`, `sme_walk`,
+  macros' write data pins (-49.2 ps, two attempts). A third attempt with
+  flops in front of the macros also failed hold there (-70.1 ps), and one
+  with falling-edge flops got past clock tree synthesis but ran out of
+  memory in detailed routing, so neither change was kept. The AES round
+  stage, with its inputs now timed from the previous stage's flops, is
+  routed clean and misses setup at the slow corner by 1.3 ps (`make pnr
+  PNR_UNITS=sme_aes_round`), on the fanout of its encrypt or decrypt
+  select. `sme_trk`, `sme_keys`, `sme_rekey`, `sme_walk`,
   `sme_ghash`, `sme_aes` and `sme_mcache` are too large to lay out here.
 - `make gls` checks one laid-out unit (`sme_csr`), not the whole
   synthesized design.
@@ -425,7 +444,7 @@ make test      # model self-test, unit testbenches, top-level suites (prints the
 make coverage  # make test with coverage counters, then line, branch and toggle figures per unit and the functional bins
 make long      # every seed of the integrity tests, the fault campaign's 20,000 faults included
 make mutants   # one-line RTL faults from dv/mutants.tsv, each against its test or its eqy proof, rows side by side
-make formal    # SymbiYosys proofs of FIFOs, grant, slave port split, error log and pending table, JOBS side by side
+make formal    # SymbiYosys proofs of FIFOs, grant, slave port split, error log and wait lists, JOBS side by side
 make round     # one AES round stage synthesized and timed at the ASAP7 slow corner
 make synth     # every unit synthesized alone, then the joined design timed at the ASAP7 slow corner, report in build/synth
 make synth_unit UNIT=sme_trk  # named units synthesized alone and timed flop to flop, report in build/synth_unit
