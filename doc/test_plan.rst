@@ -1268,9 +1268,9 @@ those.
 Every property is also written as concurrent SVA in a checker in
 ``rtl/chk`` that is bound into every instance of the unit, so each Verilator
 run with ``--assert`` checks it inside the whole design. The harness
-assumptions become assertions in the twin. For example, the pending table
-harness assumes that a bank frees only a slot it has taken, and
-``a_pend_free_slot`` checks in simulation that banks C and M really do so.
+assumptions become assertions in the twin. For example, the wait-list
+harness assumes that a bank appends only an entry that is on no list, and
+``a_wait_append_free`` checks in simulation that banks C and M really do so.
 
 Order is shown with a tracked entry. The harness marks one accepted entry,
 chosen by a free input, and records its data and the number of entries
@@ -1379,8 +1379,8 @@ elaboration error, which fails ``make lint`` (slang stops, and Verilator
 reports USERERROR).
 
 Where a property is about state without a port, the harness reads it by
-hierarchical reference. The pending table proof reads the table's ``ready``
-and ``busy`` vectors this way.
+hierarchical reference. The wait-list proof reads the table's heads, tails
+and links this way.
 
 The wait-list harness keeps each list as a shadow queue of entries in append
 order. The banks may append only an entry that is on no list, or the one
@@ -1406,18 +1406,15 @@ counterexample.
 In the bound checker the same properties are read at the ports, since the
 banks may add a registered head read, and an entry that turned up on two
 lists would come out of a list it was never appended to
-(``a_wait_one_list``). The table is listed in ``rtl/sme.f``, but no bank
-instantiates it on this branch yet, so the checker runs in the top-level
-and unit testbenches only once a bank does.
+(``a_wait_one_list``). Both banks instantiate the table, so the checker runs
+in every top-level and metadata unit testbench run.
 
 What the proofs leave out:
 
-* The pending table proof covers the pick order by slot index. Bank M keeps
-  the age of parked writes in its own ``older`` matrix in
-  ``sme_mcache_bankm``, and that order is not proved.
-* Progress within a bound is not proved for the pending table. Reading the
-  table alone, it does not hold, because a low slot that is parked and woken
-  again and again can keep a higher one waiting.
+* Progress within a bound is not proved for the wait lists. The table pops
+  only when its bank asks, and which list a bank pops is decided by its
+  answer engine, which no proof covers. The wait-list model and the cycle
+  watchdogs of the tests cover it instead.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
