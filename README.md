@@ -179,7 +179,7 @@ the metadata cache.
 |---|---|---|---|---|---|---|---|
 | `sme_aes` | `73b76de` | 563,043 | 71,642.9 | 0 | 27:38 | +61.9 ps | +61.9 ps |
 | `sme_trk` | `767022f` | 451,000 | 57,655.4 | 59 | 12:50 | +140.7 ps | -502.3 ps (missed) |
-| `sme_mcache` | `9cb8d20` | 310,074 | 43,111.5 | 72 | 22:42 | -800.6 ps (missed) | not rerun (-482.1 ps on `5512fe2`) |
+| `sme_mcache` | wait lists, `b4d45b2` | 365,709 | 70,052.6 (macros included) | 72 | 36:47 | -339.7 ps (missed) | not rerun (-482.1 ps on `5512fe2`) |
 | `sme_rekey` | `73b76de` | 110,798 | 15,276.6 | 8 | 2:53 | +438.6 ps | +228.0 ps |
 | `sme_ghash` | `73b76de` | 77,722 | 9,789.0 | 0 | 2:36 | +1066.6 ps | +710.0 ps |
 | `sme_walk` | this design | 270,790 | 35,496 | 0 | 6:07 | +51.0 ps | not rerun |
@@ -221,7 +221,13 @@ write queue keeps each line's entry index in flops beside its RAM, which took
 away a path through the DRAM port's W grant (-61.9 ps). ABC's mapping of the
 tracker moves by tens of picoseconds between runs.
 
-The metadata cache misses by far. Bank C and bank M look up one line per pass,
+The metadata cache misses by far. With the wait lists (design `b4d45b2`, one
+Yosys run beside the session's other work) it has 365,709 cells and -339.7
+ps worst and -2,504,412 ps total slack alone, against 313,861 cells and
+-553.9 ps for the design before them with four eviction walks (`0a465b1`).
+The lists' answers are registered and the major and version increments sit
+ahead of the forwarding select, but the answer engines read the MSHR copies
+as AND-OR terms of 32 lines, which adds cells. Bank C and bank M look up one line per pass,
 with set read, compare and decision in separate stages and the tags in RAM
 rows, the MSHR file finds its free entries with a prefix count, and the MSHR
 and write-back data are written and read as AND-OR terms of one-hot selects.
@@ -397,12 +403,21 @@ still run in `make test`, and their failures are reported but do not fail it.
   pending tables and four eviction walks.
 - Timing: the whole design misses 1667 ps by 502.3 ps (`make synth` with
   prebuilt unit netlists, design `5f368b5`), on paths that start or end in
-  `sme_mcache`. `sme_mcache` alone missed by 553.9 ps with 313,861 cells on
-  the design before the wait lists (`make synth_unit UNIT=sme_mcache`), on
-  paths from bank C's M stage into its column RAM write data, against an aim
-  of 200,000 cells. `sme_walk` now meets the clock alone (+51.0 ps, 270,790
+  `sme_mcache`. `sme_mcache` alone misses by 339.7 ps with 365,709 cells
+  (`make synth_unit UNIT=sme_mcache`, design `b4d45b2`), against no negative
+  slack and an aim of 200,000 cells, and its MSHR and write-back line data
+  are still in flops. `sme_walk` now meets the clock alone (+51.0 ps, 270,790
   cells). Bank C's decision pipeline module, `sme_mcache_bankc.sv`, still
   has about 830 lines of logic, past the house limit of about 600.
+- Wait lists: each bank's answer engine picks the ready list of lowest
+  index, so a list behind a long stream on a lower MSHR waits until that
+  one drains, and no bound on that wait is proved or measured. Bank M wakes
+  its retry list every 64 clocks while room lasts, which the wait-list
+  model's counterexample 20 calls for, but no test at the ports reaches that
+  case. The wait-list model leaves out stages R, M and W, more than one MSHR,
+  write-back entry or way, and the re-encryption after an overflow. The
+  fault campaign's seeds 2 to 20, the metadata unit stress run and the min
+  build's `d_gcm_perf` have not been run on the wait-list design.
 - Four eviction walks run beside four demand walks. The eviction model
   checks their rules at a smaller size (2 eviction walks and 3 walk slots),
   and the slot give-back rule it also allows is not built.
