@@ -222,7 +222,7 @@ away a path through the DRAM port's W grant (-61.9 ps). ABC's mapping of the
 tracker moves by tens of picoseconds between runs.
 
 The metadata cache misses by far. With the wait lists (design `b4d45b2`, one
-Yosys run beside the session's other work) it has 365,709 cells and -339.7
+Yosys run on a loaded machine) it has 365,709 cells and -339.7
 ps worst and -2,504,412 ps total slack alone, against 313,861 cells and
 -553.9 ps for the design before them with four eviction walks (`0a465b1`).
 The lists' answers are registered and the major and version increments sit
@@ -254,22 +254,20 @@ two of the eviction walks' join rules (a join after the hash, and a bump into
 a write-back entry whose own walk has asked for its tag).
 
 The last `.ci/run` on a clean clone with an empty HOME ran on design
-`8f93881`, which differs from this one only in documents, the known-issue
-list and two rows of the mutant table: lint, elaboration, 325 tests passed
-and 0 failed (known issues `d_gcm_perf` and `a_perf_bypass_lat100`), and 11
-proofs passed. Its mutants ended with row 29's proof failing and row 28
-surviving, because both still named lines that the bank C and write-back
-buffer changes had moved. With the rows moved, row 29 is proved
-(`MUTANT_IDS=29 scripts/mutants.py run <folder>`) and row 28 is killed
-(`MUTANT_IDS=28`).
-Rows 35 and 36 were killed in that run (row 35 by `e_evict_siblings`, seeds 1
-and 2, which found a node in DRAM with no valid tag and tree lines that
-disagree after the flushes).
+`7a41897`, which differs from this one only in documents and in lines of
+the known-issue list that name no test. It passed in 66.8 minutes of wall
+time (275 CPU minutes) on the 8-core machine, over the 45 minutes we aim
+for: lint, elaboration, 333 tests passed and 0 failed (known issues
+`d_gcm_perf` and `a_perf_bypass_lat100`), 55,843,991 unit and self-test
+checks passed and 0 failed, 10 proofs passed, and the 38 mutant rows gave
+34 killed, 2 proved, 2 waived and 0 failed.
 The 16 GiB eviction deadlock case (`g_size_region:3` on the min build, in
-`make long`) passed with four eviction walks in 5,244,168 cycles.
+`make long`) last passed with four eviction walks, before the wait lists, in
+5,244,168 cycles.
 
 | Rows run | Result | Time per row | Command |
 |---|---|---|---|
+| All 38 (design `7a41897`, in `.ci/run`) | 34 killed, 2 proved, 2 waived, 0 failed | about 30 minutes for the 38 rows, 4 side by side | `make mutants` |
 | All 30 of an earlier table (design `653cd3e`) | 26 killed, 2 proved, 2 waived, 0 failed | 12.4 minutes for the 30 rows, 4 side by side | `make mutants` |
 | 17, 29 | 2 proved, 0 failed | about 2 minutes of eqy on one core, after the copy's build check | `MUTANT_IDS=17,29 scripts/mutants.py run build/mutants_proof` |
 
