@@ -119,6 +119,16 @@ struct ColdGroups {
     tb.check(groups.size() * 4 >= before * 3, "only %zu of %zu target MAC lines left bank M in the sweep",
              groups.size(), before);
   }
+
+  // Every group read again after the MAC lines are swept out once more
+  void read_after_sweep(GcmBench& bench, uint8_t keyid) {
+    Tb& tb = bench.tb;
+    sweep_metadata(bench, keyid, 200000, 2048);
+    for (uint64_t group : groups) {
+      wait_room(tb, 32);
+      tb.cache.read(uint16_t(tb.rand(0, 15)), group, 7, keyid);
+    }
+  }
 };
 
 }  // namespace
@@ -226,11 +236,7 @@ SME_SHARED_TEST(e_fill_mac_merge, BuiltGcmBench, bench, 1, 2) {
   tb.check(met * 2 >= fetched, "only %d of %d writes met the MAC fill", met, fetched);
 
   // the written slots must also survive the MAC lines' next write-back and fetch
-  sweep_metadata(bench, key, 200000, 2048);
-  for (uint64_t group : cold.groups) {
-    wait_room(tb, 32);
-    tb.cache.read(uint16_t(tb.rand(0, 15)), group, 7, key);
-  }
+  cold.read_after_sweep(bench, key);
   finish(bench, 1000000);
 }
 
@@ -299,11 +305,7 @@ SME_SHARED_TEST(e_fill_mac_poison, BuiltGcmBench, bench, 1, 2) {
   tb.check(size_t(met) * 2 >= cold.groups.size(), "only %d of %zu writes met the poisoned MAC fill", met,
            cold.groups.size());
 
-  sweep_metadata(bench, key, 200000, 2048);
-  for (uint64_t group : cold.groups) {
-    wait_room(tb, 32);
-    tb.cache.read(uint16_t(tb.rand(0, 15)), group, 7, key);
-  }
+  cold.read_after_sweep(bench, key);
   finish(bench, 1000000);
 }
 
