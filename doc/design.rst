@@ -85,12 +85,12 @@ the DRAM B, with its own forward link for the next request to that line. The
 DRAM-side index of a read is its entry and that of a write is its
 posted-write slot, so responses are routed without a search.
 
-Three 1R1W line buffers sit behind the RAM wrapper: write data, tweaks, and
-read returns. In XTS mode a read asks for its tweaks when it is issued, so
+Four 1R1W line buffers sit behind the RAM wrapper: write data, tweaks, parked
+ciphertext and read returns. In XTS mode a read asks for its tweaks when it is issued, so
 they are parked long before the data returns. A returning line whose tweaks
 are ready goes straight from the DRAM into the cipher, and its plaintext
 lands in the read-return buffer. A line that beats its tweaks (possible only
-with a very short DRAM latency) lands first and takes a second pass. A write
+with a very short DRAM latency) parks first and takes a second pass. A write
 is picked for the cipher only when the DRAM write queue has a place reserved
 for its result, because the cipher never stalls. A partial XTS write reads,
 decrypts, merges and re-encrypts inside its entry. The DRAM write queue keeps
@@ -116,8 +116,10 @@ ciphertext goes to GHASH while the pad XOR runs beside it. The plaintext waits
 in a delay ring as deep as the hash and is written to the read return buffer
 together with the tag result, zeroed on a failure, so nothing unchecked ever
 sits there. A line that is not settled, or that arrives with a controller
-error, lands as a parked ciphertext and takes the check later from the
-buffer. A hash result must not meet an XTS decryption at the buffer's write
+error, parks its ciphertext in the park buffer and takes the check later from
+there. We keep parked lines out of the read return buffer because every cold
+line parks (see "Cold page budget"), and a parked line in that buffer took each
+of its ports twice. A hash result must not meet an XTS decryption at the buffer's write
 port, so a hash is not started in the cycle that falls 12 cycles after an XTS
 decryption grant. A counter of zero needs no slot and reads as zeros, and a
 failed slot answer does not fail it. Its DRAM fetch and slot answer still
@@ -838,6 +840,225 @@ the run when no response arrives for 20,000 cycles. The default run, which CI us
 16 KiB cache and one 1 GiB seed with a 64 KiB cache, and its simulations
 take under 3 minutes on one core. ``run.sh --stress`` runs far more
 requests on six 16 GiB seeds for use outside CI.
+
+Cold page budget
+~~~~~~~~~~~~~~~~
+
+A cold read line costs far more time in its tracker entry than a warm one,
+because the first line of a page starts the counter line's fetch and its walk,
+and every other line of the page waits on that MSHR's list. We follow line j
+of a cold page whose lines are allocated from clock a on. The predicted
+figures below assume one allocation per clock and no queueing. The measured
+ones are averages from a trace of every tracker entry's state, counter and
+slot flags and both ports' handshakes, taken over a cold read stream of the
+``d_gcm_perf`` pattern (32 pages of 4 KiB under 16 IDs, metadata swept out
+first, 100 cycles of DRAM latency, seed 1, default build). It was taken twice,
+with parked lines kept in the read return buffer, as the tracker first did,
+and with the park buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Stage of a cold read line
+     - Predicted (clocks)
+     - Parked in read return buffer
+     - Park buffer
+   * - Accepted to counter request picked
+     - 3
+     - 5.8
+     - 9.7
+   * - Picked for DRAM to AR handshake
+     - 2
+     - 2.1
+     - 2.2
+   * - First line of the page to the counter line's AR (bank C P to D,
+       MSHR, AR queue)
+     - 10
+     - 11.3
+     - 16.6
+   * - Counter line fetch, AR to R
+     - 100
+     - 100.5
+     - 102.0
+   * - Walk verification, counter line R to the list's first answer (mask
+       lane 16, GHASH 4, install pass)
+     - 30
+     - 35.6 (median 32)
+     - 36.1 (median 33)
+   * - Answers from the list (median)
+     - 64 in 63 clocks
+     - 64 in 63 clocks
+     - 64 in 63 clocks
+   * - Slot request to slot answer (MAC line fetch, list)
+     - 100 to 110
+     - 110.1
+     - 114.6
+   * - Counter answer to pads and tag mask
+     - 19
+     - 19.0
+     - 19.0
+   * - Data fetch, AR to R
+     - 100
+     - 101.2
+     - 103.2
+   * - Data R to parking
+     - 1
+     - 29.1
+     - 4.0
+   * - Parked to second pass
+     - 1
+     - 17.8
+     - 54.2
+   * - GHASH and tag check
+     - 6
+     - 6.0
+     - 6.0
+   * - Checked to R beat (in-order return)
+     - 1
+     - 108
+     - 24.8
+   * - Whole entry, allocation to free
+     - about 170
+     - 269.5
+     - 203.9
+
+The counter of line j is known at about a + 11 + 100 + 32 + j, and its pads
+19 clocks later, while its data lands at about a + j + 108. A cold line
+therefore always arrives before its entry is settled, and it parks, whatever
+the sizes of the cache. In the two traces 2,006 and 2,045 of the 2,048 lines
+parked. Kept in the read return buffer, a parked line used each of that 1R1W
+buffer's ports twice: the ciphertext was written on landing and read for the
+check, and the plaintext was written by the check and read for the R beat.
+That capped a cold read stream at 0.5 lines per clock, and over the middle
+half of the stream the trace showed 0.95 writes and 0.96 reads per clock on
+the buffer at 0.483 lines per clock. The long landing and return waits in the
+first trace are the queues at those two ports. With the park buffer each
+buffer sees one write and one read per parked line, and the time an entry
+spends parked is now its wait for the counter.
+
+A cold page costs the following passes and DRAM transfers (read stream, first
+trace).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Per page of 64 lines
+     - Predicted
+     - Measured
+   * - Bank C passes (lookups, installs, bumps, searches)
+     - 66
+     - 77.2 (64.8, 9.9, 1.2, 1.3)
+   * - Bank M passes
+     - 72
+     - 72.8
+   * - DRAM reads (data, MAC, counter, node)
+     - 64, 8, 1, under 1
+     - 64, 8, 1, 0.28
+   * - DRAM writes (MAC, counter write-backs)
+     - 0
+     - 8, 1.22
+
+The write-backs belong to the test, not to the stream. Before the cold phase
+the test writes one line in each of 2,048 other pages to push the stream's
+metadata out, and that leaves every set of both banks full of dirty lines
+(partly valid MAC lines with one slot, and counter lines). Each of the
+stream's eight MAC installs per page evicts one of them, and so do most of
+its 1.3 bank C installs. In the trace every one of the 256 MAC lines written
+back belongs to the swept pages, and none to the pages read.
+
+Each resource caps the stream at its capacity over its use per line:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Resource (read stream)
+     - Use per line
+     - Cap (lines per clock)
+   * - Read return buffer with parked lines, each port
+     - 2
+     - 0.50
+   * - Read return buffer and park buffer, each port
+     - 1
+     - 1.0
+   * - DRAM channel, one transfer per clock
+     - 82.5 / 64
+     - 0.78
+   * - Tracker, 128 entries (see below)
+     - about 170 clocks
+     - 0.79
+   * - Read slots, 88 for data over 103 clocks
+     - 1
+     - 0.85
+   * - Bank C
+     - 77.2 / 64
+     - 0.83
+   * - Bank M
+     - 72.8 / 64
+     - 0.88
+
+The tracker's cap depends on the rate r itself. The list answers line j at a
+fixed offset from the page's first line, while line j is allocated j / r
+clocks after that first line, so an entry lives about 170 + j - j / r clocks
+and on average 170 + 31.5 (1 - 1 / r). With 128 entries, r = 128 / L gives
+r = 0.79 for reads. A posted write keeps its entry for 2 clocks of pick and
+21 of hash, MAC write and DRAM queue after its pads (both measured in a trace
+of the cold write stream), so L is about 185 and r = 0.74.
+
+The rates of ``d_gcm_perf`` (seed 1, default build) are these, as a share of
+the bypass stream of the same kind (0.859, 1.0 and 0.932 lines per clock):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Cold stream
+     - Parked in read return buffer
+     - Park buffer
+     - Predicted from the caps
+   * - Read
+     - 0.483 (56.2 %)
+     - 0.612 (71.3 %)
+     - 0.78 (91 %)
+   * - Write
+     - 0.629 (62.9 %)
+     - 0.623 (62.3 %)
+     - 0.60 (60 %)
+   * - 2:1 mix
+     - 0.560 (60.1 %)
+     - 0.637 (68.4 %)
+     - 0.77 (83 %)
+
+The warm streams stay at 100 %, 100 % and 97.7 %, and a read with a metadata
+hit adds 4 cycles over bypass.
+
+Cold reads now fall short of the caps because an entry lives 204 clocks, not
+170. Most of it (150 clocks from allocation) is the wait for the counter, and
+that is longer than the budget for two reasons. The counter requests reach
+bank C in the order of the tracker's counter pick, which goes round the entry
+indices and not by age, so the list answers a page's lines out of order, and
+a line answered early waits for the older lines of its burst (25 clocks from
+check to R beat). The pick itself waits 7.7 clocks on average, because bank C
+also takes installs, searches and handed-back requests, 80.7 passes per page
+in all. An age-ordered counter pick should bring the entry life toward the
+170 clocks of the budget and reads toward 0.78 lines per clock.
+
+Writes do not touch either buffer. Bank C caps them at 64 / 106.6 = 0.60 lines
+per clock with the passes it takes per page, and their counter requests queue
+there (141 clocks from request to answer and 192 clocks of entry life at
+0.661 lines per clock in a trace of the cold write stream). Without the
+repeated bank C passes the tracker's 0.74 would be their limit, just under the
+target. The mix gains less than reads, since a third of its lines are writes
+held by bank C.
+
+The ``waiting on order`` count of the performance monitor is the return queue
+seen from the AXI side. A 64-line burst must leave in order, so a line that
+has been checked waits while older lines of its own burst wait, first for the
+buffer's read port and now for their counter answer. It fell from 46.6 to
+14.4 entries with the park buffer. The test's ID pattern adds nothing, because
+128 entries hold two bursts and consecutive bursts have different IDs.
 
 Master port (``sme_axi_out``)
 -----------------------------

@@ -99,8 +99,13 @@ metadata protocol", are named in the W rows that they belong to.
        caps XTS at 75 % and GCM at 50 %.
      - high
      - Three 1R1W buffers (write data, pads and tweaks, read returns), and
-       write ciphertext goes straight to the DRAM queue.
-     - XTS throughput measurement (``make test``).
+       write ciphertext goes straight to the DRAM queue. A read whose data
+       came back before its pads or counter still took the read return
+       buffer twice, so cold GCM reads stopped near half a line per clock.
+       Such ciphertext now waits in a fourth 1R1W array, the park buffer,
+       and every line takes each port of the read return buffer once.
+     - XTS throughput measurement (``make test``). ``d_gcm_perf`` cold reads
+       went from 56.2 % to 71.3 % of bypass with the park buffer.
    * - 9
      - Cold integrity writes hold entries for a walk and a DRAM round trip,
        about 170 entries at 75 % against 128.
@@ -256,8 +261,11 @@ metadata protocol", are named in the W rows that they belong to.
        validated meanwhile and leave the room unused (counterexample 20).
      - ``e_fill_mac_retry`` and ``e_mac_wait_cold_slots`` at the top level,
        the metadata unit testbench's 48 cold MAC lines read at once, and
-       the wait-list model (counterexamples 19 and 20). Counterexample 20
-       has no directed test at the ports.
+       the wait-list model (counterexamples 19 and 20).
+       ``e_fill_retry_relookup`` at the top level for counterexample 20,
+       which passes seeds 1 to 3 of the default build and seed 1 of the
+       min build with the write's MAC write ahead of B's re-lookup in 14
+       of its 24 steps on each.
    * - W2
      - A line installs in the clock in which a lookup of it reads the tags
        and misses. The lookup then finds neither the way nor the freed MSHR

@@ -147,6 +147,8 @@ module sme_trk
   logic rrb_valid;
   logic [IDX_W-1:0] rrb_idx;
   sme_rrb_kind_e rrb_kind;
+  logic park_valid;
+  logic [IDX_W-1:0] park_idx;
   logic rrb_rmw;
   logic rsp_done_valid;
   logic [IDX_W-1:0] rsp_done_idx;
@@ -209,6 +211,7 @@ module sme_trk
   logic drop_hold;
   logic pad_want;
   logic pad_allow;
+  logic tw_stuck_q;
   logic pad_turn_q;
   logic pad_rsp_valid;
   logic [IDX_W-1:0] pad_rsp_idx;
@@ -357,6 +360,8 @@ module sme_trk
       .rrb_idx       (rrb_idx),
       .rrb_kind      (rrb_kind),
       .rrb_rmw       (rrb_rmw),
+      .park_valid    (park_valid),
+      .park_idx      (park_idx),
       .tw_rsp_valid  (xts.tw_rsp_valid),
       .tw_rsp_idx    (IDX_W'(xts.tw_rsp_entry)),
       .wr_rsp_valid  (xts.wr_rsp_valid),
@@ -654,14 +659,19 @@ module sme_trk
   );
 
   // Tweaks and GCM pads share the pad buffer's write port, so they are never offered to
-  // the lanes in one cycle; when both wait they take turns
-  assign pad_allow = !tw_valid || pad_turn_q;
+  // the lanes in one cycle; when both wait they take turns. A tweak that the lane did not
+  // take stays offered, and pads wait meanwhile, because a request must not be withdrawn.
+  assign pad_allow = !tw_valid || (pad_turn_q && !tw_stuck_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pad_turn_q <= 1'b0;
-    end else if (tw_valid && pad_want) begin
-      pad_turn_q <= !pad_turn_q;
+      tw_stuck_q <= 1'b0;
+    end else begin
+      if (tw_valid && pad_want) begin
+        pad_turn_q <= !pad_turn_q;
+      end
+      tw_stuck_q <= xts.tw_valid && !xts.tw_ready;
     end
   end
 
@@ -690,7 +700,7 @@ module sme_trk
     end
   end
 
-  assign xts.tw_valid = tw_valid && !(pad_want && pad_turn_q);
+  assign xts.tw_valid = tw_valid && (tw_stuck_q || !(pad_want && pad_turn_q));
   assign xts.tw_entry = SME_TRK_IDX_W'(tw_idx);
   assign xts.tw_keyid = e_keyid[tw_idx];
   assign xts.tw_line = e_line[tw_idx];
@@ -829,6 +839,8 @@ module sme_trk
       .rrb_idx         (rrb_idx),
       .rrb_kind        (rrb_kind),
       .rrb_rmw         (rrb_rmw),
+      .park_valid      (park_valid),
+      .park_idx        (park_idx),
       .rsp_done_valid  (rsp_done_valid),
       .rsp_done_idx    (rsp_done_idx),
       .id_wake_valid   (id_wake_valid),

@@ -58,6 +58,8 @@ module sme_trk_ent
     input logic          [IDX_W-1:0] rrb_idx,
     input sme_rrb_kind_e             rrb_kind,
     input logic                      rrb_rmw,
+    input logic                      park_valid,
+    input logic          [IDX_W-1:0] park_idx,
     input logic                      tw_rsp_valid,
     input logic          [IDX_W-1:0] tw_rsp_idx,
     input logic                      wr_rsp_valid,
@@ -362,9 +364,10 @@ module sme_trk_ent
             SME_TST_DRAM: begin
               if (direct_valid && (direct_idx == IDX_W'(i))) begin
                 state_q[i] <= SME_TST_DEC;
+              end else if (park_valid && (park_idx == IDX_W'(i))) begin
+                state_q[i] <= SME_TST_PARK;
               end else if (rrb_valid && (rrb_idx == IDX_W'(i))) begin
                 unique case (rrb_kind)
-                  SME_RRB_PARK: state_q[i] <= SME_TST_PARK;
                   SME_RRB_ERR: begin
                     e_llive[i] <= 1'b0;
                     e_err[i]   <= 1'b1;

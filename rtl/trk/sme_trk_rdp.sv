@@ -1,11 +1,12 @@
 // Read side of the tracker, with DRAM read data, XTS decryption, the GCM check, the
 // read return buffer and the R beats. An XTS line whose tweaks are already parked, or a
 // GCM line whose counter, slot, pads and mask are all in, goes from the DRAM straight
-// into the cipher or the hash, and any other line lands in the read return buffer,
-// where a parked ciphertext waits and takes a second pass. Decrypted and checked data
-// have the buffer's write port first, so landing lines that lose the port queue in a
-// small RAM, and a pass starts only while that queue has room for every result still
-// in flight. A GCM line reaches the buffer only with its tag result.
+// into the cipher or the hash, and any other XTS or GCM line parks its ciphertext in a
+// buffer of its own for a second pass, so the read return buffer sees one write and one
+// read per line. Decrypted and checked data have that buffer's write port first, so
+// bypass lines and errors that lose the port queue in a small RAM, and a pass starts
+// only while that queue has room for every result still in flight. A GCM line reaches
+// the read return buffer only with its tag result.
 module sme_trk_rdp
   import sme_pkg::*;
   import sme_trk_pkg::*;
@@ -58,6 +59,8 @@ module sme_trk_rdp
     output logic          [  IDX_W-1:0] rrb_idx,
     output sme_rrb_kind_e               rrb_kind,
     output logic                        rrb_rmw,
+    output logic                        park_valid,
+    output logic          [  IDX_W-1:0] park_idx,
     output logic                        rsp_done_valid,
     output logic          [  IDX_W-1:0] rsp_done_idx,
     output logic                        id_wake_valid,
@@ -155,6 +158,8 @@ module sme_trk_rdp
   logic          [     IDX_W-1:0] r1_idx;
   sme_rrb_kind_e                  r1_kind;
   sme_data_t                      r1_data;
+  logic                           r1_park;
+  sme_data_t                      park_rd_data;
 
   // Cipher input
   logic                           cir_valid;
@@ -322,7 +327,7 @@ module sme_trk_rdp
 
   // Parked lines wait for the direct path and for the buffers
   assign rrb_hold = out_valid && !r_ready;
-  assign redo_take = load_ok && !direct_valid && !gdirect_valid && credit_ok && !rrb_hold;
+  assign redo_take = load_ok && !direct_valid && !gdirect_valid && credit_ok;
   assign redo_block = redo_any && redo_take;
 
   sme_trk_pick #(
@@ -365,7 +370,7 @@ module sme_trk_rdp
     end
   end
 
-  assign cir_line  = {cir_idx, cir_from_rrb ? rrb_rd_data : cir_data, ptb_rd_data};
+  assign cir_line  = {cir_idx, cir_from_rrb ? park_rd_data : cir_data, ptb_rd_data};
   assign cirq_push = cir_valid && (cirq_valid || !xts_rd_ready);
 
   sme_fifo #(
@@ -424,7 +429,7 @@ module sme_trk_rdp
     end
   end
 
-  assign gir_cipher = gir_from_rrb ? rrb_rd_data : gir_data;
+  assign gir_cipher = gir_from_rrb ? park_rd_data : gir_data;
   assign gir_slot_bad = slot_rd_data[SME_MAC_RSVD_BIT] ||
       (slot_rd_data[SME_MAC_KEYID_LSB+:SME_KEYID_W] != e_keyid[gir_idx]);
 
@@ -569,7 +574,35 @@ module sme_trk_rdp
 
   // Buffer write port, decrypted data first
   assign lq_pop = !xts_rd_rsp_valid && !gres_valid && lq_head_valid && !drop_force;
-  assign lq_push = r1_valid && (xts_rd_rsp_valid || gres_valid || lq_head_valid || drop_force);
+  assign r1_park = r1_valid && (r1_kind == SME_RRB_PARK);
+  assign lq_push = r1_valid && !r1_park &&
+      (xts_rd_rsp_valid || gres_valid || lq_head_valid || drop_force);
+
+  // Parked ciphertext, read back by the second pass
+  sme_ram_1r1w #(
+      .DEPTH(NUM_TRK),
+      .WIDTH(SME_DATA_W)
+  ) u_park (
+      .clk    (clk),
+      .wr_en  (r1_park),
+      .wr_addr(r1_idx),
+      .wr_data(r1_data),
+      .rd_en  (redo_valid),
+      .rd_addr(redo_idx),
+      .rd_data(park_rd_data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      park_valid <= 1'b0;
+    end else begin
+      park_valid <= r1_park;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    park_idx <= r1_idx;
+  end
 
   sme_trk_lineq #(
       .DEPTH(LQ_DEPTH),
@@ -604,7 +637,7 @@ module sme_trk_rdp
       rrb_wr_addr = lq_head[SME_DATA_W+:IDX_W];
       rrb_wr_data = lq_head[SME_DATA_W-1:0];
       rrb_wr_kind = sme_rrb_kind_e'(lq_head[SME_DATA_W+IDX_W+:2]);
-    end else if (!r1_valid) begin
+    end else if (!r1_valid || r1_park) begin
       rrb_wr_en = 1'b0;
     end
   end
@@ -633,18 +666,14 @@ module sme_trk_rdp
     end
   end
 
-  // Buffer read port, parked lines first and R last. The write side asks for this port
-  // only together with the pad buffer, whose grant already excludes a parked line, so we
-  // leave redo_block out here to keep it off the write side's late path.
+  // Buffer read port, the write side's merge first and R last
   assign rrb_free_wr = !rrb_hold;
-  assign rsp_take    = !rrb_hold && !redo_block && !rmw_block;
+  assign rsp_take    = !rrb_hold && !rmw_block;
 
   always_comb begin
     rrb_rd_en   = 1'b1;
     rrb_rd_addr = rsp_idx;
-    if (redo_valid) begin
-      rrb_rd_addr = redo_idx;
-    end else if (rrb_rd_en_wr) begin
+    if (rrb_rd_en_wr) begin
       rrb_rd_addr = rrb_rd_addr_wr;
     end else if (!rsp_valid) begin
       rrb_rd_en = 1'b0;
