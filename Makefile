@@ -63,7 +63,8 @@ LONG_TESTS := d_gcm_build d_gcm_traffic d_gcm_poison d_gcm_rmw_fail d_gcm_key_up
   d_gcm_mode_switch e_node_evict_under_walk \
   f_rekey_inflight f_rekey_read_burst f_rekey_ctr_miss f_rekey_two_keys f_rekey_flipped f_rekey_reset \
   f_rekey_key_update f_rekey_perf f_rekey_double f_rekey_mac_poison f_rekey_mac_poison_twice \
-  e_fill_mac_retry e_fill_mac_merge e_fill_mac_poison e_fill_cold_pages e_evict_stuck_wait
+  e_fill_mac_retry e_fill_mac_merge e_fill_mac_poison e_fill_cold_pages e_evict_stuck_wait \
+  e_fill_retry_relookup e_fill_list_fairness
 # The 16 GiB case runs again on the min build, because the eviction deadlock case of the
 # design review (row 1) is to be run with the smallest cache. The eviction tests run only there,
 # and d_gcm_perf runs there a second time for the 16 KiB cache's figures.
@@ -105,9 +106,24 @@ pnr:
 	for unit in $(PNR_UNITS); do PNR_SYNTH_ONLY=$(PNR_SYNTH_ONLY) syn/pnr/run.sh $(BUILD)/pnr $$unit || status=1; done; \
 	exit $$status
 
-# The laid-out sme_csr against its RTL, from unknown flop state
+# Netlists against their RTL, from unknown flop state. sme_csr is checked on its routed
+# netlist. sme_xts is checked on the netlist of its synthesis step
+# (make pnr PNR_UNITS=sme_xts PNR_SYNTH_ONLY=1), not on a laid-out one, because its
+# layout does not finish. GLS_SEED picks the traffic and the OpenSSL cases.
+GLS_UNITS ?= sme_csr sme_xts
+GLS_NETLIST_sme_csr = $(BUILD)/pnr/sme_csr/flow/results/asap7/sme_csr/base/6_final.v
+GLS_NETLIST_sme_xts = $(BUILD)/pnr/sme_xts/sme_xts.v
 gls:
-	dv/gls/run.sh $(BUILD)/gls $(BUILD)/pnr/sme_csr/flow/results/asap7/sme_csr/base/6_final.v
+	status=0; \
+	for unit in $(GLS_UNITS); do \
+	  case $$unit in \
+	    sme_csr) netlist=$(GLS_NETLIST_sme_csr) ;; \
+	    sme_xts) netlist=$(GLS_NETLIST_sme_xts) ;; \
+	    *) echo "gls: FAIL: no netlist known for $$unit" >&2; status=1; continue ;; \
+	  esac; \
+	  dv/gls/run.sh $(BUILD)/gls $$unit $$netlist || status=1; \
+	done; \
+	exit $$status
 
 model:
 	dv/murphi/run.sh $(BUILD)/model
