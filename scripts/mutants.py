@@ -12,9 +12,10 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants.tsv"
-# A top-level testbench build takes about 1.5 GB; a row gets its build and tests in 30 minutes
+# A top-level testbench build takes about 1.5 GB. A row gets an hour for its build and tests,
+# because in CI the rows share the cores with the suite; a hang is caught by the watchdog first
 ROW_GIB = 2.0
-ROW_TIMEOUT = 1800
+ROW_TIMEOUT = 3600
 # An eqy proof of one row runs on one core and finishes in a few minutes
 PROOF_TIMEOUT = 900
 PROVED = re.compile(r"^proved: eqy (\S+)")
