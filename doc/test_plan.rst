@@ -52,6 +52,7 @@ Keys under traffic             ``a_key_update_traffic``, ``b_key_commit_traffic`
 Registers, log and interrupt   ``b_reg_access``, ``b_reg_region``, ``b_reg_enable_traffic``,
                                ``b_reg_size_values``, ``b_reg_log_irq``,
                                ``b_reg_log_collision``, ``b_reg_log_collision_protocol``,
+                               ``b_reg_region_ctrl_strobes``, ``b_reg_log_lost_saturates``,
                                ``e_log_flood``, ``e_log_flood_pops`` and the
                                single-source and two-source floods
 Statistics                     ``s_stat_counts`` (counts expected from the stimulus,
@@ -59,7 +60,10 @@ Statistics                     ``s_stat_counts`` (counts expected from the stimu
 Reset                          ``a_reset_traffic`` (reset in mid-traffic, DRAM and cache
                                models discard their outstanding transfers),
                                ``a_reset_first_cycle`` (an access in the first cycle the
-                               engine runs)
+                               engine runs), ``a_reset_busy`` (reset while a COMMIT waits
+                               for its reads and while a register access is open)
+Build under data reads         ``e_build_data_reads`` (BUILD while bypass reads hold every
+                               DRAM read slot, reset in the middle of the build)
 Performance                    ``a_perf_bypass_lat60``, ``a_perf_bypass_lat100``,
                                ``a_perf_xts_mix_lat60``, ``a_perf_xts_mix_lat60_100``,
                                ``a_perf_xts_latency``
@@ -225,73 +229,101 @@ Count                               Event
 ==================================  ================================================================
 
 The table gives the cold phases of seed 1 on the default build, from
-``dv/tb/run_tests.sh d_gcm_perf:1`` (about 580 CPU seconds on the shared
-machine). The min build has not been run since the wait lists came in.
+``dv/tb/run_tests.sh d_gcm_perf:1`` (221 CPU seconds and 337 wall seconds on
+the shared machine). The min build's run of the same design
+(``dv/tb/run_tests.sh --config min d_gcm_perf:1``, commit ``71fb853``, 290 CPU
+seconds) passed, since the targets apply to the default build, and gave the
+figures below, with a metadata hit adding 4 cycles.
+
+============================  =======  =======  =======
+Min build, percent of bypass  Read     Write    Mix
+============================  =======  =======  =======
+Cold                          74.6     27.4     64.3
+Warm                          90.4     64.0     77.3
+============================  =======  =======  =======
 
 =========================================  =======  =======  =======
 Cold phase, default build                  Read     Write    Mix
 =========================================  =======  =======  =======
-Lines per clock                            0.483    0.629    0.560
-Percent of bypass                          56.2     62.9     60.1
-Cycles                                     4,580    4,090    3,877
+Lines per clock                            0.612    0.623    0.637
+Percent of bypass                          71.3     62.3     68.4
+Cycles                                     3,511    4,463    3,304
 Counter line reads per page                1.00     1.00     1.00
-Node reads per page                        0.28     1.41     0.38
+Node reads per page                        0.28     1.50     0.38
 MAC line reads per page                    8.00     0        5.50
-Counter line writes per page               1.22     1.13     1.25
-Node writes per page                       0        1.25     0.13
+Counter line writes per page               1.22     1.19     1.25
+Node writes per page                       0        1.31     0.13
 MAC line writes per page                   8.00     8.00     8.00
-Eviction-walk reads per page               0        1.19     0.13
-Eviction-walk writes per page              0        1.19     0.13
-DRAM reads outstanding (of 96)             51.8     1.89     42.8
-Host read latency, average (cycles)        478               547
-Host read latency, maximum (cycles)        603               742
-Cycles with reads pending and no R beat    2,468             2,405
-Cycles with writes pending and no W beat            1,529    1,505
-Bank C passes per page                     77.2     106.6    77.1
-Bank M passes per page                     72.8     64.1     69.5
-Bank C lookups per page                    64.8     70.8     64.6
-Bank C hand-backs at D per page            0.78     0.56     0.56
-Bank C retry list appends per page         0        6.19     0
-Bank M retry list appends per page         0.81     0.06     0
-Entries waiting on DRAM (average)          59.2     0        46.5
-Entries waiting on a counter (average)     52.4     81.9     63.1
-Entries waiting on a MAC slot (average)    49.2     0        40.6
-Entries waiting on order (average)         46.6     0        26.2
+Eviction-walk reads per page               0        1.28     0.13
+Eviction-walk writes per page              0        1.28     0.13
+DRAM reads outstanding (of 96)             68.9     1.80     51.1
+Host read latency, average (cycles)        424               482
+Host read latency, maximum (cycles)        584               794
+Cycles with reads pending and no R beat    1,397             1,832
+Cycles with writes pending and no W beat            1,794    1,472
+Bank C passes per page                     80.7     114.7    76.9
+Bank M passes per page                     74.6     64.1     69.7
+Bank C lookups per page                    68.3     75.0     64.5
+Bank C hand-backs at D per page            0.66     0.47     0.50
+Bank C retry list appends per page         3.69     10.5     0
+Bank M retry list appends per page         2.63     0.13     0.22
+Entries waiting on DRAM (average)          63.8     0        46.8
+Entries waiting on a counter (average)     86.2     81.6     80.7
+Entries waiting on a MAC slot (average)    66.9     0        50.8
+Entries waiting on order (average)         14.4     0        7.2
 =========================================  =======  =======  =======
 
-Bank C's passes per page split by kind as follows (a second run of the same
-test and seed, with identical throughput figures):
+Bank C's passes per page split by kind as follows:
 
 ==============  =======  =======  =======
 Pass kind       Read     Write    Mix
 ==============  =======  =======  =======
-Tracker         64.8     70.8     64.6
-Install         9.91     12.7     9.75
-Bump            1.22     21.9     1.41
-Search          1.25     1.25     1.34
+Tracker         68.3     75.0     64.5
+Install         9.84     14.5     9.66
+Bump            1.22     23.8     1.38
+Search          1.25     1.34     1.34
 Unpin           0        0        0
 ==============  =======  =======  =======
 
-Read the figures this way. Requests handed back are few. Cold writes put 6.2
+Read the figures this way. Requests handed back are few. Cold writes put 10.5
 counter requests per page on the retry list (every demand walk slot busy) and
-hand back 0.6 at D, so bank C decides 70.8 lookups per page. The other 36
-passes are bumps (21.9 per page, where about two eviction bumps were
-expected) and installs (12.7 per page for about 2.4 lines fetched). Reads and
+hand back 0.5 at D, so bank C decides 75.0 lookups per page. The other 40
+passes are bumps (23.8 per page, where about two eviction bumps were
+expected) and installs (14.5 per page for about 2.5 lines fetched). Reads and
 the mix also take about 10 install passes per page for 1.3 to 1.4 lines
 fetched. An install is nacked while its MSHR's list still holds requests, and
 the walker then sends it again, which fits these repeats, although the nacks
-are not counted. At the write stream's middle-half rate of 0.629 lines per
-clock, 106.6 passes per 64 lines come to about one pass per clock, so bank C
-is what limits cold writes. Cold reads hand back under one counter and one
-slot request per page, and their bank C runs at about 0.6 passes per clock.
+are not counted. At the write stream's middle-half rate of 0.623 lines per
+clock, 114.7 passes per 64 lines come to more than one pass per clock over
+the phase, so bank C is what limits cold writes.
 
-The waits on order are within one burst. The test gives burst n the ID
-n mod 16 and keeps 24 bursts in flight, but a 64-line burst takes half of the
-128 tracker entries, so two bursts of one ID are never in the tracker
-together. What remains is the AXI rule that a burst's beats leave in order.
-A line that is ready waits for the older lines of its own burst, which still
-wait on their counter or MAC slot. The ID pattern of the test does not add
-to it.
+Cold reads were held by the read return buffer. A cold line's data lands
+before its counter and pads are in, so it parks, and a parked line kept in
+that 1R1W buffer took each of its ports twice (ciphertext in and out for the
+check, plaintext in and out for the R beat). That capped a cold read stream
+at 0.5 lines per clock: a trace of every tracker entry over a cold read
+stream of the same pattern found 2,006 of 2,048 lines parked and the
+buffer's ports busy in 0.95 (write) and 0.96 (read) of the clocks of the
+middle half, at 0.483 lines per clock (56.2 % of bypass). Parked ciphertext
+now goes to a park buffer of its own, which lifted cold reads to 0.612 lines
+per clock and the mix from 60.1 % to 68.4 %. What holds cold reads now is the
+entry life of 204 clocks, 150 of them waiting for the counter, whose requests
+reach bank C in the order of the tracker's index pick rather than by age. The
+stage-by-stage budget, both traces and the caps of the other resources are in
+the design document ("Cold page budget").
+
+The waits on order are within one burst. A 64-line burst must leave in
+order, so a line that has been checked waits while older lines of its burst
+wait, first for the read return buffer's port (108 clocks from check to R
+beat in the first trace) and now for their counter answers (25 clocks). The
+test gives burst n the ID n mod 16 and keeps 24 bursts in flight, but a
+64-line burst takes half of the 128 tracker entries, so two bursts of one ID
+are never in the tracker together, and the ID pattern adds nothing.
+
+The 8 MAC line writes and about 1.2 counter line writes per page of the read
+stream are write-backs of the lines that the sweep before the cold phase left
+dirty. Each MAC install of the stream evicts one of them. In the trace all
+256 MAC lines written back belong to the swept pages.
 
 Trusted metadata checker
 ------------------------
@@ -451,6 +483,7 @@ ports of the file they are bound into, apart from ``sme_mcache_bankm_chk``,
 which reads bank M's decision stage and its list pop.
 
 
+=========================  ==================================================================
 Assertion                  What must hold
 =========================  ==================================================================
 ``a_mshr_one_writer``      A fill and a move never meet in one MSHR, and a bump never meets
@@ -576,7 +609,7 @@ Unit, 1 GiB, 64 KiB cache, seed 3          unit     pass          9,329,380   39
 ``e_evict_siblings``, seed 1               min      pass          334,474     1,508,904
 ``g_size_region``, seed 3 (16 GiB)         min      pass          5,706,392   24,621,919
 =========================================  =======  ============  ==========  ============
-=======
+
 The stress run (``dv/unit/meta/run.sh --stress``) takes the same cases twice
 as deep and adds three 16 GiB seeds: seeds 1, 2 and 4 to 7 with 60,000
 requests each (40,000, then 20,000 after the rebuild) and the 1 GiB seed 3
@@ -603,6 +636,7 @@ Case                           Result  Cycles      Checks      Verified lines   
 The seven cases took 80 minutes of wall time and 3,964 CPU seconds, and the
 two builds took 10 minutes before them. That is almost five times the default
 run, so the stress run stays out of ``make test`` and is run by hand.
+The stress run has not been run on the wait-list design (``14f1ca3``).
 
 
 Integrity tests with the bus attacker
@@ -706,6 +740,40 @@ Test                                  Checks
                                       returns from DRAM. Every written line is read back with its
                                       counter line cached and again after a sweep, and every counter
                                       line write-back is checked in DRAM.
+``e_fill_retry_relookup``             Counterexample 20 at the ports. With the counter lines of 84
+                                      written pages on chip, 18 reads of cold MAC lines hold every MSHR
+                                      that MAC misses may take, and reads B and B' of one more cold MAC
+                                      line go on bank M's retry list. The controller holds the 18 fills
+                                      and lets the first go at a set clock. A full write of a third
+                                      line under B's MAC line is issued from 90 cycles before to 20
+                                      after that clock, one of 24 steps per slot of the window. B' must
+                                      return within 404 cycles of the first fill's R while the other
+                                      fills are still held (one DRAM round trip, one 64-clock wake of
+                                      the list and four passes of 60 cycles), and every read and write
+                                      must end OKAY with the model's data. The performance monitor must
+                                      count two answers from the retry list in some step, and in some
+                                      step the write's DRAM write must go out before the MAC line's
+                                      fetch, which puts its MAC write ahead of B's re-lookup. On seeds
+                                      1 to 3 of the default build and seed 1 of the min build this
+                                      held in 14 of the 24 steps, 1 to 3 cycles ahead at the closest,
+                                      and B' returned at most 144 cycles after the first fill's R.
+``e_fill_list_fairness``              A waiting list against a streaming one. In bank C four reads of
+                                      page W wait on its counter line's MSHR while the counter line of
+                                      page S, on a lower MSHR, returns four clocks earlier and 3,072
+                                      reads of S arrive back to back. In bank M four reads of one cold
+                                      MAC line take the higher MSHR, and 1,600 reads of another MAC
+                                      line's group pile up on the lower one until both fills return four
+                                      clock apart. The last waiting read must return within 128 cycles
+                                      for the check, one answer per tracker entry, four for its own
+                                      list and 48 for the answer and R beat, all counted from its own
+                                      fill's R (308 cycles on the default build, 212 on the min build).
+                                      On seeds 1 to 3 of the default build the reads waiting in bank C
+                                      returned 295, 234 and 191 cycles after their fill, behind 119,
+                                      65 and 31 beats of the stream, and on seed 1 of the min build
+                                      after 91 cycles. In bank M they returned 62 to 67 cycles after
+                                      their fill on every run, but the 1,600 reads there took about
+                                      18,400 cycles, so at most one beat of that stream came between,
+                                      and bank M's lists are barely put against each other.
 ``e_rebuild_write_back_in_flight``    A second build while an eviction write-back is stalled in
                                       the controller (counterexample 3).
 ``e_rebuild_dirty_cache``             A second build over a dirty counter line (counterexample 4).
@@ -766,11 +834,47 @@ Seed  Result  Detected  Cycles     Checks   Wall time  CPU time
 
 Seed 9 ran beside seed 8 from a copy of the same testbench binary in its own
 folder (``build/long_b``), so that the two runs kept separate logs. The nine
-seeds took 104 CPU minutes, 10 to 13 for each, so all twenty need about four
-CPU hours, and with at most two jobs beside the other runs only nine fitted in
-the time we had. Seeds 10 to 20 have not run on this design. Their last run
-was on the design before the walker's lossless log and timing changes, and it
-missed no fault.
+seeds took 104 CPU minutes, 10 to 13 for each.
+
+On the wait-list design (``14f1ca3``), seed 1 runs in ``make test``, and
+seeds 2 to 20 were run with ``dv/tb/run_tests.sh --build build/long --timeout
+7200``, at most three at a time at ``nice -n 5``. Seeds 2 to 16 ran in one
+call with ``--jobs 3``, and seeds 17 to 20 in three more calls with
+``--no-build`` on the same build. The script keeps each seed's log and times
+apart (``logs/<test>_<seed>.log`` and ``.time``), so one build served every
+seed. The machine was shared with other simulations, syntheses and a layout,
+at a load average of 2 to 29 on 8 cores. The early seeds got about a third
+of a core each and took almost three times their CPU time, and the last ones
+ran at nearly a whole core. Every seed detected all of its 1,000 faults (166
+or 167 in each class) with SLVERR and a matching log entry, printed no
+``MISS`` line, and passed its final read-back, leak and lost-log checks.
+
+====  ======  ========  =========  =======  =========  =========
+Seed  Result  Detected  Cycles     Checks   Wall time  CPU time
+====  ======  ========  =========  =======  =========  =========
+2     pass    1,000     1,870,300  164,834  24.8 min   8.7 min
+3     pass    1,000     1,866,169  178,012  24.4 min   8.6 min
+4     pass    1,000     1,875,016  162,369  28.1 min   10.0 min
+5     pass    1,000     1,874,962  163,044  22.8 min   9.2 min
+6     pass    1,000     1,868,842  161,832  23.1 min   9.4 min
+7     pass    1,000     1,621,435  133,195  19.7 min   8.2 min
+8     pass    1,000     1,623,910  133,343  12.8 min   7.6 min
+9     pass    1,000     1,873,195  160,394  16.6 min   9.3 min
+10    pass    1,000     1,875,961  161,488  15.6 min   8.9 min
+11    pass    1,000     1,785,856  160,071  18.2 min   9.7 min
+12    pass    1,000     1,872,016  161,722  18.1 min   10.0 min
+13    pass    1,000     1,784,716  150,826  17.1 min   9.5 min
+14    pass    1,000     1,790,029  159,883  11.0 min   8.9 min
+15    pass    1,000     1,786,351  152,517  9.5 min    8.7 min
+16    pass    1,000     1,618,369  134,956  8.5 min    7.8 min
+17    pass    1,000     1,870,123  164,049  9.4 min    9.1 min
+18    pass    1,000     1,782,469  154,563  9.0 min    8.7 min
+19    pass    1,000     1,867,321  164,136  9.3 min    9.1 min
+20    pass    1,000     1,870,666  160,189  9.4 min    9.4 min
+====  ======  ========  =========  =======  =========  =========
+
+The 19 seeds took 171 CPU minutes, 7.6 to 10.0 for each, and 1.6 to 1.9 million
+cycles against 2.1 to 2.3 million on ``9cb8d20``.
 
 Bank C placement
 ----------------
@@ -1053,6 +1157,12 @@ Seed  Build    Region  Result        Cycles     Write-backs                 Wall
 3     min      16 GiB  pass          5,680,903  2,797 counter, 14,753 node  62 min
 3     default  16 GiB  pass          5,632,910  2,804 counter, 14,780 node  59 min
 ====  =======  ======  ============  =========  ==========================  =========
+
+These runs were made before the wait lists came in. On the wait-list design
+with the tracker's park buffer (``71fb853``), the min build's 16 GiB case
+(``dv/tb/run_tests.sh --config min g_size_region:3``, nice 10 beside other
+runs) passed in 5,227,471 cycles with 24,624,265 checks, 29 CPU minutes and
+89 minutes of wall time.
 
 Re-encryption tests
 -------------------
@@ -1500,7 +1610,8 @@ A unit is its ``rtl/<unit>`` folder and the modules of ``rtl/common`` that it
 instantiates. Verilator gives a point to every statement block (type line) and
 to every arm of an ``if`` and every ``case`` item (type branch), and we count
 both kinds together as the unit's line figure. Each unit must reach 90 % of
-it. Toggle points are reported for every unit, with no target. Verilator merges
+it. Toggle points are reported for every unit, with no target, and
+``COVERAGE_TOGGLE_WIDTH=0`` leaves them out of every build. Verilator merges
 the instances of one module into a single point, so a line of ``sme_fifo``
 (used by ``sme_axi_out``, ``sme_trk`` and ``sme_walk``) counts as covered in
 all three once any instance has run it. The top level, the interfaces and
@@ -1624,139 +1735,164 @@ Test                    Plain    Line only   Toggle to 32
 
 Line coverage alone costs 1.8 to 1.9 times the plain run, against 2.8 to 3.0
 times with toggles to 32 bits, and its data file is 0.36 MB against 3.35 MB.
-The requirements set no toggle target, so a CI run of ``make coverage`` could
-leave toggles out. Scaled from the 28 minutes of ``make test`` in CI, that
-would still be about 50 minutes on an idle machine, which is over the 45 that
-CI aims at. This is an estimate, because no whole run of either setting has
-been timed. CI runs the plain ``make test`` and ``make coverage`` stays
-outside it, as ``dv/known_issues.txt`` says.
+The requirements set no toggle target, so the last run below left toggles
+out. Its estimate for CI is given with it.
 
 Last run
 ~~~~~~~~
 
-``make coverage JOBS=3`` was run on design ``9cb8d20`` at nice 10 on the
-shared machine, and it did not finish, so it is not a pass. The load average
-stayed between 14 and 33 on the 8 cores, and each of its simulations got
-about a tenth of a core. The first attempt lost ``d_gcm_build:1`` and
-``d_gcm_poison:1`` to the 2,400 s wall-clock limit of ``dv/run_all.sh``
-after 224 CPU seconds each, before either had ended, and every integrity run
-after them would have met the same limit. It was stopped after 51 minutes and
-started again with ``TEST_TIMEOUT=7200``, and that run was stopped after
-73 minutes, having used 106 CPU minutes. With coverage counters
-``d_gcm_build:1`` took 290 CPU seconds against about 95 plain, and the shared
-build of ``BuiltGcmBench`` 282 against 88.
+``nice -n 2 make coverage COVERAGE_TOGGLE_WIDTH=0 JOBS=4 TEST_TIMEOUT=7200``
+was started on design ``14f1ca3`` under ``/usr/bin/time -v``, so its builds
+carried line, branch and cover-property counters and no toggle counters. The
+machine was shared with other builds and a whole-design synthesis. The load
+average, sampled every three minutes, was 5.0 at the start and between 13.8
+and 30.8 on the 8 cores after that, and the run got about 0.8 of a core on
+average.
 
-By then the model self-test (2,127 checks) and all four unit testbenches
-had passed, the metadata one with all four of its runs. Of the default
-build's 179 runs, 14 had passed: ``a_smoke:1`` and ``d_gcm_build``,
-``d_gcm_poison``, ``d_gcm_rmw_fail``, ``d_gcm_key_update``, ``d_gcm_hammer``,
-``d_gcm_mode_switch``, ``d_gcm_rmw_meta_fail``, ``d_gcm_traffic``,
-``d_gcm_ctr_forward``, ``e_evict_under_demand_walk``,
-``e_evict_dirty_at_lookup``, ``e_evict_victim_forward`` and
-``e_mac_read_behind_write``, all seed 1. Of the min build's 140 runs,
-``e_evict_join_gap:1`` had passed and ``e_evict_slots_full:1`` had failed as
-``dv/known_issues.txt`` lists it (round 7 reached seven fetches, cycle
-412,663). ``d_gcm_perf:1``, ``e_attack_campaign:1`` and
-``e_evict_wb_bump:1`` were stopped while running, and no other run had
-started. At the rate seen, the whole run would have needed about six hours of
-wall time on the machine as it was loaded.
+The figures below were read 99 minutes after the start, with the run still
+going. The run was stopped about 106 minutes after its start, to free the
+cores for the CI run, so this is not a pass and there is no wall or CPU time
+of a whole run. By then the run had used 98 CPU minutes. The model self-test (2,127
+checks) and all four unit testbenches had passed, the metadata one with its
+four runs. Of the default build's 187 runs, 20 had ended: every one passed
+except ``d_gcm_perf:1``, which misses its cold-stream target as
+``dv/known_issues.txt`` lists it. They were ``a_smoke``, ``d_gcm_build``,
+``d_gcm_ctr_forward``, ``d_gcm_hammer``, ``d_gcm_key_update``,
+``d_gcm_mode_switch``, ``d_gcm_perf``, ``d_gcm_poison``, ``d_gcm_rmw_fail``,
+``d_gcm_rmw_meta_fail``, ``d_gcm_traffic``, ``e_evict_dirty_at_lookup``,
+``e_evict_under_demand_walk``, ``e_evict_victim_forward``,
+``e_fill_cold_pages``, ``e_fill_mac_merge``, ``e_fill_mac_poison``,
+``e_fill_mac_retry``, ``e_mac_wait_cold_slots`` and ``e_mac_wait_merge``, all
+seed 1. Of the min build's 143 runs, ``e_evict_slots_full:1`` had passed. No
+light test (``a_*``, ``b_*``, ``c_*`` and the like) had started, because
+``dv/run_all.sh`` runs them last. With counters, ``d_gcm_build:1`` took 211
+CPU seconds, ``d_gcm_perf:1`` 493 and the shared build of ``BuiltGcmBench``
+207.
 
-The figures were read with ``scripts/coverage.py --suites top_default,top_min,unit_aes,unit_ghash,unit_rekey,unit_meta``. The
-second column is the earlier partial run, which read the four unit
-testbenches and 98 of the default build's runs (``d_gcm_traffic:1`` and the
-``a_*`` and ``b_*`` tests) on an older design.
+Because the light tests come last, we ran them apart on copies of the
+run's own two testbench binaries, with the same plusargs and a data file
+each. That is 122 runs of the default build (every light test on every seed
+but ``a_perf_*``, ``a_soak`` and ``r_reenc_owners``) and
+``c_key_staging_zeroize`` seeds 1 to 4 on the min build. All of them passed,
+and the default build's runs took 15 CPU minutes. The last column adds the
+new tests below, run on a build of this branch (only ``dv/tests`` differs,
+so the points are the same).
 
-===========  =========================  ===================  =============================
-Unit         Line and branch, this run  Earlier partial run  Toggle (to 32 bits), this run
-===========  =========================  ===================  =============================
-sme_axi_in   92 of 96 (95.8 %)          93 of 96 (96.9 %)    782 of 922 (84.8 %)
-sme_trk      551 of 567 (97.2 %)        535 of 549 (97.4 %)  13,376 of 18,010 (74.3 %)
-sme_keys     136 of 157 (86.6 %)        138 of 157 (87.9 %)  686 of 732 (93.7 %)
-sme_aes      48 of 64 (75.0 %)          48 of 64 (75.0 %)    910 of 912 (99.8 %)
-sme_xts      16 of 16 (100 %)           16 of 16 (100 %)     61 of 62 (98.4 %)
-sme_ghash    65 of 65 (100 %)           65 of 65 (100 %)     416 of 418 (99.5 %)
-sme_mcache   648 of 661 (98.0 %)        515 of 534 (96.4 %)  6,104 of 6,292 (97.0 %)
-sme_walk     238 of 245 (97.1 %)        238 of 245 (97.1 %)  1,214 of 1,280 (94.8 %)
-sme_rekey    283 of 307 (92.2 %)        215 of 307 (70.0 %)  979 of 1,288 (76.0 %)
-sme_axi_out  54 of 55 (98.2 %)          56 of 57 (98.2 %)    456 of 558 (81.7 %)
-sme_csr      99 of 124 (79.8 %)         121 of 124 (97.6 %)  744 of 1,208 (61.6 %)
-===========  =========================  ===================  =============================
+The figures were read with ``scripts/coverage.py``, first with
+``--suites`` naming the six suites of the run, then on folders that add the
+data files of the runs made apart.
 
-``sme_csr`` (79.8 %), ``sme_keys`` and ``sme_aes`` stay under 90 %. The
-misses of ``sme_csr`` are register decode arms that the ``b_reg_*`` tests
-reach, and the earlier partial run had 121 of its 124 points. ``sme_mcache``,
-``sme_walk`` and ``sme_rekey`` are now over 90 % because the metadata unit
-testbench and the integrity runs finished. The slightly lower figure of
-``sme_axi_in`` comes from the ``a_*`` and ``b_*`` tests that did not run.
+===========  ====================  ====================  ====================
+Unit         This run so far       With light tests      With new tests
+===========  ====================  ====================  ====================
+sme_axi_in   92 of 96 (95.8 %)     95 of 96 (99.0 %)     95 of 96 (99.0 %)
+sme_trk      591 of 607 (97.4 %)   601 of 607 (99.0 %)   601 of 607 (99.0 %)
+sme_keys     152 of 157 (96.8 %)   157 of 157 (100 %)    157 of 157 (100 %)
+sme_aes      64 of 64 (100 %)      64 of 64 (100 %)      64 of 64 (100 %)
+sme_xts      16 of 16 (100 %)      16 of 16 (100 %)      16 of 16 (100 %)
+sme_ghash    65 of 65 (100 %)      65 of 65 (100 %)      65 of 65 (100 %)
+sme_mcache   728 of 748 (97.3 %)   728 of 748 (97.3 %)   728 of 748 (97.3 %)
+sme_walk     323 of 331 (97.6 %)   324 of 331 (97.9 %)   324 of 331 (97.9 %)
+sme_rekey    305 of 339 (90.0 %)   309 of 339 (91.2 %)   309 of 339 (91.2 %)
+sme_axi_out  54 of 55 (98.2 %)     54 of 55 (98.2 %)     54 of 55 (98.2 %)
+sme_csr      99 of 124 (79.8 %)    121 of 124 (97.6 %)   123 of 124 (99.2 %)
+Bins         90 of 134             117 of 134            120 of 134
+===========  ====================  ====================  ====================
 
-The 16 points of ``sme_aes_sbox`` that ``sme_aes`` and ``sme_keys`` missed are the items
-of the ``inv4`` case. Verilator 5.052 puts no counter increment into the code
-of a case item that ends in ``return``, so these items can never count. We
-checked this on the ``sme_aes`` unit testbench, whose generated code has no
-increment for them, and on the S-box alone, which showed the same at
-``-O0``. With the items assigning a variable and one ``return`` after the
-case, ``COVERAGE=1 dv/unit/aes/run.sh`` counts every item between 195,641 and
-3,336,323 times, passes its 191,160 checks, and takes ``sme_aes`` from 48 to
-64 of its 64 points on that testbench alone. ``sme_aes_sbox`` is written that
-way now (after the run above, which still had the old function), and
-``make lint`` and ``make elab`` pass on it.
+``sme_rekey`` at 305 of 339 is just under 90 % in the run so far and over it
+with the light tests. ``sme_csr`` is low in the run only because no
+``b_reg_*`` test had run.
 
-The three other points of ``sme_keys`` are all reachable from the ports, and
-existing tests reach them, so no new test was written.
+``sme_aes`` reaches all 64 points on its unit testbench alone, so the items
+of ``inv4`` in ``sme_aes_sbox`` now count (see the note on Verilator and
+``return`` below). ``sme_keys`` misses lines 149 and 267 in the default build
+and reaches them in the min build, where ``c_key_staging_zeroize:3`` sends a
+COMMIT and a ZEROIZE to key IDs past ``NUM_KEYS``. Seeds 1, 2 and 4 of that
+test reach line 149 but not line 267, and ``make coverage`` runs all four
+seeds on the min build. In the default build a key ID has 7 bits and
+``NUM_KEYS`` is 128, so ``keyid_ok`` is tied to 1 and neither line can be
+reached there. Line 257 (IN_USE) was reached by ``d_gcm_build:1`` in the run.
 
-===========================  ==================================  ===========================================
-Point                        Reached by                          Seen in
-===========================  ==================================  ===========================================
-Line 149, BAD_KEYID on a     a COMMIT to a key ID past           ``c_key_staging_zeroize:3``, min build only
-COMMIT                       ``NUM_KEYS``                        (36 hits)
-Line 257, IN_USE arm         COMMIT_INTERNAL with a data key     ``d_gcm_build:1`` (2 hits)
-                             staged during a region build or
-                             with a GCM key ID programmed
-Line 267, else arm           a ZEROIZE past ``NUM_KEYS``         ``c_key_staging_zeroize:3``, min build only
-                                                                 (1 hit)
-===========================  ==================================  ===========================================
+Verilator 5.052 puts no counter increment into the code of a case item that
+ends in ``return``, so ``sme_aes_sbox`` gives its ``inv4`` items one
+assignment each and a single ``return`` after the case.
 
-In the default build a key ID has 7 bits and ``NUM_KEYS`` is 128, so
-``keyid_ok`` is tied to 1 and lines 149 and 267 cannot be reached there.
-Because the points of both builds are merged, a whole ``make coverage``
-counts them through the min build. The ``c_key_staging_zeroize:3`` figures
-come from a separate run of that test on the min coverage build, because the
-stopped run did not get to it. The stopped run still hit line 149 in its min
-build runs, and it missed the NOT_STAGED arm of line 257, which
-``a_key_commands:1`` and ``b_key_status:1`` reach (2 hits each in separate
-runs) and which it did not get to either.
+Two points of ``sme_csr`` were reached by no existing test, and a new test
+reaches each of them from the ports:
 
-86 of the 133 bins were hit. The 47 that were not are listed below by group.
-All but the last group belong to runs that the stopped run did not reach.
+===============================  ==========================================  ================================
+Point                            Stimulus                                    Test
+===============================  ==========================================  ================================
+``sme_csr.sv`` line 296, else    a REGION_CTRL write with byte lane 0 off,   ``b_reg_region_ctrl_strobes``
+arm                              which must complete and change nothing
+``sme_csr_log.sv`` line 88,      at least 65,552 failing lines (16 kept,     ``b_reg_log_lost_saturates``
+saturation                       65,536 lost), so LOST must stop at 0xFFFF
+                                 (70,400 failing reads, 74,002 cycles, 53
+                                 CPU seconds with counters)
+===============================  ==========================================  ================================
 
-* Burst shapes other than aligned INCR (FIXED, narrow, locked, WRAP with a bad
-  length or start, INCR across 4 KiB), 12 bins, from ``a_bypass_shapes``,
-  ``a_xts_shapes``, ``b_xts_shapes`` and ``b_refuse_shapes``.
-* Refusals by key ID, lockdown and shape, and partial or refused reads by
-  mode (``refusal.*``, ``mode.*.read.partial``, ``mode.*.read.refused``,
-  ``mode.off.write.refused``), 10 bins, from ``a_refusals`` and the
-  ``b_refuse_*`` tests.
-* ``id.write.reorder``, from the random traffic tests.
-* The log classes DRAM_WRERR and PROTOCOL (``a_dram_write_errors`` and
-  ``b_reg_log_collision_protocol``), EVICT_FAIL (``e_evict_parent_*``), and
-  REKEY_TAG and REKEY_KEY (``f_rekey_*``).
-* Every ``reset.*`` case but power-on, 7 bins, from ``a_reset_traffic`` and
-  ``a_reset_first_cycle``.
-* The re-encryption line kinds of ``sme_rekey_page_cov`` other than
-  re-encrypted, fresh and the overflowing line, 7 bins, and
-  ``sme_rekey_cov.c_reset_page``, from the ``f_rekey_*`` and ``r_reenc_*``
-  tests.
-* The checker covers ``sme_axi_out_chk.c_data_above_share``, ``c_data_full``
-  and ``c_slot_reuse``, and ``sme_trk_chk.c_drop_forced``. The earlier partial
-  run missed the first two and the last one too, after every ``a_*`` and
-  ``b_*`` test had run, so they may need tests of their own.
+The last point, line 407 (lockdown set by a log source), needs an
+EVICT_FAIL entry or a tag failure with LOCKDOWN_EN set. The
+``e_evict_parent_*`` tests and ``g_noisy_refusals`` make both, and the run
+had not reached them. Both new tests passed on the min build too, where
+``b_reg_log_lost_saturates`` takes 239,356 cycles.
+
+The run missed 44 bins. With the light tests run apart, 17 of them were
+still missed, and the new tests below hit three of those:
+
+* ``reset.apb`` and ``reset.key_command`` were hit by no run, the three
+  ``a_reset_traffic`` seeds included, because those tests assert reset with
+  nothing open on the APB or key port. ``a_reset_busy`` resets the engine
+  while a COMMIT waits for reads of its key ID and while a register write
+  is in its access cycle, and then checks that every key ID is off and the
+  registers hold their reset values. Its seeds 1 and 2 passed on both
+  builds.
+* ``cover.sme_axi_out_chk.c_data_above_share`` needs data reads above their
+  share when the metadata share opens. ``e_build_data_reads`` fills the read
+  slots with bypass reads at 100 cycles of latency, starts a region build,
+  checks that every read returns its data, and resets the engine in the
+  middle of the build. On the min build, where it passed as well, the 32
+  tracker entries hold fewer reads than the data share, so only the default
+  build reaches the cover point.
+
+The 14 bins still missed are ``id.write.reorder`` (see the table below), the
+log classes EVICT_FAIL, REKEY_TAG and REKEY_KEY and the refusals by
+lockdown, seven line kinds of ``sme_rekey_page_cov`` and
+``cover.sme_trk_chk.c_drop_forced``. The log classes, the refusals and the
+line kinds belong to ``e_evict_parent_*``, ``f_rekey_*`` or ``g_noisy_*``
+runs that this run had not reached, or to ``r_reenc_owners``, which was not
+run apart. ``c_drop_forced`` was missed by every earlier run as well, so it
+may need a test of its own.
+
+CI estimate. Against the plain figures of the cost table, the light tests
+above took 1.8 to 2.5 times their plain CPU time with line counters on the
+loaded machine, and ``d_gcm_build:1`` 2.2 times. Taking 2.2 times the 2.3
+CPU hours of a plain ``make test`` at the top level gives about 5.1 CPU
+hours, and the metadata unit testbench's four coverage runs took another
+13 CPU minutes. Spread over the 8 cores that is about 40 minutes, under the
+45 that CI aims at only if every core stays busy for the whole run. A plain
+``make test`` does not keep them busy: its 2.3 CPU hours over 8 cores are
+17 minutes against its 28 minutes in CI. At that rate a line-coverage run
+would take about 65 minutes, so we expect it not to fit. This is an
+estimate, because no whole run has been timed, and ``make coverage`` stays
+outside CI as ``dv/known_issues.txt`` says.
 
 Uncovered bins
 ~~~~~~~~~~~~~~
 
-No bin is waived yet. A bin that a complete ``make coverage`` never hits gets
-a row here, with its reason, or a new test. The bins that the stopped run
-missed are not listed, because most of them belong to runs it did not reach.
+A bin that a complete ``make coverage`` never hits gets a row here, with its
+reason, or a new test. The run above did not end, so the bins it missed in
+runs that it did not reach are not listed.
+
+======================  ===============================================================
+Bin                     Reason
+======================  ===============================================================
+``id.write.reorder``    The tracker's B queue (``sme_trk_bq``) answers write bursts in
+                        the order their AW was accepted, whatever their IDs, so no
+                        burst can end before an older one. The interface leaves the
+                        order of different IDs free, and this design never uses that
+                        freedom. No run hit it, the random traffic tests included.
+======================  ===============================================================
 
 Results
 ~~~~~~~
@@ -1821,20 +1957,42 @@ units that are too large to lay out on this machine.
 Gate-level check
 ----------------
 
-``make gls`` runs one directed harness, ``dv/gls/sme_csr_gls_tb.sv``, on two
-versions of ``sme_csr``: the RTL in Verilator and the routed netlist that
-``make pnr`` writes for the min build (``6_final.v``) in Icarus, with the
-flow's ASAP7 cell models. We picked ``sme_csr`` because its outputs are few
-and every one of them is registered state or a decode of it, so a trace of
-its ports shows most of what the netlist does.
+``make gls`` runs a harness on two versions of a unit, the RTL in Verilator
+and a netlist in Icarus with the flow's ASAP7 cell models, and compares the
+two runs clock by clock. ``GLS_UNITS`` picks the units, and each has its own
+netlist and harness in ``dv/gls``:
 
-The netlist starts with every flop at X. The harness checks this 1 ns into
-the run, before the first clock edge, and fails if the registered outputs are
-already known. Reset is then held for eight clocks and released. From the
-third clock of reset on, every output (PREADY, PRDATA, PSLVERR, the
-interrupt, the 30-bit region configuration and both build start strobes) is
-written to a trace once per clock, at the falling edge, while the inputs are
-steady. The stimulus is the same on both runs:
+=========  ======================================================  ============================
+Unit       Netlist                                                 Harness
+=========  ======================================================  ============================
+sme_csr    routed, ``build/pnr/sme_csr/.../6_final.v``             ``sme_csr_gls_tb.sv``
+sme_xts    synthesized, ``build/pnr/sme_xts/sme_xts.v``            ``sme_xts_gls_tb.sv``
+=========  ======================================================  ============================
+
+The ``sme_xts`` check runs on the netlist of the synthesis step
+(``make pnr PNR_UNITS=sme_xts PNR_SYNTH_ONLY=1``), not on a laid-out one,
+because the layout of ``sme_xts`` does not finish on this machine. It covers
+the mapping and the register file macros but not what placement, clock tree
+synthesis and routing change.
+
+Both harnesses start the netlist with every flop at X and check this 1 ns
+into the run, before the first clock edge. Reset is then held for eight
+clocks, and from its third clock on every output is written to a trace once
+per clock, at the falling edge, while the inputs are steady. The check fails
+when the netlist has an unknown traced output, when it did not start
+unknown, when either trace is empty or the two differ in any line, or when a
+harness reports an error of its own. Icarus ignores the timing checks of the
+cell models, so the netlist runs without delays and the check says nothing
+about timing, which the layout's own timing reports cover.
+
+sme_csr
+~~~~~~~
+
+We picked ``sme_csr`` because its outputs are few and every one of them is
+registered state or a decode of it, so a trace of its ports shows most of
+what the netlist does. The traced outputs are PREADY, PRDATA, PSLVERR, the
+interrupt, the 30-bit region configuration and both build start strobes. The
+stimulus is directed:
 
 * an APB read held in its access phase until the engine runs, then a read of
   every offset up to 0x0FC,
@@ -1847,14 +2005,83 @@ steady. The stimulus is the same on both runs:
   and after the lock, unmapped and unaligned offsets,
 * a second reset in the middle of traffic, followed by a read of every offset.
 
-The check fails when any output of the netlist is unknown in a traced clock,
-when the netlist's flops did not start unknown, or when the two traces differ
-in any line, so the expected values are the RTL's own. Icarus ignores the
-timing checks of the cell models, so the netlist runs without delays and the
-check says nothing about timing, which the layout's own timing reports cover.
-To see that the compare can fail, one AND2 cell of the routed netlist was
-changed to an OR2 by hand, and the traces then differed in 906 of the 1,314
-traced clocks.
+The expected values are the RTL's own. To see that the compare can fail, one
+AND2 cell of the routed netlist was changed to an OR2 by hand, and the traces
+then differed in 906 of the 1,314 traced clocks.
+
+sme_xts
+~~~~~~~
+
+``sme_xts`` is the one unit of ``make pnr`` with RAM macros. Its two tweak
+delay lines (16 rows of 512 bits) are each mapped by ``sme_ram_1r1w`` to twelve
+``fakeregfile_32x46`` macros, so the synthesized netlist holds 24 macros,
+4 flops (the delay pointer), 2,056 XOR2 cells and 288 buffers in front of
+the macro address and enable pins, 3,748 cells in all. The macros run on
+``dv/gls/fakeregfile_32x46.v``, whose pins, widths and clocking follow the
+platform's Liberty and LEF. A write takes the rising ``wclk`` edge under
+``wen_in`` and the per-bit ``wmask_in``, and a read is registered on the
+rising ``rclk`` edge under ``ren_in``, one cycle of latency. As in the
+platform's own Verilog, read data after a cycle without a read is unknown,
+and an unknown write enable makes every row unknown. An unknown write
+address does so only while the enable is high, where the platform's model
+also does it with the enable low. We could not use that Verilog as it is,
+because Icarus rejects it and its write ORs the data into the row.
+
+The AES lanes are models in the harness. Their results come from a table
+that ``dv/gls/sme_xts_gls_cases.cpp`` writes before the runs with the
+reference model's OpenSSL XTS. Each of its 128 rows holds a key ID, a line
+address, the four tweaks, a plaintext line and its AES-256-XTS ciphertext.
+The generator builds the tweaks from AES-ECB of the address, and it stops
+unless ECB of the whitened plaintext under those tweaks gives OpenSSL's
+ciphertext in every block. The first rows take line 0 and the highest line
+(2^34 - 1) under key IDs 0 and 127.
+
+Each tracker port sends the rows in turn, with the row number as its entry,
+and moves to the next row on a grant. When a lane grants a request, its
+model checks the key ID, key select, internal flag, tag and data against the
+row and returns the row's AES result 16 clocks later. A request that differs
+from its row comes back with the difference folded into the result. The
+harness then checks every response on the tracker side, the tweaks, the
+decrypted plaintext and the ciphertext, against OpenSSL. This check runs in
+both simulators, so the netlist and the RTL cannot pass by agreeing on a
+wrong answer. The traffic is seeded (``GLS_SEED``, 1 by default) and runs
+in these phases:
+
+* 1,200 clocks of random valids and lane readies, about one request in two
+  on each port and three readies in four,
+* 200 clocks with every port and lane busy, so every delay row is written and
+  read each clock,
+* a reset with grants in flight, then another 1,200 random clocks and a
+  drain.
+
+Fields the ports do not use in a cycle carry random values, and the read and
+write results are traced only under their valid, because the delay lines of
+the netlist hold unknown rows until a grant writes them.
+
+Results
+~~~~~~~
+
+========================  ======  ================  =========================================
+Run                       Seed    Clocks compared   Result
+========================  ======  ================  =========================================
+sme_csr, routed           none    1,314             pass
+sme_xts, synthesized      1       2,640             pass, 1,081 tweak, 1,117 read and 1,046
+                                                    write responses match OpenSSL
+sme_xts, synthesized      2       2,640             pass, 1,088 tweak, 1,082 read and 1,136
+                                                    write responses match OpenSSL
+========================  ======  ================  =========================================
+
+Two test bugs were planted by hand in copies of the ``sme_xts`` netlist,
+and the check failed on both:
+
+=====================================================  ======================================
+Test bug                                               Failure with seed 1
+=====================================================  ======================================
+Write tweak bits 138 and 139 swapped at the data pins  514 write responses differ from
+of one write delay macro                               OpenSSL, traces differ in 514 clocks
+Carry into bit 1 of T*a (tweak bit 127) stuck at 0     454 tweak responses differ from
+at one XOR2                                            OpenSSL, traces differ in 1,216 clocks
+=====================================================  ======================================
 
 Planted bugs
 ------------
@@ -1910,21 +2137,34 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs its Debian packages, checks that every tool it calls is
-there, and then runs ``make lint``, ``make elab``, ``make test`` with
-``make formal`` beside it, and ``make mutants``, stopping at the first that
-fails. The times below are from one run on a clean clone with an empty HOME,
-on an otherwise idle 8-core machine (design ``653cd3e``).
+there, and runs ``make lint`` and ``make elab``. Then ``make test`` runs with
+``make formal`` beside it, and ``make mutants`` starts at ``nice 5`` as soon as
+both top-level testbenches are built, so that its rows use the cores that the
+suite's last long tests leave idle and find most of their objects in the
+compiler cache. A row gets an hour of wall time, because it shares the cores
+with the suite, and a hang is caught first by the testbench's cycle watchdog.
+CI fails when any of the three fails. The last run with the mutants after
+the suite (design ``7a41897``, clean clone, empty HOME) took 66.8 minutes and
+275 CPU minutes: about 29 minutes for ``make test`` and 36 for the 38 mutant
+rows. The first run with the mutants beside the suite (design ``997d8d7``)
+passed in 61.2 minutes and 311 CPU minutes. Its mutants started 13 minutes
+in, when the min build's testbench was built, and ran beside the suite for
+its last 30 minutes, which saved little because the rows then ran slower.
 
-=========================================  ===========
-Step                                       Wall time
-=========================================  ===========
-Packages, tool check and ``make lint``     0.8 min
-``make elab``                              1.1 min
-``make test``, ``make formal`` beside it   28.2 min
-``make formal`` alone                      24 s
-``make mutants`` (30 rows, 4 side by side) 12.4 min
-Total                                      42.6 min
-=========================================  ===========
+The table below is from an older run on a clean clone with an empty HOME, on
+an otherwise idle 8-core machine (design ``653cd3e``), with the mutants after
+the suite.
+
+==========================================  ===========
+Step                                        Wall time
+==========================================  ===========
+Packages, tool check and ``make lint``      0.8 min
+``make elab``                               1.1 min
+``make test``, ``make formal`` beside it    28.2 min
+``make formal`` alone                       24 s
+``make mutants`` (30 rows, 4 side by side)  12.4 min
+Total                                       42.6 min
+==========================================  ===========
 
 The run used 260 CPU minutes. The last run (design ``b1f1d38``, with shared
 region builds, the deeper metadata unit run and the eviction tests) passed in

@@ -77,6 +77,8 @@ Working and tested at the top level:
   drained and dropped.
 - Line tracker with 128 entries: same-line ordering, per-ID response order,
   posted writes, controller poison and errors turned into SLVERR with poison.
+  Four 1R1W line buffers (write data, pads and tweaks, parked ciphertext and
+  read returns), so no line takes one buffer port twice.
   Every failed line ends in the error log or in its lost count.
 - Key table with 128 key IDs behind a write-only key port, drain-gated
   commits and zeroize under traffic, key expansion and GHASH powers.
@@ -114,23 +116,31 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | GCM read latency over bypass, metadata hit, latency 100 | at most 8 cycles | 4 | `d_gcm_perf` |
 | GCM sequential 4 KiB reads, warm metadata, latency 100 | at least 75 % of bypass | 100 % | `d_gcm_perf` |
 | GCM sequential 4 KiB writes, warm | at least 75 % | 100 % | `d_gcm_perf` |
-| GCM sequential 2:1 mix, warm | at least 75 % | 98.0 % | `d_gcm_perf` |
-| GCM sequential reads, cold metadata | at least 75 % | 56.2 % (missed) | `d_gcm_perf` |
-| GCM sequential writes, cold | at least 75 % | 62.9 % (missed) | `d_gcm_perf` |
-| GCM sequential 2:1 mix, cold | at least 75 % | 60.1 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, warm | at least 75 % | 97.7 % | `d_gcm_perf` |
+| GCM sequential reads, cold metadata | at least 75 % | 71.3 % (missed) | `d_gcm_perf` |
+| GCM sequential writes, cold | at least 75 % | 62.3 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, cold | at least 75 % | 68.4 % (missed) | `d_gcm_perf` |
 | Fault campaign, seeds 1 to 20 (20,000 faults in six classes) | at least 99.99 % of 20,000 detected | 100 % (0 missed) | `e_attack_campaign` (`make long` for all seeds) |
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
-| Whole design, slow corner, 1667 ps, design `5f368b5` (unit netlists as in the unit table) | no negative slack | -502.3 ps (missed), total -2,682,410 ps, before placement | `make synth SYNTH_PREBUILT=<folder>` |
-| Same without `sme_mcache` | no negative slack | +61.9 ps | `make synth SYNTH_SKIP=sme_mcache SYNTH_PREBUILT=<folder>` |
+| Whole design from scratch, slow corner, 1667 ps, design `14f1ca3` | no negative slack | -549.8 ps (missed), total -2,176,381 ps, before placement, 59 minutes | `make synth SYNTH_JOBS=4` |
+| Joined without `sme_mcache`, design `5f368b5` | no negative slack | +61.9 ps | `make synth SYNTH_SKIP=sme_mcache SYNTH_PREBUILT=<folder>` |
 | Every unit of the integrated design, alone and in `sme_top`, slow corner, 1667 ps | no negative slack | see the unit table below | `make synth` |
 | Whole design before integrity mode, slow corner, 1667 ps, earlier design | no negative slack | -729 ps in `sme_trk` (missed), before placement | `make synth` (flat flow) |
 | Re-encryption: hammer stream of writes to one line against a sequential write stream, latency 100 | none given | 0.020 against 0.674 lines per clock (3.0 %), 434 cycles of B gap at each overflow against 44 | `f_rekey_perf` |
 
+The min build (32 tracker entries, 16 KiB cache) gives 74.6 %, 27.4 % and
+64.3 % cold and 90.4 %, 64.0 % and 77.3 % warm for reads, writes and the mix,
+with a metadata hit adding 4 cycles (`dv/tb/run_tests.sh --config min
+d_gcm_perf:1`); the targets apply to the default build.
+
 The XTS mix figures were measured after the tracker change that keeps the AES
 and GHASH grants off its picks, and the one with random latency again after
-read slots were counted from the AR handshake (it was 96.5 % before). The GCM figures are from the current design, in which requests that wait
-on a metadata fill sit in wait lists and are answered from the fill's copy.
+read slots were counted from the AR handshake (it was 96.5 % before). The
+GCM figures are from the current design, in which requests that wait on a
+metadata fill sit in wait lists and are answered from the fill's copy, and
+early ciphertext waits in the tracker's park buffer. With the wait lists
+alone they were 56.2 %, 62.9 % and 60.1 % cold and 98.0 % for the warm mix.
 With 32-entry pending tables and a second bank pass per waiting request they
 were 43.6 %, 30.5 % and 45.4 % cold and 94.8 % for the warm mix (four
 eviction walks), and 41.5 %, 31.1 % and 47.0 % with one eviction walk.
@@ -142,11 +152,10 @@ sweep writes every line offset of its pages. The earlier
 sweep wrote one offset per page, so it reached one bank M set in eight and
 left most MAC lines cached, and under it the cold figures were 39.5 %, 32.5 %
 and 46.8 % (44.6 % for reads with the MAC slot request sent once the counter
-was known). Seeds 1 to 9 of the fault campaign (9,000 faults) detected every
-fault on design `9cb8d20`, which ran one eviction walk at a time
-(`dv/tb/run_tests.sh e_attack_campaign:<seed>`, about 11 CPU minutes per
-seed). Seeds 10 to 20 last ran on the design before the walker's lossless
-log and timing changes. `make test` runs seed 1 on the current design.
+was known). Seeds 2 to 20 of the fault campaign (19,000 faults) detected
+every fault on design `14f1ca3`, the wait-list design before the park
+buffer (`dv/tb/run_tests.sh e_attack_campaign:<seed>`, 7.6 to 10 CPU
+minutes per seed), and `make test` runs seed 1 on the current design.
 
 ### Timing
 
@@ -158,48 +167,47 @@ port. `doc/design.rst` (Synthesis) describes the flow, and the report is
 `build/synth/report.txt`. `SYNTH_PREBUILT=<folder>` takes unit netlists
 built earlier, and the report names each with its design version.
 
-The whole design misses the clock. The last joined run (`make synth
-SYNTH_JOBS=3 SYNTH_PREBUILT=<folder>`, design `5f368b5`) took each unit's
-netlist from its last run and gave -502.3 ps worst and -2,682,410 ps total
-setup slack over 1,596,550 cells, 209,567 um² of logic and 199 register-file
-macros (44,583 um²). Its joining step took 4 minutes. The worst paths start
-in bank C of `sme_mcache` (its M stage and `last_set` flops, which drive a
-long buffer chain) and end in the tracker's counter response, its rekey
-quiet flag and its read side's grant, and in the walker. No path runs
-combinationally from an input to an output port. The units were built in two
-runs on the shared machine: the first (`make synth SYNTH_JOBS=3`, design
-`73b76de`) took about an hour for all units but `sme_trk`, whose Yosys died on
-a signal and now gets one retry, and the unit runs below took the Yosys
-times in the table. Without `sme_mcache` the joined design has +61.9 ps
-worst and no failing endpoint (`make synth SYNTH_SKIP=sme_mcache` with the
-same netlists), so every failing path of the whole design starts or ends in
-the metadata cache.
+The whole design misses the clock. One `make synth` from scratch
+(`SYNTH_JOBS=4`, design `14f1ca3`) built every unit and joined them in 59
+minutes of wall time on the shared machine, and gave -549.8 ps worst and
+-2,176,381 ps total setup slack over 1,916,707 cells, 250,764 um² of logic
+and 206 register-file macros (45,959 um²). The worst paths run from the
+demand walker's busy flags into the line register of bank C's P stage
+(-549.8 ps), from bank M's lookup through its MSHR hit (-377.8 ps, as in
+`sme_mcache` alone), from the walker's anchor flags to its DRAM write data
+(-327.6 ps in `sme_top`, against +51.0 ps alone) and into the tracker
+(-131.8 ps in `sme_top`). No path runs combinationally from an input to an
+output port. Before this run, no single `make synth` had built every unit,
+because a Yosys crash of `sme_trk` had stopped the first one (it now gets
+one retry). Joined from earlier netlists without `sme_mcache` (design
+`5f368b5`, `make synth SYNTH_SKIP=sme_mcache SYNTH_PREBUILT=<folder>`), the
+design had +61.9 ps.
 
-| Unit | Design | Cells | Area (um²) | Macros | Yosys time | Worst slack alone | Worst slack in `sme_top` |
-|---|---|---|---|---|---|---|---|
-| `sme_aes` | `73b76de` | 563,043 | 71,642.9 | 0 | 27:38 | +61.9 ps | +61.9 ps |
-| `sme_trk` | `767022f` | 451,000 | 57,655.4 | 59 | 12:50 | +140.7 ps | -502.3 ps (missed) |
-| `sme_mcache` | wait lists, `b4d45b2` | 365,709 | 70,052.6 (macros included) | 72 | 36:47 | -339.7 ps (missed) | not rerun (-482.1 ps on `5512fe2`) |
-| `sme_rekey` | `73b76de` | 110,798 | 15,276.6 | 8 | 2:53 | +438.6 ps | +228.0 ps |
-| `sme_ghash` | `73b76de` | 77,722 | 9,789.0 | 0 | 2:36 | +1066.6 ps | +710.0 ps |
-| `sme_walk` | this design | 270,790 | 35,496 | 0 | 6:07 | +51.0 ps | not rerun |
-| `sme_keys` | `73b76de` | 21,760 | 3,005.4 | 36 | 2:01 | +380.2 ps | +380.2 ps |
-| `sme_axi_in` | `73b76de` | 12,994 | 2,010.8 | 0 | 1:40 | +832.4 ps | +482.5 ps |
-| `sme_csr` | `73b76de` | 11,386 | 1,509.8 | 0 | 1:27 | +779.1 ps | +415.4 ps |
-| `sme_axi_out` | `73b76de` | 9,402 | 1,424.7 | 0 | 1:46 | +1097.3 ps | +479.9 ps |
-| `sme_xts` | `73b76de` | 3,724 | 426.0 | 24 | 1:17 | +1231.3 ps | +722.3 ps |
-| `sme_mcache_port` | `73b76de` | 352 | 32.5 | 0 | 1:11 | +1457.5 ps | none |
+| Unit | Cells | Area with macros (um²) | Macros | Yosys time | Worst slack alone | Worst slack in `sme_top` |
+|---|---|---|---|---|---|---|
+| `sme_aes` | 549,186 | 69,758.7 | 0 | 40:36 | +84.9 ps | +84.9 ps |
+| `sme_trk` | 477,481 | 73,445.9 | 66 | 41:37 | +77.4 ps | -131.8 ps (missed) |
+| `sme_mcache` | 368,374 | 70,342.0 | 72 | 53:37 | -377.8 ps (missed) | -549.8 ps (missed) |
+| `sme_walk` | 270,790 | 35,495.5 | 0 | 9:24 | +51.0 ps | -327.6 ps (missed) |
+| `sme_rekey` | 113,435 | 17,594.3 | 8 | 7:24 | -13.0 ps (missed) | -35.6 ps (missed) |
+| `sme_ghash` | 77,722 | 9,789.0 | 0 | 2:23 | +1066.6 ps | +662.2 ps |
+| `sme_keys` | 21,854 | 12,914.8 | 36 | 3:22 | +382.9 ps | +382.9 ps |
+| `sme_axi_in` | 12,994 | 2,010.8 | 0 | 2:52 | +832.4 ps | +558.6 ps |
+| `sme_csr` | 11,386 | 1,509.8 | 0 | 2:56 | +779.1 ps | +416.7 ps |
+| `sme_axi_out` | 9,402 | 1,424.7 | 0 | 2:47 | +1097.3 ps | +504.3 ps |
+| `sme_xts` | 3,724 | 2,403.9 | 24 | 2:19 | +1231.3 ps | +763.7 ps |
+| `sme_mcache_port` | 358 | 33.0 | 0 | 1:53 | +1457.5 ps | none |
 
 A unit alone has its ports timed flop to flop, with a flop's drive on every
 input and no delay budget beyond it. The slack in `sme_top` is that of the
-worst endpoint inside the unit in the joined run. Each unit's RTL in the
-design of the run is that of the version named. The joined run used the
-`sme_mcache` netlist of design `5512fe2` (16-entry pending tables, 286,237
-cells, -523.4 ps alone) and the `sme_walk` netlist of design `73b76de`.
-Neither unit has been synthesized since four eviction walks were added
-beside the demand walks. The report prints
-"RTL differs" for every prebuilt unit, because it compares the whole `rtl`
-folder.
+worst endpoint inside the unit in the joined run. The Yosys times are wall
+times with four runs at once on a machine shared with other work. `sme_rekey`
+met the clock alone with +438.6 ps on design `73b76de`. In this run its
+worst path is a chain of 30 AND gates from a counter answer's flags into the
+page's resend flag (`ctr_redo_q`), which has not been looked at further.
+The tracker's park buffer (a fourth 128-line array) came after that run.
+`make synth_unit UNIT=sme_trk` on it (design `e55d630`) gives +31.5 ps alone
+with 476,250 cells and 74 macros, in 16:17 of Yosys.
 
 `sme_walk`'s walkers have flat ports, and `sme_walk` drives every output of
 the walk interface once. Before that, Yosys warned of conflicting drivers on
@@ -221,25 +229,35 @@ write queue keeps each line's entry index in flops beside its RAM, which took
 away a path through the DRAM port's W grant (-61.9 ps). ABC's mapping of the
 tracker moves by tens of picoseconds between runs.
 
-The metadata cache misses by far. With the wait lists (design `b4d45b2`, one
-Yosys run on a loaded machine) it has 365,709 cells and -339.7
-ps worst and -2,504,412 ps total slack alone, against 313,861 cells and
--553.9 ps for the design before them with four eviction walks (`0a465b1`).
-The lists' answers are registered and the major and version increments sit
-ahead of the forwarding select, but the answer engines read the MSHR copies
-as AND-OR terms of 32 lines, which adds cells. Bank C and bank M look up one line per pass,
-with set read, compare and decision in separate stages and the tags in RAM
-rows, the MSHR file finds its free entries with a prefix count, and the MSHR
-and write-back data are written and read as AND-OR terms of one-hot selects.
-That gave 286,237 cells and 24 minutes of Yosys with 16-entry pending
-tables, and 310,074 cells, -800.6 ps and 23 minutes with the 32-entry tables
-(design `9cb8d20`), against the 200,000 cells and 30 minutes we aim for
-(411,610 cells and 44 minutes before). The 20,480
-bits of line data stay in flops, because the walker reads two MSHR lines and
-a write-back line in the clock it gives their index. The worst paths run
-from bank C's M stage through its forwarding and node bump into its column RAM
-write data and out to the tracker, and ABC maps the 56-bit bump increments to
-ripple chains.
+The metadata cache misses by far, in cells and in time. Its best figure
+alone is -339.7 ps with 365,709 cells (`make synth_unit UNIT=sme_mcache`,
+design `b4d45b2`, 36:47 of Yosys), against no negative slack, 200,000 cells
+and 30 minutes of Yosys. It was -800.6 ps with 310,074 cells on the 32-entry
+pending tables the wait lists replaced (`9cb8d20`) and -553.9 ps with 313,861
+cells just before them (`0a465b1`), and it gave -377.8 ps in the run from
+scratch above. Bank C and bank M look up one line per pass, with set read,
+compare and decision in separate stages and the tags in RAM rows, and the
+lists' answers leave both banks from registers. A further attempt selected
+each forwarding source's version a stage ahead of its increment in bank C's
+data pipeline and picked the wait lists round robin. It gave -356.0 ps and
+370,610 cells (78 minutes of Yosys on the loaded machine), so the critical
+paths lie elsewhere, and its round-robin pick lowered the cold streams, so
+the change was not kept. In that run the worst paths start at the MSHR state
+and run through the MSHR free count (a popcount), the room test and bank M's
+decision (-356.0 ps), into bank C's answer engine and its write-back hit
+(-347.7 ps), from bank C's C-stage level to the write-back data (-331.2 ps)
+and from a bump's hit into the MSHR data (-306.3 ps).
+
+The 20,480 bits of MSHR and write-back line data stay in flops, which is
+most of the excess in cells. A line has five writers (the DRAM fill, bank M's
+move, the MAC slot write, the node bump and the minor write), and three of
+them write a field while up to four land on different MSHRs in one clock.
+The register-file macros have no write mask, so register files would need
+one array per writer with a table of which holds the live copy, or every
+field write turned into a read-modify-write with forwarding. Bank C's
+install read, both answer engines and bank M's read already take their data
+a clock after the index, but the walker's two MSHR reads, its write-back
+read and its two bump reads would have to give their index a clock earlier.
 
 The mutant table (`dv/mutants.tsv`) has 38 rows, and `make mutants` runs each
 against its test or its proof. Rows 37 to 42 were drawn across the units
@@ -253,21 +271,19 @@ allowed. The test plan describes how rows are settled. Rows 35 and 36 break
 two of the eviction walks' join rules (a join after the hash, and a bump into
 a write-back entry whose own walk has asked for its tag).
 
-The last `.ci/run` on a clean clone with an empty HOME ran on design
-`7a41897`, which differs from this one only in documents and in lines of
-the known-issue list that name no test. It passed in 66.8 minutes of wall
-time (275 CPU minutes) on the 8-core machine, over the 45 minutes we aim
-for: lint, elaboration, 333 tests passed and 0 failed (known issues
-`d_gcm_perf` and `a_perf_bypass_lat100`), 55,843,991 unit and self-test
-checks passed and 0 failed, 10 proofs passed, and the 38 mutant rows gave
-34 killed, 2 proved, 2 waived and 0 failed.
+CI runs the mutants beside `make test` once both top-level testbenches are
+built, at a lower priority. On a clean clone with an empty HOME (design `997d8d7`) it passed in 61.2 minutes of wall time and 311 CPU minutes, over the 45 minutes we aim for: lint, elaboration, 344 tests passed and 0 failed (known issues `d_gcm_perf`, `e_fill_list_fairness` and `a_perf_bypass_lat100`), 55,843,991 unit and self-test checks passed and 0 failed, 10 proofs passed, and the 38 mutant rows gave 34 killed, 2 proved, 2 waived and 0 failed. The mutants started 13 minutes in, once the min build's testbench was built, and ran beside the suite for its last 30 minutes; the machine also ran a two-job min-build run at nice 10 for the first 28 minutes. The overlap saved little, because the rows then ran slower. Before that change, the
+clean-clone run on design `7a41897` passed in 66.8 minutes of wall time (275
+CPU minutes), with about 29 minutes for `make test` and 36 for the mutants.
 The 16 GiB eviction deadlock case (`g_size_region:3` on the min build, in
-`make long`) last passed with four eviction walks, before the wait lists, in
-5,244,168 cycles.
+`make long`) passes on the wait-list design with the park buffer (design
+`71fb853`, before the tweak hand-off fix) in 5,227,471 cycles and 24,624,265
+checks (29 CPU minutes).
 
 | Rows run | Result | Time per row | Command |
 |---|---|---|---|
-| All 38 (design `7a41897`, in `.ci/run`) | 34 killed, 2 proved, 2 waived, 0 failed | about 30 minutes for the 38 rows, 4 side by side | `make mutants` |
+| All 38 (design `997d8d7`, in `.ci/run`) | 34 killed, 2 proved, 2 waived, 0 failed | the 38 rows from 13 minutes into the run to its end, 4 side by side, beside the suite for the first 30 | `make mutants` |
+| All 38 (design `7a41897`, in `.ci/run`) | 34 killed, 2 proved, 2 waived, 0 failed | about 36 minutes for the 38 rows after the suite, 4 side by side | `make mutants` |
 | All 30 of an earlier table (design `653cd3e`) | 26 killed, 2 proved, 2 waived, 0 failed | 12.4 minutes for the 30 rows, 4 side by side | `make mutants` |
 | 17, 29 | 2 proved, 0 failed | about 2 minutes of eqy on one core, after the copy's build check | `MUTANT_IDS=17,29 scripts/mutants.py run build/mutants_proof` |
 
@@ -389,33 +405,44 @@ still run in `make test`, and their failures are reported but do not fail it.
   for the 88 that data may hold, so a data stream then gets 88 slots over
   102 cycles (0.863). `d_gcm_perf` measures its bypass read stream at 0.859
   lines per clock.
-- Cold GCM streams miss 75 %. With the wait lists, seed 1 gives 56.2 %
-  (reads), 62.9 % (writes) and 60.1 % (mix) of bypass cold, and 100 %, 100 %
-  and 98.0 % warm (`d_gcm_perf`), against 43.6 %, 30.5 % and 45.4 % cold with
-  the 32-entry pending tables they replaced. Bank C limits cold writes: it
-  runs at about one pass per clock with 106.6 passes per page, of which 21.9
-  are eviction-walk bumps (about two expected) and 12.7 are install passes
-  for 2.4 lines fetched, and neither repeat has been traced to its source.
-  Cold reads keep bank C at about 0.6 passes per clock, and what sets their
-  rate has not been traced. Earlier attempts were 16-, 32- and 64-entry
-  pending tables and four eviction walks.
-- Timing: the whole design misses 1667 ps by 502.3 ps (`make synth` with
-  prebuilt unit netlists, design `5f368b5`), on paths that start or end in
-  `sme_mcache`. `sme_mcache` alone misses by 339.7 ps with 365,709 cells
-  (`make synth_unit UNIT=sme_mcache`, design `b4d45b2`), against no negative
-  slack and an aim of 200,000 cells, and its MSHR and write-back line data
-  are still in flops. `sme_walk` now meets the clock alone (+51.0 ps, 270,790
-  cells). Bank C's decision pipeline module, `sme_mcache_bankc.sv`, still
-  has about 830 lines of logic, past the house limit of about 600.
+- Cold GCM streams miss 75 %. Seed 1 gives 71.3 % (reads), 62.3 %
+  (writes) and 68.4 % (mix) of bypass cold, and 100 %, 100 % and 97.7 %
+  warm (`d_gcm_perf`). The design document's cold page budget gives the
+  arithmetic. Cold reads were capped near half a line per clock because a
+  parked line took each port of the read return buffer twice, and the park
+  buffer lifted them from 56.2 % to 71.3 %. A cold read entry now lives
+  about 204 cycles, 150 of them waiting for its counter, whose requests
+  reach bank C in entry order rather than by age. Bank C limits cold writes
+  at 114.7 passes per page, of which 23.8 are eviction bumps (16.6 of them
+  joins that their holder refused and that the walk sends again) and 14.5
+  are install passes for 2.5 lines fetched. Holding the installs in bank C
+  cut them to 2.1 per page without speeding the stream, and the tracker
+  alone would allow about 74 % for writes. Earlier attempts were 16-, 32-
+  and 64-entry pending tables, four eviction walks and the wait lists.
+- Timing: the whole design misses 1667 ps by 549.8 ps (one `make synth`
+  from scratch, design `14f1ca3`), mostly on paths into and out of
+  `sme_mcache` and the walker. `sme_mcache` alone misses by 339.7 ps at best
+  with 365,709 cells against 200,000, and its MSHR and write-back line data
+  are still in flops (see Timing above for the breakdown and the attempts).
+  `sme_rekey` alone missed by 13.0 ps in that run. `sme_walk` meets the clock
+  alone (+51.0 ps) but not in `sme_top` (-327.6 ps).
+- Bank C's decision pipeline module, `sme_mcache_bankc.sv`, has about 830
+  lines of logic, past the house limit of about 600. A split of its stage D
+  into a module of its own came together with installs and bumps held in
+  bank C, and that change failed the metadata unit testbench's default run
+  (seed 4, a tampered counter line logged twice), so it was taken out.
 - Wait lists: each bank's answer engine picks the ready list of lowest
-  index, so a list behind a long stream on a lower MSHR waits until that
-  one drains, and no bound on that wait is proved or measured. Bank M wakes
-  its retry list every 64 clocks while room lasts, which the wait-list
-  model's counterexample 20 calls for, but no test at the ports reaches that
-  case. The wait-list model leaves out stages R, M and W, more than one MSHR,
+  index, so no wait bound is proved. `e_fill_list_fairness` measures the
+  wait at the ports, and its seed 1 fails: reads on a bank C list behind a
+  3,072-read stream came back 328 cycles after their fill against the
+  test's bound of 308 (295 before the tracker's park buffer). A round-robin
+  pick, which bounds the wait, lowered the cold streams and was not kept. The
+  wait-list model leaves out stages R, M and W, more than one MSHR,
   write-back entry or way, and the re-encryption after an overflow. The
-  fault campaign's seeds 2 to 20, the metadata unit stress run and the min
-  build's `d_gcm_perf` have not been run on the wait-list design.
+  metadata unit stress run and the min build's eviction tests on seed 2
+  have not been run on the wait-list design. Its 16 GiB deadlock case and
+  `d_gcm_perf` have, on the min build. Seeds 2 to 20 of the fault campaign have, on `14f1ca3`,
+  and every one detected all of its 1,000 faults.
 - Four eviction walks run beside four demand walks. The eviction model
   checks their rules at a smaller size (2 eviction walks and 3 walk slots),
   and the slot give-back rule it also allows is not built.
@@ -435,13 +462,18 @@ still run in `make test`, and their failures are reported but do not fail it.
   PNR_UNITS=sme_aes_round`), on the fanout of its encrypt or decrypt
   select. `sme_trk`, `sme_keys`, `sme_rekey`, `sme_walk`,
   `sme_ghash`, `sme_aes` and `sme_mcache` are too large to lay out here.
-- `make gls` checks one laid-out unit (`sme_csr`), not the whole
-  synthesized design.
-- `make coverage` has not run to the end. Its last attempt, on a loaded
-  shared machine, was stopped with most of its runs still to go, and the
-  test plan gives what it covered and the shortfalls found. It is not part
-  of CI, because coverage counters cost about three times the CPU time of a
-  plain run (about 1.8 times with line coverage alone).
+- `make gls` checks two units against their RTL from unknown flop state:
+  `sme_csr` on its routed netlist and `sme_xts`, the unit with register-file
+  macros, on its synthesized netlist, because its layout does not finish.
+  Neither run checks timing, and the whole synthesized design is not run.
+- `make coverage` has not run to the end. Its last attempt (line and
+  branch counters only, design `14f1ca3`) shared the machine with seven
+  other jobs and was stopped after 106 minutes with 20 of the default
+  build's 187 runs done. With the light tests run apart on its binaries and
+  the new register, reset and build tests, every unit reaches 90 % of its
+  line and branch points and 120 of 134 bins are hit (the test plan,
+  Coverage, lists the rest). A whole run is estimated at about 40 minutes
+  of all 8 cores, so it is not part of CI.
 - `e_evict_dirty_at_lookup` passes, but no run has reached counterexample 8
   of the metadata protocol model at the ports.
 - `sme_grant` keeps its wait bound only while its age limit is at least its
@@ -454,7 +486,7 @@ still run in `make test`, and their failures are reported but do not fail it.
 make lint      # Verilator -Wall and slang on the default and min builds, Verible format check
 make elab      # Yosys reads the whole design: no latch, loop, undriven or multiply driven net
 make test      # model self-test, unit testbenches, top-level suites (prints their checks, then "N passed, N failed" over tests)
-make coverage  # make test with coverage counters, then line, branch and toggle figures per unit and the functional bins
+make coverage  # make test with coverage counters, then line, branch and toggle figures per unit and the functional bins (COVERAGE_TOGGLE_WIDTH=0 leaves toggles out)
 make long      # every seed of the integrity tests, the fault campaign's 20,000 faults included
 make mutants   # one-line RTL faults from dv/mutants.tsv, each against its test or its eqy proof, rows side by side
 make formal    # SymbiYosys proofs of FIFOs, grant, slave port split, error log and wait lists, JOBS side by side
@@ -462,7 +494,7 @@ make round     # one AES round stage synthesized and timed at the ASAP7 slow cor
 make synth     # every unit synthesized alone, then the joined design timed at the ASAP7 slow corner, report in build/synth
 make synth_unit UNIT=sme_trk  # named units synthesized alone and timed flop to flop, report in build/synth_unit
 make pnr       # layout of the reduced sizes, one block at a time, reports in build/pnr (not in CI)
-make gls       # the routed sme_csr netlist against its RTL in Icarus, from unknown flop state
+make gls       # routed sme_csr and synthesized sme_xts netlists against their RTL in Icarus (GLS_UNITS, GLS_SEED)
 make model     # Murphi model of the metadata protocol (needs the rumur package)
 ```
 
