@@ -2,8 +2,8 @@ Sangamon-MEE microarchitecture
 ==============================
 
 This is the design as built, written for someone about to work on it. The
-ports, registers and rules that a user sees are in ``interface.rst``. Here we
-explain how the units get there.
+ports, registers and rules that a user sees are in the interface
+specification. Here we explain how the units get there.
 
 Everything is built around the 64-byte line. The slave port cuts bursts into
 lines, the tracker gives every line an entry, and each line makes exactly one
@@ -85,9 +85,9 @@ the DRAM B, with its own forward link for the next request to that line. The
 DRAM-side index of a read is its entry and that of a write is its
 posted-write slot, so responses are routed without a search.
 
-Four 1R1W line buffers sit behind the RAM wrapper: write data, tweaks, parked
-ciphertext and read returns. In XTS mode a read asks for its tweaks when it is issued, so
-they are parked long before the data returns. A returning line whose tweaks
+Four 1R1W line buffers sit behind the RAM wrapper: write data, pads and
+tweaks, parked ciphertext and read returns. In XTS mode a read asks for its
+tweaks when it is issued, so they are parked long before the data returns. A returning line whose tweaks
 are ready goes straight from the DRAM into the cipher, and its plaintext
 lands in the read-return buffer. A line that beats its tweaks (possible only
 with a very short DRAM latency) parks first and takes a second pass. A write
@@ -343,25 +343,22 @@ line re-encrypts its page once every 64 writes.
 Each line needs three data group grants and two GHASH passes, so a page needs
 at least 189 grants once its fetches are back. The rekey requester has
 priority over write pads on the data group, and GHASH serves the rekey client
-last, with its age bound. No figure has been measured for the length of a
-re-encryption.
+last, with its age bound. We have no figure for the length of a re-encryption
+itself. ``f_rekey_perf`` measures what a hammer stream sees of it, the B gap
+at each overflow, and the README gives the result.
 
 Log entries of the unit share the metadata source of the registers. The walks'
 entries pass straight through, and the unit's entries wait for a cycle without
 one.
 
-The unit testbench of ``sme_rekey`` runs builds only. Re-encryption is tested
-at the top level by ``d_gcm_hammer`` (two overflows of one page, lines of two
-key IDs) and ``r_reenc_owners`` (three key IDs, a tampered line and a
-zeroized owner), which pass on seed 1. So do ``f_rekey_ctr_miss`` (a read
-and a partial write whose counter lines miss, each right ahead of an overflow
-of its page), ``f_rekey_read_burst`` (same-ID read bursts across an
-overflowing page under R backpressure) and ``g_stat_rekey`` (full writes of
-eight other lines sent right behind an overflowing write).
-``f_rekey_inflight`` (random reads and writes of the page around three
-overflows) passes on seeds 1 and 2. Poison and error responses on the
-fetches, write errors, a lost MAC slot and reset during a re-encryption have
-not been run.
+The unit testbench of ``sme_rekey`` runs builds only, so re-encryption is
+tested at the top level. ``d_gcm_hammer`` overflows one page twice with lines
+of two key IDs, and ``r_reenc_owners`` overflows a page that holds three key
+IDs, a tampered line and a zeroized owner. The ``f_rekey_*`` tests add the
+cases around an overflow: counter misses, same-ID bursts, key updates, poison
+and error responses on the fetches, write errors, lost MAC slots and reset.
+The test plan describes each of them under "Re-encryption tests", and the
+README gives the seeds that pass.
 
 Region build (``sme_rekey``)
 ----------------------------
@@ -487,7 +484,7 @@ them with the registered lookup index, because bank C only bumps the entry its
 lookup hit and the bump index itself is decided late in D. Each carry of the
 56-bit increment is written as an AND of the bits below it, since a ripple
 carry of that length does not fit the clock. ABC still maps the carries to
-one chain, so the bump misses the clock (see the README). Every
+one chain, so the bump misses the clock (see Timing in the README). Every
 read of a line is an AND-OR of one-hot selects as well, because ABC maps it
 to about half the cells of a mux tree on the index. Bank M serves the install of D and the MAC slot of a request that
 hits an MSHR from one read, since a pass is only ever one of the two. That
@@ -533,7 +530,8 @@ a table indexed by the request's entry (the client bit from
 can wait at once and the request port never closes for lack of room. Each
 entry holds its next pointer and its line's slot in the page with the
 increment flag. ``sme_mcache_bankc_ans`` owns the table and answers from it.
-There are 41 lists:
+There are 41 lists, because the table has a list for each of the eight
+write-back entries, although bank C only meets its own four (0 to 3):
 
 .. list-table::
    :header-rows: 1
@@ -546,7 +544,7 @@ There are 41 lists:
      - A request that meets the MSHR in D, and the first miss that takes it
      - From the MSHR's copy once it is verified, or with fail if the fetch
        or its walk failed
-   * - Write-back 0 to 3
+   * - Write-back 0 to 7
      - A request that meets a write-back entry
      - With again once the entry is free (its B came back), or with fail if
        its eviction walk failed twice (``SME_WB_STUCK``)
@@ -623,11 +621,12 @@ before and the bad line is not fetched a second time. Once no walk holds it,
 the MSHR is freed in that clock, and the search waits.
 
 Reservations keep the old grant rule in substance. MAC misses only allocate
-while more than 14 MSHRs are free and unreserved, so 7 stay for walks, and a
-first miss is granted only if enough unreserved MSHRs are free for its whole
-chain. A grant therefore always finds its MSHRs. The counter line takes the
-first pick, and a grant takes the picks from the first one up for levels 1 and
-above. See ``doc/metadata_protocol.rst`` for why no deadlock follows.
+while more than 14 MSHRs are free and unreserved, so the 7 kept for walks and
+one whole chain of 7 always stay, and a first miss is granted only if enough
+unreserved MSHRs are free for its whole chain. A grant therefore always finds
+its MSHRs. The counter line takes the first pick, and a grant takes the picks
+from the first one up for levels 1 and above. The integrity metadata protocol
+explains under "Dirty evictions" why no deadlock follows.
 
 An eviction walk's parent bump climbs in the same way, one bump at a time
 through bank C. Each pass looks up one level above the victim. An on-chip level
@@ -835,11 +834,11 @@ counter lines, and from a lag later the MAC lines one per clock, so that the
 MAC fills arrive while the walks decide. It requires one log entry per
 failure (186 in all). Before the walks waited for room in the log, it lost
 3 to 7 entries on each of seeds 1 to 3 at 1 GiB and 16 GiB with a 64 KiB
-cache. A watchdog fails
-the run when no response arrives for 20,000 cycles. The default run, which CI uses, takes two 16 GiB seeds with a
-16 KiB cache and one 1 GiB seed with a 64 KiB cache, and its simulations
-take under 3 minutes on one core. ``run.sh --stress`` runs far more
-requests on six 16 GiB seeds for use outside CI.
+cache. A watchdog fails the run when no response arrives for 20,000 cycles.
+The default run, which ``make test`` uses, takes three 16 GiB seeds with a
+16 KiB cache and one 1 GiB seed with a 64 KiB cache. ``run.sh --stress``
+runs twice as many requests on six 16 GiB seeds and the 1 GiB seed for use
+outside CI. The test plan gives the figures of both.
 
 Cold page budget
 ~~~~~~~~~~~~~~~~
@@ -1025,7 +1024,7 @@ the bypass stream of the same kind (0.859, 1.0 and 0.932 lines per clock):
    * - Write
      - 0.629 (62.9 %)
      - 0.623 (62.3 %)
-     - 0.60 (60 %)
+     - 0.56 (56 %)
    * - 2:1 mix
      - 0.560 (60.1 %)
      - 0.637 (68.4 %)
@@ -1045,13 +1044,16 @@ also takes installs, searches and handed-back requests, 80.7 passes per page
 in all. An age-ordered counter pick should bring the entry life toward the
 170 clocks of the budget and reads toward 0.78 lines per clock.
 
-Writes do not touch either buffer. Bank C caps them at 64 / 106.6 = 0.60 lines
-per clock with the passes it takes per page, and their counter requests queue
-there (141 clocks from request to answer and 192 clocks of entry life at
-0.661 lines per clock in a trace of the cold write stream). Without the
-repeated bank C passes the tracker's 0.74 would be their limit, just under the
-target. The mix gains less than reads, since a third of its lines are writes
-held by bank C.
+Writes do not touch either buffer. With the 114.7 bank C passes per page of
+the park-buffer run, one pass per clock allows 64 / 114.7 = 0.56 lines per
+clock, which is less than the 0.623 measured over the middle half of the
+stream. The pass count is an average over the whole phase, so the passes
+cannot be spread evenly over it, and these figures do not yet explain what
+holds cold writes. The counter requests of writes queue in bank C (141 clocks
+from request to answer and 192 clocks of entry life in a trace of the cold
+write stream at 0.661 lines per clock). Without the repeated bank C passes the
+tracker's 0.74 would be their limit, just under the target. The mix gains less
+than reads, since a third of its lines are writes held by bank C.
 
 The ``waiting on order`` count of the performance monitor is the return queue
 seen from the AXI side. A 64-line burst must leave in order, so a line that
@@ -1142,8 +1144,8 @@ at a time. Before mapping, the round stages are compared by their RTLIL with
 Yosys' numbered names masked, and every copy is pointed at the first stage of
 its kind. The even rounds of a lane (2 to 12) differ only in their path
 name, so ``sme_aes`` maps 19 stages instead of 28. The comparison is strict
-and misses a copy whose numbered objects were created in another order (the
-mask lane's round 12 today), which costs run time only. Only the flops are
+and misses a copy whose numbered objects were created in another order (at
+present the mask lane's round 12), which costs run time only. Only the flops are
 named after their nets. Names built along whole logic cones reached
 thousands of characters and made the ``sme_aes`` netlist 2.3 GB, which the
 timing run of the whole design ran out of memory on them.
@@ -1195,9 +1197,10 @@ every shape and random back-pressure, plays the security processor on the
 key port and the host on APB, and models the controller with 60 to 100 cycles
 of latency, one line per clock for reads and writes together, reordering
 across IDs, poison and error responses. The reference model (``dv/ref``) was
-written from ``interface.rst`` alone and predicts every response, the error
-log and the DRAM image, using OpenSSL for AES-256-XTS and AES-256-GCM. The
-bound checkers in ``rtl/chk`` carry the handshake, FIFO and invariant
+written from the interface specification alone and predicts every response,
+the error log and the DRAM image, using OpenSSL for AES-256-XTS and
+AES-256-GCM. The bound checkers in ``rtl/chk`` carry the handshake, FIFO and invariant
 assertions of every unit. ``sme_aes`` and ``sme_ghash`` also have unit
-testbenches against OpenSSL, and ``sme_rekey`` has one that checks every line
-of a 1 GiB build against the reference model.
+testbenches against OpenSSL, ``sme_mcache`` and ``sme_walk`` share the one
+described above, and ``sme_rekey`` has one that checks every line of a 1 GiB
+build against the reference model.
