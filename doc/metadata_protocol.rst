@@ -127,8 +127,8 @@ can wait on. An eviction walk bumps a parent, which is a node, and the search
 holds no node MSHR until its grant, after which the walk only waits for DRAM.
 Third, every wait of a search is on a line at its current level, above the
 counter line it holds. A search that only held its nodes level by level would
-break the second point (see ``doc/design.rst``), which is why the grant
-still takes all of them at once.
+break the second point (see "Wait lists of bank C" in the microarchitecture
+document), which is why the grant still takes all of them at once.
 
 The message model below has not been changed for this. It still takes the
 counter line and N0 in one rule, so the early counter-line MSHR and the search
@@ -278,8 +278,8 @@ pipeline forwards instead of stalling.
    * - Stage
      - Work
    * - Lookup
-     - Set read, tag compare and decision in three clocks, one line per pass
-       against the ways, the MSHRs and the write-back buffer. Read of the
+     - Set read, tag compare and decision in stages P, T, C and D, one line
+       per pass against the ways, the MSHRs and the write-back buffer. Read of the
        column is issued. Tags, the dirty bit and a fill's victim change in the
        decision clock.
    * - Read
