@@ -113,15 +113,18 @@ metadata protocol", are named in the W rows that they belong to.
      - Writes are posted. The entry is freed when the ciphertext reaches the
        master port, and a posted-write table keeps same-line order until the
        DRAM B.
-     - Posted writes run in every write test (``make test``). GCM stream
-       measurement not yet built.
+     - Posted writes run in every write test (``make test``). ``d_gcm_perf``
+       measures the cold and warm GCM write streams, and its cold write
+       stream misses 75 % (known issues).
    * - 10
      - A round stage that selects encrypt or decrypt, with its key step, may
        not fit 1.67 ns at the slow corner.
      - high
      - The round stage is synthesized and timed alone before the lanes are
        replicated.
-     - Round-stage timing run (``syn/round``), see the README.
+     - ``make round`` times the round stage alone, and
+       ``make pnr PNR_UNITS=sme_aes_round`` lays it out. The README gives
+       both results.
    * - 11
      - Hammering one line overflowed every 63 writes.
      - medium
@@ -134,8 +137,9 @@ metadata protocol", are named in the W rows that they belong to.
      - Tests share one build across phases, and the 16 GiB build runs only in
        the size-range tests.
      - Each integrity test builds one 1 GiB region (about 300,000 cycles).
-       ``make test`` runs the first seed of each and ``make long`` all seeds.
-       The size-range tests do not exist yet.
+       ``make test`` runs the first seed of each, and ``make long`` runs the
+       further seeds of the tests it lists. ``g_size_region`` builds 2, 4 and
+       16 GiB regions in ``make long`` only.
    * - R1
      - A line that failed re-encryption was rewritten with the complement of
        its valid tag. A bus attacker complements the slot back and the line
@@ -174,7 +178,7 @@ metadata protocol", are named in the W rows that they belong to.
      - high
      - The eviction walk waits for that check and then bumps the verified
        copy. The wait is safe because every wait points at a higher line, so
-       no cycle can form (``metadata_protocol.rst``, rule 12).
+       no cycle can form (integrity metadata protocol, rule 12).
      - Metadata protocol model (``make model``). ``e_evict_under_demand_walk``
        holds the demand walk's fetch of the parent for 3,000 cycles while
        writes in the victim's set force it out, then reads the victim's page
@@ -288,8 +292,8 @@ metadata protocol", are named in the W rows that they belong to.
        copy or unsent write-back entry it meets and is answered, and only the
        answer counts as taken. One that meets a sent write-back entry is
        handed back at the B and sent again with its own fields.
-     - ``a_write_no_mshr_list``. Metadata unit testbench, a write merged
-       into an MSHR during its fill. ``e_mac_wait_merge`` and
+     - The assertion ``a_write_no_mshr_list``. Metadata unit testbench, a
+       write merged into an MSHR during its fill. ``e_mac_wait_merge`` and
        ``e_fill_mac_merge`` at the top level. The wait-list model
        (counterexample 18).
    * - W4
@@ -309,15 +313,16 @@ metadata protocol", are named in the W rows that they belong to.
        later lookup that meets the stuck entry fails at once. Bank M cannot
        meet such an entry, because MAC lines have no eviction walk.
      - ``e_evict_stuck_wait`` (a flipped node under a dirty victim with a
-       read of its page waiting) and ``a_wb_no_walk``. The wait-list model
-       (counterexample 21).
+       read of its page waiting) and the assertion ``a_wb_no_walk``. The
+       wait-list model (counterexample 21).
    * - W6
      - The budget said a cold page's passes fit one pass per clock, but 66
        passes in bank C and 72 in bank M per 64 lines do not.
      - low
-     - The budget gives the caps of about 0.94 and 0.89 lines per clock.
+     - The cold page budget of the microarchitecture gives each bank's cap
+       from its measured passes per page.
      - ``d_gcm_perf`` prints the passes of each bank per page for every
-       phase. Cold writes measure 106.6 bank C passes per page, above the
+       phase. The cold write stream takes far more bank C passes than the
        budget, as the known issues say.
    * - E1
      - A victim joins an eviction walk after the walk has hashed and sent the
