@@ -4,19 +4,22 @@ Test plan
 Every test drives the ports of ``sme_top`` only and checks each R beat, each
 B, each key-port status, each register read, the error log and the final DRAM
 image against the reference model in ``dv/ref``. The model was written from
-``interface.rst`` and calls OpenSSL for the cipher modes. Tests run on fixed
-seeds from random initial state, with assertions on and a cycle watchdog, so
-a hang fails the test. ``make test`` runs every test, but of the integrity
-tests (``d_gcm_*`` and the ``e_*`` tests that build a region) only the first
-seed, and of the fault campaign only seed 1, because each builds a
-1 GiB region first and the simulation runs at about 1,500 cycles per second.
-``make long`` runs every seed of them, the campaign's 20,000 faults included.
-Integrity tests that start with the same bench and build share one region
-build per seed and build directory, and each of them goes on in a forked copy
-of that simulation (``dv/tb/README.rst``). ``d_gcm_poison`` and
-``d_gcm_build`` still build the region for themselves.
+the interface specification and calls OpenSSL for the cipher modes. Tests run
+on fixed seeds from random initial state, with assertions on and a cycle
+watchdog, so a hang fails the test. ``make test`` runs every test, but of the
+integrity tests (``d_gcm_*``, ``f_rekey_*``, ``g_noisy_*``, ``g_stat_*`` and
+the ``e_*`` tests that build a region) only the first seed, and of the fault
+campaign only seed 1, because each builds a 1 GiB region first (about
+300,000 cycles and 95 CPU seconds). ``make long`` runs the further seeds of
+the integrity tests that the Makefile lists, the campaign's 20,000 faults
+included. Eleven integrity tests with a second seed are not in that list, and
+the known issues name them. Integrity tests that start with the same bench
+and build share one region build per seed and build directory, and each of
+them goes on in a forked copy of that simulation (see "Shared region builds"
+in the top-level testbench document). ``d_gcm_poison`` and ``d_gcm_build``
+still build the region for themselves.
 In ``make test`` the min build (16 key IDs, 32 tracker entries, 16 KiB
-metadata cache) runs every test that the default build runs on all its seeds,
+metadata cache) runs every test outside the integrity set on all its seeds,
 and seed 1 of ``d_gcm_traffic``, ``d_gcm_hammer``, ``e_evict_node_behind_b`` and
 ``e_fill_cold_pages``.
 The seven tests of "Eviction walks that meet" run on the min build only, seed 1
@@ -44,11 +47,12 @@ WLAST errors                   ``a_wlast``, ``b_wlast``, ``b_wlast_refused``
 Controller faults              ``a_dram_read_faults``, ``a_dram_write_errors``,
                                ``a_write_poison``, ``a_faults_random``, ``a_log_flood``
 Key port                       ``a_key_commands``, ``b_key_status``, ``b_key_precedence``,
-                               ``b_key_random``, ``b_key_unprogrammed``, ``b_key_storm``
+                               ``b_key_random``, ``b_key_unprogrammed``, ``b_key_storm``,
+                               ``c_key_staging_zeroize``
 Keys under traffic             ``a_key_update_traffic``, ``b_key_commit_traffic``,
                                ``b_key_zeroize_traffic``, ``b_key_mode_switch``,
                                ``b_key_race``, ``a_key_update_reads_pending``,
-                               ``b_key_update_reads_pending``
+                               ``b_key_update_reads_pending``, ``c_key_commit_queued``
 Registers, log and interrupt   ``b_reg_access``, ``b_reg_region``, ``b_reg_enable_traffic``,
                                ``b_reg_size_values``, ``b_reg_log_irq``,
                                ``b_reg_log_collision``, ``b_reg_log_collision_protocol``,
@@ -86,9 +90,11 @@ run one source alone, and ``e_log_flood_reads_write_errors``,
 ``e_log_flood_reads_wlast`` and ``e_log_flood_write_errors_wlast`` two at a
 time, so a loss points at the units that logged together.
 
-The 16-key and 32-entry builds run a subset of these. ``sme_aes`` and
-``sme_ghash`` have unit testbenches against OpenSSL (``make unit``), and the
-reference model has a self-test against OpenSSL known answers.
+The min build runs all of these on every seed. ``make unit`` runs the unit
+testbenches of ``sme_aes`` and ``sme_ghash`` against OpenSSL and that of
+``sme_rekey``, and ``make test`` runs those three, the metadata unit testbench
+(``dv/unit/meta``) and the reference model's self-test against OpenSSL known
+answers.
 
 Integrity-mode tests
 --------------------
@@ -230,10 +236,11 @@ Count                               Event
 
 The table gives the cold phases of seed 1 on the default build, from
 ``dv/tb/run_tests.sh d_gcm_perf:1`` (221 CPU seconds and 337 wall seconds on
-the shared machine). The min build's run of the same design
-(``dv/tb/run_tests.sh --config min d_gcm_perf:1``, commit ``71fb853``, 290 CPU
-seconds) passed, since the targets apply to the default build, and gave the
-figures below, with a metadata hit adding 4 cycles.
+the shared machine). The min build's run of the park-buffer design before its
+tweak hand-off fix (``dv/tb/run_tests.sh --config min d_gcm_perf:1``, 290 CPU
+seconds, on commit ``71fb853``, which is not in the history) passed, since the
+targets apply to the default build, and gave the figures below, with a
+metadata hit adding 4 cycles.
 
 ============================  =======  =======  =======
 Min build, percent of bypass  Read     Write    Mix
@@ -293,9 +300,12 @@ expected) and installs (14.5 per page for about 2.5 lines fetched). Reads and
 the mix also take about 10 install passes per page for 1.3 to 1.4 lines
 fetched. An install is nacked while its MSHR's list still holds requests, and
 the walker then sends it again, which fits these repeats, although the nacks
-are not counted. At the write stream's middle-half rate of 0.623 lines per
-clock, 114.7 passes per 64 lines come to more than one pass per clock over
-the phase, so bank C is what limits cold writes.
+are not counted. The pass counts are averages over the whole phase. For the
+write stream that is 3,670 passes in 4,463 cycles, or 0.82 per clock. At the
+middle-half rate of 0.623 lines per clock the same 114.7 passes per 64 lines
+would need 1.12 passes per clock, which bank C cannot take, so the passes
+bunch outside the middle half, and these figures alone do not show that bank
+C is what holds cold writes there.
 
 Cold reads were held by the read return buffer. A cold line's data lands
 before its counter and pads are in, so it parks, and a parked line kept in
@@ -648,8 +658,8 @@ have not run to the end are listed in ``dv/known_issues.txt`` with what was
 seen. Reads are checked against the last
 plaintext the test wrote to each line. A failed read must carry SLVERR,
 poison and zero data, and a read with OKAY and any other data is a leak. The
-attacker (``dv/tb/README.rst``) changes the DRAM image directly and records
-every injection with its seed, class, address and cycle.
+attacker (see the top-level testbench document) changes the DRAM image
+directly and records every injection with its seed, class, address and cycle.
 
 The specification leaves some outcomes open, and the tests accept each of
 these readings:
@@ -687,6 +697,11 @@ Test                                  Checks
                                       at least 99.99 %, so no miss on a seed. The 1 GiB build
                                       alone takes 300,000 cycles of each run, which is why the
                                       faults are spread over twenty runs.
+``e_attack_layout``                   The attacker's metadata layout against the reference model's for
+                                      1 to 16 GiB regions (node levels, a top level of at most 64
+                                      nodes, about 14.3 % overhead, every MAC line, node line and slot),
+                                      and each attack changing exactly what it names, with ``repair``
+                                      undoing it. It needs no integrity RTL.
 ``e_node_poison``                     Controller poison on a node of each level: every read waiting
                                       on the walk fails, META_POISON is logged, no lockdown with
                                       LOCKDOWN_EN set, and the lines read back once the poison is gone.
@@ -1159,7 +1174,8 @@ Seed  Build    Region  Result        Cycles     Write-backs                 Wall
 ====  =======  ======  ============  =========  ==========================  =========
 
 These runs were made before the wait lists came in. On the wait-list design
-with the tracker's park buffer (``71fb853``), the min build's 16 GiB case
+with the tracker's park buffer (commit ``71fb853``, before the tweak hand-off
+fix, not in the history), the min build's 16 GiB case
 (``dv/tb/run_tests.sh --config min g_size_region:3``, nice 10 beside other
 runs) passed in 5,227,471 cycles with 24,624,265 checks, 29 CPU minutes and
 89 minutes of wall time.
@@ -1211,6 +1227,11 @@ Test                            What it checks
                                 then reads that fail after the attacker complements the stored tag,
                                 writes other data and replays the line's last valid ciphertext
                                 and tag, until a full write restores it (review row R1)
+``f_rekey_double``              Two lines of one page at minor 63 written back to back with the
+                                controller's write channels stalled: one re-encryption in
+                                SME_STAT_REKEYS and the second write at minor 1. Two other lines
+                                come back from the re-encryption's fetch with poison and an error
+                                response, and the log and the page's metadata are checked
 ``f_rekey_mac_poison_twice``    Two MAC lines of one page poisoned on their re-encryption fetch,
                                 answered in either order 0 to 48 cycles apart, in every fourth
                                 round with the page's other MAC lines answered 600 cycles late.
@@ -1367,8 +1388,8 @@ Formal proofs
 
 Some of what simulation misses most easily lives in small units: a queue
 that is full and drains in the same clock, every requester of a grant
-turning urgent at once, or a pending slot that is woken, taken and parked
-again. We prove these units with SymbiYosys. Each proof in
+turning urgent at once, or a wait list that is appended to and popped in the
+same clock. We prove these units with SymbiYosys. Each proof in
 ``dv/formal/proofs`` is a harness module that wraps one unit at small sizes,
 drives its inputs freely within a few assumptions and keeps shadow state
 beside it, such as an occupancy count, one tracked entry or a wait counter.
@@ -1457,18 +1478,6 @@ of 300 s fails it.
      - prove, smtbmc yices, k = 8, unbounded
      - ``a_log_accounted``, ``a_log_saturated``, ``a_log_lost_full``,
        ``a_log_no_overflow``, ``a_log_order`` (``sme_csr_log_chk``)
-   * - A slot is valid exactly while a request is parked in it, a taken
-       slot is not offered again until it is parked again, the pick carries
-       the parked request, a woken slot stays woken until picked, the pick
-       is the lowest-indexed woken slot, free count and lowest free slot
-     - ``sme_mcache_pend``, full size (16 slots), FAIL_WRITE 1 (bank C) and
-       0 (bank M), 3-bit requests
-     - ``sme_mcache_pend_bank_c``, ``sme_mcache_pend_bank_m``
-     - prove, smtbmc yices, k = 16, unbounded
-     - ``a_pend_owned``, ``a_pend_pick_once``, ``a_pend_woken_kept``,
-       ``a_pend_pick_lowest``, ``a_pend_free_count``, assumptions
-       ``a_pend_pick_offered``, ``a_pend_write_slot``, ``a_pend_free_slot``
-       (``sme_mcache_pend_chk``)
    * - No entry is on two lists, every appended entry is popped exactly
        once with its info, each list pops in append order, and
        ``nonempty`` follows the entries waiting
@@ -1581,14 +1590,6 @@ These faults are test bugs made on purpose and never enter the product.
      - FAIL (caught)
    * - ``sme_csr_log``
      - ``sme_csr_log.sv``: every source of a cycle writes at position 0
-     - FAIL (caught)
-   * - ``sme_mcache_pend_bank_c``
-     - ``sme_mcache_pend.sv``: ``new_slot`` takes the lowest valid slot
-       instead of the lowest free one
-     - FAIL (caught)
-   * - ``sme_mcache_pend_bank_m``
-     - ``sme_mcache_pend.sv``: every taken pick clears its slot, not only a
-       failed one
      - FAIL (caught)
    * - ``sme_mcache_wait``
      - ``sme_mcache_wait.sv``: an append links its entry behind the head of
@@ -1775,7 +1776,7 @@ each. That is 122 runs of the default build (every light test on every seed
 but ``a_perf_*``, ``a_soak`` and ``r_reenc_owners``) and
 ``c_key_staging_zeroize`` seeds 1 to 4 on the min build. All of them passed,
 and the default build's runs took 15 CPU minutes. The last column adds the
-new tests below, run on a build of this branch (only ``dv/tests`` differs,
+new tests below, run on a later build (only ``dv/tests`` differs,
 so the points are the same).
 
 The figures were read with ``scripts/coverage.py``, first with
@@ -1869,8 +1870,8 @@ above took 1.8 to 2.5 times their plain CPU time with line counters on the
 loaded machine, and ``d_gcm_build:1`` 2.2 times. Taking 2.2 times the 2.3
 CPU hours of a plain ``make test`` at the top level gives about 5.1 CPU
 hours, and the metadata unit testbench's four coverage runs took another
-13 CPU minutes. Spread over the 8 cores that is about 40 minutes, under the
-45 that CI aims at only if every core stays busy for the whole run. A plain
+13 CPU minutes. Spread over the 8 cores that is about 40 minutes, already
+past the half hour that CI aims at even if every core stays busy. A plain
 ``make test`` does not keep them busy: its 2.3 CPU hours over 8 cores are
 17 minutes against its 28 minutes in CI. At that rate a line-coverage run
 would take about 65 minutes, so we expect it not to fit. This is an
@@ -1897,11 +1898,17 @@ Bin                     Reason
 Results
 ~~~~~~~
 
-``make formal`` with two jobs on the shared machine took 41 s of wall time.
-Every proof passed:
+The table below is from the run before the wait lists, when two proofs of
+the pending table (``sme_mcache_pend_bank_c`` and ``sme_mcache_pend_bank_m``,
+18.7 s and 14.9 s) stood where ``sme_mcache_wait`` stands now. ``make
+formal`` with two jobs on the shared machine took 41 s of wall time then,
+and every proof passed. The ten proofs of the current set have passed in
+``make formal`` since (the README gives the last run), but their times per
+proof have not been recorded.
 
+=========================  ==============  ===========  ======  =======
 Proof                      Engine          Depth        Result  Time
-
+=========================  ==============  ===========  ======  =======
 ``sme_axi_in_skid``        abc pdr         unbounded    PASS    0.7 s
 ``sme_axi_in_split``       smtbmc yices    16           PASS    4.5 s
 ``sme_csr_log``            smtbmc yices    8            PASS    8.0 s
@@ -1911,12 +1918,13 @@ Proof                      Engine          Depth        Result  Time
 ``sme_fifo_d32``           smtbmc yices    4            PASS    1.5 s
 ``sme_grant_aes``          abc pdr         unbounded    PASS    12.6 s
 ``sme_grant_ghash``        abc pdr         unbounded    PASS    3.1 s
-``sme_mcache_pend_bank_c`` smtbmc yices    16           PASS    18.7 s
-``sme_mcache_pend_bank_m`` smtbmc yices    16           PASS    14.9 s
 =========================  ==============  ===========  ======  =======
 
-``dv/formal/proofs/run.py build/formal_faults --faults`` ended with 13
-caught and 0 missed.
+In the same run ``dv/formal/proofs/run.py build/formal_faults --faults``
+ended with 13 caught and 0 missed, two of them the pending-table bugs.
+The wait-list bug has been caught on its own (its counterexample at k = 6
+is described with the wait-list proof), and the whole fault run has not been
+repeated on the current set of 12 bugs.
 
 The twins ran with ``--assert`` in these runs, and every run passed:
 
@@ -1941,8 +1949,10 @@ With the WRAP test bug of ``sme_axi_in_split`` in a copy, seed 1 of
 ``a_bypass_shapes`` stopped at cycle 4207 on ``a_split_line_address`` in the
 write side's split. The other twins were not run against their test bugs.
 
-``dv/unit/meta/run.sh`` lists its checkers by name and does not include the
-new ones, and it was not run.
+``dv/unit/meta/run.sh`` lists its checkers by name. It compiles the wait-list
+twin (``sme_mcache_wait_chk``) but not ``sme_grant_chk`` or ``sme_fifo_chk``,
+so the grant of its ``sme_ghash`` and the walker's FIFOs are checked by their
+twins only at the top level.
 
 Layout checks
 -------------
@@ -2146,10 +2156,12 @@ with the suite, and a hang is caught first by the testbench's cycle watchdog.
 CI fails when any of the three fails. The last run with the mutants after
 the suite (design ``7a41897``, clean clone, empty HOME) took 66.8 minutes and
 275 CPU minutes: about 29 minutes for ``make test`` and 36 for the 38 mutant
-rows. The first run with the mutants beside the suite (design ``997d8d7``)
-passed in 61.2 minutes and 311 CPU minutes. Its mutants started 13 minutes
-in, when the min build's testbench was built, and ran beside the suite for
-its last 30 minutes, which saved little because the rows then ran slower.
+rows. The first run with the mutants beside the suite (commit ``997d8d7``,
+which is not in the history) passed in 61.2 minutes and 311 CPU minutes. Its
+mutants started 13 minutes in, when the min build's testbench was built, and
+ran beside the suite for its last 30 minutes, which saved little because the
+rows then ran slower. Both runs are over the half hour that CI aims at, as the
+known issues say.
 
 The table below is from an older run on a clean clone with an empty HOME, on
 an otherwise idle 8-core machine (design ``653cd3e``), with the mutants after
@@ -2166,7 +2178,7 @@ Packages, tool check and ``make lint``      0.8 min
 Total                                       42.6 min
 ==========================================  ===========
 
-The run used 260 CPU minutes. The last run (design ``b1f1d38``, with shared
+The run used 260 CPU minutes. A later run (design ``b1f1d38``, with shared
 region builds, the deeper metadata unit run and the eviction tests) passed in
 45.8 minutes and 190 CPU minutes, about 2 for lint and elaboration, 28 for
 ``make test`` and 16 for ``make mutants``, read off its log's clock. A
@@ -2174,8 +2186,8 @@ two-core layout ran beside it for all but its last 9 minutes, so it is not
 an idle-machine figure. ``make test`` is bound by CPU time, and about
 80 of its CPU minutes were the 1 GiB region builds that each of its 50 or so
 integrity runs started with (``d_gcm_build`` takes about 95 CPU seconds for
-its 301,396 cycles). Two changes were tried to keep the run under 45 minutes
-with this session's new tests. The metadata mutant rows now run
+its 301,396 cycles). Two changes were tried to shorten the run once the
+tests of that run had come in. The metadata mutant rows now run
 ``dv/unit/meta/run.sh --quick``, one build of the 16 KiB cache and one 16 GiB
 seed, which killed all eight rows (the full run builds two models and runs
 three seeds). Compiling the testbench at -O2 instead of -O1 gave the same
@@ -2183,7 +2195,8 @@ speed (94.0 against 95.6 CPU seconds on ``d_gcm_build``), so it was not
 taken. An earlier run of the mutant step, with another job on four cores
 beside it, took 22.5 minutes, so the margin depends on an idle machine.
 Since then the integrity tests that start alike share one region build
-(``dv/tb/README.rst``), and the metadata unit testbench runs ten times as many
+(see "Shared region builds" in the top-level testbench document), and the
+metadata unit testbench runs ten times as many
 requests. The CI times above are from before both changes, and CI has not
 been timed again on an idle machine.
 
@@ -2221,7 +2234,7 @@ machine between 5 and 28, so it says nothing about CI on an idle machine.
 Tests still to write
 --------------------
 
-These cover parts that are not built or not yet tested. Each comes from a requirement, a
-review finding (``design_review.rst``) or the metadata protocol model.
+These cover parts that are not built or not yet tested. Each comes from a
+requirement, a review finding (design review) or the metadata protocol model.
 
 * The IV monitor beside the retried eviction walk of ``e_evict_parent_*``.
