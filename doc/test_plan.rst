@@ -10,10 +10,8 @@ watchdog, so a hang fails the test. ``make test`` runs every test, but of the
 integrity tests (``d_gcm_*``, ``f_rekey_*``, ``g_noisy_*``, ``g_stat_*`` and
 the ``e_*`` tests that build a region) only the first seed, and of the fault
 campaign only seed 1, because each builds a 1 GiB region first (about
-300,000 cycles and 95 CPU seconds). ``make long`` runs the further seeds of
-the integrity tests that the Makefile lists, the campaign's 20,000 faults
-included. Eleven integrity tests with a second seed are not in that list, and
-the known issues name them. Integrity tests that start with the same bench
+300,000 cycles and 95 CPU seconds). ``make long`` runs every seed of the
+integrity tests, the campaign's 20,000 faults included. Integrity tests that start with the same bench
 and build share one region build per seed and build directory, and each of
 them goes on in a forked copy of that simulation (see "Shared region builds"
 in the top-level testbench document). ``d_gcm_poison`` and ``d_gcm_build``

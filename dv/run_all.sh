@@ -121,20 +121,26 @@ while read -r test seed; do
 done < <("$build/top_default/sme_tb" +list)
 default_list=("${heavy_list[@]}" "${light_list[@]}")
 
-# The min build runs every light test and the first seed of a few integrity tests, beside the
-# default suite on a quarter of the jobs, because the default suite's last heavy tests would
-# otherwise leave most cores idle at its end
-min_list=(a_smoke "${light_list[@]}")
+# The min build runs the first seed of a few integrity tests beside the default suite on a
+# quarter of the jobs, because the default suite's last heavy tests would otherwise leave most
+# cores idle at its end. Its light tests follow the default suite on every job.
 min_jobs=$(((jobs + 3) / 4))
 run_top min "$min_jobs" e_evict_slots_full:1 e_evict_concurrent:1 e_evict_join_gap:1 e_evict_wb_bump:1 \
   e_evict_grandparent:1 e_evict_demand_meets:1 e_evict_siblings:1 d_gcm_traffic:1 d_gcm_hammer:1 e_evict_node_behind_b:1 \
-  e_fill_cold_pages:1 "${min_list[@]}" &
+  e_fill_cold_pages:1 a_smoke &
 min_pid=$!
 # e_mac_partial_writeback runs 4 of its 24 rounds here (about 40 CPU minutes for all 24) and
 # every round in make long
 run_top default "$jobs" --no-build --plusarg +mac_rounds=4 "${default_list[@]}"
-wait "$min_pid"
 tally_top default "$build/top_default/run_rest.log"
+until [ -x "$build/top_min/sme_tb" ] || ! kill -0 "$min_pid" 2>/dev/null; do
+  sleep 5
+done
+if [ -x "$build/top_min/sme_tb" ]; then
+  run_top min "$jobs" --no-build "${light_list[@]}"
+  tally_top min "$build/top_min/run_rest.log"
+fi
+wait "$min_pid"
 tally_top min "$build/top_min/run.log"
 
 wait

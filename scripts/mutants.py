@@ -10,6 +10,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants.tsv"
 # A top-level testbench build takes about 1.5 GB. A row gets an hour for its build and tests,
@@ -19,6 +20,7 @@ ROW_TIMEOUT = 3600
 # An eqy proof of one row runs on one core and finishes in a few minutes
 PROOF_TIMEOUT = 900
 PROVED = re.compile(r"^proved: eqy (\S+)")
+HEAVY = re.compile(r"d_gcm_|e_evict_|e_fill_|--config min")
 
 FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "active", "note"]
 
@@ -257,7 +259,8 @@ def run_one(row, build, per_row):
         return row, prove(row, work, build, proof.group(1))
 
     # The row's test builds into the copy's own build folder with its share of the cores
-    env = dict(os.environ, BUILD_JOBS=str(per_row), RUN_JOBS=str(per_row), CCACHE_BASEDIR=work)
+    env = dict(os.environ, BUILD_JOBS=str(per_row), RUN_JOBS=str(per_row), CCACHE_BASEDIR=work,
+               STOP_ON_FAIL="1")
     test, output = run_logged(["bash", "-c", row["test"]], work, env, ROW_TIMEOUT,
                               os.path.join(build, f"m{row['id']}.log"))
     if test is None:
@@ -344,9 +347,13 @@ def run(args):
     print(f"{len(rows)} rows, {jobs} side by side, {per_row} threads each", flush=True)
     counts = {"killed": 0, "proved": 0, "waived": 0, "failed": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        # Rows whose tests build a region go first, so that they do not end the run alone
+        rows.sort(key=lambda row: not HEAVY.search(row["test"]))
+        started = time.monotonic()
         futures = [pool.submit(run_one, row, args.build, per_row) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, state = future.result()
+            minutes = (time.monotonic() - started) / 60
 
             # A survivor passes only under a waiver; a known issue is still a failure
             if state == "killed":
@@ -360,7 +367,8 @@ def run(args):
                 if state == "survived" and row["note"].startswith("known issue:"):
                     state = "survived (known issue)"
                 counts["failed"] += 1
-            print(f"mutant {row['id']} {row['unit']} {row['kind']} {row['operator']} {row['file']}:{row['line']} {state}", flush=True)
+            print(f"mutant {row['id']} {row['unit']} {row['kind']} {row['operator']} {row['file']}:{row['line']} {state}"
+                  f" (done {minutes:.1f} min into the run)", flush=True)
     print(", ".join(f"{count} {name}" for name, count in counts.items()))
     sys.exit(1 if counts["failed"] else 0)
 

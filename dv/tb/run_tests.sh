@@ -3,12 +3,14 @@
 #
 #   dv/tb/run_tests.sh [--config default|min] [--build DIR] [--jobs N]
 #                      [--timeout SECONDS] [--rtl FILELIST] [--no-build] [--no-share]
-#                      [--plusarg +NAME=VALUE] [TEST[:SEED] ...]
+#                      [--plusarg +NAME=VALUE] [--stop-on-fail] [TEST[:SEED] ...]
 #
 # Without TEST arguments every registered test runs on each of its seeds. BUILD_JOBS and
 # RUN_JOBS, when set, give the build threads and the default for --jobs. COVERAGE=1 builds
 # with coverage and writes each run's data to DIR/cov. Tests of one fixture and seed share
-# one region build unless --no-share is given.
+# one region build unless --no-share is given. With --stop-on-fail (or STOP_ON_FAIL=1) no
+# further test starts once one has failed on its own, and the tests left out are reported
+# as not run; the mutant runs use it, because one failing test kills a mutant.
 
 set -u
 
@@ -22,6 +24,7 @@ rebuild=1
 share=1
 selected=()
 plusargs=()
+stop_on_fail=${STOP_ON_FAIL:-0}
 
 while [ $# -gt 0 ]; do
   case "$1" in
@@ -33,7 +36,8 @@ while [ $# -gt 0 ]; do
     --no-build) rebuild=0; shift ;;
     --no-share) share=0; shift ;;
     --plusarg) plusargs+=("$2"); shift 2 ;;
-    -h|--help) sed -n '2,11p' "$0"; exit 0 ;;
+    --stop-on-fail) stop_on_fail=1; shift ;;
+    -h|--help) sed -n '2,13p' "$0"; exit 0 ;;
     *) selected+=("$1"); shift ;;
   esac
 done
@@ -188,7 +192,9 @@ if [ $share -eq 1 ]; then
   done
   if [ ${#group_of[@]} -gt 0 ]; then
     mkdir -p "$shared"
-    rm -f "$shared"/*
+    for group in "${group_of[@]}"; do
+      rm -f "$shared/$group".*
+    done
   fi
 fi
 
@@ -260,9 +266,21 @@ run_shared() {
 
 # A test of a group runs once its server has built, and a group's server starts the first time
 # one of its tests could take a job slot
+# A failure of its own, not a wall-clock kill, stops further starts under --stop-on-fail
+failed_yet() {
+  [ "$stop_on_fail" = 1 ] || return 1
+  grep -h '^FAIL ' "$build"/logs/.result_* 2>/dev/null | grep -qv 'killed after'
+}
+
+for entry in "${list[@]}"; do
+  [ -n "$entry" ] && rm -f "$build/logs/.result_${entry% *}_${entry#* }"
+done
 pending=("${list[@]}")
 running=0
 while [ ${#pending[@]} -gt 0 ]; do
+  if failed_yet; then
+    break
+  fi
   rest=()
   for entry in "${pending[@]}"; do
     [ -n "$entry" ] || continue
@@ -322,6 +340,11 @@ for entry in "${list[@]}"; do
   [ -n "$entry" ] || continue
   set -- $entry
   out=$build/logs/.result_${1}_${2}
+  if [ ! -e "$out" ]; then
+    echo "SKIP $1 seed=$2: not run, an earlier test failed" | tee -a "$results"
+    failed=$((failed + 1))
+    continue
+  fi
   cat "$out" | tee -a "$results"
   if grep -q '^PASS ' "$out"; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
   rm -f "$out"
