@@ -5,7 +5,10 @@ The plan was reviewed before design work by readers who had only the
 requirements and the plan, and who worked concrete cases through it. A later
 second reading added cases R1 to R6. Each row below gives the failing case,
 its severity, the fix now in the specification, and the test or run that
-covers it. Where the covering test does not exist yet, the row says so.
+covers it. A top-level test named in a row runs seed 1 in ``make test``, on
+the default build except for the eviction tests of rows E1 to E5, which run
+on the min build only. Other seeds and builds run only where ``make long``
+lists them, and the other runs that a row gives were made by hand.
 Rows R7 and C7 to C9 were added with their directed tests. R7 is a corner
 case of the requirements, and C7 to C9 are counterexamples 7 to 9 of the
 pipeline model in "Integrity metadata protocol", section "Counterexamples".
@@ -46,9 +49,13 @@ metadata protocol", are named in the W rows that they belong to.
        slots, and a miss that finds its line in the write-back buffer waits
        for the DRAM B and fetches it.
      - Metadata unit testbench (partly valid lines evicted and refetched).
-       The top-level test ``e_mac_partial_writeback`` passes all 24 rounds
-       on seed 1 (3,978,158 cycles, ``make long``), and ``make test`` runs
-       4 of them.
+       The top-level test ``e_mac_partial_writeback`` writes two lines of
+       one MAC line, pushes it out, writes the first line again and pushes it
+       out once more, and the sibling's read must return its data. Odd rounds
+       issue that read at the MAC line's write-back AW with the write's B held
+       for 200 to 300 cycles, and the test fails unless at least one of them
+       sees the read taken before the B and the MAC line fetched after it.
+       ``make test`` runs 4 of its 24 rounds and ``make long`` all of them.
    * - 3
      - A key ID changes mode while one of its bursts is half split, so the
        burst runs under two states.
@@ -56,17 +63,23 @@ metadata protocol", are named in the W rows that they belong to.
      - Mode, key and region are checked once per burst. A key update lets a
        begun burst finish and stalls that key ID's next burst at the slave
        port until the update is applied.
-     - Key-under-traffic tests (``make test``). ``d_gcm_mode_switch``
-       commits a key ID from GCM to XTS or bypass and back in the middle of
-       its bursts (passes on seed 1).
+     - ``b_key_mode_switch`` and ``b_key_commit_traffic`` commit and switch
+       key IDs while their bursts are in flight, and the reference model
+       checks every burst under the state it had at its address handshake.
+       ``d_gcm_mode_switch`` commits a key ID from GCM to XTS or bypass and
+       back in the middle of its 64-beat bursts and fails unless one burst
+       straddles the COMMIT (passes on seed 1).
    * - 4
      - A same-ID read burst spans a page, and the page's overflow waits for
        lines that wait for their AXI turn. Deadlock.
      - high
      - A line counts as finished once its result is in the line buffer. The
        AXI response can come later.
-     - ``d_gcm_hammer`` reads its page with one ID while the page overflows
-       (passes).
+     - ``f_rekey_read_burst`` sends same-ID read bursts across a page, under
+       RREADY backpressure, while one of the page's lines overflows and
+       another waits on an older write. A deadlock stops it at the cycle
+       watchdog. ``d_gcm_hammer`` also reads 16 lines of its page with one ID
+       after every 16 writes of the line that overflows (passes).
    * - 5
      - One key ID re-encrypting a page fails every line that another key ID
        wrote.
@@ -83,8 +96,10 @@ metadata protocol", are named in the W rows that they belong to.
      - The page hold covers requests not yet sent to DRAM. Those already sent
        finish under the current counters first.
      - ``d_gcm_hammer`` and ``r_reenc_owners`` overflow a page with its reads
-       in flight (pass). ``f_rekey_ctr_miss`` sends a read whose counter
-       line misses right ahead of an overflow of its page (passes).
+       in flight (pass). ``f_rekey_inflight`` overflows a page while a read
+       of another of its lines has its DRAM fetch out, and ``f_rekey_ctr_miss``
+       sends a read whose counter line misses right ahead of an overflow of
+       its page (passes).
    * - 7
      - A dirty counter line whose parent walk fails is dropped and later
        refetched with an older minor, so a line replays and an IV repeats.
@@ -104,8 +119,11 @@ metadata protocol", are named in the W rows that they belong to.
        buffer twice, so cold GCM reads stopped near half a line per clock.
        Such ciphertext now waits in a fourth 1R1W array, the park buffer,
        and every line takes each port of the read return buffer once.
-     - XTS throughput measurement (``make test``). ``d_gcm_perf`` cold reads
-       went from 56.2 % to 71.3 % of bypass with the park buffer.
+     - ``a_perf_xts_mix_lat60`` and ``a_perf_xts_mix_lat60_100`` require
+       95 % of bypass for an XTS 2:1 mix. ``d_gcm_perf`` requires 75 % of
+       bypass for cold and warm GCM streams, and its cold reads went from
+       56.2 % to 71.3 % with the park buffer, so it still fails (known issue
+       ``d_gcm_perf``).
    * - 9
      - Cold integrity writes hold entries for a walk and a DRAM round trip,
        about 170 entries at 75 % against 128.
@@ -113,15 +131,19 @@ metadata protocol", are named in the W rows that they belong to.
      - Writes are posted. The entry is freed when the ciphertext reaches the
        master port, and a posted-write table keeps same-line order until the
        DRAM B.
-     - Posted writes run in every write test (``make test``). GCM stream
-       measurement not yet built.
+     - The testbench's DRAM model fails a test whenever the engine sends a
+       write or a read of a line whose earlier write has no B yet, so every
+       write test checks the posted-write order. ``d_gcm_perf`` measures cold
+       GCM write streams against 75 % of bypass and fails at 62.3 % (known
+       issue ``d_gcm_perf``).
    * - 10
      - A round stage that selects encrypt or decrypt, with its key step, may
        not fit 1.67 ns at the slow corner.
      - high
      - The round stage is synthesized and timed alone before the lanes are
        replicated.
-     - Round-stage timing run (``syn/round``), see the README.
+     - ``make round`` synthesizes the round stage alone and fails on a
+       missing or negative slack. It is not part of ``make test``.
    * - 11
      - Hammering one line overflowed every 63 writes.
      - medium
@@ -133,9 +155,11 @@ metadata protocol", are named in the W rows that they belong to.
      - medium
      - Tests share one build across phases, and the 16 GiB build runs only in
        the size-range tests.
-     - Each integrity test builds one 1 GiB region (about 300,000 cycles).
-       ``make test`` runs the first seed of each and ``make long`` all seeds.
-       The size-range tests do not exist yet.
+     - Each integrity test builds one 1 GiB region (about 300,000 cycles),
+       and tests of one fixture and seed share that build. ``make test`` runs
+       the first seed of each and ``make long`` all seeds. The size-range
+       test ``g_size_region`` builds 2, 4 and 16 GiB on seeds 1 to 3 and runs
+       only in ``make long``, with seed 3 on the min build as well.
    * - R1
      - A line that failed re-encryption was rewritten with the complement of
        its valid tag. A bus attacker complements the slot back and the line
@@ -202,7 +226,11 @@ metadata protocol", are named in the W rows that they belong to.
      - high
      - ``rst_n`` must also reset both neighbours' AXI port logic, which
        discard every outstanding transfer. The testbench models do so.
-     - Reset-in-traffic tests (``make test``).
+     - ``a_reset_traffic`` resets the engine 1 to 20 cycles long in random
+       traffic on noisy ports, then requires refused first-cycle bursts with
+       no DRAM read, and the model checks the traffic after the last reset.
+       ``a_reset_busy`` and ``e_reset_mid_walk`` reset during a key command
+       and during walks.
    * - R7
      - A partial GCM write whose read half fails on its counter line or a
        tree node goes on and takes a minor from a counter line that never
@@ -231,12 +259,14 @@ metadata protocol", are named in the W rows that they belong to.
        finds its victim clean and drops the increment.
      - high
      - The dirty bit is set at lookup.
-     - ``e_evict_dirty_at_lookup`` installs two counter lines of one full set
-       -16 to +40 clocks apart, the first with a write, and checks every
-       increment in DRAM. Which way the second fill takes is not visible at the
-       ports. Passes on seeds 1 and 2 of the default build and seed 1 of the
-       min build, but no run has shown the second fill taking the first line's
-       way.
+     - ``e_evict_dirty_at_lookup`` installs counter line A clean with a read,
+       makes it the oldest line of a full set, and sends the first write of
+       A's page 0 to 100 clocks after the fetch of the fill that evicts A is
+       due, one clock later in each round. It fails unless A is written back
+       in some rounds and dropped clean in others, and it checks every
+       increment in DRAM. The ports show neither the clock of the increment
+       nor that of the fill's lookup, so a hit on the two-clock window is
+       inferred from the change of outcome.
    * - C9
      - A fill takes its victim copy before an increment of the victim is
        written, so the write-back loses the increment.
@@ -277,7 +307,8 @@ metadata protocol", are named in the W rows that they belong to.
      - Metadata unit testbench, lookups of a line in every clock around its
        install. ``e_fill_cold_pages`` at the top level, with its check that
        no counter line is fetched twice without a write between. The
-       one-copy assertion of the MSHR file. The wait-list model
+       assertions ``a_one_copy_mshr``, ``a_one_copy_way`` and
+       ``a_install_list_done`` of ``sme_mcache_chk``. The wait-list model
        (counterexample 16).
    * - W3
      - A posted write's MAC write meets a MAC MSHR and is appended under its
@@ -317,8 +348,9 @@ metadata protocol", are named in the W rows that they belong to.
      - low
      - The budget gives the caps of about 0.94 and 0.89 lines per clock.
      - ``d_gcm_perf`` prints the passes of each bank per page for every
-       phase. Cold writes measure 106.6 bank C passes per page, above the
-       budget, as the known issues say.
+       phase, and its 75 % target covers the throughput. Cold writes take
+       114.7 bank C passes per page, above the budget (known issue
+       ``d_gcm_perf``).
    * - E1
      - A victim joins an eviction walk after the walk has hashed and sent the
        shared node, so DRAM keeps the joiner's old version and the node's IV
@@ -327,14 +359,20 @@ metadata protocol", are named in the W rows that they belong to.
      - A walk takes no joiner once it starts hashing the shared line. A later
        victim waits for that write's B and fetches the line again.
      - ``e_evict_join_gap`` (fills of two dirty siblings 0 to 200 clocks
-       apart), with the tree audit after a flush.
+       apart), with the tree audit after a flush. The audit requires every
+       counter line and node on the test's paths to carry a tag valid under
+       its parent's version in DRAM, and it is itself checked on a parent
+       slot raised in DRAM. Mutant row 35 (a join after the hash) is killed
+       by the ``e_evict_*`` tests in ``make mutants``.
    * - E2
      - A child's walk bumps its slot in a node's write-back entry after that
        entry's own walk hashed it.
      - critical
      - A write-back entry takes bumps only until its own eviction walk starts
        hashing it, and a child's walk then waits for the entry's B.
-     - ``e_evict_wb_bump`` under a slow AW and W channel.
+     - ``e_evict_wb_bump`` under a slow AW and W channel, with the tree audit.
+       Mutant row 36 (a bump into an entry whose walk has asked for its tag)
+       is killed by the ``e_evict_*`` tests in ``make mutants``.
    * - E3
      - Two walks under different off-chip parents fetch the same off-chip
        grandparent, and both tag their parent under one parent version.
@@ -342,8 +380,11 @@ metadata protocol", are named in the W rows that they belong to.
      - An ancestor held in any eviction walk's buffer is never fetched a
        second time. A walk that meets it waits for its B, and a join is
        allowed only where the holder never waits on the joiner.
-     - ``e_evict_grandparent`` and the property of the eviction model that
-       no line is written twice under one parent version.
+     - ``e_evict_grandparent``, whose fetch watch fails on a second fetch of
+       a line before the B of the write that puts it back. The eviction
+       model's invariant of one on-chip copy of each line, eviction buffers
+       included, which ``make model`` also shows broken by the rejected rule
+       ``evict_second_copy``.
    * - E4
      - A demand walk installs a node from an eviction walk's buffer, or
        fetches its old image before that walk's B.

@@ -692,8 +692,12 @@ Test                                  Checks
                                       LOCKDOWN_EN set, and the lines read back once the poison is gone.
 ``e_mac_partial_writeback``           A MAC line made partly valid by one write is pushed out while a
                                       sibling's read needs another slot; the sibling reads its data.
-                                      24 rounds (about 4 million cycles); ``make test`` runs 4 of them
-                                      (``+mac_rounds=4``) and ``make long`` all 24.
+                                      Odd rounds issue the read at the MAC line's write-back AW and
+                                      hold that write's B for 200 to 300 cycles, and at least one of
+                                      them must see the read taken before the B and the MAC line
+                                      fetched after it. 24 rounds (about 4 million cycles);
+                                      ``make test`` runs 4 of them (``+mac_rounds=4``) and
+                                      ``make long`` all 24.
 ``e_mac_read_behind_write``           A GCM write, then reads of its line and of the seven lines that
                                       share its MAC line, 0 to 20 cycles after the write's W beat,
                                       while dirty MAC lines and B responses of 40 to 300 cycles keep

@@ -139,7 +139,9 @@ SME_SHARED_TEST(e_node_poison, IntegrityBench, bench, 1, 2) {
 }
 
 // A MAC line that only the newest write made partly valid is pushed out while a sibling's read
-// needs another slot of it. The sibling must read its own data, sweeping the read across the eviction.
+// needs another slot of it. The sibling must read its own data. Even rounds issue the read at a
+// random point of the sweep. Odd rounds issue it at the MAC line's write-back AW and hold that
+// write's B for 200 to 300 cycles, so the read meets the line in the write-back buffer.
 // +mac_rounds=N runs N of the 24 rounds, as make test does.
 SME_SHARED_TEST(e_mac_partial_writeback, IntegrityBench, bench, 1, 2) {
   std::string arg = tb.top().contextp()->commandArgsPlusMatch("mac_rounds=");
@@ -150,6 +152,10 @@ SME_SHARED_TEST(e_mac_partial_writeback, IntegrityBench, bench, 1, 2) {
   // 4 million cycles in all and needs a longer watchdog than the other tests here
   tb.set_watchdog(tb.cycle() + 5000000);
   bench.pressure.setup(tb, bench.poller, 2048);
+  const int write_lat_min = tb.dram.config.write_lat_min;
+  const int write_lat_max = tb.dram.config.write_lat_max;
+  int at_write_back = 0;
+  int met = 0;
 
   for (int round = 0; round < rounds; round++) {
     uint64_t page = tb.rand(0, 131071);
@@ -166,19 +172,69 @@ SME_SHARED_TEST(e_mac_partial_writeback, IntegrityBench, bench, 1, 2) {
     bench.settle_all();
     uint64_t mac = bench.layout.mac_line(first);
     uint64_t mac_write = tb.dram.last_write(mac);
-    size_t offset = static_cast<size_t>(tb.rand(0, bench.pressure.lines.size() - 1));
-    size_t issued = 0;
-    bench.pressure.apply(tb, bench.poller, [&] {
-      if (issued++ == offset) bench.read(sibling);
-      return false;
-    });
-    if (issued <= offset) bench.read(sibling);
-    bench.settle_all();
-    tb.note("round %d: MAC line 0x%010llx written back %s", round, static_cast<unsigned long long>(mac),
-            tb.dram.last_write(mac) > mac_write ? "during the sweep" : "not yet");
+    if (round % 2 == 1) {
+      // The B of the MAC line's write is the one that follows every write already out on its ID
+      BurstPtr read;
+      uint64_t aw_cycle = 0, b_cycle = 0;
+      uint16_t aw_id = 0;
+      int ahead = 0;
+      std::map<uint16_t, int> out;
+      tb.dram.config.write_lat_min = 200;
+      tb.dram.config.write_lat_max = 300;
+      tb.on_cycle.push_back([&](const Snapshot& snap) {
+        if (snap.m.b.fire()) {
+          if (aw_cycle && !b_cycle && snap.m.b.id == aw_id && ahead-- == 0) b_cycle = snap.cycle;
+          out[snap.m.b.id]--;
+        }
+        if (!snap.m.aw.fire()) return;
+        if (!aw_cycle && line_of(snap.m.aw.addr) == mac) {
+          aw_cycle = snap.cycle;
+          aw_id = snap.m.aw.id;
+          ahead = out[aw_id];
+          read = read_lines(tb, static_cast<uint16_t>(tb.rand(0, 15)), sibling, 1, kGcmKey);
+        }
+        out[snap.m.aw.id]++;
+      });
+      size_t hook = tb.on_cycle.size() - 1;
+      bench.pressure.apply(tb, bench.poller);
+      tb.on_cycle[hook] = [](const Snapshot&) {};
+      tb.dram.config.write_lat_min = write_lat_min;
+      tb.dram.config.write_lat_max = write_lat_max;
+      if (!read) bench.read(sibling);
+      bench.settle_all();
+
+      // A round counts when the read was taken before the B and the MAC line was fetched after it
+      ++at_write_back;
+      bool hit = read && b_cycle && read->addr_cycle < b_cycle && tb.dram.last_read(mac) > b_cycle;
+      if (hit) ++met;
+      tb.note("round %d: MAC line 0x%010llx %s, sibling read %s", round, static_cast<unsigned long long>(mac),
+              aw_cycle ? strf("AW at %llu, B at %llu", static_cast<unsigned long long>(aw_cycle),
+                              static_cast<unsigned long long>(b_cycle))
+                             .c_str()
+                       : "not written back in the sweep",
+              hit ? strf("taken at %llu, MAC line fetched at %llu", static_cast<unsigned long long>(read->addr_cycle),
+                         static_cast<unsigned long long>(tb.dram.last_read(mac)))
+                        .c_str()
+                  : "did not meet the write-back");
+    } else {
+      size_t offset = static_cast<size_t>(tb.rand(0, bench.pressure.lines.size() - 1));
+      size_t issued = 0;
+      bench.pressure.apply(tb, bench.poller, [&] {
+        if (issued++ == offset) bench.read(sibling);
+        return false;
+      });
+      if (issued <= offset) bench.read(sibling);
+      bench.settle_all();
+      tb.note("round %d: MAC line 0x%010llx written back %s", round, static_cast<unsigned long long>(mac),
+              tb.dram.last_write(mac) > mac_write ? "during the sweep" : "not yet");
+    }
     expect_clean(tb, *bench.score, "sibling read across the MAC write-back");
     expect_no_log(tb, bench.poller, "sibling read across the MAC write-back");
   }
+  tb.note("%d of %d write-back rounds had the sibling read meet its MAC line's write in flight", met, at_write_back);
+  tb.check(at_write_back == 0 || met > 0,
+           "in none of %d rounds was the sibling read taken while its partly valid MAC line's write awaited its B",
+           at_write_back);
 }
 
 namespace {
