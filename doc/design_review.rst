@@ -56,6 +56,11 @@ metadata protocol", are named in the W rows that they belong to.
        for 200 to 300 cycles, and the test fails unless at least one of them
        sees the read taken before the B and the MAC line fetched after it.
        ``make test`` runs 4 of its 24 rounds and ``make long`` all of them.
+       With 4 rounds it passes on seed 1 (1,110,299 cycles,
+       ``dv/tb/run_tests.sh --plusarg +mac_rounds=4 e_mac_partial_writeback:1``).
+       In both odd rounds the read was taken one cycle after the AW, the B
+       came 232 and 233 cycles after the AW, and the MAC line was fetched 12
+       cycles after the B.
    * - 3
      - A key ID changes mode while one of its bursts is half split, so the
        burst runs under two states.
@@ -266,7 +271,10 @@ metadata protocol", are named in the W rows that they belong to.
        in some rounds and dropped clean in others, and it checks every
        increment in DRAM. The ports show neither the clock of the increment
        nor that of the fill's lookup, so a hit on the two-clock window is
-       inferred from the change of outcome.
+       inferred from the change of outcome. On seed 1 of the default build
+       A was written back in 56 of 101 rounds, in all of them up to 51
+       clocks, in some from 52 to 57 and in none later
+       (``dv/tb/run_tests.sh e_evict_dirty_at_lookup:1``, 566,175 cycles).
    * - C9
      - A fill takes its victim copy before an increment of the victim is
        written, so the write-back loses the increment.
