@@ -60,6 +60,9 @@ metadata protocol", are named in the W rows that they belong to.
        ``dv/tb/run_tests.sh --plusarg +mac_rounds=4 e_mac_partial_writeback:1``).
        In both odd rounds the read was taken one cycle after the AW, the B
        came 232 and 233 cycles after the AW, and the MAC line was fetched 12
+       cycles after the B. All 24 rounds pass on seed 1 (4,372,949 cycles,
+       ``dv/tb/run_tests.sh e_mac_partial_writeback:1``), and each of the 12
+       odd rounds met the write in flight, with the MAC line fetched 12 to 78
        cycles after the B.
    * - 3
      - A key ID changes mode while one of its bursts is half split, so the
