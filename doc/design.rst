@@ -328,6 +328,16 @@ new page, so that every line is re-encrypted under one state of the keys.
    logged, the page leaves the queue, its counter line is unpinned and
    ``page_done`` pulses for one clock.
 
+The new major (major + 1) is formed once per page, over the two clocks after
+the counter answer. The carry out of the low 29 bits is registered with the
+answer, and both halves are added in the next clock. We split it because the
+58-bit increment in one clock, in front of the line info register, missed the
+clock by 13.0 ps (``make synth_unit UNIT=sme_rekey``). A line takes its first
+grant one clock after it is sorted, so even the earliest grant, two clocks
+after the answer, sees the new major. The assertion ``a_page_iv_mask`` in
+``sme_rekey_chk`` compares the new mask's IV of every mask grant with the old
+one.
+
 The unit takes both answer channels of its metadata port. A counter read or
 a roll that is handed back is sent again, a slot read that is handed back is
 read again before the remaining slots, and a slot write that is handed back is

@@ -24,6 +24,7 @@ module sme_rekey_chk
   localparam int unsigned GROUPS = 8;
   localparam int unsigned IV_WINDOW = 64;
   localparam int unsigned TAG_TOP = aes.TAG_W - 1;
+  localparam logic [1:0] GRANT_MASK = 2'd0;
   localparam logic [1:0] GRANT_OLD = 2'd1;
   localparam logic [1:0] GRANT_NEW = 2'd2;
   // A page grant's tag holds its kind right above its ring slot (one of eight)
@@ -155,11 +156,13 @@ module sme_rekey_chk
   iv_use_t                   iv_window       [IV_WINDOW];
   logic    [  IV_WINDOW-1:0] iv_window_valid;
   logic    [   SME_IV_W-1:0] iv_now;
+  logic    [   SME_IV_W-1:0] iv_mask_new;
   logic    [SME_MAJOR_W-1:0] major_old_last;
   logic                      iv_grant_new;
   logic                      iv_repeat;
 
   assign iv_now = block_iv(aes.req_data[SME_BLOCK_W-1:0]);
+  assign iv_mask_new = block_iv(aes.req_data[SME_BLOCK_W+:SME_BLOCK_W]);
   assign iv_grant_new = aes.req_valid && aes.req_ready && page_active &&
       (aes.req_tag[GRANT_LSB+:2] == GRANT_NEW);
 
@@ -198,6 +201,12 @@ module sme_rekey_chk
   assert property (iv_grant_new |-> iv_now[4+:SME_MINOR_W] == '0);
   a_page_iv_major :
   assert property (iv_grant_new |-> iv_now[4+SME_MINOR_W+:SME_MAJOR_W] == major_old_last + 1'b1);
+
+  // The new tag mask of a line is under its old major + 1 with minor 0
+  a_page_iv_mask :
+  assert property (aes.req_valid && page_active && (aes.req_tag[GRANT_LSB+:2] == GRANT_MASK) |->
+      iv_mask_new == {iv_now[SME_IV_W-1-:SME_LINE_INDEX_W],
+                      iv_now[4+SME_MINOR_W+:SME_MAJOR_W] + 1'b1, SME_MINOR_W'(0), 4'b0000});
 
 
   // Shadow of the page's fetch buffer and of both pad sets, each line found by the IV of

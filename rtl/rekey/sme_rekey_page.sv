@@ -58,6 +58,8 @@ module sme_rekey_page
   localparam int unsigned GH_ENTRY_W = ghash.ENTRY_W;
   localparam int unsigned META_ENTRY_W = meta.ENTRY_W;
   localparam int unsigned SETTLE = 3;
+  localparam int unsigned MAJOR_LOW_W = SME_MAJOR_W / 2;
+  localparam int unsigned MAJOR_HIGH_W = SME_MAJOR_W - MAJOR_LOW_W;
 
   typedef enum logic [3:0] {
     PAGE_IDLE,
@@ -109,6 +111,8 @@ module sme_rekey_page
   logic                                                     roll_rsp;
   logic                                                     ctr_fail_q;
   logic            [   SME_MAJOR_W-1:0]                     major_q;
+  logic                                                     major_carry_q;
+  logic            [   SME_MAJOR_W-1:0]                     major_new_q;
   logic            [   SME_MINOR_W-1:0]                     minor_q         [LINES];
   logic            [SME_MAC_SLOT_W-1:0]                     slot_q          [LINES];
   logic            [         LINES-1:0]                     slot_valid_q;
@@ -150,7 +154,7 @@ module sme_rekey_page
   sme_keyid_t                                               info_slot_key_q;
   logic            [     SME_TAG_W-1:0]                     info_tag_q;
   logic            [      SME_IV_W-1:0]                     info_iv_old_q;
-  logic            [      SME_IV_W-1:0]                     info_iv_new_q;
+  logic            [      SME_IV_W-1:0]                     info_iv_new;
   sme_grant_e                                               grant_q;
   logic                                                     grant_go;
   logic                                                     grant_last;
@@ -371,10 +375,20 @@ module sme_rekey_page
   always_ff @(posedge clk) begin
     if (ctr_read_rsp) begin
       major_q <= ctr_any_line[SME_CTR_MAJOR_LSB+:SME_MAJOR_W];
+      major_carry_q <= &ctr_any_line[SME_CTR_MAJOR_LSB+:MAJOR_LOW_W];
       for (int unsigned i = 0; i < LINES; i++) begin
         minor_q[i] <= ctr_any_line[SME_CTR_MINOR_LSB+SME_MINOR_W*i+:SME_MINOR_W];
       end
     end
+  end
+
+  // The new major is formed in halves, the low half's carry with the answer and the sum
+  // a clock later, because the whole 58-bit increment does not fit one clock. It is right
+  // two clocks after the answer, which is the earliest a line's first grant can go out.
+  always_ff @(posedge clk) begin
+    major_new_q[MAJOR_LOW_W-1:0] <= major_q[MAJOR_LOW_W-1:0] + 1'b1;
+    major_new_q[SME_MAJOR_W-1:MAJOR_LOW_W] <= major_q[SME_MAJOR_W-1:MAJOR_LOW_W] +
+        MAJOR_HIGH_W'(major_carry_q);
   end
 
   // MAC answers from both channels. The head line's slot write is the only write out,
@@ -588,9 +602,10 @@ module sme_rekey_page
       info_slot_key_q <= seq_slot_key;
       info_tag_q      <= slot_q[seq_ptr_q[LINE_IDX_W-1:0]][SME_TAG_W-1:0];
       info_iv_old_q   <= {seq_index, major_q, minor_q[seq_ptr_q[LINE_IDX_W-1:0]], 4'b0000};
-      info_iv_new_q   <= {seq_index, major_q + 1'b1, SME_MINOR_W'(0), 4'b0000};
     end
   end
+
+  assign info_iv_new = {info_iv_old_q[SME_IV_W-1-:INDEX_W], major_new_q, SME_MINOR_W'(0), 4'b0000};
 
   // AES grants, only with a ring slot for the line's results
   assign grant_last = (grant_q == GRANT_NEW);
@@ -607,7 +622,7 @@ module sme_rekey_page
     unique case (grant_q)
       GRANT_MASK: begin
         aes.req_data[0+:SME_BLOCK_W] = sme_ctr_block(info_iv_old_q, 32'd1);
-        aes.req_data[SME_BLOCK_W+:SME_BLOCK_W] = sme_ctr_block(info_iv_new_q, 32'd1);
+        aes.req_data[SME_BLOCK_W+:SME_BLOCK_W] = sme_ctr_block(info_iv_new, 32'd1);
       end
       GRANT_OLD: begin
         for (int unsigned k = 0; k < SME_LINE_BLOCKS; k++) begin
@@ -616,7 +631,7 @@ module sme_rekey_page
       end
       default: begin
         for (int unsigned k = 0; k < SME_LINE_BLOCKS; k++) begin
-          aes.req_data[k*SME_BLOCK_W+:SME_BLOCK_W] = sme_ctr_block(info_iv_new_q, 32'(k + 2));
+          aes.req_data[k*SME_BLOCK_W+:SME_BLOCK_W] = sme_ctr_block(info_iv_new, 32'(k + 2));
         end
       end
     endcase
