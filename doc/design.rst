@@ -336,7 +336,9 @@ clock by 13.0 ps (``make synth_unit UNIT=sme_rekey``). A line takes its first
 grant one clock after it is sorted, so even the earliest grant, two clocks
 after the answer, sees the new major. The assertion ``a_page_iv_mask`` in
 ``sme_rekey_chk`` compares the new mask's IV of every mask grant with the old
-one.
+one. The earliest grant does occur, because in a copy with the new major one
+clock later ``d_gcm_hammer`` and ``f_rekey_ctr_miss`` fail that assertion on
+seed 1 (``dv/tb/run_tests.sh``), while ``f_rekey_double`` passes.
 
 The unit takes both answer channels of its metadata port. A counter read or
 a roll that is handed back is sent again, a slot read that is handed back is
