@@ -1744,141 +1744,66 @@ out. Its estimate for CI is given with it.
 Last run
 ~~~~~~~~
 
-``nice -n 2 make coverage COVERAGE_TOGGLE_WIDTH=0 JOBS=4 TEST_TIMEOUT=7200``
-was started on design ``14f1ca3`` under ``/usr/bin/time -v``, so its builds
-carried line, branch and cover-property counters and no toggle counters. The
-machine was shared with other builds and a whole-design synthesis. The load
-average, sampled every three minutes, was 5.0 at the start and between 13.8
-and 30.8 on the 8 cores after that, and the run got about 0.8 of a core on
-average.
+``make coverage COVERAGE_TOGGLE_WIDTH=0 JOBS=8 TEST_TIMEOUT=7200`` ran to the
+end once, on design ``5062f3a`` (the RTL of the current tree) under
+``/usr/bin/time -v``, so its builds carried line, branch and cover-property
+counters and no toggle counters. The machine was idle for its first 45
+minutes. By then the unit testbenches, the model self-test and all 194 runs
+of the default build had ended (the default suite ended 40 minutes after the
+start). The min build's 148 runs went on at two jobs, as ``dv/run_all.sh``
+then gave them, and for the last 55 minutes other builds and simulations
+shared the machine (load average 12 to 15 on the 8 cores).
 
-The figures below were read 99 minutes after the start, with the run still
-going. The run was stopped about 106 minutes after its start, to free the
-cores for the CI run, so this is not a pass and there is no wall or CPU time
-of a whole run. By then the run had used 98 CPU minutes. The model self-test (2,127
-checks) and all four unit testbenches had passed, the metadata one with its
-four runs. Of the default build's 187 runs, 20 had ended: every one passed
-except ``d_gcm_perf:1``, which misses its cold-stream target as
-``dv/known_issues.txt`` lists it. They were ``a_smoke``, ``d_gcm_build``,
-``d_gcm_ctr_forward``, ``d_gcm_hammer``, ``d_gcm_key_update``,
-``d_gcm_mode_switch``, ``d_gcm_perf``, ``d_gcm_poison``, ``d_gcm_rmw_fail``,
-``d_gcm_rmw_meta_fail``, ``d_gcm_traffic``, ``e_evict_dirty_at_lookup``,
-``e_evict_under_demand_walk``, ``e_evict_victim_forward``,
-``e_fill_cold_pages``, ``e_fill_mac_merge``, ``e_fill_mac_poison``,
-``e_fill_mac_retry``, ``e_mac_wait_cold_slots`` and ``e_mac_wait_merge``, all
-seed 1. Of the min build's 143 runs, ``e_evict_slots_full:1`` had passed. No
-light test (``a_*``, ``b_*``, ``c_*`` and the like) had started, because
-``dv/run_all.sh`` runs them last. With counters, ``d_gcm_build:1`` took 211
-CPU seconds, ``d_gcm_perf:1`` 493 and the shared build of ``BuiltGcmBench``
-207.
+==========================  =================================================
+Figure                      Value
+==========================  =================================================
+Wall time                   99 minutes 40 seconds, of which 40 for the
+                            default build's runs
+CPU time                    224.1 minutes user, 2.4 minutes system
+Top-level runs              187.0 CPU minutes for the default build's 194,
+                            90.9 for the min build's 148, shared region
+                            builds included
+Unit testbenches            the metadata one's four runs took 13.4 CPU
+                            minutes
+Peak memory of one process  1.05 GB
+Tests                       344 passed, 0 failed, and the known issues
+                            ``d_gcm_perf``, ``e_fill_list_fairness`` and
+                            ``a_perf_bypass_lat100`` failed as listed
+Unit and self-test checks   55,843,991 passed, 0 failed
+Result                      fail, on three bins that no run hit (below)
+==========================  =================================================
 
-Because the light tests come last, we ran them apart on copies of the
-run's own two testbench binaries, with the same plusargs and a data file
-each. That is 122 runs of the default build (every light test on every seed
-but ``a_perf_*``, ``a_soak`` and ``r_reenc_owners``) and
-``c_key_staging_zeroize`` seeds 1 to 4 on the min build. All of them passed,
-and the default build's runs took 15 CPU minutes. The last column adds the
-new tests below, run on a later build (only ``dv/tests`` differs,
-so the points are the same).
+===========  ====================
+Unit         Line and branch
+===========  ====================
+sme_axi_in   96 of 96 (100 %)
+sme_trk      606 of 611 (99.2 %)
+sme_keys     157 of 157 (100 %)
+sme_aes      64 of 64 (100 %)
+sme_xts      16 of 16 (100 %)
+sme_ghash    65 of 65 (100 %)
+sme_mcache   735 of 748 (98.3 %)
+sme_walk     329 of 331 (99.4 %)
+sme_rekey    327 of 339 (96.5 %)
+sme_axi_out  54 of 55 (98.2 %)
+sme_csr      124 of 124 (100 %)
+Bins         130 of 134
+===========  ====================
 
-The figures were read with ``scripts/coverage.py``, first with
-``--suites`` naming the six suites of the run, then on folders that add the
-data files of the runs made apart.
+Every unit is over 90 %, and ``build/coverage/uncovered_lines.txt`` lists
+the 33 points that no run reached. The four bins not hit are
+``id.write.reorder`` (listed below), ``cover.sme_trk_chk.c_drop_forced`` and
+two line kinds of a re-encryption, ``cover.sme_rekey_page_cov.c_bad_tag``
+and ``c_bad_counter``. ``make test`` runs seed 1 of each ``f_rekey_*`` test,
+and the runs that fail a line's tag or its counter line during a
+re-encryption were not among them in this run.
 
-===========  ====================  ====================  ====================
-Unit         This run so far       With light tests      With new tests
-===========  ====================  ====================  ====================
-sme_axi_in   92 of 96 (95.8 %)     95 of 96 (99.0 %)     95 of 96 (99.0 %)
-sme_trk      591 of 607 (97.4 %)   601 of 607 (99.0 %)   601 of 607 (99.0 %)
-sme_keys     152 of 157 (96.8 %)   157 of 157 (100 %)    157 of 157 (100 %)
-sme_aes      64 of 64 (100 %)      64 of 64 (100 %)      64 of 64 (100 %)
-sme_xts      16 of 16 (100 %)      16 of 16 (100 %)      16 of 16 (100 %)
-sme_ghash    65 of 65 (100 %)      65 of 65 (100 %)      65 of 65 (100 %)
-sme_mcache   728 of 748 (97.3 %)   728 of 748 (97.3 %)   728 of 748 (97.3 %)
-sme_walk     323 of 331 (97.6 %)   324 of 331 (97.9 %)   324 of 331 (97.9 %)
-sme_rekey    305 of 339 (90.0 %)   309 of 339 (91.2 %)   309 of 339 (91.2 %)
-sme_axi_out  54 of 55 (98.2 %)     54 of 55 (98.2 %)     54 of 55 (98.2 %)
-sme_csr      99 of 124 (79.8 %)    121 of 124 (97.6 %)   123 of 124 (99.2 %)
-Bins         90 of 134             117 of 134            120 of 134
-===========  ====================  ====================  ====================
-
-``sme_rekey`` at 305 of 339 is just under 90 % in the run so far and over it
-with the light tests. ``sme_csr`` is low in the run only because no
-``b_reg_*`` test had run.
-
-``sme_aes`` reaches all 64 points on its unit testbench alone, so the items
-of ``inv4`` in ``sme_aes_sbox`` now count (see the note on Verilator and
-``return`` below). ``sme_keys`` misses lines 149 and 267 in the default build
-and reaches them in the min build, where ``c_key_staging_zeroize:3`` sends a
-COMMIT and a ZEROIZE to key IDs past ``NUM_KEYS``. Seeds 1, 2 and 4 of that
-test reach line 149 but not line 267, and ``make coverage`` runs all four
-seeds on the min build. In the default build a key ID has 7 bits and
-``NUM_KEYS`` is 128, so ``keyid_ok`` is tied to 1 and neither line can be
-reached there. Line 257 (IN_USE) was reached by ``d_gcm_build:1`` in the run.
-
-Verilator 5.052 puts no counter increment into the code of a case item that
-ends in ``return``, so ``sme_aes_sbox`` gives its ``inv4`` items one
-assignment each and a single ``return`` after the case.
-
-Two points of ``sme_csr`` were reached by no existing test, and a new test
-reaches each of them from the ports:
-
-===============================  ==========================================  ================================
-Point                            Stimulus                                    Test
-===============================  ==========================================  ================================
-``sme_csr.sv`` line 296, else    a REGION_CTRL write with byte lane 0 off,   ``b_reg_region_ctrl_strobes``
-arm                              which must complete and change nothing
-``sme_csr_log.sv`` line 88,      at least 65,552 failing lines (16 kept,     ``b_reg_log_lost_saturates``
-saturation                       65,536 lost), so LOST must stop at 0xFFFF
-                                 (70,400 failing reads, 74,002 cycles, 53
-                                 CPU seconds with counters)
-===============================  ==========================================  ================================
-
-The last point, line 407 (lockdown set by a log source), needs an
-EVICT_FAIL entry or a tag failure with LOCKDOWN_EN set. The
-``e_evict_parent_*`` tests and ``g_noisy_refusals`` make both, and the run
-had not reached them. Both new tests passed on the min build too, where
-``b_reg_log_lost_saturates`` takes 239,356 cycles.
-
-The run missed 44 bins. With the light tests run apart, 17 of them were
-still missed, and the new tests below hit three of those:
-
-* ``reset.apb`` and ``reset.key_command`` were hit by no run, the three
-  ``a_reset_traffic`` seeds included, because those tests assert reset with
-  nothing open on the APB or key port. ``a_reset_busy`` resets the engine
-  while a COMMIT waits for reads of its key ID and while a register write
-  is in its access cycle, and then checks that every key ID is off and the
-  registers hold their reset values. Its seeds 1 and 2 passed on both
-  builds.
-* ``cover.sme_axi_out_chk.c_data_above_share`` needs data reads above their
-  share when the metadata share opens. ``e_build_data_reads`` fills the read
-  slots with bypass reads at 100 cycles of latency, starts a region build,
-  checks that every read returns its data, and resets the engine in the
-  middle of the build. On the min build, where it passed as well, the 32
-  tracker entries hold fewer reads than the data share, so only the default
-  build reaches the cover point.
-
-The 14 bins still missed are ``id.write.reorder`` (see the table below), the
-log classes EVICT_FAIL, REKEY_TAG and REKEY_KEY and the refusals by
-lockdown, seven line kinds of ``sme_rekey_page_cov`` and
-``cover.sme_trk_chk.c_drop_forced``. The log classes, the refusals and the
-line kinds belong to ``e_evict_parent_*``, ``f_rekey_*`` or ``g_noisy_*``
-runs that this run had not reached, or to ``r_reenc_owners``, which was not
-run apart. ``c_drop_forced`` was missed by every earlier run as well, so it
-may need a test of its own.
-
-CI estimate. Against the plain figures of the cost table, the light tests
-above took 1.8 to 2.5 times their plain CPU time with line counters on the
-loaded machine, and ``d_gcm_build:1`` 2.2 times. Taking 2.2 times the 2.3
-CPU hours of a plain ``make test`` at the top level gives about 5.1 CPU
-hours, and the metadata unit testbench's four coverage runs took another
-13 CPU minutes. Spread over the 8 cores that is about 40 minutes, already
-past the half hour that CI aims at even if every core stays busy. A plain
-``make test`` does not keep them busy: its 2.3 CPU hours over 8 cores are
-17 minutes against its 28 minutes in CI. At that rate a line-coverage run
-would take about 65 minutes, so we expect it not to fit. This is an
-estimate, because no whole run has been timed, and ``make coverage`` stays
-outside CI as ``dv/known_issues.txt`` says.
+``dv/run_all.sh`` now runs the min build's light tests after the default
+suite on every job, so a second run would not leave six cores idle at the
+end. Line coverage still does not fit CI. The whole run took 224 CPU
+minutes, against about 140 for a plain ``make test``, and CI also runs the
+mutants, so even with every core busy a CI run with coverage would take
+about 50 minutes against the half hour it aims at.
 
 Uncovered bins
 ~~~~~~~~~~~~~~
