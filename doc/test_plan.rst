@@ -131,6 +131,13 @@ Test                          What it checks
                               level-1 node, of a cold page and of a written page whose metadata
                               was pushed back to DRAM: CTR_TAG or NODE_TAG at the metadata line,
                               write dropped, SLVERR on B, counter unchanged (review row R7)
+``d_gcm_drop_under_reads``    Full writes of 4 to 12 lines to a cold page whose counter line
+                              comes back poisoned, each sent into a stream of 24 reads of 64
+                              lines (bypass and XTS in turn) at a fixed 60 cycles of latency,
+                              so a read line lands on every clock: SLVERR on B before the
+                              stream ends (at least 64 of its beats after the B), one
+                              META_POISON at the counter line, zeros on a read-back and a good
+                              write afterwards. Six pages
 ``d_gcm_ctr_forward``         Counterexample 7: writes of lines 11 and 13 and then line 2 of a cold
                               page, W beats in consecutive clocks, swept from 12 clocks before to
                               48 after the counter line's return; each minor is checked in DRAM
@@ -1211,6 +1218,11 @@ Test                            What it checks
                                 then reads that fail after the attacker complements the stored tag,
                                 writes other data and replays the line's last valid ciphertext
                                 and tag, until a full write restores it (review row R1)
+``f_rekey_slot_reserved``       The reserved bit set by the attacker in the DRAM slot of one
+                                line of the page, with its MAC line out of the cache: the
+                                re-encryption fetches the slot and logs REKEY_TAG for that line
+                                without lockdown, and the line reads as a failure with zeros, a
+                                zero tag and a clear reserved bit in DRAM until a full write
 ``f_rekey_mac_poison_twice``    Two MAC lines of one page poisoned on their re-encryption fetch,
                                 answered in either order 0 to 48 cycles apart, in every fourth
                                 round with the page's other MAC lines answered 600 cycles late.
@@ -1877,22 +1889,92 @@ would take about 65 minutes, so we expect it not to fit. This is an
 estimate, because no whole run has been timed, and ``make coverage`` stays
 outside CI as ``dv/known_issues.txt`` says.
 
+Tests for the missed bins
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A whole ``make coverage COVERAGE_TOGGLE_WIDTH=0 JOBS=8 TEST_TIMEOUT=7200`` on
+design ``4a9c87d`` missed four bins: ``id.write.reorder`` (see the table
+below) and three cover properties. Two of them now have a test of their own,
+and the third cannot be reached.
+
+=======================================  ==============================================  ==========================
+Bin                                      Stimulus                                        Test
+=======================================  ==============================================  ==========================
+``cover.sme_trk_chk.c_drop_forced``      GCM writes dropped on a poisoned counter line   ``d_gcm_drop_under_reads``
+                                         while a bypass or XTS read line lands on every
+                                         clock
+``cover.sme_rekey_page_cov.c_bad_tag``   a MAC slot with its reserved bit set, fetched   ``f_rekey_slot_reserved``
+                                         by the re-encryption of its page
+=======================================  ==============================================  ==========================
+
+A dropped write takes the read return buffer's write event in a clock with no
+other buffer write, and in every earlier run such a clock came before the
+write had waited 16 cycles. ``d_gcm_drop_under_reads`` keeps a read line
+landing on every clock while the counter line fails, so each dropped line
+turns urgent and is forced. On the XTS rounds the urgent write also waits for
+the decryptions already in flight, which reaches the waiting arm of the
+urgency counter (``sme_trk_rdp.sv`` line 565). The min build's 32 tracker
+entries hold fewer reads than one line per clock needs at 60 cycles of
+latency, so we expect only the default build to reach the bin. Its run below
+was made without counters.
+
+The earlier re-encryption tests flip data lines or poison MAC lines, and
+none sets a reserved bit. A flipped line enters the re-encryption as a good
+line and fails only at its tag check (``c_mismatch``), while a reserved bit
+fails the line as it enters (``sme_rekey_page.sv`` line 542).
+The reference model learns of the attack through ``tamper_slot``, which
+changes the slot that it keeps with the stored line.
+
+The coverage runs below were made on a coverage testbench of this branch
+(``COVERAGE=1 COVERAGE_TOGGLE_WIDTH=0 dv/tb/run_tests.sh --build build/cov_tb
+--jobs 2 TEST:SEED``) and read with ``scripts/coverage.py build --suites
+cov_tb``, which gives the bin counts. The others were made on the plain
+builds (``dv/tb/run_tests.sh [--config min] TEST:SEED``).
+
+=================================  ========  ======  =======  =========  =========
+Run                                Build     Result  Cycles   Checks     Bin count
+=================================  ========  ======  =======  =========  =========
+``d_gcm_drop_under_reads:1``       coverage  pass    313,396  1,509,731  26
+``f_rekey_slot_reserved:1``        coverage  pass    403,281  1,749,384  1
+``d_gcm_drop_under_reads:1``       default   pass    313,396  1,509,731
+``d_gcm_drop_under_reads:2``       default   pass    313,406  1,509,791
+``f_rekey_slot_reserved:1``        default   pass    403,281  1,749,384
+``f_rekey_slot_reserved:2``        default   pass    411,625  1,751,574
+``d_gcm_drop_under_reads:1``       min       pass    327,790  1,509,731
+``f_rekey_slot_reserved:1``        min       pass    488,781  1,813,226
+=================================  ========  ======  =======  =========  =========
+
+``d_gcm_drop_under_reads:1`` dropped 44 lines, 23 in its bypass rounds and
+21 in its XTS rounds, and 26 of them were forced. In the bypass rounds each B
+came 153 to 228 cycles after its counter line returned, and in the XTS rounds
+95 to 106 cycles after, as the test's notes give them. The default build's
+plain runs had the same cycle and check counts as the coverage runs. We
+also added the data files of the two coverage runs to copies of those of the
+whole run, while the min build's part of it was still going, and read them
+all with ``scripts/coverage.py``. That gives 132 of 134 bins hit (the two
+below) and raises ``sme_trk`` from 606 to 608 of 611 points and
+``sme_rekey`` from 327 to 328 of 339, with every unit above 90 %.
+
 Uncovered bins
 ~~~~~~~~~~~~~~
 
 A bin that a complete ``make coverage`` never hits gets a row here, with its
-reason, or a new test. The run above did not end, so the bins it missed in
-runs that it did not reach are not listed.
+reason, or a new test.
 
-======================  ===============================================================
-Bin                     Reason
-======================  ===============================================================
-``id.write.reorder``    The tracker's B queue (``sme_trk_bq``) answers write bursts in
-                        the order their AW was accepted, whatever their IDs, so no
-                        burst can end before an older one. The interface leaves the
-                        order of different IDs free, and this design never uses that
-                        freedom. No run hit it, the random traffic tests included.
-======================  ===============================================================
+============================================  =============================================================
+Bin                                           Reason
+============================================  =============================================================
+``id.write.reorder``                          The tracker's B queue (``sme_trk_bq``) answers write bursts
+                                              in the order their AW was accepted, whatever their IDs, so
+                                              no burst can end before an older one. The interface leaves
+                                              the order of different IDs free, and this design never uses
+                                              that freedom. No run hit it, the random traffic tests
+                                              included.
+``cover.sme_rekey_page_cov.c_bad_counter``    Unreachable, because bank C pins a page's counter line from
+                                              its overflow answer until the page is released, so the
+                                              re-encryption's counter read always finds the verified line
+                                              and never comes back failed.
+============================================  =============================================================
 
 Results
 ~~~~~~~

@@ -517,6 +517,8 @@ class Model {
   bool accept_open_entry(const Registers::LogEntry& entry);
   // Changes a stored line behind the engine and keeps its counter and slot
   void tamper(uint64_t line_addr, const Line& data);
+  // Changes a stored line's MAC slot behind the engine, as the attacker does to its MAC line
+  void tamper_slot(uint64_t line_addr, const MacSlot& slot);
 
  private:
   struct Snapshot {

@@ -242,6 +242,13 @@ void Model::tamper(uint64_t line_addr, const Line& data) {
   recent_writes_.erase(line_addr);
 }
 
+void Model::tamper_slot(uint64_t line_addr, const MacSlot& slot) {
+  DramLine value = current(line_addr);
+  value.slot = slot;
+  store(line_addr, value);
+  recent_writes_.erase(line_addr);
+}
+
 // DRAM behaviour
 
 void Model::set_read_fault(uint64_t line_addr, ReadFault fault) {

@@ -1,4 +1,4 @@
-// A tampered line whose page overflows keeps failing, whatever the bus attacker then writes
+// Tampered lines and slots found by a re-encryption keep failing, whatever the attacker writes next
 #include "f_rekey_common.h"
 
 using namespace sme_tb;
@@ -135,6 +135,81 @@ SME_SHARED_TEST(f_rekey_mac_poison, BuiltRekeyBench, bench, 1, 2) {
   write_line(tb, 1, page + 17 * 64, key);
   tb.drain();
   read_lines(tb, {{page + 17 * 64, key}});
+  bench.score.check_log();
+
+  check_stats(bench);
+  finish(bench);
+}
+
+// Lines 0 to 23 of a page are written and line 3 is taken to minor 63. Once the page's metadata
+// is back in DRAM, the bus attacker sets the reserved bit in the slot of one line of MAC lines 2
+// to 7, leaving its tag alone, and the next write of line 3 re-encrypts the page. The fetched slot
+// must fail that line with REKEY_TAG (no lockdown with LOCKDOWN_EN set), and the line is rewritten
+// as zeros with a zero tag under its own key ID, with the reserved bit clear, until it is written.
+SME_SHARED_TEST(f_rekey_slot_reserved, BuiltRekeyBench, bench, 1, 2) {
+  tb.set_watchdog(bench.start_cycle + 6000000);
+  const uint8_t key = uint8_t(53 % tb.num_keys());
+  commit_gcm(bench, key, 530 + tb.seed());
+  const sme_ref::RegionMap& region = bench.monitor.region();
+
+  uint64_t page_index = 1400 + tb.seed();
+  uint64_t page = page_addr(page_index);
+  uint64_t hammered = page + 3 * 64;
+  fill_lines(tb, page, 24, key);
+  hammer(tb, hammered, key, 62);
+  tb.drain();
+
+  // sweep until the victim's MAC line has been written back
+  uint64_t victim = page + tb.rand(16, 23) * 64;
+  uint64_t mac_line = region.mac_line_addr(victim);
+  unsigned slot_index = region.mac_slot(victim);
+  for (int round = 1;; ++round) {
+    sweep(bench, key);
+    if (sme_ref::get_mac_slot(tb.dram.peek(mac_line), slot_index).keyid == key) break;
+    tb.check(round < 3, "MAC line 0x%010llx not written back after three sweeps",
+             static_cast<unsigned long long>(mac_line));
+  }
+
+  // reserved bit in DRAM and in the model's copy of the line
+  Line mac = tb.dram.peek(mac_line);
+  sme_ref::MacSlot slot = sme_ref::get_mac_slot(mac, slot_index);
+  slot.reserved = true;
+  sme_ref::set_mac_slot(mac, slot_index, slot);
+  tb.dram.poke(mac_line, mac);
+  bench.model.tamper_slot(victim, slot);
+  tb.note("reserved bit set in slot %u of MAC line 0x%010llx", slot_index, static_cast<unsigned long long>(mac_line));
+
+  // the overflow fetches the slot
+  lockdown_enable(bench, true);
+  uint64_t start = tb.cycle();
+  write_line(tb, 1, hammered, key);
+  tb.drain();
+  tb.check(tb.dram.last_read(mac_line) > start, "the MAC line 0x%010llx was not fetched by the re-encryption",
+           static_cast<unsigned long long>(mac_line));
+  uint32_t rekeys = read_rekeys(bench);
+  tb.check(rekeys == 1, "SME_STAT_REKEYS %u after the overflow", rekeys);
+  uint32_t status = bench.score.read_reg(REG_STATUS).data;
+  tb.check(!(status & 8), "SME_STATUS 0x%08x: REKEY_TAG locked integrity mode down", status);
+  bench.score.check_log();
+  lockdown_enable(bench, false);
+
+  // every line reads as the model predicts, the failed one with SLVERR
+  std::map<uint64_t, uint8_t> lines;
+  for (unsigned i = 0; i < 24; ++i) lines[page + i * 64] = key;
+  read_lines(tb, lines);
+  bench.score.check_log();
+  check_page_metadata(bench, key, page_index);
+  tb.check(tb.dram.peek(victim) == Line{}, "line 0x%010llx after a failed re-encryption holds %s, expected zeros",
+           static_cast<unsigned long long>(victim), hex_line(tb.dram.peek(victim)).c_str());
+  sme_ref::MacSlot stored = sme_ref::get_mac_slot(tb.dram.peek(mac_line), slot_index);
+  tb.check(stored.tag == 0 && stored.keyid == key && !stored.reserved,
+           "slot of the failed line: tag 0x%014llx key ID %u reserved %d", static_cast<unsigned long long>(stored.tag),
+           stored.keyid, stored.reserved);
+
+  // a full write restores the line
+  write_line(tb, 1, victim, key);
+  tb.drain();
+  read_lines(tb, {{victim, key}});
   bench.score.check_log();
 
   check_stats(bench);
