@@ -1948,12 +1948,17 @@ Run                                Build     Result  Cycles   Checks     Bin cou
 21 in its XTS rounds, and 26 of them were forced. In the bypass rounds each B
 came 153 to 228 cycles after its counter line returned, and in the XTS rounds
 95 to 106 cycles after, as the test's notes give them. The default build's
-plain runs had the same cycle and check counts as the coverage runs. We
-also added the data files of the two coverage runs to copies of those of the
-whole run, while the min build's part of it was still going, and read them
-all with ``scripts/coverage.py``. That gives 132 of 134 bins hit (the two
-below) and raises ``sme_trk`` from 606 to 608 of 611 points and
-``sme_rekey`` from 327 to 328 of 339, with every unit above 90 %.
+plain runs had the same cycle and check counts as the coverage runs.
+
+We also read copies of the whole run's data files together with those of
+the two coverage runs (``scripts/coverage.py`` with ``--suites`` naming the
+six suites and ``cov_tb``). Against the whole run alone, that raises the bins
+hit from 130 to 132 of 134 (the two below), ``sme_trk`` from 606 to 608 of
+611 points and ``sme_rekey`` from 327 to 328 of 339, and the report passes.
+The points gained are both arms of the dropped write's wait count
+(``sme_trk_rdp.sv`` line 565) and the reserved-bit branch of
+``sme_rekey_page.sv`` (line 542). Every unit was above 90 % in the whole run
+already, the lowest being ``sme_rekey`` at 96.5 %.
 
 Uncovered bins
 ~~~~~~~~~~~~~~
