@@ -135,6 +135,13 @@ Test                          What it checks
                               level-1 node, of a cold page and of a written page whose metadata
                               was pushed back to DRAM: CTR_TAG or NODE_TAG at the metadata line,
                               write dropped, SLVERR on B, counter unchanged (review row R7)
+``d_gcm_drop_under_reads``    Full writes of 4 to 12 lines to a cold page whose counter line
+                              comes back poisoned, each sent into a stream of 24 reads of 64
+                              lines (bypass and XTS in turn) at a fixed 60 cycles of latency,
+                              so a read line lands on every clock: SLVERR on B before the
+                              stream ends (at least 64 of its beats after the B), one
+                              META_POISON at the counter line, zeros on a read-back and a good
+                              write afterwards. Six pages
 ``d_gcm_ctr_forward``         Counterexample 7: writes of lines 11 and 13 and then line 2 of a cold
                               page, W beats in consecutive clocks, swept from 12 clocks before to
                               48 after the counter line's return; each minor is checked in DRAM
@@ -1234,6 +1241,11 @@ Test                            What it checks
                                 SME_STAT_REKEYS and the second write at minor 1. Two other lines
                                 come back from the re-encryption's fetch with poison and an error
                                 response, and the log and the page's metadata are checked
+``f_rekey_slot_reserved``       The reserved bit set by the attacker in the DRAM slot of one
+                                line of the page, with its MAC line out of the cache: the
+                                re-encryption fetches the slot and logs REKEY_TAG for that line
+                                without lockdown, and the line reads as a failure with zeros, a
+                                zero tag and a clear reserved bit in DRAM until a full write
 ``f_rekey_mac_poison_twice``    Two MAC lines of one page poisoned on their re-encryption fetch,
                                 answered in either order 0 to 48 cycles apart, in every fourth
                                 round with the page's other MAC lines answered 600 cycles late.
@@ -1745,7 +1757,8 @@ Last run
 ~~~~~~~~
 
 ``make coverage COVERAGE_TOGGLE_WIDTH=0 JOBS=8 TEST_TIMEOUT=7200`` ran to the
-end once, on design ``5062f3a`` (the RTL of the current tree) under
+end once, on design ``5062f3a`` (before the rekey page's new major was split
+over two clocks) under
 ``/usr/bin/time -v``, so its builds carried line, branch and cover-property
 counters and no toggle counters. The machine was idle for its first 45
 minutes. By then the unit testbenches, the model self-test and all 194 runs
@@ -1805,22 +1818,97 @@ minutes, against about 140 for a plain ``make test``, and CI also runs the
 mutants, so even with every core busy a CI run with coverage would take
 about 50 minutes against the half hour it aims at.
 
+Tests for the missed bins
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A whole ``make coverage COVERAGE_TOGGLE_WIDTH=0 JOBS=8 TEST_TIMEOUT=7200`` on
+design ``5062f3a`` missed four bins: ``id.write.reorder`` (see the table
+below) and three cover properties. Two of them now have a test of their own,
+and the third cannot be reached.
+
+=======================================  ==============================================  ==========================
+Bin                                      Stimulus                                        Test
+=======================================  ==============================================  ==========================
+``cover.sme_trk_chk.c_drop_forced``      GCM writes dropped on a poisoned counter line   ``d_gcm_drop_under_reads``
+                                         while a bypass or XTS read line lands on every
+                                         clock
+``cover.sme_rekey_page_cov.c_bad_tag``   a MAC slot with its reserved bit set, fetched   ``f_rekey_slot_reserved``
+                                         by the re-encryption of its page
+=======================================  ==============================================  ==========================
+
+A dropped write takes the read return buffer's write event in a clock with no
+other buffer write, and in every earlier run such a clock came before the
+write had waited 16 cycles. ``d_gcm_drop_under_reads`` keeps a read line
+landing on every clock while the counter line fails, so each dropped line
+turns urgent and is forced. On the XTS rounds the urgent write also waits for
+the decryptions already in flight, which reaches the waiting arm of the
+urgency counter (``sme_trk_rdp.sv`` line 565). The min build's 32 tracker
+entries hold fewer reads than one line per clock needs at 60 cycles of
+latency, so we expect only the default build to reach the bin. Its run below
+was made without counters.
+
+The earlier re-encryption tests flip data lines or poison MAC lines, and
+none sets a reserved bit. A flipped line enters the re-encryption as a good
+line and fails only at its tag check (``c_mismatch``), while a reserved bit
+fails the line as it enters (``sme_rekey_page.sv`` line 542).
+The reference model learns of the attack through ``tamper_slot``, which
+changes the slot that it keeps with the stored line.
+
+The coverage runs below were made on a coverage testbench of this branch
+(``COVERAGE=1 COVERAGE_TOGGLE_WIDTH=0 dv/tb/run_tests.sh --build build/cov_tb
+--jobs 2 TEST:SEED``) and read with ``scripts/coverage.py build --suites
+cov_tb``, which gives the bin counts. The others were made on the plain
+builds (``dv/tb/run_tests.sh [--config min] TEST:SEED``).
+
+=================================  ========  ======  =======  =========  =========
+Run                                Build     Result  Cycles   Checks     Bin count
+=================================  ========  ======  =======  =========  =========
+``d_gcm_drop_under_reads:1``       coverage  pass    313,396  1,509,731  26
+``f_rekey_slot_reserved:1``        coverage  pass    403,281  1,749,384  1
+``d_gcm_drop_under_reads:1``       default   pass    313,396  1,509,731
+``d_gcm_drop_under_reads:2``       default   pass    313,406  1,509,791
+``f_rekey_slot_reserved:1``        default   pass    403,281  1,749,384
+``f_rekey_slot_reserved:2``        default   pass    411,625  1,751,574
+``d_gcm_drop_under_reads:1``       min       pass    327,790  1,509,731
+``f_rekey_slot_reserved:1``        min       pass    488,781  1,813,226
+=================================  ========  ======  =======  =========  =========
+
+``d_gcm_drop_under_reads:1`` dropped 44 lines, 23 in its bypass rounds and
+21 in its XTS rounds, and 26 of them were forced. In the bypass rounds each B
+came 153 to 228 cycles after its counter line returned, and in the XTS rounds
+95 to 106 cycles after, as the test's notes give them. The default build's
+plain runs had the same cycle and check counts as the coverage runs.
+
+We also read copies of the whole run's data files together with those of
+the two coverage runs (``scripts/coverage.py`` with ``--suites`` naming the
+six suites and ``cov_tb``). Against the whole run alone, that raises the bins
+hit from 130 to 132 of 134 (the two below), ``sme_trk`` from 606 to 608 of
+611 points and ``sme_rekey`` from 327 to 328 of 339, and the report passes.
+The points gained are both arms of the dropped write's wait count
+(``sme_trk_rdp.sv`` line 565) and the reserved-bit branch of
+``sme_rekey_page.sv`` (line 542). Every unit was above 90 % in the whole run
+already, the lowest being ``sme_rekey`` at 96.5 %.
+
 Uncovered bins
 ~~~~~~~~~~~~~~
 
 A bin that a complete ``make coverage`` never hits gets a row here, with its
-reason, or a new test. The run above did not end, so the bins it missed in
-runs that it did not reach are not listed.
+reason, or a new test.
 
-======================  ===============================================================
-Bin                     Reason
-======================  ===============================================================
-``id.write.reorder``    The tracker's B queue (``sme_trk_bq``) answers write bursts in
-                        the order their AW was accepted, whatever their IDs, so no
-                        burst can end before an older one. The interface leaves the
-                        order of different IDs free, and this design never uses that
-                        freedom. No run hit it, the random traffic tests included.
-======================  ===============================================================
+============================================  =============================================================
+Bin                                           Reason
+============================================  =============================================================
+``id.write.reorder``                          The tracker's B queue (``sme_trk_bq``) answers write bursts
+                                              in the order their AW was accepted, whatever their IDs, so
+                                              no burst can end before an older one. The interface leaves
+                                              the order of different IDs free, and this design never uses
+                                              that freedom. No run hit it, the random traffic tests
+                                              included.
+``cover.sme_rekey_page_cov.c_bad_counter``    Unreachable, because bank C pins a page's counter line from
+                                              its overflow answer until the page is released, so the
+                                              re-encryption's counter read always finds the verified line
+                                              and never comes back failed.
+============================================  =============================================================
 
 Results
 ~~~~~~~
