@@ -60,7 +60,7 @@ LONG_TESTS := d_gcm_build d_gcm_traffic d_gcm_poison d_gcm_rmw_fail d_gcm_key_up
   e_evict_parent_tamper_once e_evict_parent_fail_twice e_rebuild_write_back_in_flight \
   e_rebuild_dirty_cache e_evict_node_behind_b e_reset_mid_walk e_reset_mid_build g_noisy_refusals \
   g_noisy_poison g_noisy_hammer g_noisy_reset_walk g_noisy_reset_rekey g_stat_rekey g_stat_zero g_size_region f_rekey_hammer_count \
-  d_gcm_mode_switch e_node_evict_under_walk \
+  d_gcm_mode_switch d_gcm_lanes e_node_evict_under_walk \
   f_rekey_inflight f_rekey_read_burst f_rekey_ctr_miss f_rekey_two_keys f_rekey_flipped f_rekey_reset \
   f_rekey_key_update f_rekey_perf f_rekey_double f_rekey_mac_poison f_rekey_mac_poison_twice \
   e_fill_mac_retry e_fill_mac_merge e_fill_mac_poison e_fill_cold_pages e_evict_stuck_wait \

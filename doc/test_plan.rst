@@ -141,6 +141,7 @@ Test                          What it checks
                               it queued behind the command address the region and plain memory,
                               so the new mode refuses one of them. At least one burst must
                               straddle a command and at least one must wait behind one
+``d_gcm_lanes``               XTS tweaks and GCM pads of three key IDs each waiting together
 ``e_node_evict_under_walk``   One line in each page under 32 level-1 nodes, then a sweep of
                               2,048 fresh pages with a read of those lines every fourth write, so
                               dirty nodes are written back while demand walks beneath them are
