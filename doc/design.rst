@@ -1045,13 +1045,153 @@ also takes installs, searches and handed-back requests, 80.7 passes per page
 in all. An age-ordered counter pick should bring the entry life toward the
 170 clocks of the budget and reads toward 0.78 lines per clock.
 
-Writes do not touch either buffer. Bank C caps them at 64 / 106.6 = 0.60 lines
-per clock with the passes it takes per page, and their counter requests queue
-there (141 clocks from request to answer and 192 clocks of entry life at
-0.661 lines per clock in a trace of the cold write stream). Without the
-repeated bank C passes the tracker's 0.74 would be their limit, just under the
-target. The mix gains less than reads, since a third of its lines are writes
-held by bank C.
+Writes do not touch either buffer. Their counter requests queue in bank C
+(141 clocks from request to answer and 192 clocks of entry life at 0.661 lines
+per clock in an earlier trace of the cold write stream). Without the repeated
+bank C passes the tracker's 0.74 would be their limit, just under the target.
+The mix gains less than reads, since a third of its lines are writes held by
+bank C.
+
+Repeated passes of cold writes
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+We traced the cold write phase of ``dv/tb/run_tests.sh d_gcm_perf:1`` (default
+build, 32 pages) with a bound monitor, kept out of the tree, that printed every
+bank C decision, bump answer, join and eviction walk state. From about 1,200
+clocks into the phase bank C takes a pass in almost every clock (399 of every
+400), and one pass in four is a bump and one in eight an install. Per page the
+passes are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 32
+
+   * - Bank C passes per page (cold writes)
+     - Measured
+     - Of which do nothing
+   * - Tracker lookups
+     - 75.0
+     - 10.5 handed back from the retry list, 0.5 stale
+   * - Bumps
+     - 23.8
+     - 17.3 refused joins
+   * - Installs
+     - 14.5
+     - 13.3 nacked
+   * - Searches
+     - 1.3
+     -
+   * - All
+     - 114.7
+     - 41.6
+
+At one pass per clock and 114.7 passes per page, bank C carries 64 / 114.7 =
+0.56 lines per clock. The test's 0.623 is taken over the middle half of the W
+beats, and the slave port takes beats ahead of their lookups while tracker
+entries are free. Without the 41.6 passes that do nothing a page needs 73.1
+passes, and bank C would carry 0.88 lines per clock, above the tracker's 0.74.
+
+The refused joins come from the sweep that makes the pages cold. Its dirty
+counter lines are the victims of the stream's installs, neighbouring victims
+share a level-1 node, and in this phase 21 of the 39 eviction walks found levels
+1 and 2 off chip. The first walk of such a group claims both levels, fetches
+and checks them, and every sibling's bump then meets level 1 in its buffer. The
+holder takes a join only from the end of its checks until it asks the tag of
+that level. It asks its tags top down, one per clock, so the window is one
+clock at level 2 and two clocks at level 1. A refused walk goes back to bump
+at once if a wake came since its bump was taken, and the wake (any freed MSHR,
+B, verified MSHR, install ack or release) is set in nearly every clock of a
+cold stream. 546 of the 554 refusals were sent again straight away. A bump
+takes 6.1 clocks from its request to its answer, and two joiners take turns, so
+each of them looks at the holder about every eight clocks and mostly misses
+its window.
+
+Here is one group from the trace. Walk 3 evicts the counter line of page
+0x19cda, claims levels 1 and 2 and anchors at level 3 (cycle 556,952). The two
+nodes arrive 103 clocks later, the checks pass at cycle 557,084, and the tags of
+levels 2, 1 and 0 are asked in cycles 557,084 to 557,086. Walks 0 and 1 evict
+the counter lines of pages 0x19cdc and 0x19cdd, under the same level-1 node, and
+from cycle 556,956 their bumps are refused in turn every four clocks. The
+answer of walk 0 at cycle 557,084 falls in the window and joins. Walk 1 comes
+back at cycle 557,088, after the level-1 tag, and is refused until walk 3 lets
+its buffer go at cycle 557,118. By then walk 2 (page 0x19cde) has claimed both
+levels again for a second fetch, and walk 1 is refused by walk 2 until cycle
+557,303. At cycle 557,314 walk 1 claims them for a third fetch. The same two
+nodes are thus fetched at cycles 556,953, 557,133 and 557,315, and each time
+checked and written back, while walk 1 alone sends 49 bumps.
+
+Over the phase there were 27 such runs of refusals, with 1 to 59 refusals
+each. 9 ended in a join and 18 in the walk's own fetch of both levels. 434
+refusals came while the holder was still fetching or checking, and 120 after it
+had asked the tag.
+
+The installs repeat for a reason that follows from this. A walk that fetches
+nodes lives 414.6 clocks on average (187.3 for a walk anchored at level 1), and
+it keeps its victim's write-back entry all that time. Bank C has four entries,
+and all four were taken in 2,252 of the phase's 4,463 clocks. An install whose
+victim is dirty is nacked while no entry is free, and the demand walk offers it
+again eight clocks later. Of the 426 nacks, 270 were for write-back room, 147
+for a wait list still being answered and 87 for an MSHR that another walk is
+anchored on (a nack can have more than one cause). The 39 lines installed in
+the phase took 11.9 passes each. While an install waits, its demand walk slot
+stays busy, so the first miss of the next page finds no free slot and goes on
+the retry list, which gives the 10.5 handed-back lookups per page.
+
+Three changes were tried on this finding and none was kept. Each was measured
+with ``dv/tb/run_tests.sh d_gcm_perf:1`` on the default build. The design and
+join window columns come from the traced copy, which gives the design exactly
+the figures of the plain build. Warm reads and writes stayed at 100 % in all
+four runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Cold stream, % of bypass
+     - Design
+     - Install held at P
+     - Join wake only
+     - Join window
+   * - Read
+     - 71.3
+     - 71.4
+     - 70.8
+     - 72.0
+   * - Write
+     - 62.3
+     - 61.1
+     - 61.7
+     - 64.8
+   * - 2:1 mix
+     - 68.4
+     - 67.3
+     - 68.1
+     - 66.2
+   * - Warm mix
+     - 97.7
+     - 95.6
+     - 97.6
+     - 95.4
+   * - Bank C passes per page, cold writes
+     - 114.7
+     - 119.7
+     - 107.1
+     - 82.9
+
+An install held at P until its MSHR's list is done (column 3) removes the list
+nacks, but cold writes still wait for write-back room and fell. The join wake
+only (column 4, which also held installs at P) sends a refused walk back to
+bank C on its holder's check, release or wait answer alone. It cut bumps from
+23.8 to 9.7 per page, but the walk then reaches bank C about nine clocks after
+the check and misses the two-clock window, so more walks fetched their nodes
+again (1.72 eviction reads per page against 1.28) and writes fell. The join
+window (column 5) adds to the join wake a wait of 16 clocks before a holder's
+first tag once it has refused a join. Then 20 of 21 groups joined, bumps fell
+to 3.0 per page, bank C passes to 82.9, eviction reads to 0.59 and retry-list
+lookups to 3.3, and cold writes rose to 64.8 %. The cold and warm mix fell by
+2.2 and 2.3 points on that seed, so this change was not kept either. With it,
+bank C took a pass in 0.87 of the clocks in the middle of the write phase, so
+it no longer holds cold writes by itself.
 
 The ``waiting on order`` count of the performance monitor is the return queue
 seen from the AXI side. A 64-line burst must leave in order, so a line that
