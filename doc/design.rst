@@ -1097,8 +1097,8 @@ share a level-1 node, and in this phase 21 of the 39 eviction walks found levels
 1 and 2 off chip. The first walk of such a group claims both levels, fetches
 and checks them, and every sibling's bump then meets level 1 in its buffer. The
 holder takes a join only from the end of its checks until it asks the tag of
-that level. It asks its tags top down, one per clock, so the window is one
-clock at level 2 and two clocks at level 1. A refused walk goes back to bump
+that level. It asks its tags top down, one per clock, so for a holder anchored
+at level 3 the window is one clock at level 2 and two clocks at level 1. A refused walk goes back to bump
 at once if a wake came since its bump was taken, and the wake (any freed MSHR,
 B, verified MSHR, install ack or release) is set in nearly every clock of a
 cold stream. 546 of the 554 refusals were sent again straight away. A bump
@@ -1133,7 +1133,12 @@ victim is dirty is nacked while no entry is free, and the demand walk offers it
 again eight clocks later. Of the 426 nacks, 270 were for write-back room, 147
 for a wait list still being answered and 87 for an MSHR that another walk is
 anchored on (a nack can have more than one cause). The 39 lines installed in
-the phase took 11.9 passes each. While an install waits, its demand walk slot
+the phase took 11.9 passes each. For example, MSHR 2 held counter line
+0x52007d4 early in the phase. It was verified at cycle 555,937, its install was
+nacked eight times while its list of 64 answers drained, and it was acked at
+cycle 556,005. Later the same MSHR held counter line 0x52007ec, verified at
+cycle 558,523. Its install was nacked 22 times, every time for write-back room,
+and was acked at cycle 558,741, when an entry came free. While an install waits, its demand walk slot
 stays busy, so the first miss of the next page finds no free slot and goes on
 the retry list, which gives the 10.5 handed-back lookups per page.
 
