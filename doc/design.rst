@@ -1142,46 +1142,52 @@ and was acked at cycle 558,741, when an entry came free. While an install waits,
 stays busy, so the first miss of the next page finds no free slot and goes on
 the retry list, which gives the 10.5 handed-back lookups per page.
 
-Three changes were tried on this finding and none was kept. Each was measured
+Four changes were tried on this finding and none was kept. Each was measured
 with ``dv/tb/run_tests.sh d_gcm_perf:1`` on the default build. The design and
-join window columns come from the traced copy, which gives the design exactly
-the figures of the plain build. Warm reads and writes stayed at 100 % in all
-four runs.
+the two join window columns come from the traced copy, which gives the design
+exactly the figures of the plain build. Warm reads and writes stayed at 100 %
+in all five runs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 15 15 15 15
+   :widths: 30 14 14 14 14 14
 
    * - Cold stream, % of bypass
      - Design
      - Install held at P
      - Join wake only
      - Join window
+     - Join window, install held
    * - Read
      - 71.3
      - 71.4
      - 70.8
      - 72.0
+     - 70.7
    * - Write
      - 62.3
      - 61.1
      - 61.7
      - 64.8
+     - 64.6
    * - 2:1 mix
      - 68.4
      - 67.3
      - 68.1
      - 66.2
+     - 65.0
    * - Warm mix
      - 97.7
      - 95.6
      - 97.6
      - 95.4
+     - 98.0
    * - Bank C passes per page, cold writes
      - 114.7
      - 119.7
      - 107.1
      - 82.9
+     - 79.0
 
 An install held at P until its MSHR's list is done (column 3) removes the list
 nacks, but cold writes still wait for write-back room and fell. The join wake
@@ -1196,7 +1202,13 @@ to 3.0 per page, bank C passes to 82.9, eviction reads to 0.59 and retry-list
 lookups to 3.3, and cold writes rose to 64.8 %. The cold and warm mix fell by
 2.2 and 2.3 points on that seed, so this change was not kept either. With it,
 bank C took a pass in 0.87 of the clocks in the middle of the write phase, so
-it no longer holds cold writes by itself.
+it no longer holds cold writes by itself. The mix phases had no join at all in
+either run, their bank C passes differ by 0.4 %, and their lengths by 7 and 2
+clocks (3,304 and 3,311 cold, 2,322 and 2,324 warm). The mix figures therefore
+seem to move with where the quarter points of the beats fall, not with the
+joins.
+Holding installs at P as well (column 6) cut install passes of cold writes from
+10.8 to 7.0 per page, but cold reads and the cold mix fell further.
 
 The ``waiting on order`` count of the performance monitor is the return queue
 seen from the AXI side. A 64-line burst must leave in order, so a line that
