@@ -1200,7 +1200,9 @@ window (column 5) adds to the join wake a wait of 16 clocks before a holder's
 first tag once it has refused a join. Then 20 of 21 groups joined, bumps fell
 to 3.0 per page, bank C passes to 82.9, eviction reads to 0.59 and retry-list
 lookups to 3.3, and cold writes rose to 64.8 %. The cold and warm mix fell by
-2.2 and 2.3 points on that seed, so this change was not kept either. With it,
+2.2 and 2.3 points, so this change was not kept either. A second seed does
+not help to judge this, because ``d_gcm_perf:2`` gives the design exactly the
+figures of seed 1. With it,
 bank C took a pass in 0.87 of the clocks in the middle of the write phase, so
 it no longer holds cold writes by itself. The mix phases had no join at all in
 either run, their bank C passes differ by 0.4 %, and their lengths by 7 and 2
