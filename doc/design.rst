@@ -1098,10 +1098,11 @@ share a level-1 node, and in this phase 21 of the 39 eviction walks found levels
 and checks them, and every sibling's bump then meets level 1 in its buffer. The
 holder takes a join only from the end of its checks until it asks the tag of
 that level. It asks its tags top down, one per clock, so for a holder anchored
-at level 3 the window is one clock at level 2 and two clocks at level 1. A refused walk goes back to bump
-at once if a wake came since its bump was taken, and the wake (any freed MSHR,
-B, verified MSHR, install ack or release) is set in nearly every clock of a
-cold stream. 546 of the 554 refusals were sent again straight away. A bump
+at level 3 the window is one clock at level 2 and two clocks at level 1. A
+refused walk goes back to bump at once if a wake came since its bump was taken.
+A wake follows any freed MSHR, B, verified MSHR, install ack or release, and in
+a cold stream one has nearly always come, so 546 of the 554 refusals were sent
+again straight away. A bump
 takes 6.1 clocks from its request to its answer, and two joiners take turns, so
 each of them looks at the holder about every eight clocks and mostly misses
 its window.
@@ -1138,9 +1139,10 @@ the phase took 11.9 passes each. For example, MSHR 2 held counter line
 nacked eight times while its list of 64 answers drained, and it was acked at
 cycle 556,005. Later the same MSHR held counter line 0x52007ec, verified at
 cycle 558,523. Its install was nacked 22 times, every time for write-back room,
-and was acked at cycle 558,741, when an entry came free. While an install waits, its demand walk slot
-stays busy, so the first miss of the next page finds no free slot and goes on
-the retry list, which gives the 10.5 handed-back lookups per page.
+and was acked at cycle 558,741, when an entry came free. While an install
+waits, its demand walk slot stays busy, so the first miss of the next page
+finds no free slot and goes on the retry list, which gives the 10.5
+handed-back lookups per page.
 
 Four changes were tried on this finding and none was kept. Each was measured
 with ``dv/tb/run_tests.sh d_gcm_perf:1`` on the default build. The design and
@@ -1189,28 +1191,31 @@ in all five runs.
      - 82.9
      - 79.0
 
-An install held at P until its MSHR's list is done (column 3) removes the list
-nacks, but cold writes still wait for write-back room and fell. The join wake
+An install held at P until its MSHR's list is done (column 3) cuts install
+passes from 9.8 to 5.2 per page in cold reads and from 14.5 to 11.4 in cold
+writes, but cold writes still wait for write-back room and fell. The join wake
 only (column 4, which also held installs at P) sends a refused walk back to
 bank C on its holder's check, release or wait answer alone. It cut bumps from
-23.8 to 9.7 per page, but the walk then reaches bank C about nine clocks after
-the check and misses the two-clock window, so more walks fetched their nodes
-again (1.72 eviction reads per page against 1.28) and writes fell. The join
-window (column 5) adds to the join wake a wait of 16 clocks before a holder's
-first tag once it has refused a join. Then 20 of 21 groups joined, bumps fell
-to 3.0 per page, bank C passes to 82.9, eviction reads to 0.59 and retry-list
-lookups to 3.3, and cold writes rose to 64.8 %. The cold and warm mix fell by
-2.2 and 2.3 points, so this change was not kept either. A second seed does
-not help to judge this, because ``d_gcm_perf:2`` gives the design exactly the
-figures of seed 1. With it,
-bank C took a pass in 0.87 of the clocks in the middle of the write phase, so
-it no longer holds cold writes by itself. The mix phases had no join at all in
-either run, their bank C passes differ by 0.4 %, and their lengths by 7 and 2
-clocks (3,304 and 3,311 cold, 2,322 and 2,324 warm). The mix figures therefore
-seem to move with where the quarter points of the beats fall, not with the
-joins.
-Holding installs at P as well (column 6) cut install passes of cold writes from
-10.8 to 7.0 per page, but cold reads and the cold mix fell further.
+23.8 to 9.7 per page, but a walk woken by the check needs more than the bump's
+6.1 clocks to be answered and misses the two-clock window, so more walks
+fetched their nodes again (1.72 eviction reads per page against 1.28) and
+writes fell.
+
+The join window (column 5) adds to the join wake a wait of 16 clocks before a
+holder's first tag once it has refused a join. Then 20 of 21 groups joined,
+bumps fell to 3.0 per page, bank C passes to 82.9, eviction reads to 0.59 and
+retry-list lookups to 3.3, and cold writes rose to 64.8 %. Bank C then took a
+pass in 0.87 of the clocks in the middle of the write phase, so it no longer
+holds cold writes by itself. The cold and warm mix fell by 2.2 and 2.3 points,
+so this change was not kept either. The mix phases had no join and no bump in
+the warm phase in either run, their bank C passes differ by 0.4 % (cold) and
+not at all (warm), and their lengths by 7 and 2 clocks (3,304 and 3,311 cold,
+2,322 and 2,324 warm). The mix figures therefore seem to move with where the
+quarter points of the beats fall, not with the joins. A second seed does not
+help to judge this, because ``d_gcm_perf:2`` gives the design exactly the
+figures of seed 1. Holding installs at P as well (column 6) cut install passes
+of cold writes from 10.8 to 7.0 per page, but cold reads and the cold mix fell
+further.
 
 The ``waiting on order`` count of the performance monitor is the return queue
 seen from the AXI side. A 64-line burst must leave in order, so a line that
