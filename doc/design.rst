@@ -1207,9 +1207,9 @@ bumps fell to 3.0 per page, bank C passes to 82.9, eviction reads to 0.59 and
 retry-list lookups to 3.3, and cold writes rose to 64.8 %. Bank C then took a
 pass in 0.87 of the clocks in the middle of the write phase, so it no longer
 holds cold writes by itself. The cold and warm mix fell by 2.2 and 2.3 points,
-so this change was not kept either. The mix phases had no join and no bump in
-the warm phase in either run, their bank C passes differ by 0.4 % (cold) and
-not at all (warm), and their lengths by 7 and 2 clocks (3,304 and 3,311 cold,
+so this change was not kept either. In both runs the mix phases had no join
+(and the warm one no bump), their bank C passes differ by 0.4 % (cold) and not
+at all (warm), and their lengths by 7 and 2 clocks (3,304 and 3,311 cold,
 2,322 and 2,324 warm). The mix figures therefore seem to move with where the
 quarter points of the beats fall, not with the joins. A second seed does not
 help to judge this, because ``d_gcm_perf:2`` gives the design exactly the
