@@ -1213,7 +1213,10 @@ at all (warm), and their lengths by 7 and 2 clocks (3,304 and 3,311 cold,
 2,322 and 2,324 warm). The mix figures therefore seem to move with where the
 quarter points of the beats fall, not with the joins. A second seed does not
 help to judge this, because ``d_gcm_perf:2`` gives the design exactly the
-figures of seed 1. Holding installs at P as well (column 6) cut install passes
+figures of seed 1. With the join window, ``d_gcm_traffic:1``,
+``e_fill_cold_pages:1`` and ``e_evict_stuck_wait:1`` passed on the default
+build and ``e_evict_wb_bump:1`` and ``e_evict_concurrent:1`` on the min build
+(``dv/tb/run_tests.sh``), but the metadata unit testbench was not run on it. Holding installs at P as well (column 6) cut install passes
 of cold writes from 10.8 to 7.0 per page, but cold reads and the cold mix fell
 further.
 
