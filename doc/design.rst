@@ -445,6 +445,13 @@ pin. Every pass goes through seven stages:
    * - W
      - Write the column (or the whole line of an install).
 
+Each group of stages is a module of its own. ``sme_mcache_bankc_lookup``
+holds P, T and C with the tag arrays (``sme_mcache_bankc_tags``),
+``sme_mcache_bankc_decide`` holds the decision of D, and
+``sme_mcache_bankc_data`` holds R, M and W. ``sme_mcache_bankc`` connects
+them to the search table (``sme_mcache_bankc_search``) and the wait lists
+(``sme_mcache_bankc_ans``).
+
 The tags and levels of a set sit in one row of a ``sme_ram_1r1w`` (a 64x248
 array at 64 KiB, which the wrapper maps to register file macros), and the
 bits that need a reset stay in flops. There is one set read per clock, and no

@@ -69,6 +69,8 @@ rtl/mcache/sme_mcache_dram.sv
 rtl/mcache/sme_mcache_wait.sv
 rtl/mcache/sme_mcache_bankc_ans.sv
 rtl/mcache/sme_mcache_bankc_tags.sv
+rtl/mcache/sme_mcache_bankc_lookup.sv
+rtl/mcache/sme_mcache_bankc_decide.sv
 rtl/mcache/sme_mcache_bankc_search.sv
 rtl/mcache/sme_mcache_bankc_data.sv
 rtl/mcache/sme_mcache_bankc.sv

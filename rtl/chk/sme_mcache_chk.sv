@@ -195,8 +195,8 @@ bind sme_mcache sme_mcache_chk #(
     .m_line     (m_line),
     .m_mac      (m_mac),
     .m_deps     (m_deps),
-    .c_valid    (u_bankc.u_tags.tag_valid),
-    .c_rows     (u_bankc.u_tags.u_row.g_array.mem),
+    .c_valid    (u_bankc.u_lookup.u_tags.tag_valid),
+    .c_rows     (u_bankc.u_lookup.u_tags.u_row.g_array.mem),
     .b_mask     (u_bankm.tag_mask),
     .b_rows     (u_bankm.u_tags.g_array.mem),
     .w_state    (w_state),
@@ -209,6 +209,6 @@ bind sme_mcache sme_mcache_chk #(
     .m_free     (m_free),
     .c_reserved (c_reserved),
     .unpin_valid(unpin_valid),
-    .unpin_held (u_bankc.up_valid),
-    .unpin_taken(u_bankc.sel_unpin)
+    .unpin_held (u_bankc.u_lookup.up_valid),
+    .unpin_taken(u_bankc.u_lookup.sel_unpin)
 );

@@ -1,6 +1,16 @@
-// Pass kinds of bank C's pipeline after D
+// Pass kinds of bank C's pipeline
 package sme_mcache_bankc_pkg;
 
+  // Source of a pass, picked in P
+  typedef enum logic [2:0] {
+    SME_CIN_TRK     = 3'd0,
+    SME_CIN_INSTALL = 3'd2,
+    SME_CIN_BUMP    = 3'd3,
+    SME_CIN_SEARCH  = 3'd4,
+    SME_CIN_UNPIN   = 3'd5
+  } sme_cin_e;
+
+  // Work of a pass after D
   typedef enum logic [2:0] {
     SME_COP_NONE    = 3'd0,
     SME_COP_RSP     = 3'd1,

@@ -79,6 +79,8 @@ build_one() {
     "$root/rtl/mcache/sme_mcache_wait.sv" \
     "$root/rtl/mcache/sme_mcache_bankc_ans.sv" \
     "$root/rtl/mcache/sme_mcache_bankc_tags.sv" \
+    "$root/rtl/mcache/sme_mcache_bankc_lookup.sv" \
+    "$root/rtl/mcache/sme_mcache_bankc_decide.sv" \
     "$root/rtl/mcache/sme_mcache_bankc_search.sv" \
     "$root/rtl/mcache/sme_mcache_bankc_data.sv" \
     "$root/rtl/mcache/sme_mcache_bankc.sv" \
