@@ -95,9 +95,34 @@ Working and tested at the top level:
 
 Top-level integrity tests use 1 GiB regions, and 16 GiB regions run in the
 metadata unit testbench and in `make long` (`g_size_region`, on the default
-and the min build). Its 2, 4 and 16 GiB cases pass on the default build and
-its 16 GiB case on the min build, with the 16 KiB cache under the test's
-cycle watchdog (5,632,910 and 5,680,903 cycles for the 16 GiB runs).
+and the min build). Before the wait lists, its 2, 4 and 16 GiB cases passed
+on the default build and its 16 GiB case on the min build, with the 16 KiB
+cache under the test's cycle watchdog (5,632,910 and 5,680,903 cycles for the
+16 GiB runs). With the wait lists and the park buffer, the min build's
+16 GiB case passes too (see Timing below).
+
+## Release 1.0
+
+This is release 1.0 of Sangamon-MEE: every unit of the features above in
+RTL, both shipped builds, the reference model and the testbench, and the
+checks that `.ci/run` makes on a clean clone (lint, elaboration, `make
+test`, `make formal` and `make mutants`). The tables below give every
+measured figure with the make target that measured it. These targets of the
+requirements are still missed, each after two or more real attempts, and
+the known issues give the breakdown that limits each one:
+
+| Target | Required | Best figure | Measured by |
+|---|---|---|---|
+| Bypass read stream, 100 cycles latency | 1 line per clock | 0.949 | `a_perf_bypass_lat100` |
+| GCM sequential reads, writes and 2:1 mix, cold metadata | at least 75 % of bypass | 71.3 %, 62.3 %, 68.4 % | `d_gcm_perf` |
+| Whole design at 1667 ps, slow corner | no negative slack | -549.8 ps | `make synth` |
+| `sme_mcache` alone at 64 KiB | no negative slack, at most 200,000 cells | -339.7 ps, 365,709 cells | `make synth_unit UNIT=sme_mcache` |
+| `sme_walk` and `sme_trk` inside `sme_top` | no negative slack | -327.6 ps and -131.8 ps (both meet alone) | `make synth` |
+| AES round stage layout, slow corner | no negative slack | -1.3 ps setup | `make pnr PNR_UNITS=sme_aes_round` |
+| `sme_xts` layout | routed clean | stops at clock tree synthesis on hold (-49.2 ps) | `make pnr PNR_UNITS=sme_xts` |
+| Wait bound of a wait list | `e_fill_list_fairness` bound of 308 cycles | 328 cycles on seed 1 | `e_fill_list_fairness` |
+| CI time on an idle 8-core machine | about half an hour | CI_FIGURE | `.ci/run` |
+| Coverage in CI | `make coverage` in CI | not run in CI, 99 minutes alone | `make coverage` |
 
 ## Measured results
 
@@ -126,7 +151,6 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | Whole design from scratch, slow corner, 1667 ps, design `14f1ca3` | no negative slack | -549.8 ps (missed), total -2,176,381 ps, before placement, 59 minutes | `make synth SYNTH_JOBS=4` |
 | Joined without `sme_mcache`, design `5f368b5` | no negative slack | +61.9 ps | `make synth SYNTH_SKIP=sme_mcache SYNTH_PREBUILT=<folder>` |
 | Every unit of the integrated design, alone and in `sme_top`, slow corner, 1667 ps | no negative slack | see the unit table below | `make synth` |
-| Whole design before integrity mode, slow corner, 1667 ps, earlier design | no negative slack | -729 ps in `sme_trk` (missed), before placement | `make synth` (flat flow) |
 | Re-encryption: hammer stream of writes to one line against a sequential write stream, latency 100 | none given | 0.020 against 0.674 lines per clock (3.0 %), 434 cycles of B gap at each overflow against 44 | `f_rekey_perf` |
 
 The min build (32 tracker entries, 16 KiB cache) gives 74.6 %, 27.4 % and
@@ -201,13 +225,19 @@ design had +61.9 ps.
 A unit alone has its ports timed flop to flop, with a flop's drive on every
 input and no delay budget beyond it. The slack in `sme_top` is that of the
 worst endpoint inside the unit in the joined run. The Yosys times are wall
-times with four runs at once on a machine shared with other work. `sme_rekey`
-met the clock alone with +438.6 ps on design `73b76de`. In this run its
-worst path is a chain of 30 AND gates from a counter answer's flags into the
-page's resend flag (`ctr_redo_q`), which has not been looked at further.
-The tracker's park buffer (a fourth 128-line array) came after that run.
-`make synth_unit UNIT=sme_trk` on it (design `e55d630`) gives +31.5 ps alone
-with 476,250 cells and 74 macros, in 16:17 of Yosys.
+times with four runs at once on a machine shared with other work.
+
+Two units changed after that run. In `sme_rekey` the worst path was the
+ripple carry of the page's 58-bit major increment into the new IV (the
+flop names that the netlist gave it pointed at the counter answer's flags).
+The page now keeps the low half's carry with the counter answer and adds
+the halves a clock later, which is still in time for the page's first
+grant, and `make synth_unit UNIT=sme_rekey` gives +471.7 ps alone with
+114,464 cells, against -13.0 ps and 113,435 cells before. The tracker's park
+buffer (a fourth 128-line array) came after that run as well, and
+`make synth_unit UNIT=sme_trk` on the park-buffer design before the tweak
+hand-off fix gives +31.5 ps alone with 476,250 cells and 74 macros, in 16:17
+of Yosys.
 
 `sme_walk`'s walkers have flat ports, and `sme_walk` drives every output of
 the walk interface once. Before that, Yosys warned of conflicting drivers on
@@ -272,17 +302,17 @@ two of the eviction walks' join rules (a join after the hash, and a bump into
 a write-back entry whose own walk has asked for its tag).
 
 CI runs the mutants beside `make test` once both top-level testbenches are
-built, at a lower priority. On a clean clone with an empty HOME (design `997d8d7`) it passed in 61.2 minutes of wall time and 311 CPU minutes, over the 45 minutes we aim for: lint, elaboration, 344 tests passed and 0 failed (known issues `d_gcm_perf`, `e_fill_list_fairness` and `a_perf_bypass_lat100`), 55,843,991 unit and self-test checks passed and 0 failed, 10 proofs passed, and the 38 mutant rows gave 34 killed, 2 proved, 2 waived and 0 failed. The mutants started 13 minutes in, once the min build's testbench was built, and ran beside the suite for its last 30 minutes; the machine also ran a two-job min-build run at nice 10 for the first 28 minutes. The overlap saved little, because the rows then ran slower. Before that change, the
+built, at a lower priority. On a clean clone with an empty HOME (commit `997d8d7`, which is not in the history) it passed in 61.2 minutes of wall time and 311 CPU minutes, over the half hour that CI aims at: lint, elaboration, 344 tests passed and 0 failed (known issues `d_gcm_perf`, `e_fill_list_fairness` and `a_perf_bypass_lat100`), 55,843,991 unit and self-test checks passed and 0 failed, 10 proofs passed, and the 38 mutant rows gave 34 killed, 2 proved, 2 waived and 0 failed. The mutants started 13 minutes in, once the min build's testbench was built, and ran beside the suite for its last 30 minutes; the machine also ran a two-job min-build run at nice 10 for the first 28 minutes. The overlap saved little, because the rows then ran slower. Before that change, the
 clean-clone run on design `7a41897` passed in 66.8 minutes of wall time (275
 CPU minutes), with about 29 minutes for `make test` and 36 for the mutants.
 The 16 GiB eviction deadlock case (`g_size_region:3` on the min build, in
-`make long`) passes on the wait-list design with the park buffer (design
-`71fb853`, before the tweak hand-off fix) in 5,227,471 cycles and 24,624,265
-checks (29 CPU minutes).
+`make long`) passes on the wait-list design with the park buffer (commit
+`71fb853`, before the tweak hand-off fix and not in the history) in 5,227,471
+cycles and 24,624,265 checks (29 CPU minutes).
 
 | Rows run | Result | Time per row | Command |
 |---|---|---|---|
-| All 38 (design `997d8d7`, in `.ci/run`) | 34 killed, 2 proved, 2 waived, 0 failed | the 38 rows from 13 minutes into the run to its end, 4 side by side, beside the suite for the first 30 | `make mutants` |
+| All 38 (commit `997d8d7`, not in the history, in `.ci/run`) | 34 killed, 2 proved, 2 waived, 0 failed | the 38 rows from 13 minutes into the run to its end, 4 side by side, beside the suite for the first 30 | `make mutants` |
 | All 38 (design `7a41897`, in `.ci/run`) | 34 killed, 2 proved, 2 waived, 0 failed | about 36 minutes for the 38 rows after the suite, 4 side by side | `make mutants` |
 | All 30 of an earlier table (design `653cd3e`) | 26 killed, 2 proved, 2 waived, 0 failed | 12.4 minutes for the 30 rows, 4 side by side | `make mutants` |
 | 17, 29 | 2 proved, 0 failed | about 2 minutes of eqy on one core, after the copy's build check | `MUTANT_IDS=17,29 scripts/mutants.py run build/mutants_proof` |
@@ -303,11 +333,12 @@ test bugs that each proof catches.
 `make pnr` takes blocks of the engine one at a time through the OpenROAD flow
 scripts on ASAP7, from one config (`syn/pnr/config.mk`) and one SDC
 (`syn/pnr/constraint.sdc`). The engine as a whole is far beyond what routes on
-this machine (about 30,000 cells an hour, and 60,000 cells take about 18 GB),
-so `make pnr` lays out reduced sizes: every unit of `sme_top` that stays near
-30,000 cells at the min build's sizes (`NUM_KEYS=16`, `NUM_TRK=32`,
-`META_KB=16`), and one AES round stage (`sme_aes_round`, round 1, four
-blocks) in place of the cipher. It is not part of CI.
+this machine (`make pnr` took 106 minutes for the 40,208 cells of
+`sme_aes_round`), so `make pnr` lays out reduced sizes: every unit of
+`sme_top` that stays near 30,000 cells at the min build's sizes
+(`NUM_KEYS=16`, `NUM_TRK=32`, `META_KB=16`), and one AES round stage
+(`sme_aes_round`, round 1, four blocks) in place of the cipher. It is not
+part of CI.
 
 Each block's netlist comes from the project's own synthesis scripts, the
 unit made the top of `sme_top` with its interfaces flattened to ports as in
@@ -371,24 +402,24 @@ synthesis step (`make pnr PNR_SYNTH_ONLY=1`).
 
 | Block | Cells after synthesis | Run |
 |---|---|---|
-| `sme_xts` | 3,748 and 24 `fakeregfile_32x46` macros | stopped at clock tree synthesis: hold at the macros' write data pins stays at -49.2 ps while repair adds buffers, until the flow's buffer limit (second attempt; the first was stopped in macro placement). A third attempt, with the macros' write enable, address and data from flops inside the unit, failed hold at the same pins (-70.1 ps) with rising-edge flops; with falling-edge flops it passed clock tree synthesis (+184.5 ps setup, +20.3 ps hold) and global routing at 10 % utilisation, but detailed routing needed more memory than this machine has, and the change was not kept |
+| `sme_xts` | 3,748, of them 24 `fakeregfile_32x46` macros | stopped at clock tree synthesis: hold at the macros' write data pins stays at -49.2 ps while repair adds buffers, until the flow's buffer limit (second attempt; the first was stopped in macro placement). A third attempt, with the macros' write enable, address and data from flops inside the unit, failed hold at the same pins (-70.1 ps) with rising-edge flops; with falling-edge flops it passed clock tree synthesis (+184.5 ps setup, +20.3 ps hold) and global routing at 10 % utilisation, but detailed routing needed more memory than this machine has, and the change was not kept |
 
 ### Blocks not laid out here
 
 The units below are not laid out by `make pnr`. The cell counts are from
 the synthesis step of `make pnr PNR_SYNTH_ONLY=1 PNR_UNITS=<unit>` at the min
-build's sizes, and the slack is the full-size figure of the unit table above
-(`make synth_unit UNIT=<unit>`).
+build's sizes, on design `ffcea24`, which is older than the unit table
+above. That table gives the full-size cells and slack.
 
-| Unit | Cells at min sizes | Worst setup slack alone, full size |
-|---|---|---|
-| `sme_trk` | 286,217 | +140.7 ps |
-| `sme_rekey` | 114,108 | +438.6 ps |
-| `sme_keys` | 104,111 | +380.2 ps |
-| `sme_ghash` | 77,711 | +1066.6 ps |
-| `sme_walk` | 48,184 (netlist with conflicting drivers, not rerun) | +51.0 ps |
-| `sme_aes` | not synthesized alone at min sizes, 563,043 cells at full size | +61.9 ps |
-| `sme_mcache` | not synthesized at 16 KiB, 310,074 cells at 64 KiB | -800.6 ps (missed) |
+| Unit | Cells at min sizes |
+|---|---|
+| `sme_trk` | 286,217 |
+| `sme_rekey` | 114,108 |
+| `sme_keys` | 104,111 |
+| `sme_ghash` | 77,711 |
+| `sme_walk` | not rerun since its walk interface was rewired (48,184 on a netlist with conflicting drivers) |
+| `sme_aes` | not synthesized alone at min sizes |
+| `sme_mcache` | not synthesized at 16 KiB |
 
 ## Known issues
 
@@ -417,20 +448,35 @@ still run in `make test`, and their failures are reported but do not fail it.
   joins that their holder refused and that the walk sends again) and 14.5
   are install passes for 2.5 lines fetched. Holding the installs in bank C
   cut them to 2.1 per page without speeding the stream, and the tracker
-  alone would allow about 74 % for writes. Earlier attempts were 16-, 32-
-  and 64-entry pending tables, four eviction walks and the wait lists.
+  alone would allow about 74 % for writes. A trace of the cold write phase
+  found bank C busy in 399 of every 400 clocks, with 41.6 of its 114.7
+  passes per page doing nothing: refused joins, nacked installs and
+  lookups handed back. An eviction walk accepts a join for only one or two
+  clocks before it asks a level's tag, against 6.1 clocks for a bump's
+  answer, so most joins are refused and sent again (the design document,
+  "Repeated passes of cold writes"). A join window that holds the tag for
+  16 clocks after a refusal cut the passes to 82.9 per page and raised cold
+  writes to 64.8 %, but lowered both mix figures by about two points, so it
+  was not kept. Earlier attempts were 16-, 32- and 64-entry pending tables,
+  four eviction walks and the wait lists.
 - Timing: the whole design misses 1667 ps by 549.8 ps (one `make synth`
   from scratch, design `14f1ca3`), mostly on paths into and out of
   `sme_mcache` and the walker. `sme_mcache` alone misses by 339.7 ps at best
   with 365,709 cells against 200,000, and its MSHR and write-back line data
   are still in flops (see Timing above for the breakdown and the attempts).
-  `sme_rekey` alone missed by 13.0 ps in that run. `sme_walk` meets the clock
-  alone (+51.0 ps) but not in `sme_top` (-327.6 ps).
-- Bank C's decision pipeline module, `sme_mcache_bankc.sv`, has about 830
-  lines of logic, past the house limit of about 600. A split of its stage D
-  into a module of its own came together with installs and bumps held in
-  bank C, and that change failed the metadata unit testbench's default run
-  (seed 4, a tampered counter line logged twice), so it was taken out.
+  `sme_rekey` alone missed by 13.0 ps in that run and now meets the clock
+  alone (+471.7 ps). `sme_walk` meets the clock alone (+51.0 ps) but not in
+  `sme_top` (-327.6 ps).
+- Bank C is now split into its lookup stages (`sme_mcache_bankc_lookup`,
+  311 lines of logic), its stage D decision (`sme_mcache_bankc_decide`, 403)
+  and the bank module that joins them (578), with the logic moved as it
+  was. The metadata unit testbench's quick and default runs, the wait-list
+  proof, lint, elaboration and the min build's eviction and fill tests pass
+  on it, but its eqy proof against the unsplit bank did not finish (one SAT
+  problem of 14 million variables, stopped after 40 minutes), so the two
+  are equal by those runs and by reading, not by proof. An earlier split
+  came together with installs held in bank C and failed the default run,
+  and was taken out.
 - Wait lists: each bank's answer engine picks the ready list of lowest
   index, so no wait bound is proved. `e_fill_list_fairness` measures the
   wait at the ports, and its seed 1 fails: reads on a bank C list behind a
@@ -439,18 +485,26 @@ still run in `make test`, and their failures are reported but do not fail it.
   pick, which bounds the wait, lowered the cold streams and was not kept. The
   wait-list model leaves out stages R, M and W, more than one MSHR,
   write-back entry or way, and the re-encryption after an overflow. The
-  metadata unit stress run and the min build's eviction tests on seed 2
-  have not been run on the wait-list design. Its 16 GiB deadlock case and
-  `d_gcm_perf` have, on the min build. Seeds 2 to 20 of the fault campaign have, on `14f1ca3`,
-  and every one detected all of its 1,000 faults.
+  min build's eviction tests pass on seed 2 as well, and its 16 GiB
+  deadlock case and `d_gcm_perf` pass on the wait-list design. Seeds 2 to 20
+  of the fault campaign detected all of their 1,000 faults each on
+  `14f1ca3`.
+- The metadata unit testbench's stress run (`dv/unit/meta/run.sh --stress`,
+  by hand) fails one of its seven cases: on seed 7 (16 GiB, 16 KiB cache) a
+  tampered counter line is logged twice where the testbench expects one
+  entry. The other six cases pass, and so does the default run in `make
+  test`. The cause has not been found, and it is the symptom that the
+  reverted bank C split showed on seed 4.
 - Four eviction walks run beside four demand walks. The eviction model
   checks their rules at a smaller size (2 eviction walks and 3 walk slots),
   and the slot give-back rule it also allows is not built.
 - `make test` runs the first seed of each integrity test, the campaign's
   included (1,000 of its 20,000 faults), because each builds a 1 GiB region
-  (300,000 cycles) and the simulation runs at about 1,500 cycles per second. `make long` runs
-  every seed. `make model` (the Murphi models of the metadata protocol) is
-  not part of CI either.
+  (about 300,000 cycles and 95 CPU seconds). `make long` runs every seed.
+  `make model` (the Murphi models of the metadata protocol) is not part of
+  CI either.
+- CI aims at half an hour and takes about an hour on a clean clone (61.2
+  and 66.8 minutes in the last two runs).
 - `make pnr` has passed on `sme_csr`, `sme_mcache_port`, `sme_axi_out` and
   `sme_axi_in`. `sme_xts` stops at clock tree synthesis on hold at its
   macros' write data pins (-49.2 ps, two attempts). A third attempt with
@@ -466,16 +520,20 @@ still run in `make test`, and their failures are reported but do not fail it.
   `sme_csr` on its routed netlist and `sme_xts`, the unit with register-file
   macros, on its synthesized netlist, because its layout does not finish.
   Neither run checks timing, and the whole synthesized design is not run.
-- `make coverage` has not run to the end. Its last attempt (line and
-  branch counters only, design `14f1ca3`) shared the machine with seven
-  other jobs and was stopped after 106 minutes with 20 of the default
-  build's 187 runs done. With the light tests run apart on its binaries and
-  the new register, reset and build tests, every unit reaches 90 % of its
-  line and branch points and 120 of 134 bins are hit (the test plan,
-  Coverage, lists the rest). A whole run is estimated at about 40 minutes
-  of all 8 cores, so it is not part of CI.
-- `e_evict_dirty_at_lookup` passes, but no run has reached counterexample 8
-  of the metadata protocol model at the ports.
+- `make coverage` is not part of CI. Its one whole run (line and branch
+  counters, design `5062f3a`) took 99 minutes of wall time and 224 CPU
+  minutes, against about 140 CPU minutes for a plain `make test`. Every
+  unit reached 90 % of its line and branch points (`sme_rekey` lowest at
+  96.5 %), and 130 of 134 bins were hit. Two of the four misses now have
+  tests of their own (`d_gcm_drop_under_reads`, `f_rekey_slot_reserved`),
+  whose coverage runs hit them, and the other two are unreachable in this
+  design (the test plan, Coverage, gives each reason). No whole run has
+  been made since those tests came in.
+- `e_evict_dirty_at_lookup` sees both outcomes of counterexample 8's race
+  at the ports (the counter line written back with its increment in 56 of
+  101 rounds of seed 1), but the ports show neither the clock of the
+  increment nor that of the fill's lookup, so that a round hit the two-clock
+  window of the counterexample is inferred.
 - `sme_grant` keeps its wait bound only while its age limit is at least its
   requester count less one. Both instances meet that, and its checker stops
   elaboration for any that does not.
@@ -488,6 +546,7 @@ make elab      # Yosys reads the whole design: no latch, loop, undriven or multi
 make test      # model self-test, unit testbenches, top-level suites (prints their checks, then "N passed, N failed" over tests)
 make coverage  # make test with coverage counters, then line, branch and toggle figures per unit and the functional bins (COVERAGE_TOGGLE_WIDTH=0 leaves toggles out)
 make long      # every seed of the integrity tests, the fault campaign's 20,000 faults included
+make unit      # the sme_aes, sme_ghash and sme_rekey unit testbenches (make test also runs the metadata one)
 make mutants   # one-line RTL faults from dv/mutants.tsv, each against its test or its eqy proof, rows side by side
 make formal    # SymbiYosys proofs of FIFOs, grant, slave port split, error log and wait lists, JOBS side by side
 make round     # one AES round stage synthesized and timed at the ASAP7 slow corner
@@ -495,7 +554,7 @@ make synth     # every unit synthesized alone, then the joined design timed at t
 make synth_unit UNIT=sme_trk  # named units synthesized alone and timed flop to flop, report in build/synth_unit
 make pnr       # layout of the reduced sizes, one block at a time, reports in build/pnr (not in CI)
 make gls       # routed sme_csr and synthesized sme_xts netlists against their RTL in Icarus (GLS_UNITS, GLS_SEED)
-make model     # Murphi model of the metadata protocol (needs the rumur package)
+make model     # Murphi models of the metadata protocol (needs the rumur package)
 ```
 
 `make test` is the test command. It needs Verilator 5, OpenSSL's libcrypto and
