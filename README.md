@@ -121,7 +121,7 @@ the known issues give the breakdown that limits each one:
 | AES round stage layout, slow corner | no negative slack | -1.3 ps setup | `make pnr PNR_UNITS=sme_aes_round` |
 | `sme_xts` layout | routed clean | stops at clock tree synthesis on hold (-49.2 ps) | `make pnr PNR_UNITS=sme_xts` |
 | Wait bound of a wait list | `e_fill_list_fairness` bound of 308 cycles | 328 cycles on seed 1 | `e_fill_list_fairness` |
-| CI time on an idle 8-core machine | about half an hour | CI_FIGURE | `.ci/run` |
+| CI time on a clean clone, 8 cores | about half an hour | 61.2 minutes | `.ci/run` |
 | Coverage in CI | `make coverage` in CI | not run in CI, 99 minutes alone | `make coverage` |
 
 ## Measured results
