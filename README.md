@@ -493,8 +493,17 @@ still run in `make test`, and their failures are reported but do not fail it.
   by hand) fails one of its seven cases: on seed 7 (16 GiB, 16 KiB cache) a
   tampered counter line is logged twice where the testbench expects one
   entry. The other six cases pass, and so does the default run in `make
-  test`. The cause has not been found, and it is the symptom that the
-  reverted bank C split showed on seed 4.
+  test`. Two reads of the page waited on bank C's retry list while every
+  demand walk slot was busy. The first to get a slot fetched the replayed
+  counter line, logged it and dropped its MSHR, since no request was on
+  that MSHR's own list, and the second then fetched the line again and
+  logged it a second time. The retry list keeps tracker entries without
+  their line, so a failed line cannot answer them, and the interface
+  promises one log entry however many requests waited. By reasoning the
+  same race is open at the top level, and in bank M for a poisoned MAC
+  fill. It is not fixed, because neither a search of the retry list nor a
+  record of failed lines is a local change, and it is the symptom that the
+  reverted bank C change showed on seed 4.
 - Four eviction walks run beside four demand walks. The eviction model
   checks their rules at a smaller size (2 eviction walks and 3 walk slots),
   and the slot give-back rule it also allows is not built.
