@@ -124,6 +124,11 @@ the known issues give the breakdown that limits each one:
 | CI time on a clean clone, 8 cores | about half an hour | 61.2 minutes | `.ci/run` |
 | Coverage in CI | `make coverage` in CI | not run in CI, 99 minutes alone | `make coverage` |
 
+One functional defect is known and not fixed: a failed counter line can be
+fetched and logged a second time by a read that waited on bank C's retry
+list (seed 7 of `dv/unit/meta/run.sh --stress`, see the known issues). The
+second fetch fails too, so no bad data is returned.
+
 ## Measured results
 
 Against the testbench's controller model, default build (128 key IDs, 128
