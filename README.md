@@ -121,7 +121,7 @@ the known issues give the breakdown that limits each one:
 | AES round stage layout, slow corner | no negative slack | -1.3 ps setup | `make pnr PNR_UNITS=sme_aes_round` |
 | `sme_xts` layout | routed clean | stops at clock tree synthesis on hold (-49.2 ps) | `make pnr PNR_UNITS=sme_xts` |
 | Wait bound of a wait list | `e_fill_list_fairness` bound of 308 cycles | 328 cycles on seed 1 | `e_fill_list_fairness` |
-| CI time on a clean clone, 8 cores | about half an hour | 61.2 minutes | `.ci/run` |
+| CI time on a clean clone, 8 cores | about half an hour | 46.2 minutes | `.ci/run` |
 | Coverage in CI | `make coverage` in CI | not run in CI, 99 minutes alone | `make coverage` |
 
 One functional defect is known and not fixed: a failed counter line can be
@@ -306,18 +306,27 @@ allowed. The test plan describes how rows are settled. Rows 35 and 36 break
 two of the eviction walks' join rules (a join after the hash, and a bump into
 a write-back entry whose own walk has asked for its tag).
 
-CI runs the mutants beside `make test` once both top-level testbenches are
-built, at a lower priority. On a clean clone with an empty HOME (commit `997d8d7`, which is not in the history) it passed in 61.2 minutes of wall time and 311 CPU minutes, over the half hour that CI aims at: lint, elaboration, 344 tests passed and 0 failed (known issues `d_gcm_perf`, `e_fill_list_fairness` and `a_perf_bypass_lat100`), 55,843,991 unit and self-test checks passed and 0 failed, 10 proofs passed, and the 38 mutant rows gave 34 killed, 2 proved, 2 waived and 0 failed. The mutants started 13 minutes in, once the min build's testbench was built, and ran beside the suite for its last 30 minutes; the machine also ran a two-job min-build run at nice 10 for the first 28 minutes. The overlap saved little, because the rows then ran slower. Before that change, the
-clean-clone run on design `7a41897` passed in 66.8 minutes of wall time (275
-CPU minutes), with about 29 minutes for `make test` and 36 for the mutants.
-The 16 GiB eviction deadlock case (`g_size_region:3` on the min build, in
-`make long`) passes on the wait-list design with the park buffer (commit
-`71fb853`, before the tweak hand-off fix and not in the history) in 5,227,471
-cycles and 24,624,265 checks (29 CPU minutes).
+CI runs lint, elaboration and the proofs beside `make test`, and the
+mutants beside it too once both top-level testbenches are built, at a lower
+priority. A mutant row's test list stops at its first failing test, and
+rows that build a region run first. On a clean clone with an empty HOME
+(design `ad1c523`) `.ci/run` passed in 46.2 minutes of wall time and 255 CPU
+minutes, over the half hour that CI aims at: lint, elaboration, 347 tests
+passed and 0 failed (known issues `d_gcm_perf`, `e_fill_list_fairness` and
+`a_perf_bypass_lat100`), 55,843,991 unit and self-test checks passed and 0
+failed, 10 proofs passed, and the 38 mutant rows gave 34 killed, 2 proved,
+2 waived and 0 failed. `make test` ended 34 minutes in and the mutants 12
+minutes later. A two-core debug run shared the machine for the first 12
+minutes. The run before these changes (61.2 minutes, 311 CPU minutes) had
+the mutants run every test of their lists and the min build's light tests
+on two jobs. The 16 GiB eviction deadlock case (`g_size_region:3` on the
+min build, in `make long`) passed on the park-buffer design before the
+tweak hand-off fix in 5,227,471 cycles and 24,624,265 checks (29 CPU
+minutes).
 
 | Rows run | Result | Time per row | Command |
 |---|---|---|---|
-| All 38 (commit `997d8d7`, not in the history, in `.ci/run`) | 34 killed, 2 proved, 2 waived, 0 failed | the 38 rows from 13 minutes into the run to its end, 4 side by side, beside the suite for the first 30 | `make mutants` |
+| All 38 (design `ad1c523`, in `.ci/run`) | 34 killed, 2 proved, 2 waived, 0 failed | from 10 to 46 minutes into the run, 4 side by side, beside the suite for the first 24 | `make mutants` |
 | All 38 (design `7a41897`, in `.ci/run`) | 34 killed, 2 proved, 2 waived, 0 failed | about 36 minutes for the 38 rows after the suite, 4 side by side | `make mutants` |
 | All 30 of an earlier table (design `653cd3e`) | 26 killed, 2 proved, 2 waived, 0 failed | 12.4 minutes for the 30 rows, 4 side by side | `make mutants` |
 | 17, 29 | 2 proved, 0 failed | about 2 minutes of eqy on one core, after the copy's build check | `MUTANT_IDS=17,29 scripts/mutants.py run build/mutants_proof` |
