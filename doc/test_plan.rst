@@ -2176,8 +2176,13 @@ rows. The first run with the mutants beside the suite (commit ``997d8d7``,
 which is not in the history) passed in 61.2 minutes and 311 CPU minutes. Its
 mutants started 13 minutes in, when the min build's testbench was built, and
 ran beside the suite for its last 30 minutes, which saved little because the
-rows then ran slower. Both runs are over the half hour that CI aims at, as the
-known issues say.
+rows then ran slower. Since then each row's test list stops at its first
+failing test, rows that build a region go first, lint and elaboration run
+beside the suite, and the min build's light tests follow the default suite
+on every job. The clean-clone run on design ``3e80071`` then passed in 46.2
+minutes and 255 CPU minutes, with ``make test`` ending 34 minutes in and the
+mutants 12 minutes later. All three runs are over the half hour that CI aims
+at, as the known issues say.
 
 The table below is from an older run on a clean clone with an empty HOME, on
 an otherwise idle 8-core machine (design ``653cd3e``), with the mutants after

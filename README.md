@@ -310,7 +310,7 @@ CI runs lint, elaboration and the proofs beside `make test`, and the
 mutants beside it too once both top-level testbenches are built, at a lower
 priority. A mutant row's test list stops at its first failing test, and
 rows that build a region run first. On a clean clone with an empty HOME
-(design `ad1c523`) `.ci/run` passed in 46.2 minutes of wall time and 255 CPU
+(design `3e80071`) `.ci/run` passed in 46.2 minutes of wall time and 255 CPU
 minutes, over the half hour that CI aims at: lint, elaboration, 347 tests
 passed and 0 failed (known issues `d_gcm_perf`, `e_fill_list_fairness` and
 `a_perf_bypass_lat100`), 55,843,991 unit and self-test checks passed and 0
@@ -326,7 +326,7 @@ minutes).
 
 | Rows run | Result | Time per row | Command |
 |---|---|---|---|
-| All 38 (design `ad1c523`, in `.ci/run`) | 34 killed, 2 proved, 2 waived, 0 failed | from 10 to 46 minutes into the run, 4 side by side, beside the suite for the first 24 | `make mutants` |
+| All 38 (design `3e80071`, in `.ci/run`) | 34 killed, 2 proved, 2 waived, 0 failed | from 10 to 46 minutes into the run, 4 side by side, beside the suite for the first 24 | `make mutants` |
 | All 38 (design `7a41897`, in `.ci/run`) | 34 killed, 2 proved, 2 waived, 0 failed | about 36 minutes for the 38 rows after the suite, 4 side by side | `make mutants` |
 | All 30 of an earlier table (design `653cd3e`) | 26 killed, 2 proved, 2 waived, 0 failed | 12.4 minutes for the 30 rows, 4 side by side | `make mutants` |
 | 17, 29 | 2 proved, 0 failed | about 2 minutes of eqy on one core, after the copy's build check | `MUTANT_IDS=17,29 scripts/mutants.py run build/mutants_proof` |
