@@ -264,8 +264,6 @@ run_shared() {
   verdict "$name" "$seed" "$(cat "$rc_file")" "$log"
 }
 
-# A test of a group runs once its server has built, and a group's server starts the first time
-# one of its tests could take a job slot
 # A failure of its own, not a wall-clock kill, stops further starts under --stop-on-fail
 failed_yet() {
   [ "$stop_on_fail" = 1 ] || return 1
@@ -275,6 +273,9 @@ failed_yet() {
 for entry in "${list[@]}"; do
   [ -n "$entry" ] && rm -f "$build/logs/.result_${entry% *}_${entry#* }"
 done
+
+# A test of a group runs once its server has built, and a group's server starts the first time
+# one of its tests could take a job slot
 pending=("${list[@]}")
 running=0
 while [ ${#pending[@]} -gt 0 ]; do
