@@ -334,7 +334,11 @@ answer, and both halves are added in the next clock. We split it because the
 58-bit increment in one clock, in front of the line info register, missed the
 clock by 13.0 ps (``make synth_unit UNIT=sme_rekey``). A line takes its first
 grant one clock after it is sorted, so even the earliest grant, two clocks
-after the answer, sees the new major. The assertion ``a_page_iv_mask`` in
+after the answer, sees the new major. The split adder is its own module
+(``sme_inc_split``), and ``make formal`` proves it equal to a plain 58-bit
+increment for every value, so the carry into the high half is covered
+although no test rolls a page whose low 29 major bits are all ones. The
+assertion ``a_page_iv_mask`` in
 ``sme_rekey_chk`` compares the new mask's IV of every mask grant with the old
 one. The earliest grant does occur, because in a copy with the new major one
 clock later ``d_gcm_hammer`` and ``f_rekey_ctr_miss`` fail that assertion on

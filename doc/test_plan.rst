@@ -1502,6 +1502,14 @@ of 300 s fails it.
      - ``a_wait_one_list``, ``a_wait_order``, ``a_wait_nonempty``,
        assumptions ``a_wait_append_free``, ``a_wait_pop_held``
        (``sme_mcache_wait_chk``)
+   * - Two clocks after a load, the split increment equals the loaded value
+       plus one, for every 58-bit value (the low half all ones included),
+       and the value holds until the next load
+     - ``sme_inc_split`` at 58 bits, as ``sme_rekey_page`` forms a page's
+       new major
+     - ``sme_inc_split``
+     - prove, abc pdr, unbounded
+     - ``a_page_iv_major``, ``a_page_iv_mask`` (``sme_rekey_chk``)
 
 The wait bound of ``sme_grant`` holds only while AGE_LIMIT is at least
 REQUESTERS - 1. Below that, a requester that was served while urgent can
@@ -1609,6 +1617,12 @@ These faults are test bugs made on purpose and never enter the product.
    * - ``sme_mcache_wait``
      - ``sme_mcache_wait.sv``: an append links its entry behind the head of
        its list instead of the tail
+     - FAIL (caught)
+   * - ``sme_inc_split``
+     - ``sme_inc_split.sv``: the low carry is taken from one bit fewer
+     - FAIL (caught)
+   * - ``sme_inc_split``
+     - ``sme_inc_split.sv``: the high half never takes the carry
      - FAIL (caught)
 
 Coverage

@@ -27,6 +27,7 @@ rtl/common/sme_ram_1r1w.sv
 rtl/common/sme_fifo.sv
 rtl/common/sme_aes_sbox.sv
 rtl/common/sme_grant.sv
+rtl/common/sme_inc_split.sv
 rtl/axi_in/sme_axi_in_skid.sv
 rtl/axi_in/sme_axi_in_areg.sv
 rtl/axi_in/sme_axi_in_decode.sv

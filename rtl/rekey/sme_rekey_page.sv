@@ -58,8 +58,6 @@ module sme_rekey_page
   localparam int unsigned GH_ENTRY_W = ghash.ENTRY_W;
   localparam int unsigned META_ENTRY_W = meta.ENTRY_W;
   localparam int unsigned SETTLE = 3;
-  localparam int unsigned MAJOR_LOW_W = SME_MAJOR_W / 2;
-  localparam int unsigned MAJOR_HIGH_W = SME_MAJOR_W - MAJOR_LOW_W;
 
   typedef enum logic [3:0] {
     PAGE_IDLE,
@@ -111,7 +109,6 @@ module sme_rekey_page
   logic                                                     roll_rsp;
   logic                                                     ctr_fail_q;
   logic            [   SME_MAJOR_W-1:0]                     major_q;
-  logic                                                     major_carry_q;
   logic            [   SME_MAJOR_W-1:0]                     major_new_q;
   logic            [   SME_MINOR_W-1:0]                     minor_q         [LINES];
   logic            [SME_MAC_SLOT_W-1:0]                     slot_q          [LINES];
@@ -374,22 +371,23 @@ module sme_rekey_page
 
   always_ff @(posedge clk) begin
     if (ctr_read_rsp) begin
-      major_q <= ctr_any_line[SME_CTR_MAJOR_LSB+:SME_MAJOR_W];
-      major_carry_q <= &ctr_any_line[SME_CTR_MAJOR_LSB+:MAJOR_LOW_W];
       for (int unsigned i = 0; i < LINES; i++) begin
         minor_q[i] <= ctr_any_line[SME_CTR_MINOR_LSB+SME_MINOR_W*i+:SME_MINOR_W];
       end
     end
   end
 
-  // The new major is formed in halves, the low half's carry with the answer and the sum
-  // a clock later, because the whole 58-bit increment does not fit one clock. It is right
-  // two clocks after the answer, which is the earliest a line's first grant can go out.
-  always_ff @(posedge clk) begin
-    major_new_q[MAJOR_LOW_W-1:0] <= major_q[MAJOR_LOW_W-1:0] + 1'b1;
-    major_new_q[SME_MAJOR_W-1:MAJOR_LOW_W] <= major_q[SME_MAJOR_W-1:MAJOR_LOW_W] +
-        MAJOR_HIGH_W'(major_carry_q);
-  end
+  // The new major is formed in halves over two clocks, so it is right two clocks after the
+  // answer, which is the earliest a line's first grant can go out
+  sme_inc_split #(
+      .WIDTH(SME_MAJOR_W)
+  ) u_major (
+      .clk       (clk),
+      .load      (ctr_read_rsp),
+      .in_value  (ctr_any_line[SME_CTR_MAJOR_LSB+:SME_MAJOR_W]),
+      .value     (major_q),
+      .value_next(major_new_q)
+  );
 
   // MAC answers from both channels. The head line's slot write is the only write out,
   // and every read of that line has been answered before it, so the entry tells the two

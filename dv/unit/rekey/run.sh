@@ -50,6 +50,7 @@ verilator --cc --exe --build -j 2 --assert $cov_flags \
   "$root/rtl/if/sme_log_if.sv" \
   "$root/rtl/common/sme_ram_1r1w.sv" \
   "$root/rtl/rekey/sme_rekey_wr.sv" \
+  "$root/rtl/common/sme_inc_split.sv" \
   "$root/rtl/rekey/sme_rekey_page.sv" \
   "$root/rtl/rekey/sme_rekey.sv" \
   "$root/rtl/chk/sme_rekey_chk.sv" \
