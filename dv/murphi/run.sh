@@ -118,6 +118,7 @@ run pipe_fill_no_forward sme_meta_pipe "write-back entries are current" FILL_RUL
 # Wait lists
 run wait_c sme_meta_wait pass
 run wait_m sme_meta_wait pass BANK=1 STUCK=0
+run wait_prefetch sme_meta_wait pass PREFETCHES=1 BUILDS=1 STUCK=0 NUM_TRACKERS=2 REQUESTS=3
 
 # Rejected wait-list rules
 run wait_free_under_lookup sme_meta_wait "lookup met an MSHR that no longer holds its line" \
@@ -128,6 +129,14 @@ run wait_mac_write_listed sme_meta_wait "every listed entry waits" \
 run wait_retry_on_walk sme_meta_wait "deadlock" BANK=1 STUCK=0 RETRY_RULE=1
 run wait_retry_per_release sme_meta_wait "deadlock" BANK=1 STUCK=0 RETRY_RULE=2
 run wait_stuck_keeps_list sme_meta_wait "deadlock" STUCK_RULE=1
+run wait_append_unseen sme_meta_wait "an append reached an MSHR that was freed" APPEND_RULE=1
+run wait_failed_freed sme_meta_wait "logged twice" HOLD_RULE=1
+run wait_held_on_credit sme_meta_wait "deadlock" HOLD_RULE=2
+run wait_held_mac_dropped sme_meta_wait "a line off chip is current in DRAM" \
+  BANK=1 STUCK=0 HOLD_RULE=3
+run wait_posted_unseen sme_meta_wait "fill brought an old value" POSTED_RULE=1
+run wait_prefetch_over_build sme_meta_wait "checked after it" \
+  PREFETCHES=1 BUILDS=1 STUCK=0 NUM_TRACKERS=2 REQUESTS=3 PREFETCH_RULE=1
 
 if [ "$failures" -ne 0 ]; then
   echo "$failures model run(s) failed"

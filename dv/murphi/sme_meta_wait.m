@@ -10,6 +10,8 @@ const
   REQUESTS : 4;
   BAD_FILLS : 1;          -- failed walks in bank C, poisoned fills in bank M
   STUCK : 1;              -- write-back entries whose eviction walk fails twice
+  PREFETCHES : 0;         -- counter prefetch passes, bank C only
+  BUILDS : 0;             -- region builds or internal-key commits, with STUCK 0
   CHECK_LIVENESS : true;
 
   -- Rule variants. The settled rules are 0.
@@ -18,12 +20,21 @@ const
   RETRY_RULE : 0;         -- 1: one re-lookup per walk slot release, 2: one per MSHR or walk slot release
   STUCK_RULE : 0;         -- 1: a stuck write-back entry keeps its list
   VICTIM_RULE : 0;        -- 1: D does not see the victim that the previous decision moved
+  APPEND_RULE : 0;        -- 1: an install frees its MSHR without counting the append in flight
+  HOLD_RULE : 0;          -- 1: a failed MSHR is freed once its own list is answered,
+                          -- 2: it is held, but retry passes wait for a free MSHR and walk,
+                          -- 3: a held poisoned MAC MSHR is freed without installing
+  POSTED_RULE : 0;        -- 1: lookups do not compare the posted-write table
+  PREFETCH_RULE : 0;      -- 1: prefetch goes on under a pending build, which waits for no fetch
 
   NUM_LINES : 2;
   NUM_SLOTS : 2;
   MINOR_TOP : 1;
   BANK_C : 0;
   BANK_M : 1;
+  PF_FETCH : 0;
+  PF_DROP : 1;
+  PF_FOUND : 2;
 
 type
   trk_t : scalarset(NUM_TRACKERS);
@@ -58,8 +69,8 @@ type
     slot : slot_t;
   end;
 
-  stage_kind_t : enum { S_NONE, S_LOOKUP, S_INSTALL };
-  res_t : enum { R_MISS, R_WAY, R_MSHR, R_WB };
+  stage_kind_t : enum { S_NONE, S_LOOKUP, S_INSTALL, S_PREFETCH };
+  res_t : enum { R_MISS, R_WAY, R_MSHR, R_WB, R_POSTED };
   stage_t : record
     kind : stage_kind_t;
     trk : trk_t;
@@ -101,17 +112,35 @@ type
     dirty : boolean;
     poisoned : boolean;
     install_out : boolean;
+    epoch : boolean;
+    retry_left : count_t;   -- retry list positions still to pass a failed fill
     copy : copy_t;
     list : list_t;
   end;
 
-  -- WB_HELD is an entry not yet sent (its eviction walk runs in bank C)
-  wb_st_t : enum { WB_FREE, WB_HELD, WB_SENT, WB_STUCK };
+  -- WB_HELD is an entry not yet sent (its eviction walk runs in bank C).
+  -- Once sent, the write is posted and the entry is free.
+  wb_st_t : enum { WB_FREE, WB_HELD, WB_STUCK };
   wb_entry_t : record
     st : wb_st_t;
     line : line_t;
     copy : copy_t;
     list : list_t;
+  end;
+
+  -- A metadata write sent and waiting for its B. One per line, because
+  -- every lookup of the line waits for that B.
+  posted_entry_t : record
+    valid : boolean;
+    copy : copy_t;
+    list : list_t;
+  end;
+
+  -- An MSHR append on its way to the list table
+  hop_t : record
+    valid : boolean;
+    trk : trk_t;
+    mshr : mshr_t;
   end;
 
 var
@@ -124,6 +153,8 @@ var
   way : way_entry_t;
   mshr : array [mshr_t] of mshr_entry_t;
   wb : array [wb_t] of wb_entry_t;
+  posted : array [line_t] of posted_entry_t;
+  hop : hop_t;
   retry : list_t;
   retry_due : count_t;
   walks : 0..NUM_WALKS;
@@ -135,6 +166,13 @@ var
   requests : 0..REQUESTS;
   bad_fills : 0..BAD_FILLS;
   stuck : 0..STUCK;
+  replayed : array [line_t] of boolean;
+  saw_fail : array [trk_t] of boolean;
+  prefetches : 0..PREFETCHES;
+  builds : 0..BUILDS;
+  build_pending : boolean;
+  epoch : boolean;
+  prefetch_seen : array [PF_FETCH..PF_FOUND] of boolean;
 
 ------------------------------------------------------------------------
 -- Lists
@@ -193,6 +231,14 @@ begin
       n := n + on_list(wb[b].list, e);
     endif;
   endfor;
+  for x : line_t do
+    if posted[x].valid then
+      n := n + on_list(posted[x].list, e);
+    endif;
+  endfor;
+  if hop.valid & hop.trk = e then
+    n := n + 1;
+  endif;
   return n;
 end;
 
@@ -237,7 +283,7 @@ end;
 
 function lookup_of(s : stage_t; x : line_t) : boolean;
 begin
-  return s.kind = S_LOOKUP & s.line = x;
+  return (s.kind = S_LOOKUP | s.kind = S_PREFETCH) & s.line = x;
 end;
 
 procedure clear_stage(var s : stage_t);
@@ -261,6 +307,7 @@ procedure trk_free(e : trk_t);
 begin
   undefine trk[e];
   trk[e].st := T_FREE;
+  saw_fail[e] := false;
 end;
 
 -- Every answer must find its entry waiting on the list that answers it.
@@ -362,9 +409,19 @@ end;
 
 -- The head of the retry list goes again, ahead of new requests, whenever a
 -- miss could start and no other re-lookup is on its way.
+function held_for_retry() : boolean;
+begin
+  return exists m : mshr_t do mshr[m].st != MS_FREE & mshr[m].retry_left > 0 endexists;
+end;
+
+-- A failed fill is held until the retry list has passed the tail it
+-- recorded. Those passes go on their own, because the held MSHR may be the
+-- release that the retry list would otherwise wait for.
 function retry_go() : boolean;
 begin
-  if RETRY_RULE = 0 then
+  if held_for_retry() & HOLD_RULE != 2 then
+    return true;
+  elsif RETRY_RULE = 0 then
     return retry.n > 0 & free_mshr() & (BANK = BANK_M | walks < NUM_WALKS)
       & !relook_in_flight();
   else
@@ -429,6 +486,8 @@ begin
   mshr[m].dirty := false;
   mshr[m].poisoned := false;
   mshr[m].install_out := false;
+  mshr[m].epoch := epoch;
+  mshr[m].retry_left := 0;
   clear_copy(mshr[m].copy);
   list_clear(mshr[m].list);
   d.alloc := true;
@@ -436,17 +495,31 @@ begin
   d.alloc_mshr := m;
 end;
 
--- A lookup in D. Its compare in C is corrected for what the previous
--- decision moved, and for nothing else.
-procedure decide_lookup(s : stage_t; var d : dec_t);
-var e : trk_t;
-    x : line_t;
-    r : res_t;
-    m : mshr_t;
-    b : wb_t;
-    dirty : boolean;
+-- The append is written into the list table a clock after D.
+procedure append_mshr(m : mshr_t; e : trk_t; var nhop : hop_t);
 begin
-  e := s.trk;
+  assert !nhop.valid "two MSHR appends in one clock";
+  nhop.valid := true;
+  nhop.trk := e;
+  nhop.mshr := m;
+  trk[e].st := T_LIST;
+end;
+
+procedure land_hop(h : hop_t);
+begin
+  if h.valid then
+    if mshr[h.mshr].st = MS_FREE then
+      error "an append reached an MSHR that was freed";
+    endif;
+    list_append(mshr[h.mshr].list, h.trk);
+  endif;
+end;
+
+-- A pass in D acts on its compare in C, corrected for what the previous
+-- decision moved, and for nothing else.
+procedure correct(s : stage_t; var r : res_t; var m : mshr_t; var b : wb_t);
+var x : line_t;
+begin
   x := s.line;
   r := s.res;
   if r = R_MSHR then
@@ -472,19 +545,40 @@ begin
       r := R_WAY;
     endif;
   endif;
+end;
+
+procedure start_fetch(x : line_t; var d : dec_t; var m : mshr_t);
+begin
+  alloc_mshr(x, d, m);
+  if BANK = BANK_C then
+    walks := walks + 1;
+  endif;
+end;
+
+procedure decide_lookup(s : stage_t; var d : dec_t; var nhop : hop_t);
+var e : trk_t;
+    x : line_t;
+    r : res_t;
+    m : mshr_t;
+    b : wb_t;
+    dirty : boolean;
+begin
+  e := s.trk;
+  x := s.line;
+  correct(s, r, m, b);
 
   cover "a MAC write merges into an MSHR copy that has a list"
     BANK = BANK_C | (r = R_MSHR & trk[e].op = OP_MAC_WRITE & mshr[m].st != MS_FREE
       & mshr[m].list.n > 0);
   cover "a MAC write merges into a write-back entry not yet sent"
     BANK = BANK_C | (r = R_WB & trk[e].op = OP_MAC_WRITE & wb[b].st = WB_HELD);
-  cover "a MAC write waits on a sent write-back entry"
-    BANK = BANK_C | (r = R_WB & trk[e].op = OP_MAC_WRITE & wb[b].st = WB_SENT);
+  cover "a MAC write waits on a posted write"
+    BANK = BANK_C | (r = R_POSTED & trk[e].op = OP_MAC_WRITE & posted[x].valid);
   cover "a read of a partly valid line moves it into an MSHR"
     BANK = BANK_C | (r = R_WAY & way.valid & trk[e].op = OP_READ & !way.copy.vld[trk[e].slot]
       & free_mshr());
   cover "a lookup meets a stuck write-back entry"
-    BANK = BANK_M | (r = R_WB & wb[b].st = WB_STUCK);
+    BANK = BANK_M | STUCK = 0 | (r = R_WB & wb[b].st = WB_STUCK);
 
   if r = R_WAY then
     if !(way.valid & way.line = x) then
@@ -511,8 +605,7 @@ begin
       mshr[m].dirty := way.dirty;
       undefine way;
       way.valid := false;
-      list_append(mshr[m].list, e);
-      trk[e].st := T_LIST;
+      append_mshr(m, e, nhop);
     else
       to_retry(e);
     endif;
@@ -525,12 +618,10 @@ begin
       merge_mac_write(e, mshr[m].copy, mshr[m].dirty);
       answer_from_pipe(e);
     else
-      list_append(mshr[m].list, e);
+      append_mshr(m, e, nhop);
       if trk[e].op = OP_MAC_WRITE then
-        -- The rejected rule counts the write as taken once it is on the list.
+        -- The rejected rule counts the write as taken once it is listed.
         trk_free(e);
-      else
-        trk[e].st := T_LIST;
       endif;
     endif;
 
@@ -546,6 +637,15 @@ begin
       answer_from_pipe(e);
     else
       list_append(wb[b].list, e);
+      trk[e].st := T_LIST;
+    endif;
+
+  elsif r = R_POSTED then
+    if !posted[x].valid then
+      cover "a lookup reaches D after its posted write's response" true;
+      hand_back(e);
+    else
+      list_append(posted[x].list, e);
       trk[e].st := T_LIST;
     endif;
 
@@ -566,15 +666,36 @@ begin
       d.way_line := x;
       answer_from_pipe(e);
     elsif free_mshr() & (BANK = BANK_M | walks < NUM_WALKS) then
-      alloc_mshr(x, d, m);
-      if BANK = BANK_C then
-        walks := walks + 1;
-      endif;
-      list_append(mshr[m].list, e);
-      trk[e].st := T_LIST;
+      assert !saw_fail[e]
+        "a request that waited for a failed fetch fetched the line again, so it is logged twice";
+      start_fetch(x, d, m);
+      append_mshr(m, e, nhop);
     else
       to_retry(e);
     endif;
+  endif;
+end;
+
+-- A prefetch pass that finds its line anywhere does nothing, and one that
+-- cannot start its fetch is dropped. It never waits on a list.
+procedure decide_prefetch(s : stage_t; var d : dec_t);
+var r : res_t;
+    m : mshr_t;
+    b : wb_t;
+begin
+  correct(s, r, m, b);
+  if r = R_MISS then
+    if copies(s.line) != 0 then
+      error "prefetch missed a line that is on chip";
+    endif;
+    if free_mshr() & walks < NUM_WALKS then
+      prefetch_seen[PF_FETCH] := true;
+      start_fetch(s.line, d, m);
+    else
+      prefetch_seen[PF_DROP] := true;
+    endif;
+  else
+    prefetch_seen[PF_FOUND] := true;
   endif;
 end;
 
@@ -593,11 +714,14 @@ begin
   endif;
   mshr[m].install_out := false;
   go := mshr[m].list.n = 0;
+  if APPEND_RULE = 0 then
+    go := go & !(hop.valid & hop.mshr = m);
+  endif;
   if FREE_RULE = 0 then
     go := go & !lookup_of(pipe_t, x) & !lookup_of(pipe_c, x);
   endif;
   if go then
-    if mshr[m].st = MS_TRUSTED then
+    if mshr[m].st = MS_TRUSTED & !(mshr[m].poisoned & HOLD_RULE = 3) then
       evict_way(d);
       way.valid := true;
       way.line := x;
@@ -618,7 +742,7 @@ end;
 
 procedure compare(var s : stage_t);
 begin
-  if s.kind = S_LOOKUP then
+  if s.kind = S_LOOKUP | s.kind = S_PREFETCH then
     s.res := R_MISS;
     if s.set_hit then
       s.res := R_WAY;
@@ -635,6 +759,9 @@ begin
         s.res_wb := b;
       endif;
     endfor;
+    if posted[s.line].valid & POSTED_RULE = 0 then
+      s.res := R_POSTED;
+    endif;
     undefine s.set_hit;
   endif;
 end;
@@ -686,7 +813,10 @@ end;
 
 procedure clock(op : stage_t);
 var d : dec_t;
+    nhop : hop_t;
 begin
+  undefine nhop;
+  nhop.valid := false;
   undefine d;
   d.valid := false;
   d.alloc := false;
@@ -698,17 +828,22 @@ begin
   compare(pipe_c);
 
   if pipe_d.kind = S_LOOKUP then
-    decide_lookup(pipe_d, d);
+    decide_lookup(pipe_d, d, nhop);
   elsif pipe_d.kind = S_INSTALL then
     decide_install(pipe_d, d);
+  elsif pipe_d.kind = S_PREFETCH then
+    decide_prefetch(pipe_d, d);
   endif;
   d.valid := d.alloc | d.way_write | d.victim | d.dropped;
+
+  land_hop(hop);
+  hop := nhop;
 
   answer_one();
 
   -- Tag forwarding from D into the sets held behind it
   if d.way_write | d.victim then
-    if pipe_t.kind = S_LOOKUP then
+    if pipe_t.kind = S_LOOKUP | pipe_t.kind = S_PREFETCH then
       pipe_t.set_hit := way.valid & way.line = pipe_t.line;
     endif;
   endif;
@@ -716,7 +851,7 @@ begin
   pipe_d := pipe_c;
   pipe_c := pipe_t;
   pipe_t := pipe_p;
-  if pipe_t.kind = S_LOOKUP then
+  if pipe_t.kind = S_LOOKUP | pipe_t.kind = S_PREFETCH then
     pipe_t.set_hit := way.valid & way.line = pipe_t.line;
   endif;
   pipe_p := op;
@@ -739,7 +874,7 @@ end;
 function install_due(m : mshr_t) : boolean;
 begin
   return (mshr[m].st = MS_TRUSTED | mshr[m].st = MS_FAILED) & mshr[m].list.n = 0
-    & !mshr[m].install_out;
+    & !mshr[m].install_out & mshr[m].retry_left = 0;
 end;
 
 ------------------------------------------------------------------------
@@ -766,6 +901,13 @@ begin
     undefine wb[b];
     wb[b].st := WB_FREE;
   endfor;
+  for x : line_t do
+    undefine posted[x];
+    posted[x].valid := false;
+    replayed[x] := false;
+  endfor;
+  undefine hop;
+  hop.valid := false;
   list_clear(retry);
   retry_due := 0;
   walks := 0;
@@ -781,6 +923,13 @@ begin
   requests := 0;
   bad_fills := 0;
   stuck := 0;
+  prefetches := 0;
+  builds := 0;
+  build_pending := false;
+  epoch := false;
+  for k : PF_FETCH..PF_FOUND do
+    prefetch_seen[k] := false;
+  endfor;
 end;
 
 startstate
@@ -792,7 +941,7 @@ end;
 -- Clocks
 
 rule "clock"
-  !pipe_empty() | answer_due()
+  !pipe_empty() | answer_due() | hop.valid
 ==>
 var op : stage_t;
 begin
@@ -825,7 +974,12 @@ var op : stage_t;
 begin
   e := retry.q[0];
   list_pop(retry);
-  if RETRY_RULE != 0 then
+  for m : mshr_t do
+    if mshr[m].st != MS_FREE & mshr[m].retry_left > 0 then
+      mshr[m].retry_left := mshr[m].retry_left - 1;
+    endif;
+  endfor;
+  if RETRY_RULE != 0 & retry_due > 0 then
     retry_due := retry_due - 1;
   endif;
   if trk[e].st != T_LIST then
@@ -855,12 +1009,27 @@ ruleset m : mshr_t do
   end;
 endruleset;
 
+ruleset x : line_t do
+  rule "clock with a prefetch pass"
+    BANK = BANK_C & prefetches < PREFETCHES & !retry_go()
+    & (!build_pending | PREFETCH_RULE = 1)
+  ==>
+  var op : stage_t;
+  begin
+    prefetches := prefetches + 1;
+    clear_stage(op);
+    op.kind := S_PREFETCH;
+    op.line := x;
+    clock(op);
+  end;
+endruleset;
+
 ------------------------------------------------------------------------
 -- Tracker
 
 ruleset e : trk_t; o : op_t; x : line_t; s : slot_t do
   rule "tracker accepts a request"
-    trk[e].st = T_FREE & requests < REQUESTS
+    trk[e].st = T_FREE & requests < REQUESTS & !build_pending
     & (BANK = BANK_C ? o != OP_MAC_WRITE : o != OP_INC)
   ==>
   begin
@@ -873,7 +1042,8 @@ ruleset e : trk_t; o : op_t; x : line_t; s : slot_t do
 endruleset;
 
 rule "start again"
-  requests = REQUESTS & pipe_empty() & forall e : trk_t do trk[e].st = T_FREE endforall
+  requests = REQUESTS & pipe_empty() & !hop.valid & !build_pending
+  & forall e : trk_t do trk[e].st = T_FREE endforall
 ==>
 begin
   reset_bank();
@@ -882,13 +1052,19 @@ end;
 ------------------------------------------------------------------------
 -- Fills, walks and write-backs
 
+-- A bad fill in bank C is a replay that stays in DRAM until the line is
+-- written, so every later fetch of the line fails as well.
 ruleset m : mshr_t; good : boolean do
   rule "fill arrives"
-    mshr[m].st = MS_FETCH & (good | bad_fills < BAD_FILLS)
+    mshr[m].st = MS_FETCH
+    & (good ? !replayed[mshr[m].line] : replayed[mshr[m].line] | bad_fills < BAD_FILLS)
   ==>
   var x : line_t;
   begin
     x := mshr[m].line;
+    if mshr[m].epoch != epoch then
+      error "a line fetched before a build or under the old internal key is checked after it";
+    endif;
     if good then
       for s : slot_t do
         if !mshr[m].copy.vld[s] then
@@ -899,7 +1075,26 @@ ruleset m : mshr_t; good : boolean do
       endfor;
       mshr[m].st := MS_TRUSTED;
     else
-      bad_fills := bad_fills + 1;
+      if !replayed[x] then
+        bad_fills := bad_fills + 1;
+        replayed[x] := true;
+      endif;
+
+      -- Requests on the retry list now will meet the held MSHR.
+      if HOLD_RULE != 1 then
+        mshr[m].retry_left := retry.n;
+      endif;
+      for i : pos_t do
+        if i < retry.n then
+          if trk[retry.q[i]].line = x then
+            saw_fail[retry.q[i]] := true;
+          endif;
+        endif;
+      endfor;
+      cover "a failed fill is held for the retry list" retry.n > 0;
+      cover "a failed fill is held for a request of its own line"
+        exists i : pos_t do i < retry.n & trk[retry.q[i]].line = x endexists;
+
       if BANK = BANK_C then
         mshr[m].st := MS_FAILED;
       else
@@ -915,30 +1110,18 @@ ruleset m : mshr_t; good : boolean do
 endruleset;
 
 ruleset b : wb_t do
+  -- The write is posted: the entry is freed, and its list moves to the
+  -- posted-write table until the B.
   rule "write-back sent"
     wb[b].st = WB_HELD
   ==>
-  begin
-    wb[b].st := WB_SENT;
-  end;
-
-  rule "write-back response"
-    wb[b].st = WB_SENT
-  ==>
   var x : line_t;
   begin
-    cover "a write-back response hands its list back" wb[b].list.n > 0;
     x := wb[b].line;
-    for s : slot_t do
-      if wb[b].copy.vld[s] then
-        dram[x][s] := wb[b].copy.val[s];
-      endif;
-    endfor;
-    for i : pos_t do
-      if i < wb[b].list.n then
-        hand_back(wb[b].list.q[i]);
-      endif;
-    endfor;
+    assert !posted[x].valid "two metadata writes of one line in flight";
+    posted[x].valid := true;
+    posted[x].copy := wb[b].copy;
+    posted[x].list := wb[b].list;
     undefine wb[b];
     wb[b].st := WB_FREE;
   end;
@@ -961,6 +1144,70 @@ ruleset b : wb_t do
   end;
 endruleset;
 
+ruleset x : line_t do
+  rule "write-back response"
+    posted[x].valid
+  ==>
+  begin
+    cover "a write-back response hands its list back" posted[x].list.n > 0;
+    for s : slot_t do
+      if posted[x].copy.vld[s] then
+        dram[x][s] := posted[x].copy.val[s];
+      endif;
+    endfor;
+    replayed[x] := false;
+    for i : pos_t do
+      if i < posted[x].list.n then
+        hand_back(posted[x].list.q[i]);
+      endif;
+    endfor;
+    undefine posted[x];
+    posted[x].valid := false;
+  end;
+endruleset;
+
+------------------------------------------------------------------------
+-- Region build or internal-key commit
+
+-- Requested once every tracker entry has drained. No prefetch is issued
+-- from then on.
+rule "build requested"
+  builds < BUILDS & !build_pending & forall e : trk_t do trk[e].st = T_FREE endforall
+==>
+begin
+  builds := builds + 1;
+  build_pending := true;
+end;
+
+function fetch_idle() : boolean;
+begin
+  return walks = 0 & forall m : mshr_t do mshr[m].st = MS_FREE endforall;
+end;
+
+-- The commit waits for every walk and MSHR, running eviction walks and
+-- posted writes, then drops every line and starts the new tree.
+rule "build commits"
+  build_pending & pipe_empty() & !hop.valid & (fetch_idle() | PREFETCH_RULE = 1)
+  & forall b : wb_t do wb[b].st = WB_FREE endforall
+  & forall x : line_t do !posted[x].valid endforall
+==>
+begin
+  undefine way;
+  way.valid := false;
+  for x : line_t do
+    replayed[x] := false;
+    for s : slot_t do
+      dram[x][s] := 0;
+      committed[x][s] := 0;
+      for v : val_t do
+        used[x][s][v] := false;
+      endfor;
+    endfor;
+  endfor;
+  epoch := !epoch;
+  build_pending := false;
+end;
+
 ------------------------------------------------------------------------
 -- Properties
 
@@ -981,7 +1228,7 @@ invariant "the retry list is sent again no more often than it is released"
 
 invariant "a line off chip is current in DRAM"
   forall x : line_t do
-    copies(x) = 0 -> forall s : slot_t do dram[x][s] = committed[x][s] endforall
+    (copies(x) = 0 & !posted[x].valid) -> forall s : slot_t do dram[x][s] = committed[x][s] endforall
   endforall;
 
 invariant "a valid slot on chip holds the committed value"
@@ -994,6 +1241,10 @@ invariant "a valid slot on chip holds the committed value"
   & forall b : wb_t do
       wb[b].st != WB_FREE -> forall s : slot_t do
         wb[b].copy.vld[s] -> wb[b].copy.val[s] = committed[wb[b].line][s] endforall
+    endforall
+  & forall x : line_t do
+      posted[x].valid -> forall s : slot_t do
+        posted[x].copy.vld[s] -> posted[x].copy.val[s] = committed[x][s] endforall
     endforall;
 
 liveness "every request is answered or handed back"
@@ -1015,11 +1266,32 @@ cover "the retry list is sent again"
 cover "a write-back entry has a list"
   exists b : wb_t do wb[b].st != WB_FREE & wb[b].list.n > 0 endexists;
 
+cover "a prefetch starts a fetch"
+  PREFETCHES = 0 | prefetch_seen[PF_FETCH];
+
+cover "a prefetch is dropped"
+  PREFETCHES = 0 | prefetch_seen[PF_DROP];
+
+cover "a prefetch finds its line on chip"
+  PREFETCHES = 0 | prefetch_seen[PF_FOUND];
+
+cover "a prefetch pass is in the pipeline"
+  PREFETCHES = 0 | pipe_d.kind = S_PREFETCH;
+
+cover "a build is pending with a fetch in flight"
+  BUILDS = 0 | (build_pending & !fetch_idle());
+
+cover "a posted write has a list"
+  exists x : line_t do posted[x].valid & posted[x].list.n > 0 endexists;
+
+cover "an install is held for an append in flight"
+  pipe_d.kind = S_INSTALL & mshr[pipe_d.mshr].list.n = 0 & hop.valid & hop.mshr = pipe_d.mshr;
+
 cover "a lookup in C meets a write-validate install"
   BANK = BANK_C | (last.valid & last.write_validate & lookup_of(pipe_d, last.way_line));
 
 cover "an eviction walk can fail with requests on its entry's list"
-  BANK = BANK_M | exists b : wb_t do
+  BANK = BANK_M | STUCK = 0 | exists b : wb_t do
     wb[b].st = WB_HELD & wb[b].list.n > 0 & stuck < STUCK
   endexists;
 
