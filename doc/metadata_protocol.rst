@@ -87,12 +87,19 @@ Dirty evictions
     * in a verified MSHR copy, which is later installed dirty,
     * in the parent's write-back entry, until that entry's own eviction walk
       takes it for its tag,
-    * in another eviction walk's buffer, from the end of that walk's checks
-      until it takes the buffered line for its tag (a join).
+    * in another eviction walk's buffer, from the moment that walk claims
+      the level until it asks the level's tag, its fetch included (a join).
 
-    In every other on-chip state (an unverified MSHR, a write-back entry
-    taken for its tag or sent, an eviction buffer not yet checked or already
-    taken for its tag) the walk waits, and after the wait it looks up the
+    A join taken before the level has been checked is recorded in the
+    holder's join mask for that level and applied to the checked copy, and
+    the joiner's own tag waits for that check. The holder asks the level's
+    tag only once no join to it is in flight between the bank and the
+    walker. A victim whose join is refused waits in ``sme_walk`` until the
+    holder's slot and generation no longer hold the line and no write of it
+    is in flight, which is a level condition and may already be true when
+    the refusal arrives. It then fetches the line as a new walk. In every
+    other on-chip state (an unverified MSHR, a write-back entry taken for its
+    tag, a posted write) the walk waits, and after the wait it looks up the
     parent again. If the parent is off chip, the eviction walk fetches it into
     its own buffer, checks it, bumps it and writes it straight back with a new
     tag. The same rule applies at every level above, so a line is never
@@ -109,8 +116,8 @@ Dirty evictions
 14. A dirty line is never dropped. If the eviction walk's parent fails its check
     (tamper, replay or poison), the line stays in the write-back buffer and the
     walk is retried once. A second failure locks integrity mode down, whatever
-    the lockdown setting. A joined victim cannot meet this case for the shared
-    line, because a walk takes joiners only after that line has passed.
+    the lockdown setting. If the holder's check of a shared line fails, each
+    joined victim's walk has failed once.
 
 The walker runs 8 walks at once. 4 walk slots belong to eviction walks, one per
 bank C write-back entry, and demand walks take at most the other 4. A waiting
@@ -152,13 +159,14 @@ level k + 1 or higher:
   lines above the buffered one.
 
 A demand walk that meets an eviction buffer or a write-back entry waits for
-a B, and the walk that will send it is one of the cases above. A join adds no
-wait at all, because the holder has passed its checks and never waits on the
-joiner. So each wait points from a line to a line higher in the tree, or to
-DRAM and the lanes, and a chain of waits climbs to the on-chip top and cannot
-close into a cycle. This is also why a join is only allowed into a walk that
-has passed its checks, as a joiner that had to be undone would make the
-holder wait on it.
+a B, and the walk that will send it is one of the cases above. A joiner waits
+for the holder's check of the shared line, which is higher in the tree. The
+holder waits only for joins already in flight from the bank, never for a
+joiner's own progress, and a refused joiner waits for the holder's B. So
+each wait points from a line to a line higher in the tree, or to DRAM and
+the lanes, and a chain of waits climbs to the on-chip top and cannot close
+into a cycle. The eviction model checks this argument only for the older,
+narrower join window (see "Models").
 
 Re-encryption
 -------------
@@ -198,6 +206,11 @@ Keys and region builds
     which drops dirty victims still queued. Only then is the first build write
     issued.
 
+A build and a commit of the internal key are pending from their request on.
+No counter prefetch is issued while either is pending, and neither commits
+until every walk slot and MSHR is idle, so a fill fetched before it is never
+checked after it (counterexample 27).
+
 Wait lists
 ----------
 
@@ -221,18 +234,22 @@ the request port never closes for lack of room.
     unanswered, and the re-encryption hold takes them as requests without a
     counter. A failed fill answers every request on its list with a failure.
 22. A request that meets a write-back entry waits on that entry's list (a MAC
-    write into an entry not yet sent merges instead, see rule 23), and at
-    the B every request on it goes back to the tracker and is sent again with
-    its own fields. A request whose lookup met the entry in C and reaches D
-    after the B is sent again in the same way. If the entry's eviction walk
+    write into an entry not yet sent merges instead, see rule 23). Metadata
+    writes are posted, so the entry is freed when its write is sent, and its
+    list moves with the line address into the posted-write table, which keeps
+    both until the B. A request that meets a line in that table waits on its
+    list, and at the B every request on it goes back to the tracker and is
+    sent again with its own fields. A request whose lookup met the entry in C
+    and reaches D after the send or the B is sent again in the same way. A
+    lookup that ignores the table fetches the old image (counterexample 26).
+    If the entry's eviction walk
     fails a second time, every request on its list is answered with SLVERR and
     poison, and a later lookup that meets the stuck entry fails at once.
 23. MAC writes never wait on an MSHR. A MAC write merges into the copy it meets
     (a way, an MSHR copy under its valid mask, or a write-back entry not yet
     sent) and only then counts as taken, so its DRAM write may go and its
     tracker entry is freed and can be reused at once. Only a MAC write that
-    meets a sent write-back entry waits, on that entry's list, keeping its
-    tracker entry. A poisoned MAC fill installs exactly the merged slots, and
+    meets a posted write waits, on its list, keeping its tracker entry. A poisoned MAC fill installs exactly the merged slots, and
     only reads of other slots fail.
 24. A miss that cannot start (no free MSHR, or in bank C no walk slot) is put
     on the retry list. Whenever a miss could start again (an MSHR free and, in
@@ -243,13 +260,36 @@ the request port never closes for lack of room.
     through P, T, C and D like a lookup. At D the MSHR is freed only if its
     list is still empty and no lookup of its line is in T or C. Otherwise the
     pass changes nothing, the MSHR answers the requests that were appended
-    meanwhile and then sends its install again.
+    meanwhile and then sends its install again. An append decided in D is
+    written into the list table a clock later, so the pass also counts an
+    append still on its way to the MSHR's list as an entry (counterexample
+    22).
 26. D acts on the compare that C made one clock earlier, corrected for the
     lines that the previous decision moved: a line that was given an MSHR, a
     line written into the way (an install or a MAC write-validate), and the
     victim that went to the write-back buffer or was dropped clean. The tag
     write of D is also forwarded into the set read for the lookup in T and the
     one leaving P.
+27. A failed fill (a counter line whose walk fails, or a MAC line that comes
+    back poisoned) records how far the retry list reaches and keeps its MSHR
+    until the retry list has been sent up to that point. Those re-lookups go
+    at P ahead of new requests and do not wait for a free MSHR or walk slot,
+    because the held MSHR may be the only release left (counterexample 24).
+    A lookup that meets the held MSHR is appended to its list and answered
+    from it: in bank C with a failure, in bank M from the slots that writes
+    merged, or with a failure for the others. MAC writes go on merging into
+    a held MAC MSHR, and its last pass installs the merged slots
+    (counterexample 25). The failure is logged once, for the fill, and no
+    request that waited for it fetches the line again (counterexample 23).
+28. A prefetch pass goes through P to D like a lookup but carries no tracker
+    entry. If D finds its line anywhere (a way, an MSHR, the write-back buffer
+    or the posted-write table), the pass does nothing. If it misses and an
+    MSHR and a walk slot are free, it starts a fetch with an empty list, and
+    otherwise it is dropped. It never goes on a list or the retry list.
+    Requests that meet its MSHR wait on its list as on any other, and a
+    prefetch in T or C holds an install of its line like a lookup (rule 25).
+    A prefetch whose fill fails follows rule 27 and logs only if it fails a
+    request.
 
 Rule 24 differs from sending one re-lookup per released MSHR or walk slot. A
 release can be spent on a request that no longer needs it, for example a slot
@@ -365,11 +405,11 @@ Decisions
        model, and would leave 7 slots to demand walks.
    * - Victim whose first off-chip ancestor is in another eviction walk's
        buffer
-     - Join once that copy has passed its check and until its hash starts,
-       otherwise wait for its B.
-     - A join after the hash loses the bump (counterexample 11). The model
-       joins only after the check, because the rules do not say what becomes
-       of a joined victim when the shared line fails.
+     - Join from the holder's claim of that level until it asks the level's
+       tag, otherwise wait in ``sme_walk`` on the level condition of rule 11.
+     - A join after the hash loses the bump (counterexample 11). Joins
+       during the fetch save a bank pass per sibling victim. The eviction
+       model checks only joins between the check and the hash.
    * - Bump into a node's write-back entry
      - Only until the entry's own walk takes it for its tag, then wait for
        the B.
@@ -386,6 +426,35 @@ Decisions
        25).
      - Freeing it while a lookup in C has matched it loses that lookup
        (counterexample 16).
+   * - Append on its way to the list table when the install reaches D
+     - Counted as an entry of the list (rule 25).
+     - Otherwise the append lands on a freed MSHR (counterexample 22).
+   * - Requests on the retry list when a fill fails
+     - The failed MSHR is held until the retry list has passed the point it
+       recorded, and those re-lookups need no free MSHR or walk slot (rule
+       27).
+     - Freeing it at once fetches and logs the line a second time
+       (counterexample 23). Waiting for a release hangs (counterexample 24).
+   * - MAC writes into a held poisoned MSHR
+     - Merged, and installed by its last pass (rule 27).
+     - Dropping the MSHR loses a tag that was answered OKAY (counterexample
+       25).
+   * - Lookup of a line whose write-back was sent
+     - Waits on the posted-write table's list until the B. One that met the
+       entry in C and reaches D after the send is handed back (rule 22).
+     - Fetching before the B brings the old image (counterexample 26).
+       Following the entry into the table from D would also pass, but the
+       hand-back reuses the path of a B between C and D.
+   * - Failed prefetch
+     - Held like any failed fill, and logged only if it fails a request (rule
+       28).
+     - A prefetch has no request of its own, so a failure that nobody
+       waited for is left to the demand fetch that follows.
+   * - Prefetch under a pending build or internal-key commit
+     - No prefetch is issued, and the commit waits until every walk slot and
+       MSHR is idle (rule 19).
+     - A fill from before the commit is otherwise checked after it
+       (counterexample 27).
    * - Lookup in C whose line the decision in D moves
      - D corrects the compare for the lines the previous decision moved,
        victims included (rule 26).
@@ -672,17 +741,23 @@ poisoned fills). It has these parts:
 * one MSHR, one write-back entry, and in bank C one walk slot,
 * three tracker entries, each a read or a counter write in bank C, or a
   slot read or a MAC write in bank M, and four requests per run,
-* a list per MSHR and per write-back entry and the retry list, each an
-  ordered list of tracker entries,
-* one failed fill per run (a failed walk in bank C, controller poison in bank
-  M), and in bank C one eviction walk that fails twice.
+* a list per MSHR, per write-back entry and per posted write, and the retry
+  list, each an ordered list of tracker entries,
+* a one-clock register between D and the list table for MSHR appends,
+* a posted-write table with one entry per line,
+* one attacked line per run. In bank C the attack is a replay, so every
+  fetch of that line fails until the line is written again, and in bank M it
+  is controller poison. In bank C one eviction walk can also fail twice,
+* in the prefetch run, one prefetch pass of either line and one build or
+  internal-key commit, which is requested once every tracker entry is free
+  and starts a new tree of zero lines.
 
 The minor counter has the values 0 and 1, so the second write of a slot
 overflows. A MAC slot holds the number of writes merged into it. A fill, a
 B, a send and an eviction walk's failure each happen between clocks, in any
 order. Each clock takes a new request, the head of the retry list, an
-install or nothing into P, and a fill list answers one request in the same
-clock. The model checks these:
+install, a prefetch pass or nothing into P, and a fill list answers one
+request in the same clock. The model checks these:
 
 * one on-chip copy of each line, counting the way, the MSHR and the
   write-back entry,
@@ -693,18 +768,25 @@ clock. The model checks these:
 * a read returns the committed value, an increment reads the committed
   counter, no (line, slot, minor) is used twice, a fill brings the committed
   value and a line off chip is current in DRAM, so no minor is lost,
-* a lookup that D acts on still finds its line where C saw it,
+* a lookup that D acts on still finds its line where C saw it, and an
+  append still finds its MSHR when it reaches the list table,
+* no request that waited on the retry list when a fill failed fetches that
+  line again, so one failed fetch gives one log entry,
+* no fill fetched before a build or internal-key commit is checked after it,
 * deadlock: rumur's check, and a proof that every state can reach one with
   every tracker entry free,
 * a cover point for each case of the rules: two answers from one list, an
   overflow with requests behind it, a failed fill with a list, a read of a
   missing and of a merged slot after a poisoned fill, a MAC write merged into
   an MSHR copy with a list and into an unsent write-back entry, a MAC write
-  waiting on a sent entry, a partly valid line moved into the MSHR, an
-  install held by a lookup in T or C, a lookup behind an install that sees
-  the way, a re-lookup from the retry list, a lookup meeting a stuck entry, a
-  B between C and D, and a lookup in C whose line is a victim or a
-  write-validate install.
+  waiting on a posted write, a partly valid line moved into the MSHR, an
+  install held by a lookup in T or C or by an append in flight, a lookup
+  behind an install that sees the way, a re-lookup from the retry list, a
+  failed fill held for the retry list and for a request of its own line, a
+  lookup meeting a stuck entry, a B between C and D, a lookup in C whose line
+  is a victim or a write-validate install, a prefetch that fetches, one that
+  finds its line and one that is dropped, and a build pending with a fetch in
+  flight.
 
 .. list-table::
    :header-rows: 1
@@ -719,6 +801,10 @@ clock. The model checks these:
    * - wait_m
      - M
      - No stuck entry, because bank M has no eviction walk
+   * - wait_prefetch
+     - C
+     - One prefetch pass and one build, no stuck entry, two tracker entries
+       and three requests
 
 .. list-table::
    :header-rows: 1
@@ -754,6 +840,40 @@ clock. The model checks these:
      - C
      - A stuck write-back entry keeps its list.
      - deadlock
+   * - wait_append_unseen
+     - C
+     - An install frees its MSHR without counting the append in flight.
+     - an append reached an MSHR that was freed
+   * - wait_failed_freed
+     - C
+     - A failed MSHR is freed once its own list is answered.
+     - logged twice
+   * - wait_held_on_credit
+     - C
+     - The failed MSHR is held, but the retry list waits for a free MSHR
+       and walk slot.
+     - deadlock
+   * - wait_held_mac_dropped
+     - M
+     - A held poisoned MAC MSHR is freed without installing.
+     - a line off chip is current in DRAM
+   * - wait_posted_unseen
+     - C
+     - Lookups do not compare the posted-write table.
+     - fill brought an old value
+   * - wait_prefetch_over_build
+     - C
+     - Prefetch goes on under a pending build, which waits for no fetch.
+       Settings as wait_prefetch.
+     - checked after it
+
+The prefetch run was cut down. With two prefetch passes, three tracker
+entries and four requests it ran past 5 minutes, so it has one pass, two
+entries and three requests. The stream detection that chooses the prefetched
+line is not modelled: any line may be prefetched in any clock. A prefetch
+starts its fetch when an MSHR and a walk slot are free, without the margin
+of one more walk slot and one chain of MSHRs that the design keeps, which in
+a model with one MSHR would never be met.
 
 The models leave these out:
 
@@ -776,16 +896,31 @@ The models leave these out:
   drain, not that a given arbiter drains it),
 * reset in mid-operation,
 * MAC and counter evictions in one run,
-* traffic after the first key update or build, and a key update together with
-  a build,
-* the posted-write table, which is folded into the tracker entry (a write keeps
-  its entry until its B),
+* in the message model, traffic after the first key update or build, and in
+  every model a key update together with a build,
+* the posted-write table of data writes, which is folded into the tracker
+  entry (a write keeps its entry until its B),
+* in the message and eviction models, posted metadata writes. A write-back
+  entry and an eviction buffer there are held until the B, so only the
+  wait-list model checks a lookup or prefetch that meets a posted write,
+  and no model checks a walk or join that meets one,
+* in the eviction model, the join rules of ``sme_walk`` as they now stand.
+  The model still joins only between the holder's check and its hash. A join
+  taken from the holder's claim through its fetch, the join mask applied to
+  the checked copy, a join in flight between the bank and the walker when
+  the holder asks the tag, a failing holder with joined victims, and the
+  level condition of a refused join (the holder's slot and generation and
+  the write in flight) are argued in "Dirty evictions" and not
+  model-checked,
 * in the pipeline model, reads and the whole-line counter write of a
   re-encryption, which use the same forwarding as increments and fills.
 * in the wait-list model, the stages R, M and W (the pipeline model checks
   their forwarding), more than one MSHR, write-back entry or way, several
   lists answering in one clock, the re-encryption that follows an overflow,
-  and the tracker's own order rules (every request is independent),
+  and the tracker's own order rules (every request is independent). Only
+  MSHR appends pass through the register in front of the list table.
+  Appends to a write-back list, a posted-write list or the retry list land
+  in D,
 * in the message and eviction models, the wait lists. A request in the
   message model takes its counter from a way after the install, as before
   the lists.
@@ -1126,3 +1261,53 @@ that was installed first. Each step names what the cache's ports see.
     while the entry waits for its walk. Expected: integrity mode locks down,
     the read gets SLVERR and poison, and a later read of A fails at once.
 
+
+Counterexamples 22 to 27 also come from the wait-list model, with the
+registered append, the posted-write table, held failed fills and prefetch.
+In bank C the attack is a replayed counter line that fails every fetch until
+the line is written again.
+
+22. **Install under an append in flight.** Read A with its counter line
+    cold, and replay the counter line so that the walk fails. Read A again
+    so that its lookup reaches D one clock before the failed MSHR's last
+    pass. The append is still on its way to the list table, so the pass
+    finds the list empty and frees the MSHR, and the append lands on a freed
+    MSHR. The same happens to an install whose list has drained, for example
+    of a prefetched line. Expected: the second read fails with SLVERR and
+    poison (for the install, it returns A's data), and the MSHR is freed one
+    pass later.
+23. **Failed fill freed before the retry list.** With every walk slot busy,
+    read A so that it waits on the retry list. Read A' of the same page so
+    that it starts the walk when a slot frees, and replay the page's counter
+    line. If the failed MSHR is freed once its own list is answered, the
+    read of A from the retry list misses, fetches the counter line again,
+    fails again and logs a second entry. Expected: both reads fail with
+    SLVERR and poison, and the log has one entry.
+24. **Held fill waiting for a release.** Read A with its counter line cold
+    so that it takes the last MSHR, then write B on another page, which goes
+    on the retry list. Replay A's counter line. The failed MSHR is held until
+    the retry list has passed B, and B waits for a free MSHR, so both hang.
+    Expected: B is looked up again at once, goes back on the retry list or
+    takes the MSHR once it is freed, and gets its B. The read of A fails.
+25. **Poisoned MAC MSHR dropped with a merged write.** Read A with its MAC
+    line cold, and before the fill returns write A' of the same MAC line
+    with a full write, which merges into the MSHR and gets OKAY. Return the
+    fill with controller poison while a read of another MAC line waits on
+    the retry list. If the held MSHR is freed without installing, A''s tag
+    is lost. Expected: the read of A fails with SLVERR and poison, and A'
+    reads back its data.
+26. **Lookup that misses a posted write.** Write A so that its counter line
+    is dirty, evict the line by reading other pages of its set, and hold the
+    write-back's B (for example with slow B responses) after the write is
+    sent. Read A. A lookup that does not compare the posted-write table
+    fetches the old counter line, whose check fails, or which a replay of
+    the old image would pass. Expected: the read waits for the B, fetches
+    the new line and returns A's data with no log entry.
+27. **Prefetch across a build.** Start a stream of writes so that bank C
+    prefetches the counter line of the page ahead, and stop it before that
+    page. Switch the last integrity key ID to bypass, commit a new internal
+    key and start a region build while the prefetch is in flight. If the
+    fill is checked after the commit, it fails under the new key and logs,
+    or passes a line from before the build. Expected: the commit waits for
+    the fill, no entry is logged, and reads of the page after the build
+    return zeros.
