@@ -934,6 +934,74 @@ thread. The whole script took 30 minutes on a machine shared with other jobs
 205 s. A rejected rule passes when the model stops on the expected error. Its
 state count is where the search stopped.
 
+The table below is from that run, before the wait-list model gained the
+registered append, posted writes, held failed fills, prefetch and builds.
+The changed model has not yet had a whole ``make model`` run. Its runs so
+far, on one thread at a load average of 12 to 18 on 8 cores, are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 16 10 32
+
+   * - Run
+     - States
+     - Rules fired
+     - Time (s)
+     - Result
+   * - wait_c
+     - 1,491,579
+     - 3,769,744
+     - 280
+     - pass
+   * - wait_m
+     - 842,543
+     - 2,218,420
+     - 168
+     - pass
+   * - wait_prefetch
+     -
+     -
+     - 300
+     - fail, did not finish
+   * - wait_free_under_lookup
+     - 402,208
+     - 969,080
+     - 48
+     - caught, counterexample 16
+   * - wait_victim_unseen
+     - 1,296,636
+     - 3,242,850
+     - 128
+     - caught, counterexample 17
+   * - wait_mac_write_listed
+     - 8,183
+     - 14,867
+     - 1
+     - caught, counterexample 18
+   * - wait_retry_on_walk
+     - 632,127
+     - 1,623,180
+     - 65
+     - caught, counterexample 19
+   * - wait_retry_per_release
+     - 811,876
+     - 2,129,769
+     - 81
+     - caught, counterexample 20
+
+``wait_prefetch`` finished with 2,266,562 states and no error when rumur ran
+it with its default thread count, but that is not the setting of
+``run.sh``, so it counts as a failed run until it is cut down further. ``wait_stuck_keeps_list`` has not been run on the changed model. The
+six new rejected rules each stopped on their named error in a run of the
+same model with rumur's default thread count: ``wait_append_unseen`` at
+118,368 states, ``wait_failed_freed`` at 252,015, ``wait_held_on_credit`` at
+235,389, ``wait_held_mac_dropped`` at 94,456, ``wait_posted_unseen`` at
+245,560 and ``wait_prefetch_over_build`` at 6,823. In the same whole run the
+unchanged ``msg_evict_takeover`` did not finish in 300 s (154 s in the table
+below), while ``msg_tree``, ``msg_hold``, ``msg_evict``, ``msg_lockdown``,
+``msg_mac``, ``msg_update`` and ``msg_build`` passed with the state counts
+below.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 14 16 10 32
