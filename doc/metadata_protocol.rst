@@ -988,11 +988,16 @@ far, on one thread at a load average of 12 to 18 on 8 cores, are these:
      - 2,129,769
      - 81
      - caught, counterexample 20
+   * - wait_stuck_keeps_list
+     - 1,402,869
+     - 3,501,709
+     - 135
+     - caught, counterexample 21
 
 ``wait_prefetch`` finished with 2,266,562 states and no error when rumur ran
 it with its default thread count, but that is not the setting of
 ``run.sh``, so it counts as a failed run until it is cut down further.
-``wait_stuck_keeps_list`` has not been run on the changed model. The
+The
 six new rejected rules each stopped on their named error in a run of the
 same model with rumur's default thread count: ``wait_append_unseen`` at
 118,368 states, ``wait_failed_freed`` at 252,015, ``wait_held_on_credit`` at
