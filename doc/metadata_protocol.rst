@@ -993,14 +993,18 @@ far, on one thread at a load average of 12 to 18 on 8 cores, are these:
      - 3,501,709
      - 135
      - caught, counterexample 21
+   * - wait_append_unseen
+     - 291,207
+     - 670,544
+     - 28
+     - caught, counterexample 22
 
 ``wait_prefetch`` finished with 2,266,562 states and no error when rumur ran
 it with its default thread count, but that is not the setting of
 ``run.sh``, so it counts as a failed run until it is cut down further.
 The
-six new rejected rules each stopped on their named error in a run of the
-same model with rumur's default thread count: ``wait_append_unseen`` at
-118,368 states, ``wait_failed_freed`` at 252,015, ``wait_held_on_credit`` at
+other five new rejected rules each stopped on their named error in a run of
+the same model with rumur's default thread count: ``wait_failed_freed`` at 252,015, ``wait_held_on_credit`` at
 235,389, ``wait_held_mac_dropped`` at 94,456, ``wait_posted_unseen`` at
 245,560 and ``wait_prefetch_over_build`` at 6,823. In the same whole run the
 unchanged ``msg_evict_takeover`` did not finish in 300 s (154 s in the table
