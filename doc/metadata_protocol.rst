@@ -1004,8 +1004,8 @@ it with its default thread count, but that is not the setting of
 ``run.sh``, so it counts as a failed run until it is cut down further.
 The
 other five new rejected rules each stopped on their named error in a run of
-the same model with rumur's default thread count: ``wait_failed_freed`` at 252,015, ``wait_held_on_credit`` at
-235,389, ``wait_held_mac_dropped`` at 94,456, ``wait_posted_unseen`` at
+the same model with rumur's default thread count: ``wait_failed_freed``
+at 252,015, ``wait_held_on_credit`` at 235,389, ``wait_held_mac_dropped`` at 94,456, ``wait_posted_unseen`` at
 245,560 and ``wait_prefetch_over_build`` at 6,823. In the same whole run the
 unchanged ``msg_evict_takeover`` did not finish in 300 s (154 s in the table
 below), while ``msg_tree``, ``msg_hold``, ``msg_evict``, ``msg_lockdown``,
