@@ -55,6 +55,7 @@ rtl/keys/sme_keys_expand.sv
 rtl/keys/sme_keys_gfmul.sv
 rtl/keys/sme_keys_rdport.sv
 rtl/keys/sme_keys.sv
+rtl/aes/sme_aes_select_copy.sv
 rtl/aes/sme_aes_round.sv
 rtl/aes/sme_aes_lane.sv
 rtl/aes/sme_aes_sched.sv

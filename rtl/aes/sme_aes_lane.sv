@@ -21,20 +21,22 @@ module sme_aes_lane
 );
 
   localparam int unsigned STATE_W = BLOCKS * SME_BLOCK_W;
+  localparam int unsigned COLUMNS = SME_BLOCK_W / 32;
+  localparam int unsigned SELECT_COPIES = COLUMNS * BLOCKS + 1;
 
-  logic                       load_valid;
-  logic                       load_decrypt;
-  logic     [     SIDE_W-1:0] load_side;
-  logic     [    STATE_W-1:0] load_data;
+  logic                         load_valid;
+  logic                         load_decrypt;
+  logic     [       SIDE_W-1:0] load_side;
+  logic     [      STATE_W-1:0] load_data;
 
-  logic     [SME_BLOCK_W-1:0] first_key;
-  logic     [SME_BLOCK_W-1:0] second_key;
+  logic     [  SME_BLOCK_W-1:0] first_key;
+  logic     [  SME_BLOCK_W-1:0] second_key;
 
-  logic                       stage_valid  [SME_AES_ROUNDS+1];
-  logic                       stage_decrypt[SME_AES_ROUNDS+1];
-  logic     [     SIDE_W-1:0] stage_side   [SME_AES_ROUNDS+1];
-  logic     [    STATE_W-1:0] stage_state  [SME_AES_ROUNDS+1];
-  sme_key_t                   stage_window [SME_AES_ROUNDS+1];
+  logic                         stage_valid  [SME_AES_ROUNDS+1];
+  logic     [SELECT_COPIES-1:0] stage_decrypt[SME_AES_ROUNDS+1];
+  logic     [       SIDE_W-1:0] stage_side   [SME_AES_ROUNDS+1];
+  logic     [      STATE_W-1:0] stage_state  [SME_AES_ROUNDS+1];
+  sme_key_t                     stage_window [SME_AES_ROUNDS+1];
 
   // Request register, the key read is in flight
   always_ff @(posedge clk) begin
@@ -65,11 +67,18 @@ module sme_aes_lane
     end
   end
 
+  for (genvar g = 0; g < SELECT_COPIES; g++) begin : g_select
+    sme_aes_select_copy u_select (
+        .clk        (clk),
+        .in_decrypt (load_decrypt),
+        .out_decrypt(stage_decrypt[0][g])
+    );
+  end
+
   always_ff @(posedge clk) begin
-    stage_decrypt[0] <= load_decrypt;
-    stage_side[0]    <= load_side;
-    stage_state[0]   <= load_data ^ {BLOCKS{first_key}};
-    stage_window[0]  <= {first_key, second_key};
+    stage_side[0]   <= load_side;
+    stage_state[0]  <= load_data ^ {BLOCKS{first_key}};
+    stage_window[0] <= {first_key, second_key};
   end
 
   // Round stages

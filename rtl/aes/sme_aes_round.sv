@@ -2,17 +2,21 @@
 // The key window holds the round key used here (cur, bits 127:0) and the one before it in
 // the operation's order (prev, bits 255:128). Encryption derives round key ROUND+1 forward and
 // decryption derives round key 13-ROUND backward, so the next stage again finds its key in cur.
+// The direction comes in SELECT_COPIES copies, one per column of each block and one for the key
+// step, and each copy is registered on its own for the next stage.
 module sme_aes_round
   import sme_pkg::*;
 #(
-    parameter int unsigned ROUND  = 1,
-    parameter int unsigned BLOCKS = 1,
-    parameter int unsigned SIDE_W = 1
+    parameter  int unsigned ROUND         = 1,
+    parameter  int unsigned BLOCKS        = 1,
+    parameter  int unsigned SIDE_W        = 1,
+    localparam int unsigned COLUMNS       = SME_BLOCK_W / 32,
+    localparam int unsigned SELECT_COPIES = COLUMNS * BLOCKS + 1
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic                              in_valid,
-    input  logic                              in_decrypt,
+    input  logic     [     SELECT_COPIES-1:0] in_decrypt,
     input  logic     [            SIDE_W-1:0] in_side,
     input  logic     [BLOCKS*SME_BLOCK_W-1:0] in_state,
     // The last round has no key step and reads only the current round key
@@ -20,13 +24,14 @@ module sme_aes_round
     input  sme_key_t                          in_window,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                              out_valid,
-    output logic                              out_decrypt,
+    output logic     [     SELECT_COPIES-1:0] out_decrypt,
     output logic     [            SIDE_W-1:0] out_side,
     output logic     [BLOCKS*SME_BLOCK_W-1:0] out_state,
     output sme_key_t                          out_window
 );
 
   localparam int unsigned BYTES = SME_BLOCK_W / 8;
+  localparam int unsigned KEY_COPY = COLUMNS * BLOCKS;
   localparam bit LAST = (ROUND == SME_AES_ROUNDS);
   localparam bit ROTATE = (ROUND % 2) == 1;
   localparam logic [7:0][7:0] RCON = {8'h80, 8'h40, 8'h20, 8'h10, 8'h08, 8'h04, 8'h02, 8'h01};
@@ -72,12 +77,13 @@ module sme_aes_round
       localparam int unsigned COL = k / 4;
       localparam int unsigned FROM_ENC = b * BYTES + ROW + 4 * ((COL + ROW) % 4);
       localparam int unsigned FROM_DEC = b * BYTES + ROW + 4 * ((COL + 4 - ROW) % 4);
+      localparam int unsigned COPY = b * COLUMNS + COL;
       logic [7:0] shifted;
 
-      assign shifted = in_decrypt ? in_state[FROM_DEC*8+:8] : in_state[FROM_ENC*8+:8];
+      assign shifted = in_decrypt[COPY] ? in_state[FROM_DEC*8+:8] : in_state[FROM_ENC*8+:8];
 
       sme_aes_sbox u_sbox (
-          .decrypt (in_decrypt),
+          .decrypt (in_decrypt[COPY]),
           .in_byte (shifted),
           .out_byte(sub_state[(b*BYTES+k)*8+:8])
       );
@@ -91,19 +97,20 @@ module sme_aes_round
     if (LAST) begin : g_last
       assign next_state[b*SME_BLOCK_W+:SME_BLOCK_W] = substituted ^ round_key;
     end else begin : g_mix
-      logic [SME_BLOCK_W-1:0] keyed;
-      logic [SME_BLOCK_W-1:0] mixed;
-
-      assign keyed = substituted ^ (in_decrypt ? round_key : '0);
-
-      for (genvar c = 0; c < 4; c++) begin : g_column
+      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+        logic        decrypt;
+        logic [31:0] column_key;
+        logic [31:0] keyed;
         logic [31:0] column;
+        logic [31:0] mixed;
 
-        assign column = in_decrypt ? inv_premix_column(keyed[c*32+:32]) : keyed[c*32+:32];
-        assign mixed[c*32+:32] = mix_column(column);
+        assign decrypt = in_decrypt[b*COLUMNS+c];
+        assign column_key = round_key[c*32+:32];
+        assign keyed = substituted[c*32+:32] ^ (decrypt ? column_key : '0);
+        assign column = decrypt ? inv_premix_column(keyed) : keyed;
+        assign mixed = mix_column(column);
+        assign next_state[b*SME_BLOCK_W+c*32+:32] = mixed ^ (decrypt ? '0 : column_key);
       end
-
-      assign next_state[b*SME_BLOCK_W+:SME_BLOCK_W] = mixed ^ (in_decrypt ? '0 : round_key);
     end
   end
 
@@ -118,10 +125,12 @@ module sme_aes_round
     logic [31:0] sub_word;
     logic [31:0] head;
     logic [7:0] rcon;
+    logic decrypt;
 
+    assign decrypt = in_decrypt[KEY_COPY];
     assign {prev, cur} = in_window;
     assign sub_input = ROTATE ? {cur[3][7:0], cur[3][31:8]} : cur[3];
-    assign rcon = in_decrypt ? RCON_DEC : RCON_ENC;
+    assign rcon = decrypt ? RCON_DEC : RCON_ENC;
 
     for (genvar k = 0; k < 4; k++) begin : g_key_sbox
       sme_aes_sbox u_sbox (
@@ -134,9 +143,9 @@ module sme_aes_round
     // Forward each new word also takes the one before it, backward only old words are needed
     assign head = prev[0] ^ sub_word ^ {24'h0, rcon};
     assign fresh[0] = head;
-    assign fresh[1] = prev[1] ^ (in_decrypt ? prev[0] : head);
-    assign fresh[2] = prev[2] ^ prev[1] ^ (in_decrypt ? '0 : head);
-    assign fresh[3] = prev[3] ^ prev[2] ^ (in_decrypt ? '0 : prev[1] ^ head);
+    assign fresh[1] = prev[1] ^ (decrypt ? prev[0] : head);
+    assign fresh[2] = prev[2] ^ prev[1] ^ (decrypt ? '0 : head);
+    assign fresh[3] = prev[3] ^ prev[2] ^ (decrypt ? '0 : prev[1] ^ head);
 
     assign next_window = {cur, fresh};
   end
@@ -150,11 +159,18 @@ module sme_aes_round
     end
   end
 
+  for (genvar g = 0; g < SELECT_COPIES; g++) begin : g_select
+    sme_aes_select_copy u_select (
+        .clk        (clk),
+        .in_decrypt (in_decrypt[g]),
+        .out_decrypt(out_decrypt[g])
+    );
+  end
+
   always_ff @(posedge clk) begin
-    out_decrypt <= in_decrypt;
-    out_side    <= in_side;
-    out_state   <= next_state;
-    out_window  <= next_window;
+    out_side   <= in_side;
+    out_state  <= next_state;
+    out_window <= next_window;
   end
 
 endmodule

@@ -5,14 +5,18 @@ set build $::env(SME_BUILD)
 set libs $::env(SME_LIBS)
 set seq_lib [lsearch -inline $libs *SEQ*]
 
-read_slang -G ROUND=$::env(SME_ROUND) -G BLOCKS=$::env(SME_BLOCKS) -G SIDE_W=8 \
+read_slang --keep-hierarchy -G ROUND=$::env(SME_ROUND) -G BLOCKS=$::env(SME_BLOCKS) -G SIDE_W=8 \
   --top sme_aes_round \
   $root/rtl/pkg/sme_pkg.sv \
   $root/rtl/common/sme_aes_sbox.sv \
+  $root/rtl/aes/sme_aes_select_copy.sv \
   $root/rtl/aes/sme_aes_round.sv
 
+# The select copies keep their own modules through synth, so they are not merged
+hierarchy -top sme_aes_round
 synth -top sme_aes_round -flatten
 opt_clean -purge
+select -assert-count [expr {4 * $::env(SME_BLOCKS) + 1}] sme_aes_round/t:sme_aes_select_copy*
 
 # Map flops and logic to the slow-corner cells
 set lib_args {}
@@ -31,6 +35,10 @@ puts $constr "set_load 3.898"
 close $constr
 abc -D 1667 -script $root/syn/round/round.abc -constr $build/abc.constr {*}$lib_args {*}$dont_use
 
+# Flatten without a further opt_merge, so the copies stay apart
+setattr -mod -unset keep_hierarchy sme_aes_select_copy*
+flatten -noscopeinfo
+hierarchy -top sme_aes_round
 setundef -zero
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 opt_clean -purge
