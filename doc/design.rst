@@ -1372,6 +1372,33 @@ built. Such a run always fails.
 ``make synth_unit UNIT="sme_trk sme_walk"`` runs only the named units and
 times each alone. Its report is ``build/synth_unit/report.txt``.
 
+Outputs not from a flop
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every output of a unit should leave from one of its flops, so that the
+joined design meets the clock whenever each unit meets it alone. The timing
+run of each unit checks this on its netlist. For every output bit it follows
+the worst few timed paths into the port, and the bit counts as driven from a
+flop when exactly one flop reaches it through buffers or inverters, or
+through a gate whose other input is ``rst_n`` (the reset gates of valids and
+readies). A bit reached by an input port, by several flops or through other
+logic is listed with its worst slack alone, and so is a tied bit, which no
+timed path reaches. A register file macro counts as a flop, because its read
+data is launched by the clock.
+
+The report gives each unit's listed ports with their bit count, kind and
+slack. A tied port is allowed. Any other listed port fails ``make synth`` and
+``make synth_unit``, unless it is named below with the reason that it cannot
+take a flop within its latency budget. A unit whose timing run has no
+output list, a line of the list that does not parse, or a table row that
+does not parse fails the run as well.
+
+No output is exempt at present, so this section has no table yet. An
+exception is a row of a simple table here with the unit and the port in
+literals, the port as the netlist spells it (``trk.rd_rsp_data`` for the
+``rd_rsp_data`` signal of the ``trk`` interface), then the reason and the
+port's slack in ``make synth``.
+
 Testbench
 ---------
 

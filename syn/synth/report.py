@@ -8,6 +8,9 @@ import time
 from pathlib import Path
 
 FLOP_BITS_MAX = 4096
+EXCEPTION_TITLE = "Outputs not from a flop"
+OUTPUT_CLASSES = ("input", "logic", "constant", "reset_only")
+TIED = ("constant", "reset_only")
 
 
 def liberty_areas(paths):
@@ -116,6 +119,73 @@ def listed(found, section, tag, count_line, errors):
     return lines
 
 
+def output_exceptions(root, errors):
+    """Unit outputs that the design document allows to leave from logic, by unit and port."""
+    path = root / "doc" / "design.rst"
+    if not path.exists():
+        errors.append("doc/design.rst is missing, so no output exception could be read")
+        return set()
+    lines = path.read_text().splitlines()
+    if EXCEPTION_TITLE not in lines:
+        errors.append(f"doc/design.rst has no section '{EXCEPTION_TITLE}'")
+        return set()
+
+    # The first simple table of the section, if it has one: a rule, the header, a
+    # rule, rows, a rule. Without a table no output is exempt.
+    allowed = set()
+    rules = 0
+    body = lines[lines.index(EXCEPTION_TITLE) + 2:]
+    for number, line in enumerate(body):
+        if rules == 0 and number + 1 < len(body) and re.match(r"^[-~^]{3,}$", body[number + 1]):
+            break
+        if re.match(r"^\s*=+( +=+)+\s*$", line):
+            rules += 1
+            if rules == 3:
+                break
+            continue
+        if rules != 2 or not line.strip():
+            continue
+        match = re.match(r"^\s*``(sme_\w+)``\s+``([\w.]+)``\s+\S", line)
+        if match:
+            allowed.add((match.group(1), match.group(2)))
+        elif re.match(r"^\s*``", line):
+            errors.append(f"unparsed row in the output exception table: {line.strip()}")
+    if rules not in (0, 3):
+        errors.append("the output exception table in doc/design.rst did not parse")
+    return allowed
+
+
+def unit_outputs(found, unit, errors):
+    """Output bits of a unit alone that do not leave from a flop, grouped by port."""
+    lines = found.get("outputs", [])
+    ports = {}
+    bits = 0
+    total = None
+    for line in lines:
+        fields = line.split()
+        if not fields:
+            continue
+        match = re.match(r"outputs not from a flop (\d+) of (\d+)$", line.strip())
+        if match:
+            total = int(match.group(1)), int(match.group(2))
+            continue
+        if len(fields) != 5 or fields[0] != "output" or fields[1] not in OUTPUT_CLASSES:
+            errors.append(f"unparsed line in the output list of {unit}: {line.strip()}")
+            continue
+        _, kind, slack, port, start = fields
+        name = port.split("[")[0]
+        count, kinds, worst = ports.get(name, (0, set(), None))
+        if slack != "-":
+            worst = float(slack) if worst is None else min(worst, float(slack))
+        ports[name] = (count + 1, kinds | {kind}, worst)
+        bits += 1
+    if total is None:
+        errors.append(f"the output list of {unit} did not finish")
+    elif total[0] != bits:
+        errors.append(f"the output list of {unit} gives {total[0]} bits and lists {bits}")
+    return ports, (total[1] if total else None)
+
+
 def run_figures(build, unit):
     usage = build / f"synth_{unit}.time"
     text = usage.read_text() if usage.exists() else ""
@@ -166,7 +236,8 @@ def main():
                    else "Every unit was synthesized in this run")
 
     # Cells, area and run cost per unit
-    found = {unit: read_timing(build, unit, ["worst path", "worst paths", "summary", "end"], errors)
+    found = {unit: read_timing(build, unit, ["outputs", "worst path", "worst paths", "summary", "end"],
+                               errors)
              for unit in units if unit not in skipped}
     top_found = {}
     unit_slack = {}
@@ -252,6 +323,31 @@ def main():
     out.extend("  " + line for line in big)
     if big:
         errors.append(f"{len(big)} arrays over {FLOP_BITS_MAX} bits became flops")
+
+    # Unit outputs that do not leave from a flop
+    allowed = output_exceptions(Path(__file__).resolve().parents[2], errors)
+    out.append("")
+    out.append("Unit outputs not driven from a flop, alone (bits, kind, worst slack in ps)")
+    for unit in units:
+        if unit in skipped:
+            continue
+        ports, total = unit_outputs(found.get(unit, {}), unit, errors)
+        bad = [name for name, (_, kinds, _) in ports.items()
+               if not kinds <= set(TIED) and (unit, name) not in allowed]
+        tied = sum(count for count, kinds, _ in ports.values() if kinds <= set(TIED))
+        out.append(f"{unit}: {sum(count for count, _, _ in ports.values())} of {total} output bits, "
+                   f"{tied} of them tied, {len(bad)} ports not allowed")
+        for name, (count, kinds, worst) in sorted(ports.items()):
+            if kinds <= set(TIED):
+                note = "tied"
+            elif (unit, name) in allowed:
+                note = "allowed by the design document"
+            else:
+                note = "NOT ALLOWED"
+            slack = f"{worst:.1f}" if worst is not None else "-"
+            out.append(f"  {name:<28} {count:>5} {'/'.join(sorted(kinds)):<14} {slack:>8}  {note}")
+        if bad:
+            errors.append(f"{unit} has outputs not from a flop: " + " ".join(sorted(bad)))
 
     # Whole design
     if whole:

@@ -69,6 +69,83 @@ if {$whole} {
   puts "reset to output path count $reset_count"
 }
 
+# Output ports of a unit
+# Every output of a unit must leave from one flop, through buffers or
+# inverters at most, or from a flop gated by rst_n. We follow the worst few
+# paths into each output bit and list every bit that another port, several
+# flops or logic reach, and every bit that no timed path reaches (a constant).
+proc single_input {pin} {
+  set cell [get_cells -quiet -of_objects $pin]
+  if {$cell eq ""} {
+    return 0
+  }
+  return [regexp {^(BUF|INV|HB)} [get_property $cell ref_name]]
+}
+
+proc output_class {port} {
+  set paths [find_timing_paths -to $port -path_delay max -group_path_count 4 \
+    -endpoint_path_count 4 -unique_paths_to_endpoint]
+  if {[llength $paths] == 0} {
+    return [list constant - -]
+  }
+  set reset 0
+  set starts {}
+  set data_path {}
+  foreach path $paths {
+    set start [get_full_name [get_property $path startpoint]]
+    if {$start eq "rst_n"} {
+      set reset 1
+      continue
+    }
+    if {[lsearch -exact $starts $start] < 0} {
+      lappend starts $start
+    }
+    if {$data_path eq ""} {
+      set data_path $path
+    }
+  }
+  if {$data_path eq ""} {
+    return [list reset_only - rst_n]
+  }
+  set slack [format "%.1f" [get_property $data_path slack]]
+  set points [get_property $data_path points]
+  set first [get_property [lindex $points 0] pin]
+  if {[get_cells -quiet -of_objects $first] eq ""} {
+    return [list input $slack [lindex $starts 0]]
+  }
+  if {[llength $starts] > 1} {
+    return [list logic $slack [join $starts ,]]
+  }
+
+  # The launch is the flop's clock and output pins, then one pin in and one
+  # out per cell up to the port
+  set gated 0
+  foreach point [lrange $points 2 end-1] {
+    set pin [get_property $point pin]
+    if {[get_property $pin direction] eq "input" && ![single_input $pin]} {
+      set gated 1
+    }
+  }
+  if {$gated && !$reset} {
+    return [list logic $slack [lindex $starts 0]]
+  }
+  return [list flop $slack [lindex $starts 0]]
+}
+
+if {!$whole} {
+  puts "== outputs"
+  set listed 0
+  set outputs [all_outputs]
+  foreach port $outputs {
+    lassign [output_class $port] class slack start
+    if {$class ne "flop"} {
+      puts "output $class $slack [get_full_name $port] $start"
+      incr listed
+    }
+  }
+  puts "outputs not from a flop $listed of [llength $outputs]"
+}
+
 # Resets
 # rst_n reaches every flop of every unit on one unbuffered net, so before
 # placement its delay is that of a single net with thousands of loads and says

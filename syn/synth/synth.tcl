@@ -92,6 +92,14 @@ if {$top eq "sme_top"} {
   # each distinct stage once and point every copy of it at that one.
   setattr -mod -set keep_hierarchy 1 {sme_aes_round$*}
   flatten -noscopeinfo
+
+  # The copies of a stage's select stay modules, so that no merge folds them
+  # into one flop. They are all alike, and pointing them at one module keeps
+  # the stage comparison below blind to their path names.
+  set selects [lsearch -all -inline -glob [module_list $build/modules_$top.txt] {sme_aes_select_copy$*}]
+  foreach copy [lrange $selects 1 end] {
+    chtype -map $copy [lindex $selects 0]
+  }
   set groups [dict create]
   foreach module [lsearch -all -inline -glob [module_list $build/modules_$top.txt] {sme_aes_round$*}] {
     dict lappend groups [module_signature $build $module] $module
