@@ -217,7 +217,9 @@ module sme_csr_chk
   assert property (@(posedge clk) disable iff (!rst_n) cfg.built |-> cfg.valid);
   assert property (@(posedge clk) disable iff (!rst_n)
       access && pwrite && (paddr == 12'h024) && (cfg.building || gcm_any) |-> pslverr);
-  assert property (@(posedge clk) disable iff (!rst_n) cfg.meta_reads == (gcm_any || cfg.building));
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> cfg.meta_reads == $past(
+      gcm_any || cfg.building
+  ));
 
   // Lockdown: sticky, set by every entry that must lock down, full log or not
   assign lock_event = (log_in_valid && locks(

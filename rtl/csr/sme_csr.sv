@@ -84,6 +84,7 @@ module sme_csr
   logic                                   region_enable;
   logic                                   built;
   logic                                   building;
+  logic                                   meta_reads;
   logic                                   lockdown;
   logic           [            IRQ_W-1:0] irq_status;
   logic           [            IRQ_W-1:0] irq_enable;
@@ -409,6 +410,16 @@ module sme_csr
     end
   end
 
+  // The metadata read share in sme_axi_out follows this flag a clock late. A data read
+  // granted in that clock is like one granted before the rise, and finishes normally.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      meta_reads <= 1'b0;
+    end else begin
+      meta_reads <= keyst.gcm_any || building;
+    end
+  end
+
   // Region configuration
   assign cfg.cfg.valid         = region_enable;
   assign cfg.cfg.prot_base     = prot_base;
@@ -417,6 +428,6 @@ module sme_csr
   assign cfg.cfg.built         = built;
   assign cfg.cfg.building      = building;
   assign cfg.cfg.lockdown      = lockdown;
-  assign cfg.cfg.meta_reads    = keyst.gcm_any || building;
+  assign cfg.cfg.meta_reads    = meta_reads;
 
 endmodule
