@@ -244,6 +244,27 @@ buffer (a fourth 128-line array) came after that run as well, and
 hand-off fix gives +31.5 ps alone with 476,250 cells and 74 macros, in 16:17
 of Yosys.
 
+Each unit's timing run also lists every output bit that does not leave from
+one of the unit's flops (design document, Outputs not from a flop), and
+`make synth` and `make synth_unit` fail on any such port that the design
+document does not exempt. No port is exempt yet. On the six smaller units
+(`make synth_unit UNIT=<unit>`, one at a time) the list gives:
+
+| Unit | Output bits not from a flop | Ports not allowed | Worst slack alone before | After |
+|---|---|---|---|---|
+| `sme_xts` | 2,751 of 2,772 (9 tied) | 20, the whitened data both ways, the tweak path, entries and valids passed through | +1231.3 ps | not changed |
+| `sme_axi_in` | 15 of 1,316 (4 tied) | 11, the AXI readies, the response readies, key busy and statistics pulses | +832.4 ps | not changed |
+| `sme_axi_out` | 721 of 2,847 (27 tied) | 26, the AR, AW and W channels to the controller and the client readies and valids | +1097.3 ps | not changed |
+| `sme_csr` | 36 of 67 | 5, then 4 with `cfg.meta_reads` registered (APB read data and error, build start) | +779.1 ps | +741.7 ps |
+| `sme_keys` | 1,423 of 1,701 (138 tied) | 8, the key and H-power read data, key status and the key port ready | +401.7 ps | not changed |
+| `sme_ghash` | 17 of 277 | 11, the client readies and response valids and the H-power request | +1066.6 ps | not changed |
+
+Only `sme_csr` has been changed so far, and its slack alone moved by ABC's
+mapping, not by the flop. The metadata read share of `sme_axi_out` now
+follows `cfg.meta_reads` a clock late, which is safe because a data read
+granted in that clock is the same as one granted just before the flag
+rises. The other ports are open, and the known issues list them.
+
 `sme_walk`'s walkers have flat ports, and `sme_walk` drives every output of
 the walk interface once. Before that, Yosys warned of conflicting drivers on
 191 bits of the interface and the netlist lost the undriven parts (48,131
@@ -406,6 +427,12 @@ on the fanout of its encrypt or decrypt select (four buffers, 186 ps). Under
 the common port budget it had missed by 214.2 ps (41,532 cells, 84 minutes),
 and a second attempt with timing repair at floorplan and a placement density
 of 0.65 was worse at every stage and was stopped in detailed routing.
+The select now leaves each stage in 17 flops (one per column of each block
+and one for the key step), each its own module so that Yosys does not merge
+them, and the round-stage synthesis checks their number. In the layout with
+the copies each copy still drives about 86 loads through three buffers, and
+global routing gave -5.2 ps at the slow corner, on the path from the select
+copy of one column through its S-boxes.
 
 `sme_mcache_port` is 350 cells after synthesis behind 2,446 port bits, so
 its die is sized by the pins on its edge (3 % utilisation asked for). The
