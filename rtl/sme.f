@@ -72,6 +72,7 @@ rtl/mcache/sme_mcache_bankc_tags.sv
 rtl/mcache/sme_mcache_bankc_lookup.sv
 rtl/mcache/sme_mcache_bankc_decide.sv
 rtl/mcache/sme_mcache_bankc_search.sv
+rtl/mcache/sme_mcache_bankc_pf.sv
 rtl/mcache/sme_mcache_bankc_data.sv
 rtl/mcache/sme_mcache_bankc.sv
 rtl/mcache/sme_mcache_bankm_ans.sv

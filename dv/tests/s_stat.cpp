@@ -144,7 +144,7 @@ SME_TEST(s_stat_counts, 1, 2) {
 
   ApbResult ctrl = tb.apb_read(kStatCtrl);
   tb.check(!ctrl.slverr && ctrl.data == 0, "SME_STAT_CTRL reads 0x%08x (PSLVERR %d)", ctrl.data, ctrl.slverr);
-  for (uint16_t unmapped : {uint16_t(0x0B4), uint16_t(0x0BC), uint16_t(0x0C0), uint16_t(0x0F0)}) {
+  for (uint16_t unmapped : {uint16_t(0x0C0), uint16_t(0x0F0), uint16_t(0x0FC)}) {
     ApbResult result = tb.apb_read(unmapped);
     tb.check(result.slverr, "read of unmapped 0x%03x completed without PSLVERR", unmapped);
   }

@@ -23,7 +23,7 @@ module sme_csr_stat
     output logic [COUNT_W-1:0] read_value
 );
 
-  localparam int unsigned EVENTS = 13;
+  localparam int unsigned EVENTS = 16;
   localparam int unsigned CLASSES = 11;
   localparam int unsigned SOURCES = 3;
   localparam int unsigned STEP_W = 2;
@@ -47,7 +47,10 @@ module sme_csr_stat
     STAT_EVICTIONS = 4'd9,
     STAT_REKEYS    = 4'd10,
     STAT_POISON    = 4'd11,
-    STAT_SLVERR    = 4'd12
+    STAT_SLVERR    = 4'd12,
+    STAT_PF_ISSUED = 4'd13,
+    STAT_PF_DROP   = 4'd14,
+    STAT_PF_USED   = 4'd15
   } stat_e;
 
   logic           [ STEP_W-1:0] event_step  [ EVENTS];
@@ -76,6 +79,9 @@ module sme_csr_stat
     event_step[STAT_REKEYS]    = STEP_W'(stat.rekey_done);
     event_step[STAT_POISON]    = STEP_W'(stat.r_poison);
     event_step[STAT_SLVERR]    = STEP_W'(stat.r_slverr) + STEP_W'(stat.b_slverr);
+    event_step[STAT_PF_ISSUED] = STEP_W'(stat.pf_issued);
+    event_step[STAT_PF_DROP]   = STEP_W'(stat.pf_dropped);
+    event_step[STAT_PF_USED]   = STEP_W'(stat.pf_used);
   end
 
   // Class steps, from the log sources ahead of the queue so that lost entries count too
@@ -122,7 +128,7 @@ module sme_csr_stat
     read_mapped = 1'b0;
     read_value  = '0;
     if (read_addr[1:0] == '0) begin
-      if ((read_addr[ADDR_W-1:6] == EVENT_BLOCK) && (read_slot < SLOT_W'(EVENTS))) begin
+      if ((read_addr[ADDR_W-1:6] == EVENT_BLOCK) && ({1'b0, read_slot} < (SLOT_W + 1)'(EVENTS))) begin
         read_mapped = 1'b1;
         read_value  = event_count[read_slot];
       end else if ((read_addr[ADDR_W-1:6] == CLASS_BLOCK) && (read_slot != '0)

@@ -23,6 +23,11 @@ interface sme_stat_if;
   logic      walk_start;
   logic      writeback;
 
+  // Counter-line prefetches started, dropped for lack of room, and lines first used
+  logic      pf_issued;
+  logic      pf_dropped;
+  logic      pf_used;
+
   // Page re-encryption finished
   logic      rekey_done;
 
@@ -41,7 +46,10 @@ interface sme_stat_if;
       output mac_hit,
       output mac_miss,
       output walk_start,
-      output writeback
+      output writeback,
+      output pf_issued,
+      output pf_dropped,
+      output pf_used
   );
   modport rekey(output rekey_done);
   modport csr(
@@ -58,6 +66,9 @@ interface sme_stat_if;
       input mac_miss,
       input walk_start,
       input writeback,
+      input pf_issued,
+      input pf_dropped,
+      input pf_used,
       input rekey_done
   );
 endinterface

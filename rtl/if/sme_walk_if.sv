@@ -21,6 +21,9 @@ interface sme_walk_if;
   logic           [      SME_MSHRS-1:0] mshr_poison;
   logic           [      SME_MSHRS-1:0] mshr_verified;
   logic           [      SME_MSHRS-1:0] mshr_failed;
+  // Prefetched lines not yet met by a request, and lines that another walk is anchored on
+  logic           [      SME_MSHRS-1:0] mshr_unused;
+  logic           [      SME_MSHRS-1:0] mshr_held;
   sme_mshr_idx_t                        rd0_idx;
   sme_data_t                            rd0_data;
   sme_mshr_idx_t                        rd1_idx;
@@ -103,6 +106,8 @@ interface sme_walk_if;
       output mshr_poison,
       output mshr_verified,
       output mshr_failed,
+      output mshr_unused,
+      output mshr_held,
       input rd0_idx,
       output rd0_data,
       input rd1_idx,
@@ -169,6 +174,8 @@ interface sme_walk_if;
       input mshr_poison,
       input mshr_verified,
       input mshr_failed,
+      input mshr_unused,
+      input mshr_held,
       output rd0_idx,
       input rd0_data,
       output rd1_idx,

@@ -35,7 +35,11 @@ module sme_keys
   localparam int unsigned POWER_IDX_W = $clog2(SME_HPOW_N);
   // Cycles between raising the hold and sampling the busy flags
   localparam int unsigned HOLD_SETTLE = 2;
-  localparam int unsigned SETTLE_W = $clog2(HOLD_SETTLE + 1);
+
+  // An internal-key commit waits this long before it trusts the cache's idle flag, which
+  // covers a prefetch started just before the prefetch gate saw the commit pending
+  localparam int unsigned INTERNAL_SETTLE = 6;
+  localparam int unsigned SETTLE_W = $clog2(INTERNAL_SETTLE + 1);
 
   typedef enum logic [2:0] {
     KEYS_CLEAR,
@@ -250,9 +254,8 @@ module sme_keys
                 cmd_commit   <= 1'b1;
                 cmd_internal <= 1'b1;
                 if (data_staged && !internal_refused) begin
-                  rsp_valid_q  <= 1'b0;
-                  internal_key <= staged_data;
-                  state        <= KEYS_H_REQ;
+                  rsp_valid_q <= 1'b0;
+                  state       <= KEYS_DRAIN;
                 end else begin
                   rsp_status_q <= data_staged ? SME_KSTAT_IN_USE : SME_KSTAT_NOT_STAGED;
                   staged_data  <= '0;
@@ -281,7 +284,14 @@ module sme_keys
         end
 
         KEYS_DRAIN: begin
-          if (settle_count != SETTLE_W'(HOLD_SETTLE)) begin
+          if (cmd_internal) begin
+            if (settle_count != SETTLE_W'(INTERNAL_SETTLE)) begin
+              settle_count <= settle_count + 1'b1;
+            end else if (!keyctl.meta_busy) begin
+              internal_key <= staged_data;
+              state <= KEYS_H_REQ;
+            end
+          end else if (settle_count != SETTLE_W'(HOLD_SETTLE)) begin
             settle_count <= settle_count + 1'b1;
           end else if (!keyctl.in_busy && !keyctl.trk_busy && expand_done) begin
             state <= KEYS_WRITE;
@@ -472,15 +482,16 @@ module sme_keys
     end
   end
 
-  assign keyst.internal_fresh  = internal_fresh_q && !internal_busy;
-  assign keyst.gcm_any         = gcm_in_use || gcm_pending;
-  assign keyst.internal_commit = (state == KEYS_DONE) && cmd_internal;
+  assign keyst.internal_fresh    = internal_fresh_q && !internal_busy;
+  assign keyst.gcm_any           = gcm_in_use || gcm_pending;
+  assign keyst.internal_commit   = (state == KEYS_DONE) && cmd_internal;
 
   // Control outputs
-  assign run.run               = run_q;
-  assign keyctl.hold_valid     = hold_q;
-  assign keyctl.hold_keyid     = cmd_keyid;
-  assign keyctl.hold_apply     = hold_q && (state != KEYS_DRAIN);
+  assign run.run                 = run_q;
+  assign keyctl.hold_valid       = hold_q;
+  assign keyctl.internal_pending = cmd_internal && (state == KEYS_DRAIN);
+  assign keyctl.hold_keyid       = cmd_keyid;
+  assign keyctl.hold_apply       = hold_q && (state != KEYS_DRAIN);
   for (genvar key = 0; key < NUM_KEYS; key++) begin : g_mode
     assign keyctl.mode[key] = mode_q[key];
   end

@@ -12,13 +12,14 @@ module sme_mcache
     input logic clk,
     input logic rst_n,
 
-    sme_cfg_if.dst     cfg,
-    sme_run_if.dst     run,
-    sme_meta_if.cache  meta,
-    sme_inval_if.cache inval,
-    sme_dram_if.client dram,
-    sme_walk_if.cache  walk,
-    sme_stat_if.cache  stat,
+    sme_cfg_if.dst      cfg,
+    sme_run_if.dst      run,
+    sme_meta_if.cache   meta,
+    sme_inval_if.cache  inval,
+    sme_dram_if.client  dram,
+    sme_walk_if.cache   walk,
+    sme_stat_if.cache   stat,
+    sme_keyctl_if.cache keyctl,
 
     // Pins of counter lines waiting for re-encryption
     input logic      pin_enable,
@@ -52,6 +53,7 @@ module sme_mcache
   logic            [               7:0]                 m_mask             [SME_MSHRS];
   sme_version_t                                         m_bumped;
   logic            [     SME_MSHRS-1:0]                 m_dirty;
+  logic            [     SME_MSHRS-1:0]                 m_unused;
   logic            [     SME_MSHRS-1:0]                 m_poison;
   logic            [    SME_DEPS_W-1:0]                 m_deps             [SME_MSHRS];
   logic            [     SME_MSHRS-1:0]                 m_free;
@@ -131,6 +133,12 @@ module sme_mcache
   logic            [               5:0]                 c_mshr_write_minor;
   logic            [     SME_MSHRS-1:0]                 c_mshr_hold;
   logic            [     SME_WALKS-1:0]                 walk_busy;
+  logic                                                 c_pf_issue;
+  logic                                                 c_pf_drop;
+  logic                                                 c_mshr_use;
+  sme_mshr_idx_t                                        c_mshr_use_idx;
+  logic                                                 c_first_used;
+  logic                                                 pf_allow;
 
   // Bank M
   sme_line_t                                            b_look;
@@ -195,6 +203,7 @@ module sme_mcache
       .enable_trk       (enable_trk),
       .geom             (geom),
       .progress         (progress_recent),
+      .pf_allow         (pf_allow),
       .req_valid        (meta.ctr_req_valid),
       .req_ready        (meta.ctr_req_ready),
       .req_inc          (meta.ctr_req_inc),
@@ -300,6 +309,12 @@ module sme_mcache
       .mshr_write_slot  (c_mshr_write_slot),
       .mshr_write_minor (c_mshr_write_minor),
       .mshr_hold        (c_mshr_hold),
+      .mshr_unused      (m_unused),
+      .pf_issue         (c_pf_issue),
+      .pf_drop          (c_pf_drop),
+      .mshr_use         (c_mshr_use),
+      .mshr_use_idx     (c_mshr_use_idx),
+      .first_used       (c_first_used),
       .pin_enable       (pin_enable),
       .unpin_valid      (unpin_valid),
       .unpin_line       (unpin_line),
@@ -381,78 +396,82 @@ module sme_mcache
 
 
   sme_mcache_mshr u_mshr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (inval_clear),
-      .c_look_line  (c_look),
-      .c_look_hit   (mc_hit),
-      .c_look_idx   (mc_idx),
-      .m_look_line  (b_look),
-      .m_look_hit   (mm_hit),
-      .m_look_idx   (mm_idx),
-      .c_pick_valid (mc_pick_valid),
-      .c_pick       (mc_pick),
-      .c_pick_fresh (mc_pick_fresh),
-      .c_reserved   (c_reserved),
-      .c_avail      (mc_avail),
-      .m_pick_valid (mm_pick_valid),
-      .m_pick       (mm_pick),
-      .m_room       (mm_room),
-      .c_alloc      (c_alloc),
-      .c_alloc_level(c_alloc_level),
-      .c_alloc_idx  (c_alloc_idx),
-      .c_alloc_chain(c_alloc_chain),
-      .c_dep        (c_dep),
-      .c_dep_idx    (c_dep_idx),
-      .c_install    (c_install),
-      .c_install_idx(c_l_mshr),
-      .c_bump       (c_mshr_bump),
-      .c_bump_idx   (c_mshr_bump_idx),
-      .c_bump_slot  (c_bump_slot),
-      .c_bumped     (m_bumped),
-      .c_write      (c_mshr_write),
-      .c_write_idx  (c_mshr_write_idx),
-      .c_write_slot (c_mshr_write_slot),
-      .c_write_minor(c_mshr_write_minor),
-      .c_hold       (c_mshr_hold),
-      .m_alloc      (b_alloc),
-      .m_alloc_idx  (b_alloc_idx),
-      .m_alloc_move (b_alloc_move),
-      .m_alloc_line (b_alloc_line),
-      .m_alloc_mask (b_alloc_mask),
-      .m_alloc_dirty(b_alloc_dirty),
-      .m_move       (b_move),
-      .m_move_idx   (b_move_idx),
-      .m_move_data  (b_move_data),
-      .m_write      (b_mshr_write),
-      .m_write_idx  (b_mshr_write_idx),
-      .m_write_slot (b_write_slot),
-      .m_write_value(b_write_value),
-      .m_release    (b_release),
-      .m_release_idx(b_release_idx),
-      .ar_taken     (ar_taken),
-      .ar_idx       (ar_idx),
-      .r_valid      (r_valid),
-      .r_idx        (r_mshr),
-      .r_data       (r_data),
-      .r_bad        (r_bad),
-      .verify       (walk.mshr_verify),
-      .fail         (walk.mshr_fail),
-      .release_valid(walk.release_valid),
-      .release_idx  (walk.release_mshr),
-      .state        (m_state),
-      .line         (m_line),
-      .mac          (m_mac),
-      .level        (m_level),
-      .data         (m_data),
-      .mask         (m_mask),
-      .dirty        (m_dirty),
-      .poison       (m_poison),
-      .deps         (m_deps),
-      .free         (m_free),
-      .failed       (m_failed),
-      .all_free     (m_all_free),
-      .freed        (m_freed)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (inval_clear),
+      .c_look_line     (c_look),
+      .c_look_hit      (mc_hit),
+      .c_look_idx      (mc_idx),
+      .m_look_line     (b_look),
+      .m_look_hit      (mm_hit),
+      .m_look_idx      (mm_idx),
+      .c_pick_valid    (mc_pick_valid),
+      .c_pick          (mc_pick),
+      .c_pick_fresh    (mc_pick_fresh),
+      .c_reserved      (c_reserved),
+      .c_avail         (mc_avail),
+      .m_pick_valid    (mm_pick_valid),
+      .m_pick          (mm_pick),
+      .m_room          (mm_room),
+      .c_alloc         (c_alloc),
+      .c_alloc_level   (c_alloc_level),
+      .c_alloc_idx     (c_alloc_idx),
+      .c_alloc_chain   (c_alloc_chain),
+      .c_alloc_prefetch(c_pf_issue),
+      .c_use           (c_mshr_use),
+      .c_use_idx       (c_mshr_use_idx),
+      .c_dep           (c_dep),
+      .c_dep_idx       (c_dep_idx),
+      .c_install       (c_install),
+      .c_install_idx   (c_l_mshr),
+      .c_bump          (c_mshr_bump),
+      .c_bump_idx      (c_mshr_bump_idx),
+      .c_bump_slot     (c_bump_slot),
+      .c_bumped        (m_bumped),
+      .c_write         (c_mshr_write),
+      .c_write_idx     (c_mshr_write_idx),
+      .c_write_slot    (c_mshr_write_slot),
+      .c_write_minor   (c_mshr_write_minor),
+      .c_hold          (c_mshr_hold),
+      .m_alloc         (b_alloc),
+      .m_alloc_idx     (b_alloc_idx),
+      .m_alloc_move    (b_alloc_move),
+      .m_alloc_line    (b_alloc_line),
+      .m_alloc_mask    (b_alloc_mask),
+      .m_alloc_dirty   (b_alloc_dirty),
+      .m_move          (b_move),
+      .m_move_idx      (b_move_idx),
+      .m_move_data     (b_move_data),
+      .m_write         (b_mshr_write),
+      .m_write_idx     (b_mshr_write_idx),
+      .m_write_slot    (b_write_slot),
+      .m_write_value   (b_write_value),
+      .m_release       (b_release),
+      .m_release_idx   (b_release_idx),
+      .ar_taken        (ar_taken),
+      .ar_idx          (ar_idx),
+      .r_valid         (r_valid),
+      .r_idx           (r_mshr),
+      .r_data          (r_data),
+      .r_bad           (r_bad),
+      .verify          (walk.mshr_verify),
+      .fail            (walk.mshr_fail),
+      .release_valid   (walk.release_valid),
+      .release_idx     (walk.release_mshr),
+      .state           (m_state),
+      .line            (m_line),
+      .mac             (m_mac),
+      .level           (m_level),
+      .data            (m_data),
+      .mask            (m_mask),
+      .dirty           (m_dirty),
+      .unused          (m_unused),
+      .poison          (m_poison),
+      .deps            (m_deps),
+      .free            (m_free),
+      .failed          (m_failed),
+      .all_free        (m_all_free),
+      .freed           (m_freed)
   );
 
   sme_mcache_wb u_wb (
@@ -620,6 +639,28 @@ module sme_mcache
   // A victim that has just reached its entry can take a bump, so its fill wakes too
   assign walk.wake = progress || c_wb_fill;
 
+  // Prefetch is allowed only in a built region with some key ID in integrity mode, and
+  // never in lockdown or once a build or an internal-key commit is pending
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pf_allow <= 1'b0;
+      keyctl.meta_busy <= 1'b0;
+    end else begin
+      pf_allow <= cfg.cfg.built && !cfg.cfg.building && !cfg.cfg.lockdown &&
+          cfg.cfg.meta_reads && !inval.req && !keyctl.internal_pending;
+      keyctl.meta_busy <= (walk_busy != '0) || walk.busy || !m_all_free;
+    end
+  end
+
+  // Failing prefetches that nobody met are dropped without a log entry, unless another
+  // walk is anchored on one of their lines
+  always_comb begin
+    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+      walk.mshr_unused[x] = m_unused[x];
+      walk.mshr_held[x]   = m_deps[x] != '0;
+    end
+  end
+
   logic drained;
   logic inval_sent;
   assign drained = (walk_busy == '0) && !walk.busy && !dram_busy && !c_busy && !b_busy &&
@@ -727,6 +768,9 @@ module sme_mcache
   assign stat.mac_miss = mac_first_valid[MAC_FIRST_RSP-1] && !mac_first_hit;
   assign stat.walk_start = walk.start_valid;
   assign stat.writeback = send_take;
+  assign stat.pf_issued = c_pf_issue;
+  assign stat.pf_dropped = c_pf_drop;
+  assign stat.pf_used = c_first_used;
 
   // Bank M forwards every stale hit, so it never hands a request back from its pipeline
   assign meta.mac_rsp_again = 1'b0;

@@ -24,6 +24,7 @@ module sme_mcache_bankc
     input logic      enable_trk,
     input sme_geom_t geom,
     input logic      progress,
+    input logic      pf_allow,
 
     // Tracker counter requests and responses
     input  logic                         req_valid,
@@ -140,6 +141,14 @@ module sme_mcache_bankc
     output logic           [        SME_MINOR_W-1:0]                 mshr_write_minor,
     output logic           [          SME_MSHRS-1:0]                 mshr_hold,
 
+    // Prefetches and first uses
+    input  logic          [SME_MSHRS-1:0] mshr_unused,
+    output logic                          pf_issue,
+    output logic                          pf_drop,
+    output logic                          mshr_use,
+    output sme_mshr_idx_t                 mshr_use_idx,
+    output logic                          first_used,
+
     // Pins of counter lines waiting for re-encryption
     input logic      pin_enable,
     input logic      unpin_valid,
@@ -171,6 +180,7 @@ module sme_mcache_bankc
     logic [WAYS-1:0]             valid;
     logic [WAYS-1:0]             dirty;
     logic [WAYS-1:0]             pin;
+    logic [WAYS-1:0]             unused;
     logic [WAYS-1:0][2:0]        level;
     logic [WAYS-1:0][TAGF_W-1:0] tag;
     way_t                        rr;
@@ -204,6 +214,10 @@ module sme_mcache_bankc
   way_t                            ins_way;
   logic                            ins_dirty_new;
   logic                            ins_pin_new;
+  logic                            ins_unused_new;
+  logic                            use_we;
+  set_t                            use_set;
+  way_t                            use_way;
   tagf_t                           ins_tag;
   sme_level_t                      ins_level;
   logic                            set_dirty;
@@ -248,6 +262,16 @@ module sme_mcache_bankc
   logic                            bs_again;
   logic                            bs_done;
 
+  // Prefetch
+  logic                            pf_valid;
+  logic                            pf_urgent;
+  sme_page_t                       pf_page;
+  logic                            sel_pf;
+  logic                            pass_taken;
+  logic                            pf_room;
+  logic                            look_valid;
+  logic                            look_first;
+
   // ---------------------------------------------------------------------------------
   // P, T and C with the tag arrays
 
@@ -268,7 +292,7 @@ module sme_mcache_bankc
   ways_t                           d_ways;
   logic                            d_way_hit;
   way_t                            d_way;
-  sme_line_t                       d_chain       [SME_CHAIN];
+  sme_line_t                       d_chain        [SME_CHAIN];
   logic                            lookup_busy;
 
   sme_mcache_bankc_lookup #(
@@ -277,79 +301,88 @@ module sme_mcache_bankc
       .ENTRY_W(ENTRY_W),
       .SETS   (SETS)
   ) u_lookup (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (clear),
-      .enable       (enable),
-      .enable_trk   (enable_trk),
-      .geom         (geom),
-      .req_valid    (req_valid),
-      .req_ready    (req_ready),
-      .req_inc      (req_inc),
-      .req_roll     (req_roll),
-      .req_line     (req_line),
-      .req_keyid    (req_keyid),
-      .req_entry    (req_entry),
-      .install_valid(install_valid),
-      .install_ready(install_ready),
-      .install_mshr (install_mshr),
-      .bump_valid   (bump_valid),
-      .bump_ready   (bump_ready),
-      .bump_level   (bump_level),
-      .bump_page    (bump_page),
-      .mshr_line    (mshr_line),
-      .mshr_level   (mshr_level),
-      .unpin_valid  (unpin_valid),
-      .unpin_line   (unpin_line),
-      .search_valid (search_valid),
-      .search_pick  (search_pick),
-      .search_page  (search_page),
-      .search_level (search_level),
-      .bs_probe     (bs_probe),
-      .bs_busy      (bs_busy),
-      .bs_page      (bs_page),
-      .bs_level     (bs_level),
-      .sel_search   (sel_search),
-      .sel_bump     (sel_bump),
-      .sel_bs       (sel_bs),
-      .t_valid      (t_valid),
-      .t_in         (t_in),
-      .t_line       (t_line),
-      .c_valid      (c_valid),
-      .c_in         (c_in),
-      .c_line       (c_line),
-      .d_valid      (d_valid),
-      .d_in         (d_in),
-      .d_req        (d_req),
-      .d_page       (d_page),
-      .d_level      (d_level),
-      .d_line       (d_line),
-      .d_walk       (d_walk),
-      .d_mshr       (d_mshr),
-      .d_ways       (d_ways),
-      .d_way_hit    (d_way_hit),
-      .d_way        (d_way),
-      .d_chain      (d_chain),
-      .ins_we       (ins_we),
-      .ins_set      (ins_set),
-      .ins_way      (ins_way),
-      .ins_dirty_new(ins_dirty_new),
-      .ins_pin_new  (ins_pin_new),
-      .ins_tag      (ins_tag),
-      .ins_level    (ins_level),
-      .set_dirty    (set_dirty),
-      .dirty_set    (dirty_set),
-      .dirty_way    (dirty_way),
-      .undirty      (undirty),
-      .pin_we       (pin_we),
-      .m_set        (m_set),
-      .m_way        (m_way),
-      .unpin_we     (unpin_we),
-      .unpin_set    (unpin_set),
-      .unpin_way    (unpin_way),
-      .last_ins     (last_ins),
-      .last_way     (last_way),
-      .busy         (lookup_busy)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .enable        (enable),
+      .enable_trk    (enable_trk),
+      .geom          (geom),
+      .req_valid     (req_valid),
+      .req_ready     (req_ready),
+      .req_inc       (req_inc),
+      .req_roll      (req_roll),
+      .req_line      (req_line),
+      .req_keyid     (req_keyid),
+      .req_entry     (req_entry),
+      .install_valid (install_valid),
+      .install_ready (install_ready),
+      .install_mshr  (install_mshr),
+      .bump_valid    (bump_valid),
+      .bump_ready    (bump_ready),
+      .bump_level    (bump_level),
+      .bump_page     (bump_page),
+      .mshr_line     (mshr_line),
+      .mshr_level    (mshr_level),
+      .unpin_valid   (unpin_valid),
+      .unpin_line    (unpin_line),
+      .search_valid  (search_valid),
+      .search_pick   (search_pick),
+      .search_page   (search_page),
+      .search_level  (search_level),
+      .bs_probe      (bs_probe),
+      .bs_busy       (bs_busy),
+      .bs_page       (bs_page),
+      .bs_level      (bs_level),
+      .pf_valid      (pf_valid),
+      .pf_urgent     (pf_urgent),
+      .pf_page       (pf_page),
+      .sel_search    (sel_search),
+      .sel_bump      (sel_bump),
+      .sel_bs        (sel_bs),
+      .sel_pf        (sel_pf),
+      .pass_taken    (pass_taken),
+      .t_valid       (t_valid),
+      .t_in          (t_in),
+      .t_line        (t_line),
+      .c_valid       (c_valid),
+      .c_in          (c_in),
+      .c_line        (c_line),
+      .d_valid       (d_valid),
+      .d_in          (d_in),
+      .d_req         (d_req),
+      .d_page        (d_page),
+      .d_level       (d_level),
+      .d_line        (d_line),
+      .d_walk        (d_walk),
+      .d_mshr        (d_mshr),
+      .d_ways        (d_ways),
+      .d_way_hit     (d_way_hit),
+      .d_way         (d_way),
+      .d_chain       (d_chain),
+      .ins_we        (ins_we),
+      .ins_set       (ins_set),
+      .ins_way       (ins_way),
+      .ins_dirty_new (ins_dirty_new),
+      .ins_pin_new   (ins_pin_new),
+      .ins_unused_new(ins_unused_new),
+      .ins_tag       (ins_tag),
+      .ins_level     (ins_level),
+      .set_dirty     (set_dirty),
+      .dirty_set     (dirty_set),
+      .dirty_way     (dirty_way),
+      .undirty       (undirty),
+      .pin_we        (pin_we),
+      .m_set         (m_set),
+      .m_way         (m_way),
+      .unpin_we      (unpin_we),
+      .unpin_set     (unpin_set),
+      .unpin_way     (unpin_way),
+      .use_we        (use_we),
+      .use_set       (use_set),
+      .use_way       (use_way),
+      .last_ins      (last_ins),
+      .last_way      (last_way),
+      .busy          (lookup_busy)
   );
 
   assign look_line = c_line;
@@ -419,6 +452,8 @@ module sme_mcache_bankc
       .wb_ok          (wb_ok),
       .wb_hashed      (wb_hashed),
       .pin_at_install (pin_at_install),
+      .mshr_unused    (mshr_unused),
+      .pf_room        (pf_room),
       .walk_free      (walk_free),
       .d_clean        (d_clean),
       .d_walk_mshr    (d_walk_mshr),
@@ -442,6 +477,7 @@ module sme_mcache_bankc
       .ins_way        (ins_way),
       .ins_dirty_new  (ins_dirty_new),
       .ins_pin_new    (ins_pin_new),
+      .ins_unused_new (ins_unused_new),
       .ins_tag        (ins_tag),
       .ins_level      (ins_level),
       .set_dirty      (set_dirty),
@@ -450,6 +486,14 @@ module sme_mcache_bankc
       .unpin_we       (unpin_we),
       .unpin_set      (unpin_set),
       .unpin_way      (unpin_way),
+      .use_we         (use_we),
+      .use_set        (use_set),
+      .use_way        (use_way),
+      .look_valid     (look_valid),
+      .look_first     (look_first),
+      .mshr_use       (mshr_use),
+      .pf_issue       (pf_issue),
+      .pf_drop        (pf_drop),
       .wait_append    (wait_append),
       .wait_list      (wait_list),
       .wait_info      (wait_info),
@@ -478,6 +522,8 @@ module sme_mcache_bankc
   );
 
   assign install_idx = d_mshr;
+  assign mshr_use_idx = mshr_hit_idx;
+  assign first_used = mshr_use || use_we;
   assign install = ins_we;
   assign alloc_chain = d_chain;
   assign evb_line = d_line;
@@ -629,6 +675,30 @@ module sme_mcache_bankc
       .bs_level    (bs_level),
       .bs_claim    (bs_claim),
       .bs_walk     (bs_walk)
+  );
+
+  // ---------------------------------------------------------------------------------
+  // Streams of pages
+
+  sme_mcache_bankc_pf u_pf (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .allow     (pf_allow),
+      .levels    (geom.levels),
+      .last_page (SME_PAGE_W'(geom.index_mask >> SME_PAGE_LINES_LOG2)),
+      .look_valid(look_valid),
+      .look_page (d_page),
+      .look_first(look_first),
+      .pf_valid  (pf_valid),
+      .pf_urgent (pf_urgent),
+      .pf_page   (pf_page),
+      .pf_taken  (sel_pf),
+      .pass_taken(pass_taken),
+      .alloc     (alloc),
+      .mshr_avail(mshr_avail),
+      .walk_busy (walk_busy),
+      .pf_room   (pf_room)
   );
 
   assign busy = lookup_busy || data_busy || bs_busy || (walk_busy != '0) || ans_busy;

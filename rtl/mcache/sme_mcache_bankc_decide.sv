@@ -71,6 +71,8 @@ module sme_mcache_bankc_decide
     input logic            [    SME_WB-1:0]                 wb_ok,
     input logic            [    SME_WB-1:0]                 wb_hashed,
     input logic            [ SME_MSHRS-1:0]                 pin_at_install,
+    input logic            [ SME_MSHRS-1:0]                 mshr_unused,
+    input logic                                             pf_room,
 
     // Search table and the bump in flight. An event marks the node lines that the
     // previous decision brought on chip (the levels of a walk grant or a bump's claim).
@@ -99,6 +101,7 @@ module sme_mcache_bankc_decide
     output logic       [ WAY_W-1:0] ins_way,
     output logic                    ins_dirty_new,
     output logic                    ins_pin_new,
+    output logic                    ins_unused_new,
     output logic       [TAGF_W-1:0] ins_tag,
     output sme_level_t              ins_level,
     output logic                    set_dirty,
@@ -107,6 +110,16 @@ module sme_mcache_bankc_decide
     output logic                    unpin_we,
     output logic       [ SET_W-1:0] unpin_set,
     output logic       [ WAY_W-1:0] unpin_way,
+    output logic                    use_we,
+    output logic       [ SET_W-1:0] use_set,
+    output logic       [ WAY_W-1:0] use_way,
+
+    // First use of a line, prefetch outcome
+    output logic look_valid,
+    output logic look_first,
+    output logic mshr_use,
+    output logic pf_issue,
+    output logic pf_drop,
 
     // Wait lists
     output logic                         wait_append,
@@ -223,6 +236,9 @@ module sme_mcache_bankc_decide
   assign ins_level = d_level;
   assign ins_dirty_new = mshr_dirty[d_mshr];
   assign ins_pin_new = pin_at_install[d_mshr];
+  assign ins_unused_new = mshr_unused[d_mshr];
+  assign use_set = d_set;
+  assign use_way = d_way;
   assign unpin_set = d_set;
 
   // Tracker lookups of the line behind an install, in T and C. An install must wait for
@@ -284,10 +300,17 @@ module sme_mcache_bankc_decide
     bs_again = 1'b0;
     bs_done = 1'b0;
     first_miss = 1'b0;
+    use_we = 1'b0;
+    look_valid = 1'b0;
+    look_first = 1'b0;
+    mshr_use = 1'b0;
+    pf_issue = 1'b0;
+    pf_drop = 1'b0;
 
     if (d_valid) begin
       case (d_in)
         SME_CIN_TRK: begin
+          look_valid = !d_stale;
           if (d_stale) begin
             // Hits from before the last decision: the tracker sends it again
             d_out.op = SME_COP_AGAIN;
@@ -296,6 +319,13 @@ module sme_mcache_bankc_decide
             d_out.was_dirty = d_ways.dirty[d_way];
             rd_en = 1'b1;
             set_dirty = d_req.write;
+            look_first = d_ways.unused[d_way];
+            use_we = d_ways.unused[d_way];
+          end else if (mshr_hit && mshr_state[mshr_hit_idx] == SME_MSHR_FAILED &&
+                       mshr_unused[mshr_hit_idx]) begin
+            // A prefetch that failed unseen logged nothing. The request comes back once
+            // the MSHR is dropped and then fetches the line itself.
+            d_out.op = SME_COP_AGAIN;
           end else if (mshr_hit && mshr_state[mshr_hit_idx] == SME_MSHR_FAILED) begin
             d_out.op = SME_COP_FAIL;
           end else if (mshr_hit && d_req.write && d_req.tag[0]) begin
@@ -305,6 +335,8 @@ module sme_mcache_bankc_decide
           end else if (mshr_hit) begin
             wait_append = 1'b1;
             wait_list   = LIST_W'(mshr_hit_idx);
+            look_first  = mshr_unused[mshr_hit_idx];
+            mshr_use    = mshr_unused[mshr_hit_idx];
           end else if (wb_hit && wb_state[wb_hit_idx] == SME_WB_STUCK) begin
             d_out.op = SME_COP_FAIL;
           end else if (wb_hit) begin
@@ -322,12 +354,29 @@ module sme_mcache_bankc_decide
             alloc_level[0] = 1'b1;
             alloc_idx[0] = mshr_pick[0];
             first_miss = 1'b1;
+            look_first = 1'b1;
             if (d_req.write && d_req.tag[0]) begin
               d_out.op = SME_COP_AGAIN;
             end else begin
               wait_append = 1'b1;
               wait_list   = LIST_W'(mshr_pick[0]);
             end
+          end
+        end
+
+        SME_CIN_PF: begin
+          // Found on chip: nothing to do. A miss starts like a demand miss with an empty
+          // list, or is dropped when it would leave too little room.
+          if (d_stale || d_way_hit || mshr_hit || wb_hit || evb_hit) begin
+            d_out.op = SME_COP_NONE;
+          end else if (pf_room && mshr_pick_fresh && walk_free && chain_room) begin
+            alloc = 1'b1;
+            alloc_level[0] = 1'b1;
+            alloc_idx[0] = mshr_pick[0];
+            first_miss = 1'b1;
+            pf_issue = 1'b1;
+          end else begin
+            pf_drop = 1'b1;
           end
         end
 

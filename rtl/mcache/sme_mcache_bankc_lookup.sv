@@ -50,9 +50,14 @@ module sme_mcache_bankc_lookup
     input  logic                           bs_busy,
     input  sme_page_t                      bs_page,
     input  sme_level_t                     bs_level,
+    input  logic                           pf_valid,
+    input  logic                           pf_urgent,
+    input  sme_page_t                      pf_page,
     output logic                           sel_search,
     output logic                           sel_bump,
     output logic                           sel_bs,
+    output logic                           sel_pf,
+    output logic                           pass_taken,
 
     // Passes in T and C
     output logic      t_valid,
@@ -82,6 +87,7 @@ module sme_mcache_bankc_lookup
     input  logic       [ WAY_W-1:0] ins_way,
     input  logic                    ins_dirty_new,
     input  logic                    ins_pin_new,
+    input  logic                    ins_unused_new,
     input  logic       [TAGF_W-1:0] ins_tag,
     input  sme_level_t              ins_level,
     input  logic                    set_dirty,
@@ -94,6 +100,9 @@ module sme_mcache_bankc_lookup
     input  logic                    unpin_we,
     input  logic       [ SET_W-1:0] unpin_set,
     input  logic       [ WAY_W-1:0] unpin_way,
+    input  logic                    use_we,
+    input  logic       [ SET_W-1:0] use_set,
+    input  logic       [ WAY_W-1:0] use_way,
     output logic                    last_ins,
     output logic       [ WAY_W-1:0] last_way,
 
@@ -127,15 +136,17 @@ module sme_mcache_bankc_lookup
     if (undirty && m_set == set) next.dirty[m_way] = 1'b0;
     if (set_dirty && dirty_set == set) next.dirty[dirty_way] = 1'b1;
     if (ins_we && ins_set == set) begin
-      next.valid[ins_way] = 1'b1;
-      next.dirty[ins_way] = ins_dirty_new;
-      next.pin[ins_way]   = ins_pin_new;
-      next.level[ins_way] = ins_level;
-      next.tag[ins_way]   = ins_tag;
-      next.rr             = ins_way + 1'b1;
+      next.valid[ins_way]  = 1'b1;
+      next.dirty[ins_way]  = ins_dirty_new;
+      next.pin[ins_way]    = ins_pin_new;
+      next.unused[ins_way] = ins_unused_new;
+      next.level[ins_way]  = ins_level;
+      next.tag[ins_way]    = ins_tag;
+      next.rr              = ins_way + 1'b1;
     end
     if (pin_we && m_set == set) next.pin[m_way] = 1'b1;
     if (unpin_we && unpin_set == set) next.pin[unpin_way] = 1'b0;
+    if (use_we && use_set == set) next.unused[use_way] = 1'b0;
     return next;
   endfunction
 
@@ -160,11 +171,14 @@ module sme_mcache_bankc_lookup
     sel_install = 1'b0;
     sel_bump = 1'b0;
     sel_trk = 1'b0;
+    sel_pf = 1'b0;
     if (enable) begin
       if (up_valid) begin
         sel_unpin = 1'b1;
       end else if (bs_probe) begin
         sel_bs = 1'b1;
+      end else if (pf_valid && pf_urgent) begin
+        sel_pf = 1'b1;
       end else if (search_valid) begin
         sel_search = 1'b1;
       end else if (install_valid) begin
@@ -173,9 +187,14 @@ module sme_mcache_bankc_lookup
         sel_bump = 1'b1;
       end else if (enable_trk && req_valid) begin
         sel_trk = 1'b1;
+      end else if (pf_valid) begin
+        sel_pf = 1'b1;
       end
     end
   end
+
+  // Passes that went ahead of a waiting prefetch
+  assign pass_taken = sel_unpin || sel_bs || sel_search || sel_install || sel_bump || sel_trk;
 
   // Unpin waiting for its pass
   always_ff @(posedge clk) begin
@@ -189,8 +208,8 @@ module sme_mcache_bankc_lookup
     if (unpin_valid) up_line <= unpin_line;
   end
 
-  assign req_ready = enable && enable_trk && !up_valid && !bs_probe && !search_valid &&
-      !install_valid && !bump_go;
+  assign req_ready = enable && enable_trk && !up_valid && !bs_probe &&
+      !(pf_valid && pf_urgent) && !search_valid && !install_valid && !bump_go;
   assign install_ready = sel_install;
   assign bump_ready = sel_bump;
 
@@ -228,6 +247,9 @@ module sme_mcache_bankc_lookup
       p_in = SME_CIN_BUMP;
       p_page = bump_page;
       p_level = bump_level + 1'b1;
+    end else if (sel_pf) begin
+      p_in   = SME_CIN_PF;
+      p_page = pf_page;
     end
 
     if (sel_unpin) p_line = up_line;
@@ -249,7 +271,7 @@ module sme_mcache_bankc_lookup
     if (!rst_n || clear) begin
       t_valid <= 1'b0;
     end else begin
-      t_valid <= sel_unpin || sel_bs || sel_search || sel_install || sel_bump || sel_trk;
+      t_valid <= pass_taken || sel_pf;
     end
   end
 
@@ -331,38 +353,43 @@ module sme_mcache_bankc_lookup
   sme_mcache_bankc_tags #(
       .SETS(SETS)
   ) u_tags (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .read_set (set_of(p_line)),
-      .t_set    (set_of(t_line)),
-      .t_valid  (t_ways.valid),
-      .t_dirty  (t_ways.dirty),
-      .t_pin    (t_ways.pin),
-      .t_rr     (t_ways.rr),
-      .t_level  (t_ways.level),
-      .t_tag    (t_ways.tag),
-      .ins_we   (ins_we),
-      .ins_set  (ins_set),
-      .ins_way  (ins_way),
-      .ins_dirty(ins_dirty_new),
-      .ins_pin  (ins_pin_new),
-      .ins_tag  (ins_tag),
-      .ins_level(ins_level),
-      .row_level(d_ways.level),
-      .row_tag  (d_ways.tag),
-      .set_dirty(set_dirty),
-      .dirty_set(dirty_set),
-      .dirty_way(dirty_way),
-      .undirty  (undirty),
-      .pin_we   (pin_we),
-      .m_set    (m_set),
-      .m_way    (m_way),
-      .unpin_we (unpin_we),
-      .unpin_set(unpin_set),
-      .unpin_way(unpin_way),
-      .last_ins (last_ins),
-      .last_way (last_way)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .read_set  (set_of(p_line)),
+      .t_set     (set_of(t_line)),
+      .t_valid   (t_ways.valid),
+      .t_dirty   (t_ways.dirty),
+      .t_pin     (t_ways.pin),
+      .t_unused  (t_ways.unused),
+      .t_rr      (t_ways.rr),
+      .t_level   (t_ways.level),
+      .t_tag     (t_ways.tag),
+      .ins_we    (ins_we),
+      .ins_set   (ins_set),
+      .ins_way   (ins_way),
+      .ins_dirty (ins_dirty_new),
+      .ins_pin   (ins_pin_new),
+      .ins_unused(ins_unused_new),
+      .ins_tag   (ins_tag),
+      .ins_level (ins_level),
+      .row_level (d_ways.level),
+      .row_tag   (d_ways.tag),
+      .set_dirty (set_dirty),
+      .dirty_set (dirty_set),
+      .dirty_way (dirty_way),
+      .undirty   (undirty),
+      .pin_we    (pin_we),
+      .m_set     (m_set),
+      .m_way     (m_way),
+      .unpin_we  (unpin_we),
+      .unpin_set (unpin_set),
+      .unpin_way (unpin_way),
+      .use_we    (use_we),
+      .use_set   (use_set),
+      .use_way   (use_way),
+      .last_ins  (last_ins),
+      .last_way  (last_way)
   );
 
 endmodule

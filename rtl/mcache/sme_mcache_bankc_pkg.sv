@@ -4,6 +4,7 @@ package sme_mcache_bankc_pkg;
   // Source of a pass, picked in P
   typedef enum logic [2:0] {
     SME_CIN_TRK     = 3'd0,
+    SME_CIN_PF      = 3'd1,
     SME_CIN_INSTALL = 3'd2,
     SME_CIN_BUMP    = 3'd3,
     SME_CIN_SEARCH  = 3'd4,

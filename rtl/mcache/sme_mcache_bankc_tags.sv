@@ -23,6 +23,7 @@ module sme_mcache_bankc_tags
     output logic [ WAYS-1:0]             t_valid,
     output logic [ WAYS-1:0]             t_dirty,
     output logic [ WAYS-1:0]             t_pin,
+    output logic [ WAYS-1:0]             t_unused,
     output logic [WAY_W-1:0]             t_rr,
     output logic [ WAYS-1:0][       2:0] t_level,
     output logic [ WAYS-1:0][TAGF_W-1:0] t_tag,
@@ -33,6 +34,7 @@ module sme_mcache_bankc_tags
     input logic       [ WAY_W-1:0]             ins_way,
     input logic                                ins_dirty,
     input logic                                ins_pin,
+    input logic                                ins_unused,
     input logic       [TAGF_W-1:0]             ins_tag,
     input sme_level_t                          ins_level,
     input logic       [  WAYS-1:0][       2:0] row_level,
@@ -47,6 +49,9 @@ module sme_mcache_bankc_tags
     input logic                                unpin_we,
     input logic       [ SET_W-1:0]             unpin_set,
     input logic       [ WAY_W-1:0]             unpin_way,
+    input logic                                use_we,
+    input logic       [ SET_W-1:0]             use_set,
+    input logic       [ WAY_W-1:0]             use_way,
 
     // The install of the previous clock
     output logic             last_ins,
@@ -61,6 +66,7 @@ module sme_mcache_bankc_tags
   logic [ WAYS-1:0] tag_valid [SETS];
   logic [ WAYS-1:0] dirty     [SETS];
   logic [ WAYS-1:0] pin       [SETS];
+  logic [ WAYS-1:0] unused    [SETS];
   logic [WAY_W-1:0] rr        [SETS];
   row_t             row_read;
   row_t             row_write;
@@ -71,6 +77,7 @@ module sme_mcache_bankc_tags
         tag_valid[s] <= '0;
         dirty[s] <= '0;
         pin[s] <= '0;
+        unused[s] <= '0;
         rr[s] <= '0;
       end
     end else begin
@@ -80,8 +87,10 @@ module sme_mcache_bankc_tags
         tag_valid[ins_set][ins_way] <= 1'b1;
         dirty[ins_set][ins_way] <= ins_dirty;
         pin[ins_set][ins_way] <= ins_pin;
+        unused[ins_set][ins_way] <= ins_unused;
         rr[ins_set] <= ins_way + 1'b1;
       end
+      if (use_we) unused[use_set][use_way] <= 1'b0;
       if (pin_we) pin[m_set][m_way] <= 1'b1;
       if (unpin_we) pin[unpin_set][unpin_way] <= 1'b0;
     end
@@ -128,6 +137,7 @@ module sme_mcache_bankc_tags
     t_valid = tag_valid[t_set];
     t_dirty = dirty[t_set];
     t_pin = pin[t_set];
+    t_unused = unused[t_set];
     t_rr = rr[t_set];
     t_level = row_read.level;
     t_tag = row_read.tag;

@@ -36,7 +36,10 @@ module sme_mcache_mshr
     input  logic                                                    c_alloc,
     input  logic          [          SME_CHAIN-1:0]                 c_alloc_level,
     input  logic          [          SME_CHAIN-1:0][SME_MSHR_W-1:0] c_alloc_idx,
-    input  sme_line_t                                               c_alloc_chain[SME_CHAIN],
+    input  sme_line_t                                               c_alloc_chain   [SME_CHAIN],
+    input  logic                                                    c_alloc_prefetch,
+    input  logic                                                    c_use,
+    input  sme_mshr_idx_t                                           c_use_idx,
     input  logic                                                    c_dep,
     input  sme_mshr_idx_t                                           c_dep_idx,
     input  logic                                                    c_install,
@@ -90,6 +93,7 @@ module sme_mcache_mshr
     output sme_data_t                        data    [SME_MSHRS],
     output logic            [           7:0] mask    [SME_MSHRS],
     output logic            [ SME_MSHRS-1:0] dirty,
+    output logic            [ SME_MSHRS-1:0] unused,
     output logic            [ SME_MSHRS-1:0] poison,
     output logic            [SME_DEPS_W-1:0] deps    [SME_MSHRS],
     output logic            [ SME_MSHRS-1:0] free,
@@ -233,6 +237,7 @@ module sme_mcache_mshr
       end
       mac <= '0;
       dirty <= '0;
+      unused <= '0;
       poison <= '0;
     end else begin
       for (int unsigned x = 0; x < SME_MSHRS; x++) begin
@@ -262,9 +267,11 @@ module sme_mcache_mshr
             dirty[c_alloc_idx[j]]  <= 1'b0;
             poison[c_alloc_idx[j]] <= 1'b0;
             deps[c_alloc_idx[j]]   <= '0;
+            unused[c_alloc_idx[j]] <= c_alloc_prefetch && j == 0;
           end
         end
       end
+      if (c_use) unused[c_use_idx] <= 1'b0;
       if (c_install) state[c_install_idx] <= SME_MSHR_FREE;
       if (c_bump) dirty[c_bump_idx] <= 1'b1;
       if (c_write) dirty[c_write_idx] <= 1'b1;
@@ -275,6 +282,7 @@ module sme_mcache_mshr
         dirty[m_alloc_idx]  <= m_alloc_dirty;
         poison[m_alloc_idx] <= 1'b0;
         deps[m_alloc_idx]   <= '0;
+        unused[m_alloc_idx] <= 1'b0;
       end
       if (m_write) dirty[m_write_idx] <= 1'b1;
       if (m_release) state[m_release_idx] <= SME_MSHR_FREE;

@@ -399,6 +399,7 @@ module sme_top
       .dram       (dram_mshr_bus),
       .walk       (walk_bus),
       .stat       (stat_bus),
+      .keyctl     (keyctl_bus),
       .pin_enable (1'b1),
       .unpin_valid(unpin_valid),
       .unpin_line (unpin_line)

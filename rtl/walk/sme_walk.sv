@@ -260,6 +260,8 @@ module sme_walk
       .mshr_poison      (walk.mshr_poison),
       .mshr_verified    (walk.mshr_verified),
       .mshr_failed      (walk.mshr_failed),
+      .mshr_unused      (walk.mshr_unused),
+      .mshr_held        (walk.mshr_held),
       .rd0_idx          (walk.rd0_idx),
       .rd0_data         (walk.rd0_data),
       .rd1_idx          (walk.rd1_idx),

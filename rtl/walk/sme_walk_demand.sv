@@ -24,6 +24,8 @@ module sme_walk_demand
     input logic          [ SME_MSHRS-1:0]                 mshr_poison,
     input logic          [ SME_MSHRS-1:0]                 mshr_verified,
     input logic          [ SME_MSHRS-1:0]                 mshr_failed,
+    input logic          [ SME_MSHRS-1:0]                 mshr_unused,
+    input logic          [ SME_MSHRS-1:0]                 mshr_held,
 
     // MSHR data reads
     output sme_mshr_idx_t rd0_idx,
@@ -271,9 +273,12 @@ module sme_walk_demand
 
   // Log of a failing chain. Its level and page are registered and the chain line is added
   // up a clock later, to keep the walk and level picks off the line adder.
-  sme_log_class_e fail_class;
-  sme_level_t     fail_level;
-  sme_page_t      fail_page;
+  sme_log_class_e                                 fail_class;
+  sme_level_t                                     fail_level;
+  sme_page_t                                      fail_page;
+  logic           [SME_CHAIN-1:0][SME_MSHR_W-1:0] fail_mshr;
+  logic           [SME_CHAIN-1:0]                 fail_bad;
+  logic                                           fail_quiet;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -288,9 +293,24 @@ module sme_walk_demand
         (dc_log_level == '0) ? SME_LOG_CTR_TAG : SME_LOG_NODE_TAG;
     fail_level <= dc_log_level;
     fail_page <= dw_page[dc_walk];
+    fail_mshr <= dw_mshr[dc_walk];
+    for (int unsigned k = 0; k < SME_CHAIN; k++) begin
+      fail_bad[k] <= sme_level_t'(k) < dw_levels[dc_walk] && sme_level_t'(k) < dc_floor;
+    end
   end
 
-  assign log_valid = fail_valid;
+  // A prefetch that no request has met, and whose failed lines no other walk is anchored
+  // on, fails without a log entry. The test is made a clock after the decision, so a
+  // request that met the counter line or a walk that took an anchor in the clock of the
+  // decision is seen.
+  always_comb begin
+    fail_quiet = mshr_unused[fail_mshr[0]];
+    for (int unsigned k = 0; k < SME_CHAIN; k++) begin
+      if (fail_bad[k] && mshr_held[fail_mshr[k]]) fail_quiet = 1'b0;
+    end
+  end
+
+  assign log_valid = fail_valid && !fail_quiet;
   assign log_class = fail_class;
   assign log_line = sme_chain_line(geom, fail_page, int'(fail_level));
 

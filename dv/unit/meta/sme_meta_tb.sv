@@ -119,6 +119,7 @@ module sme_meta_tb
   sme_hpow_if hpow_bus ();
   sme_log_if log_bus ();
   sme_stat_if stat_bus ();
+  sme_keyctl_if keyctl_bus ();
 
   always_comb begin
     cfg_bus.cfg = '0;
@@ -130,6 +131,7 @@ module sme_meta_tb
     cfg_bus.cfg.meta_reads = 1'b1;
   end
   assign run_bus.run = run;
+  assign keyctl_bus.internal_pending = 1'b0;
 
   assign meta_bus.ctr_req_valid = ctr_req_valid;
   assign meta_bus.ctr_req_inc = ctr_req_inc;
@@ -240,6 +242,7 @@ module sme_meta_tb
       .dram       (dram_bus[0]),
       .walk       (walk_bus),
       .stat       (stat_bus),
+      .keyctl     (keyctl_bus),
       .pin_enable (1'b0),
       .unpin_valid(1'b0),
       .unpin_line ('0)
