@@ -640,14 +640,16 @@ module sme_mcache
   assign walk.wake = progress || c_wb_fill;
 
   // Prefetch is allowed only in a built region with some key ID in integrity mode, and
-  // never in lockdown or once a build or an internal-key commit is pending
+  // never in lockdown or once a build or an internal-key commit is pending. The gate is
+  // taken from the other units' flops in the clock of the decision, so that no prefetch
+  // starts in the clock in which a build or commit becomes pending.
+  assign pf_allow = cfg.cfg.built && !cfg.cfg.building && !cfg.cfg.lockdown &&
+      cfg.cfg.meta_reads && !inval.req && !keyctl.internal_pending;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pf_allow <= 1'b0;
       keyctl.meta_busy <= 1'b0;
     end else begin
-      pf_allow <= cfg.cfg.built && !cfg.cfg.building && !cfg.cfg.lockdown &&
-          cfg.cfg.meta_reads && !inval.req && !keyctl.internal_pending;
       keyctl.meta_busy <= (walk_busy != '0) || walk.busy || !m_all_free;
     end
   end

@@ -177,6 +177,6 @@ module sme_mcache_bankc_pf
     end
   end
 
-  assign pf_room = room_q && !alloc_q && allow_q;
+  assign pf_room = room_q && !alloc_q && allow_q && allow;
 
 endmodule
