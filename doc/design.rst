@@ -539,6 +539,46 @@ all 6 reserved ones. A search pass is picked about every four clocks, so the
 node's fetch starts some eight clocks after the counter line's fetch, well
 inside the 60 to 100 cycles of DRAM latency.
 
+Counter-line prefetch
+~~~~~~~~~~~~~~~~~~~~~
+
+A cold sequential stream otherwise waits for each page's counter line for a
+whole fetch and check, so bank C fetches counter lines ahead
+(``sme_mcache_bankc_pf``). It keeps the pages of its last four counter lookups.
+A lookup that is the first use of its line since the line was fetched (a
+demand miss, a first meeting with a prefetching MSHR, or the first hit on a
+prefetched way) and whose page P - 1 is in that table marks a stream. We then
+offer the counter lines of pages P + 1 and P + 2 (``DEPTH``) to P as prefetch
+passes, which carry no tracker entry. A new mark keeps the next page to
+fetch if it lies in the new range, so a running stream costs one prefetch
+pass per page. The first use is marked by an ``unused`` bit, set in the MSHR
+of a prefetch, carried into the way at its install, and cleared by the first
+request that meets either.
+
+A prefetch pass has the lowest priority at P, but after 16 passes of other
+kinds it goes ahead of everything except an unpin and a climbing bump. In D
+it does nothing if its line is anywhere on chip. A miss starts a fetch and
+walk exactly like a demand miss, with an empty list, but only while two
+demand walk slots are free and, after its chain, the walk reserve and one
+more full chain of MSHRs stay free. That room test uses a flag registered
+from the previous clock's free count, with two MAC misses of margin, and is
+refused in the clock after any bank C allocation. A prefetch that fails it is
+dropped, never put on a list.
+
+A prefetch that fails its check with its ``unused`` bit still set, and whose
+failing lines no other walk is anchored on, is dropped without a log entry.
+The walker looks at the bit a clock after its decision, so a request that
+met the MSHR in the clock of the decision is seen. A request that meets such
+a failed MSHR is sent again, and after the MSHR has been dropped it fetches
+the line itself, so it fails and logs like any demand fetch.
+
+Prefetch is gated by the region being built, some key ID in GCM mode, no
+lockdown, no pending build (``inval.req``) and no pending internal-key commit.
+The build's drain already waits for every walk slot and MSHR. An
+internal-key commit now waits in ``sme_keys`` for ``meta_busy`` to fall after
+a settle of six clocks, which covers a prefetch decided just before the
+commit became pending.
+
 Wait lists of bank C
 ~~~~~~~~~~~~~~~~~~~~
 

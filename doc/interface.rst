@@ -352,6 +352,26 @@ Tree node            version j at bits 56j+55 to 56j (j = 0 to 7), bits 455
                      to 448 reserved (zero), tag at bits 511 to 456
 ===================  ======================================================
 
+Prefetch
+~~~~~~~~
+
+The engine fetches counter lines ahead of a sequential stream of pages. When
+a request's counter lookup is the first use of its counter line and the page
+before it was looked up recently, the counter lines of the next two pages are
+fetched and checked with their tree walks, as a demand miss would do. At the
+ports this shows only as extra DRAM reads of counter lines and tree nodes in
+the carve-out, never past the region's last page. A prefetched line is clean,
+so an unused one is never written back.
+
+No prefetch starts in lockdown, while no key ID is in GCM mode, or while a
+region build or an internal-key commit is pending, and the build and the
+commit wait until every walk and metadata fetch has finished. A prefetched
+line that fails its check or comes back poisoned before any request needs it
+gives no log entry and no lockdown. The first request that needs the line
+then fetches it again, and that fetch fails and logs as usual. If requests
+already wait for the line, its failure is logged once and fails them, like a
+demand fetch.
+
 Metadata tags
 ~~~~~~~~~~~~~
 
@@ -632,6 +652,9 @@ Offset      Name                 Access  Fields
 0x0A8       SME_STAT_REKEYS      RO      page re-encryptions finished
 0x0AC       SME_STAT_POISON      RO      R beats sent with poison
 0x0B0       SME_STAT_SLVERR      RO      R beats and B responses sent with SLVERR
+0x0B4       SME_STAT_PF_ISSUED   RO      counter-line prefetches that started a fetch
+0x0B8       SME_STAT_PF_DROPPED  RO      prefetches that missed on chip and were dropped for room
+0x0BC       SME_STAT_PF_USED     RO      prefetched counter lines met by their first request
 0x0C4       SME_STAT_ERR_1       RO      failures of log class 1, and so on up to
 ...         ...                  RO      ...
 0x0EC       SME_STAT_ERR_11      RO      failures of log class 11 (offset 0x0C0 + 4 · class)
@@ -684,7 +707,9 @@ A GCM read line asks for its counter and its MAC slot together, a full-line
 GCM write asks for its counter once, and a partial GCM write asks for both in
 its read half and for its counter again once that half has passed.
 SME_STAT_WALKS and SME_STAT_EVICTIONS also depend on timing and on the
-cache's size. SME_STAT_REKEYS counts pages, one per minor overflow.
+cache's size, and SME_STAT_WALKS includes the walks of prefetches. The three
+prefetch counters depend on timing too. A prefetch that finds its line on chip
+counts in none of them, and SME_STAT_PF_USED never exceeds SME_STAT_PF_ISSUED. SME_STAT_REKEYS counts pages, one per minor overflow.
 SME_STAT_POISON and SME_STAT_SLVERR count responses at the slave port, beat
 by beat for reads and once per B. A beat with both poison and SLVERR counts in
 both. SME_STAT_ERR_n counts every failure of log class n that reaches the log,
