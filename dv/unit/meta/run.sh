@@ -70,6 +70,7 @@ build_one() {
     "$root/rtl/if/sme_hpow_if.sv" \
     "$root/rtl/if/sme_log_if.sv" \
     "$root/rtl/if/sme_stat_if.sv" \
+    "$root/rtl/if/sme_keyctl_if.sv" \
     "$root/rtl/common/sme_ram_1r1w.sv" \
     "$root/rtl/common/sme_fifo.sv" \
     "$root/rtl/mcache/sme_mcache_lines.sv" \
@@ -82,6 +83,7 @@ build_one() {
     "$root/rtl/mcache/sme_mcache_bankc_lookup.sv" \
     "$root/rtl/mcache/sme_mcache_bankc_decide.sv" \
     "$root/rtl/mcache/sme_mcache_bankc_search.sv" \
+    "$root/rtl/mcache/sme_mcache_bankc_pf.sv" \
     "$root/rtl/mcache/sme_mcache_bankc_data.sv" \
     "$root/rtl/mcache/sme_mcache_bankc.sv" \
     "$root/rtl/mcache/sme_mcache_bankm_ans.sv" \
@@ -102,6 +104,7 @@ build_one() {
     "$root/rtl/chk/sme_walk_chk.sv" \
     "$root/rtl/chk/sme_walk_evict_chk.sv" \
     "$root/rtl/chk/sme_mcache_wait_chk.sv" \
+    "$root/rtl/chk/sme_mcache_pf_chk.sv" \
     "$root/rtl/chk/sme_mcache_cov.sv" \
     "$root/rtl/chk/sme_meta_trust_chk.sv" \
     "$here/sme_meta_tb.sv" \
