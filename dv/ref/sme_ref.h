@@ -43,7 +43,8 @@ enum class LogClass : uint8_t {
   DramWrErr = 8,
   RekeyTag = 9,
   RekeyKey = 10,
-  EvictFail = 11
+  EvictFail = 11,
+  MetaWrErr = 12
 };
 
 using Line = std::array<uint8_t, kLineBytes>;
@@ -90,6 +91,9 @@ constexpr uint32_t kStatEvictions = 0x0A4;
 constexpr uint32_t kStatRekeys = 0x0A8;
 constexpr uint32_t kStatPoison = 0x0AC;
 constexpr uint32_t kStatSlvErr = 0x0B0;
+constexpr uint32_t kStatPfIssued = 0x0B4;
+constexpr uint32_t kStatPfDropped = 0x0B8;
+constexpr uint32_t kStatPfUsed = 0x0BC;
 constexpr uint32_t kStatErrBase = 0x0C0;  // SME_STAT_ERR_n at kStatErrBase + 4 * n, n = 1 to 11
 inline constexpr uint32_t stat_err(unsigned log_class) { return kStatErrBase + 4 * log_class; }
 
@@ -505,13 +509,16 @@ class Model {
   // Directed metadata failure: the next accepted line of this address fails with this class,
   // logged at the metadata line (the test knows the engine must fetch it)
   void expect_meta_failure(uint64_t line_addr, LogClass log_class, uint64_t meta_line_addr);
+  // The same for a group of lines behind one failed fetch, which is logged once for the group
+  void expect_meta_failure_once(uint64_t line_addr, LogClass log_class, uint64_t meta_line_addr);
   // The next re-encryption that fetches this MAC line gets it poisoned
   void expect_rekey_mac_poison(uint64_t mac_line_addr);
   // The next re-encryption write of this line gets an error response, and DRAM keeps the old line
   void expect_rekey_write_error(uint64_t line_addr);
   // The controller answered a write-back of this counter or MAC line with an error response. What
   // the data lines under it read from then on is left open, so a read of one may also fail.
-  void meta_write_error(uint64_t meta_line_addr);
+  // The class defaults to DRAM_WRERR and can be given as META_WRERR.
+  void meta_write_error(uint64_t meta_line_addr, LogClass log_class = LogClass::DramWrErr);
   // A tag failure at a data line under such a metadata line, or at the metadata line itself, is
   // counted and accepted as the log entry of such a read
   bool accept_open_entry(const Registers::LogEntry& entry);
@@ -529,7 +536,10 @@ class Model {
   struct MetaFailure {
     LogClass log_class = LogClass::None;
     uint64_t meta_line_addr = 0;
+    bool once = false;
   };
+  void log_meta_failure(const MetaFailure& failure);
+  std::set<uint64_t> meta_logged_once_;
   struct ReadLine {
     uint64_t line_addr = 0;
     uint64_t seq_at_accept = 0;

@@ -46,6 +46,7 @@ void Model::reset() {
   log_expected_.clear();
   data_writes_.clear();
   meta_failures_.clear();
+  meta_logged_once_.clear();
   rekey_mac_poison_.clear();
   rekey_write_errors_.clear();
   meta_write_errors_.clear();
@@ -205,10 +206,21 @@ void Model::expect_rekey_mac_poison(uint64_t mac_line_addr) {
 
 void Model::expect_rekey_write_error(uint64_t line_addr) { rekey_write_errors_.insert(line_addr & ~uint64_t{63}); }
 
-void Model::meta_write_error(uint64_t meta_line_addr) {
+void Model::expect_meta_failure_once(uint64_t line_addr, LogClass log_class, uint64_t meta_line_addr) {
+  uint64_t meta_line = meta_line_addr & ~uint64_t{63};
+  meta_failures_[line_addr & ~uint64_t{63}] = MetaFailure{log_class, meta_line, true};
+  meta_logged_once_.erase(meta_line);
+}
+
+void Model::log_meta_failure(const MetaFailure& failure) {
+  if (failure.once && !meta_logged_once_.insert(failure.meta_line_addr).second) return;
+  log(failure.log_class, failure.meta_line_addr, 0);
+}
+
+void Model::meta_write_error(uint64_t meta_line_addr, LogClass log_class) {
   const RegionMap& region = gcm_.region();
   uint64_t addr = meta_line_addr & ~uint64_t{63};
-  log(LogClass::DramWrErr, addr, 0);
+  log(log_class, addr, 0);
   meta_write_errors_.insert(addr);
   if (region.meta_kind(addr) == MetaKind::Mac)
     for (unsigned slot = 0; slot < 8; slot++) open_lines_.insert(region.mac_data_line(addr, slot));
@@ -480,7 +492,7 @@ std::string Model::check_read_beat(uint16_t id, const Line& data, Resp resp, boo
     if (!poison) error += ": metadata failure without poison";
     if (data != Line{}) error += ": metadata failure with nonzero data";
     if (!error.empty()) return where + error;
-    log(line.meta.log_class, line.meta.meta_line_addr, 0);
+    log_meta_failure(line.meta);
     return "";
   }
 
@@ -570,7 +582,7 @@ void Model::apply_write_line(WriteBurst& burst, unsigned beat, const Line& data,
     MetaFailure meta = take_meta_failure(line_addr);
     if (meta.log_class != LogClass::None) {
       burst.failed = true;
-      log(meta.log_class, meta.meta_line_addr, 0);
+      log_meta_failure(meta);
       return;
     }
   }
