@@ -4,7 +4,7 @@
 #include "d_gcm_common.h"
 #include "e_common.h"
 #include "e_fill_watch.h"
-#include "sme_regs.h"
+#include "../../include/sme_regs.h"
 
 using namespace sme_tb;
 using namespace d_tests;
