@@ -837,7 +837,7 @@ and the chain line of the failing level is added up from registered values in
 that clock.
 
 A write-back that comes back with an error response is logged by
-``sme_walk_log`` as DRAM_WRERR at its line, after the other queues. The
+``sme_walk_log`` as META_WRERR at its line, after the other queues. The
 write-back entry keeps its line and is not handed out again until its log
 entry is taken, so a burst of failed write-backs can wait there for as long
 as the log is busy and none of them is lost before it reaches the log queue.

@@ -524,7 +524,7 @@ Controller error response on a data line's read        SLVERR, poison 1, data ze
 Read-modify-write read fails                           write dropped, SLVERR on B, logged with the
                                                        read's class
 Controller error response on a write                   log DRAM_WRERR
-Controller error response on a metadata write-back     log DRAM_WRERR at the metadata line, key ID 0
+Controller error response on a metadata write-back     log META_WRERR at the metadata line, key ID 0
 Controller error response on a region build write      the build still writes every line, then
                                                        ``BUILDING`` clears and ``BUILT`` stays 0 with
                                                        no log entry. A new internal key and a new
@@ -553,7 +553,10 @@ several. A MAC line that holds only some valid slots
 is written to DRAM with strobes on those slots' bytes only.
 After a failed write-back, DRAM still holds the older metadata line while its
 parent on chip has moved on, so the reads under that line fail their checks
-once it is fetched again (SLVERR, poison 1, logged as a tag mismatch).
+once it is fetched again (SLVERR, poison 1, logged as a tag mismatch). A page
+whose dirty counter line meets a write error therefore gives two entries: one
+META_WRERR at the counter line when the B returns, and one CTR_TAG at the
+counter line when a read of the page next fetches it.
 A data line's read that returns both controller poison and an error response
 is logged once, as DATA_POISON. A DRAM write error may come back after the
 burst's B, which is then OKAY, or before it, which makes it SLVERR.
@@ -583,6 +586,7 @@ Class  Name          Logged for
 10     REKEY_KEY     line whose key ID is no longer in GCM mode at re-encryption
 11     EVICT_FAIL    dirty metadata line whose eviction failed twice (forces
                      lockdown)
+12     META_WRERR    controller error response on a metadata write-back
 =====  ============  ===========================================================
 
 Registers
@@ -634,7 +638,7 @@ Offset      Name                 Access  Fields
 0x0B0       SME_STAT_SLVERR      RO      R beats and B responses sent with SLVERR
 0x0C4       SME_STAT_ERR_1       RO      failures of log class 1, and so on up to
 ...         ...                  RO      ...
-0x0EC       SME_STAT_ERR_11      RO      failures of log class 11 (offset 0x0C0 + 4 · class)
+0x0F0       SME_STAT_ERR_12      RO      failures of log class 12 (offset 0x0C0 + 4 · class)
 ==========  ===================  ======  ==========================================================
 
 Region registers (0x010 to 0x024) refuse writes with PSLVERR while CFG_LOCK is

@@ -44,6 +44,7 @@
 #define SME_REG_STAT_ERR_9 0x0E4u
 #define SME_REG_STAT_ERR_10 0x0E8u
 #define SME_REG_STAT_ERR_11 0x0ECu
+#define SME_REG_STAT_ERR_12 0x0F0u
 #define SME_REG_STAT_ERR(log_class) (0x0C0u + 4u * (log_class))
 
 /* SME_ID */
@@ -136,5 +137,6 @@
 #define SME_LOG_CLASS_REKEY_TAG 9u
 #define SME_LOG_CLASS_REKEY_KEY 10u
 #define SME_LOG_CLASS_EVICT_FAIL 11u
+#define SME_LOG_CLASS_META_WRERR 12u
 
 #endif /* SME_REGS_H */

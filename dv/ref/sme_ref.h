@@ -43,7 +43,8 @@ enum class LogClass : uint8_t {
   DramWrErr = 8,
   RekeyTag = 9,
   RekeyKey = 10,
-  EvictFail = 11
+  EvictFail = 11,
+  MetaWrErr = 12
 };
 
 using Line = std::array<uint8_t, kLineBytes>;
@@ -90,7 +91,7 @@ constexpr uint32_t kStatEvictions = 0x0A4;
 constexpr uint32_t kStatRekeys = 0x0A8;
 constexpr uint32_t kStatPoison = 0x0AC;
 constexpr uint32_t kStatSlvErr = 0x0B0;
-constexpr uint32_t kStatErrBase = 0x0C0;  // SME_STAT_ERR_n at kStatErrBase + 4 * n, n = 1 to 11
+constexpr uint32_t kStatErrBase = 0x0C0;  // SME_STAT_ERR_n at kStatErrBase + 4 * n, n = 1 to 12
 inline constexpr uint32_t stat_err(unsigned log_class) { return kStatErrBase + 4 * log_class; }
 
 constexpr uint32_t kIdValue = 0x534D4501;

@@ -25,9 +25,10 @@ const char* name(Refusal refusal) {
 const char* name(LogClass log_class) {
   static const char* names[] = {"NONE",        "PROTOCOL",   "DATA_TAG",   "CTR_TAG",
                                 "NODE_TAG",    "DATA_POISON", "META_POISON", "DRAM_RDERR",
-                                "DRAM_WRERR",  "REKEY_TAG",  "REKEY_KEY",  "EVICT_FAIL"};
+                                "DRAM_WRERR",  "REKEY_TAG",  "REKEY_KEY",  "EVICT_FAIL",
+                                "META_WRERR"};
   unsigned index = static_cast<unsigned>(log_class);
-  return index < 12 ? names[index] : "?";
+  return index < 13 ? names[index] : "?";
 }
 
 // Field access

@@ -208,7 +208,7 @@ void Model::expect_rekey_write_error(uint64_t line_addr) { rekey_write_errors_.i
 void Model::meta_write_error(uint64_t meta_line_addr) {
   const RegionMap& region = gcm_.region();
   uint64_t addr = meta_line_addr & ~uint64_t{63};
-  log(LogClass::DramWrErr, addr, 0);
+  log(LogClass::MetaWrErr, addr, 0);
   meta_write_errors_.insert(addr);
   if (region.meta_kind(addr) == MetaKind::Mac)
     for (unsigned slot = 0; slot < 8; slot++) open_lines_.insert(region.mac_data_line(addr, slot));

@@ -1215,7 +1215,7 @@ void test_stats(std::mt19937_64& rng) {
   auto stat = [&](uint32_t addr) { return model.apb_read(addr).rdata; };
 
   expect(!model.apb_read(reg::kStatCtrl).slverr && !model.apb_read(reg::stat_err(11)).slverr &&
-             model.apb_read(0x0B4).slverr && model.apb_read(0x0C0).slverr && model.apb_read(0x0F0).slverr,
+             model.apb_read(0x0B4).slverr && model.apb_read(0x0C0).slverr && model.apb_read(0x0F4).slverr,
          "statistics offsets mapped, the gaps around them not");
   expect(stat(reg::kStatRdBypass) == 0 && stat(reg::kStatSlvErr) == 0, "counters zero after reset");
 

@@ -6,7 +6,7 @@ namespace sme_ref {
 bool Stats::mapped(uint32_t addr) {
   if (addr == reg::kStatCtrl) return true;
   if (addr >= reg::kStatRdBypass && addr <= reg::kStatSlvErr && addr % 4 == 0) return true;
-  return addr >= reg::stat_err(1) && addr <= reg::stat_err(11) && addr % 4 == 0;
+  return addr >= reg::stat_err(1) && addr <= reg::stat_err(12) && addr % 4 == 0;
 }
 
 Registers::Access Stats::read(uint32_t addr) const {

@@ -61,7 +61,8 @@ enum : uint8_t {
   LOG_DRAM_WRERR = 8,
   LOG_REKEY_TAG = 9,
   LOG_REKEY_KEY = 10,
-  LOG_EVICT_FAIL = 11
+  LOG_EVICT_FAIL = 11,
+  LOG_META_WRERR = 12
 };
 
 // Register offsets

@@ -54,7 +54,7 @@ inline void check_stats(GcmBench& bench) {
   std::vector<uint32_t> offsets;
   for (uint32_t addr = sme_ref::reg::kStatRdBypass; addr <= sme_ref::reg::kStatSlvErr; addr += 4)
     offsets.push_back(addr);
-  for (unsigned log_class = 1; log_class <= 11; ++log_class)
+  for (unsigned log_class = 1; log_class <= 12; ++log_class)
     offsets.push_back(sme_ref::reg::stat_err(sme_ref::LogClass(log_class)));
   for (uint32_t addr : offsets) bench.score.read_reg(uint16_t(addr), !sme_ref::reg::stat_timing(addr));
 }

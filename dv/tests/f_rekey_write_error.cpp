@@ -84,7 +84,8 @@ void check_rekey_order(Tb& tb, const std::vector<Entry>& seen) {
   bool write_errors = false;
   uint64_t last = 0;
   for (const Entry& entry : seen) {
-    bool write_error = entry.log_class == sme_ref::LogClass::DramWrErr;
+    bool write_error =
+        entry.log_class == sme_ref::LogClass::DramWrErr || entry.log_class == sme_ref::LogClass::MetaWrErr;
     tb.check(write_error || !write_errors, "log entry class %s of line 0x%010llx after a DRAM_WRERR",
              sme_ref::name(entry.log_class), (unsigned long long)entry.addr);
     tb.check(write_error || entry.addr >= last, "log entry of line 0x%010llx after one of line 0x%010llx",

@@ -175,7 +175,8 @@ inline void check_stats(Bench& bench, const MetaActivity& activity, const char* 
       {"WR_GCM", 0x094},    {"META_HIT", 0x098},  {"META_MISS", 0x09C},   {"WALKS", 0x0A0},   {"EVICTIONS", 0x0A4},
       {"REKEYS", 0x0A8},    {"POISON", 0x0AC},    {"SLVERR", 0x0B0},      {"ERR_1", 0x0C4},   {"ERR_2", 0x0C8},
       {"ERR_3", 0x0CC},     {"ERR_4", 0x0D0},     {"ERR_5", 0x0D4},       {"ERR_6", 0x0D8},   {"ERR_7", 0x0DC},
-      {"ERR_8", 0x0E0},     {"ERR_9", 0x0E4},     {"ERR_10", 0x0E8},      {"ERR_11", 0x0EC}};
+      {"ERR_8", 0x0E0},     {"ERR_9", 0x0E4},     {"ERR_10", 0x0E8},      {"ERR_11", 0x0EC},
+      {"ERR_12", 0x0F0}};
 
   std::map<uint32_t, uint32_t> seen;
   std::string errors;

@@ -69,6 +69,7 @@ const SpecRegister kSpec[] = {
     {"STAT_ERR_9", 0x0E4, Access::RO, 0, 0},
     {"STAT_ERR_10", 0x0E8, Access::RO, 0, 0},
     {"STAT_ERR_11", 0x0EC, Access::RO, 0, 0},
+    {"STAT_ERR_12", 0x0F0, Access::RO, 0, 0},
 };
 
 // Fields as the specification gives them. A field the specification leaves unnamed has no name
@@ -126,6 +127,7 @@ const std::map<std::string, uint64_t> kConstants = {
     {"SME_LOG_CLASS_REKEY_TAG", 9},
     {"SME_LOG_CLASS_REKEY_KEY", 10},
     {"SME_LOG_CLASS_EVICT_FAIL", 11},
+    {"SME_LOG_CLASS_META_WRERR", 12},
 };
 
 // The preprocessor's view of a few names, to show that the text read below is the header compiled

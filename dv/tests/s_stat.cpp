@@ -10,7 +10,7 @@ namespace {
 
 constexpr uint16_t kStatCtrl = 0x070;
 constexpr int kEvents = 13;
-constexpr int kClasses = 11;
+constexpr int kClasses = 12;
 
 enum Counter { RD_BYPASS, WR_BYPASS, RD_XTS, WR_XTS, RD_GCM, WR_GCM, META_HIT, META_MISS, WALKS,
                EVICTIONS, REKEYS, POISON, SLVERR };
@@ -144,7 +144,7 @@ SME_TEST(s_stat_counts, 1, 2) {
 
   ApbResult ctrl = tb.apb_read(kStatCtrl);
   tb.check(!ctrl.slverr && ctrl.data == 0, "SME_STAT_CTRL reads 0x%08x (PSLVERR %d)", ctrl.data, ctrl.slverr);
-  for (uint16_t unmapped : {uint16_t(0x0B4), uint16_t(0x0BC), uint16_t(0x0C0), uint16_t(0x0F0)}) {
+  for (uint16_t unmapped : {uint16_t(0x0B4), uint16_t(0x0BC), uint16_t(0x0C0), uint16_t(0x0F4)}) {
     ApbResult result = tb.apb_read(unmapped);
     tb.check(result.slverr, "read of unmapped 0x%03x completed without PSLVERR", unmapped);
   }

@@ -72,7 +72,7 @@ module sme_walk_chk
   // Log entries name a metadata class
   a_log_class :
   assert property (log.valid |-> log.log_class inside {SME_LOG_CTR_TAG, SME_LOG_NODE_TAG,
-      SME_LOG_META_POISON, SME_LOG_EVICT_FAIL, SME_LOG_DRAM_WRERR});
+      SME_LOG_META_POISON, SME_LOG_EVICT_FAIL, SME_LOG_META_WRERR});
   a_log_known :
   assert property (!$isunknown(log.valid));
 
@@ -87,7 +87,7 @@ module sme_walk_chk
   // A taken write-back error is the entry of that clock
   a_wrerr_last :
   assert property (walk.wrerr_valid && walk.wrerr_ready |-> log.valid &&
-      log.log_class == SME_LOG_DRAM_WRERR && log.line == walk.wrerr_line);
+      log.log_class == SME_LOG_META_WRERR && log.line == walk.wrerr_line);
 
 endmodule
 

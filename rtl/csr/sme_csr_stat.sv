@@ -24,7 +24,7 @@ module sme_csr_stat
 );
 
   localparam int unsigned EVENTS = 13;
-  localparam int unsigned CLASSES = 11;
+  localparam int unsigned CLASSES = 12;
   localparam int unsigned SOURCES = 3;
   localparam int unsigned STEP_W = 2;
   localparam int unsigned SLOT_W = 4;

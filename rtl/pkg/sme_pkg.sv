@@ -147,7 +147,8 @@ package sme_pkg;
     SME_LOG_DRAM_WRERR  = 4'd8,
     SME_LOG_REKEY_TAG   = 4'd9,
     SME_LOG_REKEY_KEY   = 4'd10,
-    SME_LOG_EVICT_FAIL  = 4'd11
+    SME_LOG_EVICT_FAIL  = 4'd11,
+    SME_LOG_META_WRERR  = 4'd12
   } sme_log_class_e;
 
   // Key port

@@ -97,7 +97,7 @@ module sme_walk_log
     if (lq_mac_valid) log_data = lq_mac_data;
     else if (lq_ev_valid) log_data = lq_ev_data;
     else if (lq_walk_valid) log_data = lq_walk_data;
-    else log_data = {SME_LOG_DRAM_WRERR, wrerr_line};
+    else log_data = {SME_LOG_META_WRERR, wrerr_line};
   end
   assign log.valid = lq_mac_pop || lq_ev_pop || lq_walk_pop || (wrerr_valid && wrerr_ready);
   assign log.log_class = sme_log_class_e'(log_data[SME_LINE_W+:4]);
