@@ -807,6 +807,11 @@ Test                                  Checks
                                       minor 1, with its MAC slot.
 ``e_evict_node_behind_b``             Counter lines and their node evicted dirty with the write
                                       latency swept from 2 to 150 cycles (counterexample 6).
+``e_meta_write_error``               A dirty counter line's write-back answered with SLVERR by the
+                                      controller: exactly one META_WRERR entry at the counter line
+                                      with key ID 0 and SME_STAT_ERR_12 at 1, then the next read of
+                                      the page returns SLVERR with poison and logs exactly one
+                                      CTR_TAG entry at the same line.
 ``e_evict_under_demand_walk``         Review row R4. A dirty counter line is forced out by writes in
                                       its set while a sibling's demand walk holds their parent, whose
                                       fetch the controller answers 3,000 cycles late. The victim must
@@ -1269,7 +1274,7 @@ Test                            What it checks
                                 every read of those lines fails with DATA_TAG until the line is
                                 written again
 ``f_rekey_meta_write_error``    SLVERR on the write-back of a re-encrypted page's counter line,
-                                and on a second page of a MAC line: one DRAM_WRERR at the
+                                and on a second page of a MAC line: one META_WRERR at the
                                 metadata line with key ID 0, then each read of the lines under it
                                 returns its data or fails with a log entry, since the outcome is
                                 not specified
