@@ -57,20 +57,39 @@ struct PhaseMeter {
   PerfCounts perf_start;
   PerfCounts perf;
 
+  // Prefetch statistics (issued, dropped, first used), which a build without prefetch does not map
+  static constexpr uint16_t kPrefetchRegs[3] = {0x0B4, 0x0B8, 0x0BC};
+  bool prefetch_mapped = false;
+  uint32_t prefetch_start[3] = {};
+  uint32_t prefetch[3] = {};
+
   explicit PhaseMeter(const sme_ref::RegionMap& map) : region(&map) {}
 
-  void start() {
+  bool read_prefetch(Tb& tb, uint32_t* values) {
+    bool mapped = true;
+    for (unsigned k = 0; k < 3; ++k) {
+      ApbResult result = tb.apb_read(kPrefetchRegs[k]);
+      mapped = mapped && !result.slverr;
+      values[k] = result.data;
+    }
+    return mapped;
+  }
+
+  void start(Tb& tb) {
     PhaseMeter fresh(*region);
     fresh.dram_reads_out = dram_reads_out;
     fresh.host_reads = host_reads;
     *this = fresh;
+    prefetch_mapped = read_prefetch(tb, prefetch_start);
     perf_start = perf_counts();
     running = true;
   }
 
-  void stop() {
+  void stop(Tb& tb) {
     perf = perf_counts() - perf_start;
     running = false;
+    prefetch_mapped = read_prefetch(tb, prefetch) && prefetch_mapped;
+    for (unsigned k = 0; k < 3; ++k) prefetch[k] -= prefetch_start[k];
   }
 
   int kind_of(uint64_t addr) const {
@@ -159,6 +178,14 @@ struct PhaseMeter {
       tb.measure(prefix + "no_r_beat_cycles", double(no_r_beat));
     }
     if (writes) tb.measure(prefix + "no_w_beat_cycles", double(no_w_beat));
+    static const char* kPrefetchNames[3] = {"prefetch_issued", "prefetch_dropped", "prefetch_first_used"};
+    for (unsigned k = 0; k < 3; ++k) {
+      if (prefetch_mapped)
+        tb.measure(prefix + kPrefetchNames[k] + "_per_page", double(prefetch[k]) / pages);
+      else
+        tb.note("%s%s_per_page: not available (0x%03X not mapped)", prefix.c_str(), kPrefetchNames[k],
+                unsigned(kPrefetchRegs[k]));
+    }
   }
 };
 
@@ -172,7 +199,7 @@ bool is_write(Stream stream, int burst) {
 // Lines per clock between the first and last quarter of the beats
 double stream_rate(Tb& tb, Stream stream, uint8_t keyid, uint64_t base, int pages, PhaseMeter* meter = nullptr) {
   tb.drain();
-  if (meter) meter->start();
+  if (meter) meter->start(tb);
   std::vector<uint64_t> cycles;
   auto old_r = tb.cache.on_r;
   auto old_w = tb.cache.on_w;
@@ -198,7 +225,7 @@ double stream_rate(Tb& tb, Stream stream, uint8_t keyid, uint64_t base, int page
     tb.tick();
   }
   tb.drain();
-  if (meter) meter->stop();
+  if (meter) meter->stop(tb);
   tb.cache.on_r = old_r;
   tb.cache.on_w = old_w;
 
