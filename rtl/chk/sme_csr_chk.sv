@@ -59,7 +59,7 @@ module sme_csr_chk
   localparam int unsigned LOST_MAX = 65535;
   localparam int unsigned ENTRY_W = 4 + SME_LINE_W + SME_KEYID_W;
   localparam logic [31:0] ID_VALUE = 32'h534D_4501;
-  localparam int unsigned STAT_SLOTS = 28;
+  localparam int unsigned STAT_SLOTS = 29;
   localparam int unsigned STAT_ERR_FIRST = 17;
 
   logic                          access;
@@ -236,7 +236,7 @@ module sme_csr_chk
   assert property (@(posedge clk) disable iff (!rst_n) irq == irq_expected);
 
   // Statistics
-  assign stat_read = (paddr >= 12'h080) && (paddr < 12'h0F0) && (paddr[1:0] == 2'd0);
+  assign stat_read = (paddr >= 12'h080) && (paddr < 12'h0F4) && (paddr[1:0] == 2'd0);
   assign stat_slot = int'(paddr[11:2]) - 32;
   assign stat_slot_used = (stat_slot <= 12) || (stat_slot >= STAT_ERR_FIRST);
 
