@@ -94,7 +94,7 @@ constexpr uint32_t kStatSlvErr = 0x0B0;
 constexpr uint32_t kStatPfIssued = 0x0B4;
 constexpr uint32_t kStatPfDropped = 0x0B8;
 constexpr uint32_t kStatPfUsed = 0x0BC;
-constexpr uint32_t kStatErrBase = 0x0C0;  // SME_STAT_ERR_n at kStatErrBase + 4 * n, n = 1 to 11
+constexpr uint32_t kStatErrBase = 0x0C0;  // SME_STAT_ERR_n at kStatErrBase + 4 * n, n = 1 to 12
 inline constexpr uint32_t stat_err(unsigned log_class) { return kStatErrBase + 4 * log_class; }
 
 constexpr uint32_t kIdValue = 0x534D4501;
@@ -517,8 +517,8 @@ class Model {
   void expect_rekey_write_error(uint64_t line_addr);
   // The controller answered a write-back of this counter or MAC line with an error response. What
   // the data lines under it read from then on is left open, so a read of one may also fail.
-  // The class defaults to DRAM_WRERR and can be given as META_WRERR.
-  void meta_write_error(uint64_t meta_line_addr, LogClass log_class = LogClass::DramWrErr);
+  // The design logs a metadata write error as META_WRERR.
+  void meta_write_error(uint64_t meta_line_addr, LogClass log_class = LogClass::MetaWrErr);
   // A tag failure at a data line under such a metadata line, or at the metadata line itself, is
   // counted and accepted as the log entry of such a read
   bool accept_open_entry(const Registers::LogEntry& entry);
