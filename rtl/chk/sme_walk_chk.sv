@@ -11,17 +11,25 @@ module sme_walk_chk
     sme_log_if.src      log,
     sme_ghash_if.client ghash,
 
-    input logic [5:0] aes_inflight,
-    input logic [5:0] mq_count,
-    input logic       aes_rsp_valid,
-    input logic       ev_busy,
+    input logic [                5:0] aes_inflight,
+    input logic [                5:0] mq_count,
+    input logic                       aes_rsp_valid,
+    input logic                       ev_busy,
+    input logic [SME_EVICT_WALKS-1:0] ev_holder_busy,
 
     input logic mac_log_push,
     input logic mac_log_room,
     input logic evict_log_push,
     input logic evict_log_room,
     input logic walk_log_push,
-    input logic walk_log_room
+    input logic walk_log_room,
+
+    input logic                             aes_grant,
+    input logic       [SME_EVICT_WALKS-1:0] lane_grant,
+    input logic                             lane_tag,
+    input sme_level_t                       lane_level,
+    input logic                             join_ok,
+    input logic       [    SME_EVICT_W-1:0] evict_take
 );
 
   default clocking @(posedge clk);
@@ -85,6 +93,62 @@ module sme_walk_chk
   assert property (walk_log_push |-> walk_log_room);
 
   // A taken write-back error is the entry of that clock
+  // Tag requests of each eviction walk since it took its victim
+  typedef logic [SME_CHAIN-1:0] level_mask_t;
+  level_mask_t    asked       [SME_EVICT_WALKS];
+  logic           refused     [SME_EVICT_WALKS];
+  sme_evict_idx_t ref_holder  [SME_EVICT_WALKS];
+  logic           ref_asked   [SME_EVICT_WALKS];
+
+  logic           join_answer;
+  sme_level_t     join_level;
+  assign join_answer = walk.bump_rsp_valid && walk.bump_rsp_status == SME_BUMP_JOIN;
+  assign join_level  = walk.bump_rsp_anchor;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned e = 0; e < SME_EVICT_WALKS; e++) begin
+        asked[e]   <= '0;
+        refused[e] <= 1'b0;
+      end
+    end else begin
+      for (int unsigned e = 0; e < SME_EVICT_WALKS; e++) begin
+        if (aes_grant && lane_grant[e] && lane_tag) asked[e][lane_level] <= 1'b1;
+        if (walk.evict_valid && walk.evict_ready && evict_take == SME_EVICT_W'(e)) begin
+          asked[e] <= '0;
+        end
+        if (walk.bump_valid && walk.bump_ready && walk.bump_walk == SME_EVICT_W'(e)) begin
+          refused[e] <= 1'b0;
+        end
+        if (join_answer && !join_ok && walk.bump_rsp_walk == SME_EVICT_W'(e)) begin
+          refused[e]    <= 1'b1;
+          ref_holder[e] <= walk.bump_rsp_holder;
+          ref_asked[e]  <= asked[walk.bump_rsp_holder][join_level];
+        end
+        // The holder's next victim ends the wait
+        if (walk.evict_valid && walk.evict_ready && evict_take == ref_holder[e]) begin
+          ref_asked[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // No join is taken into a level whose tag has been asked
+  a_join_before_tag :
+  assert property (join_answer && join_ok |-> !asked[walk.bump_rsp_holder][join_level]);
+
+  // A walk refused after its holder asked the level's tag is not sent to bank C again
+  // while that holder, in the same walk, still has it
+  logic [SME_EVICT_WALKS-1:0] resent_early;
+  always_comb begin
+    for (int unsigned e = 0; e < SME_EVICT_WALKS; e++) begin
+      resent_early[e] = walk.bump_valid && walk.bump_walk == SME_EVICT_W'(e) && refused[e] &&
+          ref_asked[e] && ev_holder_busy[ref_holder[e]];
+    end
+  end
+  a_refused_waits :
+  assert property (resent_early == '0);
+
   a_wrerr_last :
   assert property (walk.wrerr_valid && walk.wrerr_ready |-> log.valid &&
       log.log_class == SME_LOG_DRAM_WRERR && log.line == walk.wrerr_line);
@@ -108,5 +172,12 @@ bind sme_walk sme_walk_chk u_walk_chk (
     .evict_log_push(u_log.u_log_ev.in_valid),
     .evict_log_room(u_log.u_log_ev.in_ready),
     .walk_log_push (u_log.u_log_walk.in_valid),
-    .walk_log_room (u_log.u_log_walk.in_ready)
+    .walk_log_room (u_log.u_log_walk.in_ready),
+    .ev_holder_busy(ev_busy),
+    .aes_grant     (aes_grant),
+    .lane_grant    (lane_grant[SME_EVICT_WALKS-1:0]),
+    .lane_tag      (lane_id[6]),
+    .lane_level    (lane_id[2:0]),
+    .join_ok       (join_ok),
+    .evict_take    (ev_take)
 );

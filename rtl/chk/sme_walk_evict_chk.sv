@@ -16,6 +16,10 @@ module sme_walk_evict_chk
     input logic               hold_valid,
     input sme_level_t         hold_level,
     input logic         [2:0] hold_slot,
+    input logic               give_valid,
+    input sme_level_t         give_level,
+    input logic         [2:0] give_slot,
+    input logic         [7:0] mq_mask,
     input logic               w_valid,
     input sme_level_t         w_level,
     input logic               mq_pop,
@@ -44,8 +48,8 @@ module sme_walk_evict_chk
   a_lines_settled :
   assert property (aes_valid |-> !$past(r_valid));
 
-  // The own bump of a line is registered two clocks behind it, and a join lands two
-  // clocks after it is taken. A written or tagged line must have settled by then.
+  // The own bump of a line is registered two clocks behind it, and a joiner's bump
+  // lands a clock after it is given. A written or tagged line must have settled by then.
   logic       [2:0] fetched_last;
   logic       [1:0] page_moved_last;
   logic             joined_last;
@@ -56,32 +60,38 @@ module sme_walk_evict_chk
     fetched_last      <= {fetched_last[1:0], r_valid};
     page_last         <= ev_page;
     page_moved_last   <= {page_moved_last[0], page_last != ev_page};
-    joined_last       <= hold_valid;
-    joined_level_last <= hold_level;
-    joined_slot_last  <= hold_slot;
+    joined_last       <= give_valid;
+    joined_level_last <= give_level;
+    joined_slot_last  <= give_slot;
   end
 
   logic line_moved;
   logic write_moved;
   logic tag_moved;
-  assign line_moved  = fetched_last[1:0] != '0 || page_moved_last != '0 || page_last != ev_page;
-  assign write_moved = line_moved || (joined_last && joined_level_last == w_level);
-  assign tag_moved   = line_moved || (joined_last && joined_level_last == mq_level);
+  assign line_moved = fetched_last[1:0] != '0 || page_moved_last != '0 || page_last != ev_page;
+  assign write_moved = line_moved || (joined_last && joined_level_last == w_level) ||
+      (give_valid && give_level == w_level);
+  assign tag_moved   = line_moved || (joined_last && joined_level_last == mq_level) ||
+      (give_valid && give_level == mq_level);
 
   a_write_bump_settled :
   assert property (w_valid |-> !write_moved);
   a_tag_bump_settled :
   assert property (mq_pop && mq_newtag |-> !tag_moved);
 
+  // Every join of a level is in its copy before the level is hashed for its tag
+  a_tag_joins_applied :
+  assert property (mq_pop && mq_newtag |-> mq_mask == '0);
+
   // Tag versions are taken from the own bumps a clock later still
   a_tag_lines_settled :
   assert property (aes_valid && aes_tag |-> fetched_last == '0 && !$past(r_valid, 4));
 
-  // A join is written a clock late and reads the line without it, so two joins in a
+  // A joiner's bump is written a clock late and reads the line without it, so two in a
   // row never bump one slot, and a join never bumps the holder's own child
   a_join_slots_apart :
-  assert property (hold_valid && joined_last && hold_level == joined_level_last |->
-                   hold_slot != joined_slot_last);
+  assert property (give_valid && joined_last && give_level == joined_level_last |->
+                   give_slot != joined_slot_last);
   a_join_not_own :
   assert property (hold_valid |-> hold_slot != sme_child_slot(ev_page, int'(hold_level) - 1));
 
@@ -100,6 +110,10 @@ bind sme_walk_evict sme_walk_evict_chk u_walk_evict_chk (
     .hold_valid (hold_valid),
     .hold_level (hold_level),
     .hold_slot  (hold_slot),
+    .give_valid (give_valid),
+    .give_level (give_level),
+    .give_slot  (give_slot),
+    .mq_mask    (ev_jmask[mq_level]),
     .w_valid    (w_valid),
     .w_level    (w_level),
     .mq_pop     (mq_pop),

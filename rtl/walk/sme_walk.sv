@@ -39,6 +39,7 @@ module sme_walk
 
   localparam int unsigned EVICTS = SME_EVICT_WALKS;
   localparam int unsigned EV_W = SME_EVICT_W;
+  localparam int unsigned GEN_W = 2;
 
   sme_walk_top u_top (
       .clk          (clk),
@@ -54,54 +55,68 @@ module sme_walk
   // ---------------------------------------------------------------------------------
   // Eviction walk outputs
 
-  logic                              ev_evict_ready   [EVICTS];
-  logic                              ev_bump_valid    [EVICTS];
-  sme_level_t                        ev_bump_level    [EVICTS];
-  sme_page_t                         ev_bump_page     [EVICTS];
-  logic         [        EVICTS-1:0] ev_release;
-  logic                              ev_join_valid    [EVICTS];
-  sme_level_t                        ev_join_level    [EVICTS];
-  logic         [               2:0] ev_join_slot     [EVICTS];
-  logic         [     SME_CHAIN-1:0] ev_hold_open     [EVICTS];
-  sme_version_t                      ev_hold_version  [EVICTS];
-  logic         [        EVICTS-1:0] ev_checked;
-  sme_wb_idx_t                       ev_wb_rd_idx     [EVICTS];
-  logic                              ev_hash_valid    [EVICTS];
-  logic                              ev_tag_valid     [EVICTS];
-  sme_wb_idx_t                       ev_tag_idx       [EVICTS];
-  sme_tag_t                          ev_tag           [EVICTS];
-  sme_wb_idx_t                       ev_stuck_idx     [EVICTS];
-  logic         [        EVICTS-1:0] ev_busy;
-  logic         [        EVICTS-1:0] ev_walk_top_bump;
-  logic         [        EVICTS-1:0] ev_aes_req;
-  sme_block_t                        ev_aes_j0_of     [EVICTS];
-  logic         [SME_CHECK_ID_W-1:0] ev_aes_id_of     [EVICTS];
-  sme_data_t                         ev_mq_data_of    [EVICTS];
-  sme_line_t                         ev_mq_line_of    [EVICTS];
-  logic         [        EVICTS-1:0] ev_log_want;
-  sme_line_t                         ev_log_line_of   [EVICTS];
-  logic         [        EVICTS-1:0] ev_ar_valid;
-  sme_level_t                        ev_ar_level      [EVICTS];
-  sme_line_t                         ev_ar_line       [EVICTS];
-  logic         [        EVICTS-1:0] ev_w_valid;
-  sme_level_t                        ev_w_level       [EVICTS];
-  sme_line_t                         ev_w_line        [EVICTS];
-  sme_data_t                         ev_w_data        [EVICTS];
+  logic                                ev_evict_ready        [EVICTS];
+  logic                                ev_bump_valid         [EVICTS];
+  sme_level_t                          ev_bump_level         [EVICTS];
+  sme_page_t                           ev_bump_page          [EVICTS];
+  logic           [        EVICTS-1:0] ev_release;
+  logic                                ev_join_valid         [EVICTS];
+  sme_level_t                          ev_join_level         [EVICTS];
+  logic           [               2:0] ev_join_slot          [EVICTS];
+  logic           [     SME_CHAIN-1:0] ev_hold_open          [EVICTS];
+  logic           [     SME_CHAIN-1:0] ev_hold_block         [EVICTS];
+  logic           [         GEN_W-1:0] ev_gen                [EVICTS];
+  logic                                ev_give_valid         [EVICTS];
+  sme_level_t                          ev_give_level         [EVICTS];
+  logic           [               2:0] ev_give_slot          [EVICTS];
+  sme_version_t                        ev_give_version       [EVICTS];
+  logic           [        EVICTS-1:0] ev_give_fail;
+  sme_evict_idx_t                      ev_wait_holder        [EVICTS];
+  sme_level_t                          ev_wait_level         [EVICTS];
+  logic           [               2:0] ev_wait_slot          [EVICTS];
+  logic           [         GEN_W-1:0] ev_wait_gen           [EVICTS];
+  logic           [        EVICTS-1:0] ev_wait_version_valid;
+  sme_version_t                        ev_wait_version       [EVICTS];
+  logic           [        EVICTS-1:0] ev_wait_fail;
+  logic           [        EVICTS-1:0] ev_wait_go;
+  logic           [        EVICTS-1:0] ev_checked;
+  sme_wb_idx_t                         ev_wb_rd_idx          [EVICTS];
+  logic                                ev_hash_valid         [EVICTS];
+  logic                                ev_tag_valid          [EVICTS];
+  sme_wb_idx_t                         ev_tag_idx            [EVICTS];
+  sme_tag_t                            ev_tag                [EVICTS];
+  sme_wb_idx_t                         ev_stuck_idx          [EVICTS];
+  logic           [        EVICTS-1:0] ev_busy;
+  logic           [        EVICTS-1:0] ev_walk_top_bump;
+  logic           [        EVICTS-1:0] ev_aes_req;
+  sme_block_t                          ev_aes_j0_of          [EVICTS];
+  logic           [SME_CHECK_ID_W-1:0] ev_aes_id_of          [EVICTS];
+  sme_data_t                           ev_mq_data_of         [EVICTS];
+  sme_line_t                           ev_mq_line_of         [EVICTS];
+  logic           [        EVICTS-1:0] ev_log_want;
+  sme_line_t                           ev_log_line_of        [EVICTS];
+  logic           [        EVICTS-1:0] ev_ar_valid;
+  sme_level_t                          ev_ar_level           [EVICTS];
+  sme_line_t                           ev_ar_line            [EVICTS];
+  logic           [        EVICTS-1:0] ev_w_valid;
+  sme_level_t                          ev_w_level            [EVICTS];
+  sme_line_t                           ev_w_line             [EVICTS];
+  sme_data_t                           ev_w_data             [EVICTS];
 
   // ---------------------------------------------------------------------------------
   // Mask lane, granted by age among the eviction walks and the demand check stage
 
-  logic                              dw_aes_valid;
-  sme_block_t                        dw_aes_j0;
-  logic         [          ID_W-1:0] dw_aes_id;
-  logic                              aes_room;
-  logic         [    FIFO_CNT_W-1:0] aes_inflight;
-  logic         [    FIFO_CNT_W-1:0] mq_count;
-  logic                              aes_grant;
-  logic                              dw_grant;
-  logic         [          EVICTS:0] lane_grant;
-  sme_block_t                        lane_j0;
-  logic         [          ID_W-1:0] lane_id;
+  logic                                dw_aes_valid;
+  sme_block_t                          dw_aes_j0;
+  logic           [          ID_W-1:0] dw_aes_id;
+  logic                                aes_room;
+  logic           [    FIFO_CNT_W-1:0] aes_inflight;
+  logic           [    FIFO_CNT_W-1:0] mq_count;
+  logic                                aes_grant;
+  logic                                dw_grant;
+  logic           [          EVICTS:0] lane_grant;
+  sme_block_t                          lane_j0;
+  logic           [          ID_W-1:0] lane_id;
 
   sme_grant #(
       .REQUESTERS(EVICTS + 1)
@@ -346,11 +361,10 @@ module sme_walk
   assign ev_top_bump = ev_walk_top_bump != '0;
 
   // Join of the answering walk into the holder's buffer
-  logic               join_ok;
-  logic               join_valid;
-  sme_level_t         join_level;
-  logic         [2:0] join_slot;
-  sme_version_t       join_version;
+  logic             join_ok;
+  logic             join_valid;
+  sme_level_t       join_level;
+  logic       [2:0] join_slot;
   always_comb begin
     join_valid = ev_join_valid[walk.bump_rsp_walk];
     join_level = ev_join_level[walk.bump_rsp_walk];
@@ -358,7 +372,20 @@ module sme_walk
   end
   assign join_ok = join_valid && walk.bump_rsp_holder != walk.bump_rsp_walk &&
       ev_hold_open[walk.bump_rsp_holder][join_level];
-  assign join_version = ev_hold_version[walk.bump_rsp_holder];
+
+  // A joiner takes its version from its holder's mask and fails with it. A refused
+  // walk goes on once its holder, in the generation it met, no longer blocks the level.
+  always_comb begin
+    for (int unsigned e = 0; e < EVICTS; e++) begin
+      sme_evict_idx_t holder;
+      holder = ev_wait_holder[e];
+      ev_wait_version_valid[e] = ev_give_valid[holder] &&
+          ev_give_level[holder] == ev_wait_level[e] && ev_give_slot[holder] == ev_wait_slot[e];
+      ev_wait_version[e] = ev_give_version[holder];
+      ev_wait_fail[e] = ev_give_fail[holder];
+      ev_wait_go[e] = ev_gen[holder] != ev_wait_gen[e] || !ev_hold_block[holder][ev_wait_level[e]];
+    end
+  end
 
   // A waiting eviction walk tries again when a line may have changed its place or state.
   // The wake is registered, because the releases behind it come from the bump answer.
@@ -506,81 +533,98 @@ module sme_walk
 
   for (genvar e = 0; e < EVICTS; e++) begin : g_evict
     /* verilator lint_off PINCONNECTEMPTY */
-    sme_walk_evict u_evict (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .geom            (geom),
-        .run             (run.run),
-        .evict_valid     (walk.evict_valid && ev_take == EV_W'(e)),
-        .evict_ready     (ev_evict_ready[e]),
-        .evict_wb        (walk.evict_wb),
-        .evict_level     (walk.evict_level),
-        .evict_page      (walk.evict_page),
-        .bump_valid      (ev_bump_valid[e]),
-        .bump_ready      (walk.bump_ready && bump_grant[e]),
-        .bump_level      (ev_bump_level[e]),
-        .bump_page       (ev_bump_page[e]),
-        .bump_rsp_valid  (walk.bump_rsp_valid && walk.bump_rsp_walk == EV_W'(e)),
-        .bump_rsp_status (walk.bump_rsp_status),
-        .bump_rsp_anchor (walk.bump_rsp_anchor),
-        .bump_rsp_version(walk.bump_rsp_version),
-        .evbuf_release   (ev_release[e]),
-        .wake            (ev_wake),
-        .join_valid      (ev_join_valid[e]),
-        .join_level      (ev_join_level[e]),
-        .join_slot       (ev_join_slot[e]),
-        .join_ok         (join_ok),
-        .join_version    (join_version),
-        .hold_open       (ev_hold_open[e]),
-        .hold_valid      (join_ok && walk.bump_rsp_holder == EV_W'(e)),
-        .hold_level      (join_level),
-        .hold_slot       (join_slot),
-        .hold_version    (ev_hold_version[e]),
-        .checked         (ev_checked[e]),
-        .wb_rd_idx       (ev_wb_rd_idx[e]),
-        .wb_rd_data      (walk.wb_rd_data),
-        .wb_hash_valid   (ev_hash_valid[e]),
-        .wb_tag_valid    (ev_tag_valid[e]),
-        .wb_tag_idx      (ev_tag_idx[e]),
-        .wb_tag          (ev_tag[e]),
-        .wb_stuck_idx    (ev_stuck_idx[e]),
-        .wb_b_valid      (walk.wb_b_valid),
-        .wb_b_idx        (walk.wb_b_idx),
-        .busy            (ev_busy[e]),
-        .ar_valid        (ev_ar_valid[e]),
-        .ar_ready        (dram.ar_ready && ar_grant[e]),
-        .ar_level        (ev_ar_level[e]),
-        .ar_line         (ev_ar_line[e]),
-        .w_valid         (ev_w_valid[e]),
-        .w_ready         (dram.w_ready && w_grant[e]),
-        .w_level         (ev_w_level[e]),
-        .w_line          (ev_w_line[e]),
-        .w_data          (ev_w_data[e]),
-        .r_valid         (dram.r_valid && r_ev == EV_W'(e)),
-        .r_level         (dram.r_idx[SME_LEVEL_W-1:0]),
-        .r_data          (dram.r_data),
-        .r_bad           (r_bad),
-        .b_valid         (dram.b_valid && b_ev == EV_W'(e)),
-        .b_level         (dram.b_idx[SME_LEVEL_W-1:0]),
-        .top_bump        (ev_walk_top_bump[e]),
-        .top_version     (ev_top_version),
-        .aes_valid       (ev_aes_req[e]),
-        .aes_j0          (ev_aes_j0_of[e]),
-        .aes_id          (ev_aes_id_of[e]),
-        .aes_grant       (aes_grant && lane_grant[e]),
-        .mq_level        (mq_level),
-        .mq_newtag       (mq_newtag),
-        .mq_pop          (mq_pop && mq_evict && mq_ev == EV_W'(e)),
-        .mq_data         (ev_mq_data_of[e]),
-        .mq_line         (ev_mq_line_of[e]),
-        .rsp_valid       (ghash.rsp_valid && gr_evict && gr_ev == EV_W'(e)),
-        .rsp_level       (gr_id[2:0]),
-        .rsp_newtag      (gr_id[6]),
-        .rsp_match       (ghash.rsp_match),
-        .rsp_tag         (ghash.rsp_tag),
-        .log_valid       (ev_log_want[e]),
-        .log_ready       (log_grant[e]),
-        .log_line        (ev_log_line_of[e])
+    sme_walk_evict #(
+        .GEN_W(GEN_W)
+    ) u_evict (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .geom              (geom),
+        .run               (run.run),
+        .evict_valid       (walk.evict_valid && ev_take == EV_W'(e)),
+        .evict_ready       (ev_evict_ready[e]),
+        .evict_wb          (walk.evict_wb),
+        .evict_level       (walk.evict_level),
+        .evict_page        (walk.evict_page),
+        .bump_valid        (ev_bump_valid[e]),
+        .bump_ready        (walk.bump_ready && bump_grant[e]),
+        .bump_level        (ev_bump_level[e]),
+        .bump_page         (ev_bump_page[e]),
+        .bump_rsp_valid    (walk.bump_rsp_valid && walk.bump_rsp_walk == EV_W'(e)),
+        .bump_rsp_status   (walk.bump_rsp_status),
+        .bump_rsp_anchor   (walk.bump_rsp_anchor),
+        .bump_rsp_version  (walk.bump_rsp_version),
+        .evbuf_release     (ev_release[e]),
+        .wake              (ev_wake),
+        .join_valid        (ev_join_valid[e]),
+        .join_level        (ev_join_level[e]),
+        .join_slot         (ev_join_slot[e]),
+        .join_ok           (join_ok),
+        .join_holder       (walk.bump_rsp_holder),
+        .join_gen          (ev_gen[walk.bump_rsp_holder]),
+        .wait_holder       (ev_wait_holder[e]),
+        .wait_level        (ev_wait_level[e]),
+        .wait_slot         (ev_wait_slot[e]),
+        .wait_gen          (ev_wait_gen[e]),
+        .wait_version_valid(ev_wait_version_valid[e]),
+        .wait_version      (ev_wait_version[e]),
+        .wait_fail         (ev_wait_fail[e]),
+        .wait_go           (ev_wait_go[e]),
+        .hold_open         (ev_hold_open[e]),
+        .hold_block        (ev_hold_block[e]),
+        .hold_gen          (ev_gen[e]),
+        .hold_valid        (join_ok && walk.bump_rsp_holder == EV_W'(e)),
+        .hold_level        (join_level),
+        .hold_slot         (join_slot),
+        .give_valid        (ev_give_valid[e]),
+        .give_level        (ev_give_level[e]),
+        .give_slot         (ev_give_slot[e]),
+        .give_version      (ev_give_version[e]),
+        .give_fail         (ev_give_fail[e]),
+        .checked           (ev_checked[e]),
+        .wb_rd_idx         (ev_wb_rd_idx[e]),
+        .wb_rd_data        (walk.wb_rd_data),
+        .wb_hash_valid     (ev_hash_valid[e]),
+        .wb_tag_valid      (ev_tag_valid[e]),
+        .wb_tag_idx        (ev_tag_idx[e]),
+        .wb_tag            (ev_tag[e]),
+        .wb_stuck_idx      (ev_stuck_idx[e]),
+        .wb_b_valid        (walk.wb_b_valid),
+        .wb_b_idx          (walk.wb_b_idx),
+        .busy              (ev_busy[e]),
+        .ar_valid          (ev_ar_valid[e]),
+        .ar_ready          (dram.ar_ready && ar_grant[e]),
+        .ar_level          (ev_ar_level[e]),
+        .ar_line           (ev_ar_line[e]),
+        .w_valid           (ev_w_valid[e]),
+        .w_ready           (dram.w_ready && w_grant[e]),
+        .w_level           (ev_w_level[e]),
+        .w_line            (ev_w_line[e]),
+        .w_data            (ev_w_data[e]),
+        .r_valid           (dram.r_valid && r_ev == EV_W'(e)),
+        .r_level           (dram.r_idx[SME_LEVEL_W-1:0]),
+        .r_data            (dram.r_data),
+        .r_bad             (r_bad),
+        .b_valid           (dram.b_valid && b_ev == EV_W'(e)),
+        .b_level           (dram.b_idx[SME_LEVEL_W-1:0]),
+        .top_bump          (ev_walk_top_bump[e]),
+        .top_version       (ev_top_version),
+        .aes_valid         (ev_aes_req[e]),
+        .aes_j0            (ev_aes_j0_of[e]),
+        .aes_id            (ev_aes_id_of[e]),
+        .aes_grant         (aes_grant && lane_grant[e]),
+        .mq_level          (mq_level),
+        .mq_newtag         (mq_newtag),
+        .mq_pop            (mq_pop && mq_evict && mq_ev == EV_W'(e)),
+        .mq_data           (ev_mq_data_of[e]),
+        .mq_line           (ev_mq_line_of[e]),
+        .rsp_valid         (ghash.rsp_valid && gr_evict && gr_ev == EV_W'(e)),
+        .rsp_level         (gr_id[2:0]),
+        .rsp_newtag        (gr_id[6]),
+        .rsp_match         (ghash.rsp_match),
+        .rsp_tag           (ghash.rsp_tag),
+        .log_valid         (ev_log_want[e]),
+        .log_ready         (log_grant[e]),
+        .log_line          (ev_log_line_of[e])
     );
     /* verilator lint_on PINCONNECTEMPTY */
   end

@@ -1,12 +1,14 @@
 // One eviction walk of the tree walker. It bumps the victim's version at its first
-// on-chip ancestor, or joins another walk that holds that ancestor checked and not yet
-// hashed. It fetches and checks the off-chip levels in between, writes them back under
+// on-chip ancestor, or joins another walk that holds that ancestor and has not yet asked
+// its tag, and then waits for that walk's check. It fetches and checks the off-chip levels in between, writes them back under
 // bumped versions and gives the victim its new tag, and finishes on the last B. A failed
 // check is retried once, and a second failure leaves the victim stuck and is logged.
 module sme_walk_evict
   import sme_pkg::*;
   import sme_meta_pkg::*;
-(
+#(
+    parameter int unsigned GEN_W = 2
+) (
     input logic      clk,
     input logic      rst_n,
     input sme_geom_t geom,
@@ -32,18 +34,34 @@ module sme_walk_evict
     input  logic         wake,
 
     // Join into another walk's buffer, asked with the bump answer
-    output logic               join_valid,
-    output sme_level_t         join_level,
-    output logic         [2:0] join_slot,
-    input  logic               join_ok,
-    input  sme_version_t       join_version,
+    output logic                       join_valid,
+    output sme_level_t                 join_level,
+    output logic           [      2:0] join_slot,
+    input  logic                       join_ok,
+    input  sme_evict_idx_t             join_holder,
+    input  logic           [GEN_W-1:0] join_gen,
+    output sme_evict_idx_t             wait_holder,
+    output sme_level_t                 wait_level,
+    output logic           [      2:0] wait_slot,
+    output logic           [GEN_W-1:0] wait_gen,
+    input  logic                       wait_version_valid,
+    input  sme_version_t               wait_version,
+    input  logic                       wait_fail,
+    input  logic                       wait_go,
 
-    // Joins into this walk's buffers, open from its check until each level's hash
+    // Joins into this walk's buffers, open from the bump answer until each level's tag
+    // request
     output logic         [SME_CHAIN-1:0] hold_open,
+    output logic         [SME_CHAIN-1:0] hold_block,
+    output logic         [    GEN_W-1:0] hold_gen,
     input  logic                         hold_valid,
     input  sme_level_t                   hold_level,
     input  logic         [          2:0] hold_slot,
-    output sme_version_t                 hold_version,
+    output logic                         give_valid,
+    output sme_level_t                   give_level,
+    output logic         [          2:0] give_slot,
+    output sme_version_t                 give_version,
+    output logic                         give_fail,
     output logic                         checked,
 
     // Victim entry in the write-back buffer
@@ -117,7 +135,9 @@ module sme_walk_evict
     EV_TAG    = 4'd8,
     EV_TAGW   = 4'd9,
     EV_WRITE  = 4'd10,
-    EV_BWAIT  = 4'd11
+    EV_BWAIT  = 4'd11,
+    EV_JOINW  = 4'd12,
+    EV_JREFW  = 4'd13
   } ev_state_e;
 
   ev_state_e                    ev_state;
@@ -143,6 +163,9 @@ module sme_walk_evict
   logic                         ev_victim_b;
   sme_level_t                   ev_ptr;
   logic                         ev_woken;
+  logic         [    GEN_W-1:0] ev_gen;
+  logic                         ev_jfailed;
+  logic         [          7:0] ev_jmask    [SME_CHAIN];
 
   // Buffers between the victim and its anchor
   always_comb begin
@@ -283,6 +306,7 @@ module sme_walk_evict
   // Checks and tags, top down
 
   sme_version_t aes_version;
+  logic         ev_tag_clear;
   always_comb begin
     aes_valid = 1'b0;
     aes_version = ev_check_v[ev_ptr];
@@ -290,7 +314,7 @@ module sme_walk_evict
     if (ev_state == EV_CHECK) begin
       aes_valid = 1'b1;
     end else if (ev_state == EV_TAG) begin
-      aes_valid = 1'b1;
+      aes_valid = ev_tag_clear;
       aes_id = {2'b11, 3'd0, ev_ptr};
       aes_version = ev_tag_v[ev_ptr];
     end
@@ -317,15 +341,19 @@ module sme_walk_evict
   assign ev_fail_now = (ev_state == EV_CHECKW) && ev_checks_done &&
       (((~ev_pass | ev_resbad | ev_poison) & ev_need) != '0);
 
+  // A walk waiting on its holder's check fails with it
+  logic ev_jfail_now;
+  assign ev_jfail_now = (ev_state == EV_JOINW) && ev_jfailed;
+
   assign wb_hash_valid = (ev_state == EV_TAG) && aes_grant && ev_ptr == ev_level;
   assign wb_tag_valid = rsp_valid && rsp_newtag && rsp_level == ev_level;
   assign wb_tag_idx = ev_wb;
   assign wb_tag = rsp_tag;
   // A second failure holds the walk until the log has room for its entry
   logic ev_log_wait;
-  assign ev_log_wait = ev_fail_now && ev_attempt && !log_ready;
+  assign ev_log_wait = (ev_fail_now || ev_jfail_now) && ev_attempt && !log_ready;
 
-  assign log_valid = ev_fail_now && ev_attempt;
+  assign log_valid = (ev_fail_now || ev_jfail_now) && ev_attempt;
   assign log_line = ev_line[ev_level];
   logic wb_stuck_valid;
   assign wb_stuck_valid = log_valid && log_ready;
@@ -335,30 +363,112 @@ module sme_walk_evict
   // Joins
 
   // A bump that met another walk's buffer asks that walk here. A refused join drops
-  // the levels this walk claimed on the way up, and the walk waits.
+  // the levels this walk claimed on the way up and waits for its holder to let go.
   logic ev_join_answer;
   logic ev_join_refused;
+  logic ev_jretry;
   assign ev_join_answer = (ev_state == EV_BUMPW) && bump_rsp_valid &&
       bump_rsp_status == SME_BUMP_JOIN;
   assign join_valid = ev_join_answer;
   assign join_level = bump_rsp_anchor;
   assign join_slot = sme_child_slot(ev_page, int'(bump_rsp_anchor) - 1);
   assign ev_join_refused = ev_join_answer && !join_ok;
+  assign ev_jretry = ev_jfail_now && !ev_attempt;
 
-  assign evbuf_release = ((ev_state == EV_BWAIT) && ev_all_b) || wb_stuck_valid || ev_join_refused;
+  assign evbuf_release = ((ev_state == EV_BWAIT) && ev_all_b) || wb_stuck_valid ||
+      ev_join_refused || ev_jretry;
 
-  // A buffered level takes joiners from the end of the checks until its own tag request,
-  // because the tag covers the line as it is read at the head of the mask queue, many
-  // clocks after that request
-  logic                 ev_passed;
+  // Holding states, from the bump answer to the last B
+  logic ev_holding;
+  assign ev_holding = !(ev_state inside {EV_IDLE, EV_BUMP, EV_BUMPW, EV_WAIT, EV_JREFW});
+
+  // A level takes joiners until its tag request is offered, so that the join mask of a
+  // level is empty when its tag is asked. Joins taken before the check wait in the mask
+  // and are applied to the checked copy.
   logic [SME_CHAIN-1:0] ev_asked;
+  logic                 ev_passed;
+  logic                 ev_dropping;
+  assign ev_dropping = ev_fail_now || ev_jfail_now;
   always_comb begin
     for (int unsigned j = 0; j < SME_CHAIN; j++) begin
-      hold_open[j] = ev_need[j] && ev_passed && !ev_asked[j];
+      hold_open[j] = ev_holding && ev_need[j] && !ev_asked[j] && !ev_dropping &&
+          !(ev_state == EV_TAG && ev_ptr == sme_level_t'(j) && ev_tag_clear);
+      hold_block[j] = (ev_state == EV_BUMPW) || (ev_holding && ev_need[j] && ev_asked[j]);
     end
   end
-  assign hold_version = sme_node_version(ev_orig[hold_level], hold_slot);
-  assign checked = (ev_state == EV_CHECKW) && ev_checks_done && !ev_fail_now;
+  assign hold_gen = ev_gen;
+  assign checked  = (ev_state == EV_CHECKW) && ev_checks_done && !ev_fail_now;
+
+  // Join mask, applied one slot a clock once the check has passed. The pointer walks
+  // the levels, so that each pick looks at one level's eight slots.
+  sme_level_t       ev_aptr;
+  logic       [7:0] ev_arow;
+  logic             ev_apply;
+  logic       [2:0] ev_aslot;
+  assign ev_arow  = ev_jmask[ev_aptr];
+  assign ev_apply = ev_passed && ev_arow != '0;
+  always_comb begin
+    ev_aslot = '0;
+    for (int s = 7; s >= 0; s--) begin
+      if (ev_arow[s]) ev_aslot = 3'(s);
+    end
+  end
+
+  // The joiner's bump lands in the checked copy a clock after its pick, so that the
+  // increment follows a register. Two joiners never share a slot, because each one
+  // bumps the version of its own child line.
+  logic               ev_join_pend;
+  sme_level_t         ev_join_pend_level;
+  logic         [2:0] ev_join_pend_slot;
+  sme_version_t       ev_join_pend_version;
+
+  assign ev_tag_clear = (ev_jmask[ev_ptr] == '0) && !(ev_join_pend && ev_join_pend_level == ev_ptr);
+
+  assign give_valid = ev_join_pend;
+  assign give_level = ev_join_pend_level;
+  assign give_slot = ev_join_pend_slot;
+  assign give_version = ev_join_pend_version;
+
+  // The joiners of a dropped mask have failed once
+  logic ev_give_fail;
+  assign give_fail = ev_give_fail;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ev_join_pend <= 1'b0;
+      ev_give_fail <= 1'b0;
+      ev_aptr <= '0;
+      for (int unsigned j = 0; j < SME_CHAIN; j++) ev_jmask[j] <= '0;
+    end else begin
+      ev_join_pend <= ev_apply;
+      ev_give_fail <= 1'b0;
+      if (ev_passed && !ev_apply) begin
+        ev_aptr <= (ev_aptr == sme_level_t'(SME_CHAIN - 1)) ? '0 : ev_aptr + 1'b1;
+      end
+      if (ev_apply) ev_jmask[ev_aptr][ev_aslot] <= 1'b0;
+      if (hold_valid) ev_jmask[hold_level][hold_slot] <= 1'b1;
+      if (ev_dropping && !ev_log_wait) begin
+        ev_give_fail <= 1'b1;
+        for (int unsigned j = 0; j < SME_CHAIN; j++) ev_jmask[j] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ev_join_pend_level   <= ev_aptr;
+    ev_join_pend_slot    <= ev_aslot;
+    ev_join_pend_version <= sme_node_version(ev_orig[ev_aptr], ev_aslot);
+  end
+
+  // Holder, level, slot and generation of this walk's own join or refusal
+  always_ff @(posedge clk) begin
+    if (ev_join_answer) begin
+      wait_holder <= join_holder;
+      wait_level  <= join_level;
+      wait_slot   <= join_slot;
+      wait_gen    <= join_gen;
+    end
+  end
 
   // ---------------------------------------------------------------------------------
   // State
@@ -382,6 +492,8 @@ module sme_walk_evict
       ev_woken <= 1'b0;
       ev_passed <= 1'b0;
       ev_asked <= '0;
+      ev_gen <= '0;
+      ev_jfailed <= 1'b0;
     end else begin
       case (ev_state)
         EV_IDLE: begin
@@ -395,6 +507,8 @@ module sme_walk_evict
             ev_victim_b <= 1'b0;
             ev_passed <= 1'b0;
             ev_asked <= '0;
+            ev_gen <= ev_gen + 1'b1;
+            ev_jfailed <= 1'b0;
           end
         end
         EV_BUMP: begin
@@ -403,14 +517,16 @@ module sme_walk_evict
         EV_BUMPW: begin
           if (bump_rsp_valid) begin
             // A wait is answered at once if anything moved since the bump was taken
-            if (bump_rsp_status == SME_BUMP_WAIT || ev_join_refused) begin
+            if (bump_rsp_status == SME_BUMP_WAIT) begin
               ev_state <= (ev_woken || wake) ? EV_BUMP : EV_WAIT;
+            end else if (ev_join_refused) begin
+              ev_state <= EV_JREFW;
             end else begin
               ev_anchor <= bump_rsp_anchor;
               ev_av_add <= bump_rsp_status == SME_BUMP_TOP || bump_rsp_status == SME_BUMP_JOIN;
+              // A join's version comes with its holder's check
               if (bump_rsp_status == SME_BUMP_TOP) ev_av_taken <= top_version;
-              else if (bump_rsp_status == SME_BUMP_JOIN) ev_av_taken <= join_version;
-              else ev_av_taken <= bump_rsp_version;
+              else if (bump_rsp_status != SME_BUMP_JOIN) ev_av_taken <= bump_rsp_version;
               ev_sent <= '0;
               ev_arrived <= '0;
               ev_poison <= '0;
@@ -419,12 +535,27 @@ module sme_walk_evict
               ev_resbad <= '0;
               ev_written <= '0;
               ev_bdone <= '0;
-              ev_state <= EV_FETCH;
+              ev_state <= ev_join_answer ? EV_JOINW : EV_FETCH;
             end
           end
         end
         EV_WAIT: begin
           if (wake) ev_state <= EV_BUMP;
+        end
+        EV_JREFW: begin
+          if (wait_go) ev_state <= EV_BUMP;
+        end
+        EV_JOINW: begin
+          if (ev_jfail_now) begin
+            if (!ev_log_wait) begin
+              ev_jfailed <= 1'b0;
+              ev_attempt <= 1'b1;
+              ev_state   <= ev_attempt ? EV_IDLE : EV_BUMP;
+            end
+          end else if (wait_version_valid) begin
+            ev_av_taken <= wait_version;
+            ev_state <= EV_FETCH;
+          end
         end
         EV_FETCH: begin
           if (!ev_fetch_left) begin
@@ -499,6 +630,7 @@ module sme_walk_evict
       end
       if (b_valid) ev_bdone[b_level] <= 1'b1;
 
+      if (ev_state == EV_JOINW && wait_fail) ev_jfailed <= 1'b1;
       if (bump_valid && bump_ready) ev_woken <= wake;
       else if (wake) ev_woken <= 1'b1;
       if (wb_b_valid && wb_b_idx == ev_wb && ev_state != EV_IDLE) ev_victim_b <= 1'b1;
@@ -512,26 +644,6 @@ module sme_walk_evict
         else ev_tag[rsp_level] <= rsp_tag;
       end
     end
-  end
-
-  // A joiner's bump lands in the checked copy, which the write and the tag read next. It
-  // is written a clock after the join, so that the increment follows a register and not
-  // the line and slot selects. Two joins never meet on one slot, because each one bumps
-  // the version of its own child line.
-  logic               ev_join_pend;
-  sme_level_t         ev_join_pend_level;
-  logic         [2:0] ev_join_pend_slot;
-  sme_version_t       ev_join_pend_version;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) ev_join_pend <= 1'b0;
-    else ev_join_pend <= hold_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    ev_join_pend_level   <= hold_level;
-    ev_join_pend_slot    <= hold_slot;
-    ev_join_pend_version <= hold_version;
   end
 
   always_ff @(posedge clk) begin
