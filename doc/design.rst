@@ -794,17 +794,37 @@ stage in front of GHASH. The parent version of a demand check is registered
 too, so no MSHR read reaches the lane or GHASH request in the same clock.
 
 An eviction walk whose bump meets another walk's buffer asks that walk in the
-clock of the answer. The holder accepts while it is in its tag state and has
-not yet asked for the tag of that level, which means its checks have passed.
-It then adds one to the joiner's slot in its checked copy, one clock after
-the join, and the joiner takes the new version as its anchor version. Otherwise the joiner drops its
-claims and waits. For example, C0 and C1 share the off-chip node N1. C1's
-walk claims N1, fetches and checks it, and starts its tags. C0's bump then
-meets N1 in C1's buffer and joins, C0 is tagged under its new version in N1,
-and C1's walk writes N1 with both bumps. A waiting eviction walk bumps again
-on a wake from the cache (a B, a freed MSHR or a victim reaching its entry),
-a passed check or released buffer of another eviction walk, or a verified
-MSHR. A wake that arrives while its bump is in bank C sends it straight back.
+clock of the answer. The holder accepts from its own bump answer, through the
+fetch and the check, until the tag request of that level is offered to the
+mask lane. A join is recorded as a bit of the holder's join mask (eight slots
+per level) and the joiner waits. Once the holder's checks pass, it applies its
+mask one slot per clock. It reads the slot's version from the checked copy,
+registers it, writes the version plus one back a clock later and hands the old
+version to the joiner, which takes it as its anchor version and goes on to its
+own fetches and tags. A level's tag request is held while that level still has
+a bit in the mask or a bump on its way into the copy, so the tag always covers
+every joined bump. For example, C0 and C1 share the off-chip node N1. C1's
+walk claims N1 and fetches it. C0's bump meets N1 in C1's buffer while the
+fetch is out, and C0's slot goes into C1's mask. When N1 passes, C1 bumps C0's
+slot, C0 is tagged under its new version, and C1's walk writes N1 with both
+bumps.
+
+If the holder's check fails, or the holder was itself a joiner whose holder
+failed, it drops its mask and every joiner in it has failed once. A joiner on
+its first failure drops its claims and bumps again, and on its second it logs
+its victim and stays in the write-back buffer, like a walk whose own check
+failed twice.
+
+A refused joiner drops its claims and keeps the holder's index, the level and
+the holder's generation, which counts the victims that walk has taken. It bumps
+again in the first clock in which the holder has a new generation, or no longer
+blocks the level. A holder blocks a level while its own bump is in bank C, and
+from its tag request of that level until its last B. Both are registered
+state, so a refusal that arrives after the B sees the condition true at once.
+A refused joiner never takes a wake. Other waiting eviction walks bump again
+on a wake from the cache (a B, a freed MSHR or a victim reaching its entry), a
+passed check or released buffer of another eviction walk, or a verified MSHR.
+A wake that arrives while their bump is in bank C sends it straight back.
 
 ``sme_walk_log`` hands one entry per clock to the metadata source of the
 registers and drops none, so the register queue's lost count is the only
@@ -1237,6 +1257,49 @@ build and ``e_evict_wb_bump:1`` and ``e_evict_concurrent:1`` on the min build
 (``dv/tb/run_tests.sh``), but the metadata unit testbench was not run on it. Holding installs at P as well (column 6) cut install passes
 of cold writes from 10.8 to 7.0 per page, but cold reads and the cold mix fell
 further.
+
+The design now opens the join from the holder's bump answer to its tag
+request and keeps a refused walk in the walker until its holder lets go (see
+the eviction walk above). Measured with ``dv/tb/run_tests.sh d_gcm_perf:1`` on
+the default build, against the same command on the design before it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Cold write phase
+     - Before
+     - With the open join
+   * - Bank C passes per page
+     - 114.7
+     - 81.7
+   * - Tracker lookups per page (retry list)
+     - 75.0 (10.5)
+     - 68.0 (3.3)
+   * - Bumps per page
+     - 23.8
+     - 1.8
+   * - Installs per page
+     - 14.5
+     - 10.8
+   * - Searches per page
+     - 1.3
+     - 1.2
+   * - Eviction walk reads per page
+     - 1.28
+     - 0.59
+   * - Cold reads, writes, mix (% of bypass)
+     - 71.29, 62.33, 68.35
+     - 71.25, 64.77, 67.51
+   * - Warm mix (% of bypass)
+     - 97.69
+     - 98.12
+
+Bumps are now close to the one pass per dirty victim that the budget gives.
+Cold writes are held next by installs nacked for write-back room, which the
+posted metadata writes address. The cold mix fell by 0.8 points with the same
+1.4 bump passes per page in its phase (77.0 bank C passes per page against
+76.9), and we have not traced why.
 
 The ``waiting on order`` count of the performance monitor is the return queue
 seen from the AXI side. A 64-line burst must leave in order, so a line that

@@ -87,12 +87,14 @@ Dirty evictions
     * in a verified MSHR copy, which is later installed dirty,
     * in the parent's write-back entry, until that entry's own eviction walk
       takes it for its tag,
-    * in another eviction walk's buffer, from the end of that walk's checks
-      until it takes the buffered line for its tag (a join).
+    * in another eviction walk's buffer, from that walk's claim of the line,
+      through its fetch and check, until it asks the line's tag (a join). A
+      join taken before the check waits for it and is applied to the checked
+      copy, and the joiner's own tag waits for that.
 
     In every other on-chip state (an unverified MSHR, a write-back entry
-    taken for its tag or sent, an eviction buffer not yet checked or already
-    taken for its tag) the walk waits, and after the wait it looks up the
+    taken for its tag or sent, an eviction buffer already taken for its tag)
+    the walk waits, and after the wait it looks up the
     parent again. If the parent is off chip, the eviction walk fetches it into
     its own buffer, checks it, bumps it and writes it straight back with a new
     tag. The same rule applies at every level above, so a line is never
@@ -109,8 +111,12 @@ Dirty evictions
 14. A dirty line is never dropped. If the eviction walk's parent fails its check
     (tamper, replay or poison), the line stays in the write-back buffer and the
     walk is retried once. A second failure locks integrity mode down, whatever
-    the lockdown setting. A joined victim cannot meet this case for the shared
-    line, because a walk takes joiners only after that line has passed.
+    the lockdown setting. If a shared line fails in the holder's check, every
+    victim joined to it has failed once, and the same rule holds for each of
+    them.
+15. A victim refused by a holder that has asked the shared line's tag waits
+    until that holder, in the same walk, no longer holds the line and no
+    write of it is in flight. It is not sent to bank C again before then.
 
 The walker runs 8 walks at once. 4 walk slots belong to eviction walks, one per
 bank C write-back entry, and demand walks take at most the other 4. A waiting
@@ -147,18 +153,18 @@ level k + 1 or higher:
 * A write-back entry taken for its tag, or an eviction buffer taken for its
   tag. The walk holding it has passed its checks and only waits for the mask
   lane, GHASH and DRAM, whose queues have room for every request in flight.
-* An eviction buffer that has not passed its check. The holding walk waits
-  for its own fetches and, before that, for its own bump, which looks at
-  lines above the buffered one.
+* An eviction buffer that has not passed its check, joined or not. The
+  holding walk waits for its own fetches, its own check and, before that, its
+  own bump, which looks at lines above the buffered one.
 
 A demand walk that meets an eviction buffer or a write-back entry waits for
-a B, and the walk that will send it is one of the cases above. A join adds no
-wait at all, because the holder has passed its checks and never waits on the
-joiner. So each wait points from a line to a line higher in the tree, or to
-DRAM and the lanes, and a chain of waits climbs to the on-chip top and cannot
-close into a cycle. This is also why a join is only allowed into a walk that
-has passed its checks, as a joiner that had to be undone would make the
-holder wait on it.
+a B, and the walk that will send it is one of the cases above. A joiner waits
+for its holder's check, and the holder never waits on a joiner. Its tag waits
+only for its own mask to be applied, which takes one clock per joined slot. So
+each wait points from a line to a line higher in the tree, or to DRAM and the
+lanes, and a chain of waits climbs to the on-chip top and cannot close into a
+cycle. A joiner that has to be undone because the shared line failed simply
+bumps again, and the holder does not wait for that.
 
 Re-encryption
 -------------
@@ -368,8 +374,9 @@ Decisions
      - Join once that copy has passed its check and until its hash starts,
        otherwise wait for its B.
      - A join after the hash loses the bump (counterexample 11). The model
-       joins only after the check, because the rules do not say what becomes
-       of a joined victim when the shared line fails.
+       joins only after the check. The RTL also takes joins from the claim
+       and fails its joiners with a failed check (rules 11 and 14), which the
+       model does not cover.
    * - Bump into a node's write-back entry
      - Only until the entry's own walk takes it for its tag, then wait for
        the B.
