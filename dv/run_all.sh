@@ -125,7 +125,7 @@ default_list=("${heavy_list[@]}" "${light_list[@]}")
 # quarter of the jobs, because the default suite's last heavy tests would otherwise leave most
 # cores idle at its end. Its light tests follow the default suite on every job.
 min_jobs=$(((jobs + 3) / 4))
-run_top min "$min_jobs" e_evict_slots_full:1 e_evict_concurrent:1 e_evict_join_gap:1 e_evict_wb_bump:1 \
+run_top min "$min_jobs" e_evict_slots_full:1 e_evict_concurrent:1 e_evict_join_gap:1 e_evict_join_offsets:1 e_evict_wb_bump:1 \
   e_evict_grandparent:1 e_evict_demand_meets:1 e_evict_siblings:1 d_gcm_traffic:1 d_gcm_hammer:1 e_evict_node_behind_b:1 \
   e_fill_cold_pages:1 a_smoke &
 min_pid=$!

@@ -437,6 +437,75 @@ SME_TEST(e_evict_join_gap, 1, 2) {
   eb.finish_all();
 }
 
+// Sibling victims under one off-chip node, the second evicted in every clock around the
+// moment the first one's walk asks the node's tag and around the node's B. A first round
+// finds both moments from the node's write, so the sweep follows the design's timing. A
+// late sibling is refused and must wait for the B, never hang or resend early.
+SME_TEST(e_evict_join_offsets, 1) {
+  EvictBench eb(tb, 3, 12000000);
+  Pages& pages = *eb.pages;
+
+  // The tag is asked about one mask-lane and GHASH pass before the write is issued
+  constexpr int kTagAhead = 24;
+  constexpr int kAround = 10;
+
+  auto run_round = [&](int gap, int64_t* write_issue, int64_t* write_done, int64_t* fill_gap) {
+    uint64_t node_index = 0, page_a = 0, page_b = 0;
+    for (;;) {
+      node_index = tb.rand(0, kPages / 8 - 1);
+      unsigned a = unsigned(tb.rand(0, 7)), b = unsigned(tb.rand(0, 6));
+      if (b >= a) ++b;
+      page_a = node_index * 8 + a;
+      page_b = node_index * 8 + b;
+      std::vector<uint64_t> victims{pages.counter(page_a), pages.counter(page_b)};
+      if (subtree_fresh(pages, node_index * 8, 8) && pages.clear_of(page_a, victims) &&
+          eb.placeable({victims[0], victims[1], pages.node(page_a, 1)}, victims))
+        break;
+    }
+    uint64_t counter_a = pages.counter(page_a), counter_b = pages.counter(page_b);
+    uint64_t node = pages.node(page_a, 1);
+    std::vector<uint64_t> victims{counter_a, counter_b};
+    take_subtree(pages, node_index * 8, 8);
+    uint64_t round_start = tb.cycle();
+
+    prefill(eb, victims);
+    eb.write(page_a);
+    eb.write(page_b);
+    tb.drain();
+    push_off_chip(eb, {node}, victims);
+    Cue cue = evict_pair(eb, counter_a, counter_b, gap);
+    expect_evicted(eb, victims, round_start, cue.start);
+
+    const MetaPortLog::Access* write = eb.port->write_of(node, MetaPortLog::kAnyClass, cue.start);
+    tb.check(write != nullptr, "node 0x%010llx was not written back in the round of gap %d",
+             (unsigned long long)node, gap);
+    if (write && write_issue) *write_issue = int64_t(write->issue) - int64_t(cue.first_fill);
+    if (write && write_done) *write_done = int64_t(write->done) - int64_t(cue.first_fill);
+    if (fill_gap) *fill_gap = cue.fill_gap;
+    return eviction_fetches(eb, node, cue.start);
+  };
+
+  int64_t issue = 0, done = 0;
+  run_round(0, &issue, &done, nullptr);
+  tb.check(issue > kTagAhead && done > issue, "the first round's node write was not seen");
+
+  std::vector<int> gaps;
+  for (int64_t gap = issue - kTagAhead - kAround; gap <= issue - kTagAhead + kAround; ++gap)
+    if (gap >= 0) gaps.push_back(int(gap));
+  for (int64_t gap = done - kAround; gap <= done + kAround; ++gap) gaps.push_back(int(gap));
+
+  std::string seen;
+  for (int gap : gaps) {
+    int64_t fill_gap = 0;
+    int fetches = run_round(gap, nullptr, nullptr, &fill_gap);
+    seen += strf(" %d/%lld/%d", gap, (long long)fill_gap, fetches);
+  }
+  tb.note("node write %lld and B %lld clocks after the first fill; gap asked / fill gap seen / "
+          "eviction fetches of the node:%s",
+          (long long)issue, (long long)done, seen.c_str());
+  eb.finish_all();
+}
+
 // Fault E2. A level-1 node made dirty by a sibling's eviction and a dirty child of it are evicted
 // -40 to +40 clocks apart (in single clocks from -16 to 0) while the controller holds AW and W back, so the child's walk finds
 // the node's write-back entry before or after the node's own walk has hashed it. Odd rounds
