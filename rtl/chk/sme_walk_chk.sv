@@ -97,6 +97,8 @@ module sme_walk_chk
   typedef logic [SME_CHAIN-1:0] level_mask_t;
   level_mask_t    asked       [SME_EVICT_WALKS];
   logic           refused     [SME_EVICT_WALKS];
+  sme_level_t     victim_level[SME_EVICT_WALKS];
+  sme_page_t      victim_page [SME_EVICT_WALKS];
   sme_evict_idx_t ref_holder  [SME_EVICT_WALKS];
   logic           ref_asked   [SME_EVICT_WALKS];
 
@@ -108,7 +110,9 @@ module sme_walk_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned e = 0; e < SME_EVICT_WALKS; e++) begin
-        asked[e]   <= '0;
+        asked[e] <= '0;
+        victim_level[e] <= walk.evict_level;
+        victim_page[e] <= walk.evict_page;
         refused[e] <= 1'b0;
       end
     end else begin
@@ -121,9 +125,13 @@ module sme_walk_chk
           refused[e] <= 1'b0;
         end
         if (join_answer && !join_ok && walk.bump_rsp_walk == SME_EVICT_W'(e)) begin
-          refused[e]    <= 1'b1;
+          refused[e] <= 1'b1;
           ref_holder[e] <= walk.bump_rsp_holder;
-          ref_asked[e]  <= asked[walk.bump_rsp_holder][join_level];
+          // Only a buffered level of the holder's own chain holds the refused line
+          ref_asked[e] <= asked[walk.bump_rsp_holder][join_level] &&
+              join_level > victim_level[walk.bump_rsp_holder] &&
+              (victim_page[walk.bump_rsp_holder] >> (3 * join_level)) ==
+              (walk.bump_rsp_page >> (3 * join_level));
         end
         // The holder's next victim ends the wait
         if (walk.evict_valid && walk.evict_ready && evict_take == ref_holder[e]) begin
