@@ -240,7 +240,7 @@ module sme_csr_chk
   // Statistics
   assign stat_read = (paddr >= 12'h080) && (paddr < 12'h0F4) && (paddr[1:0] == 2'd0);
   assign stat_slot = int'(paddr[11:2]) - 32;
-  assign stat_slot_used = (stat_slot <= 12) || (stat_slot >= STAT_ERR_FIRST);
+  assign stat_slot_used = (stat_slot <= 15) || (stat_slot >= STAT_ERR_FIRST);
 
   always_comb begin
     for (int unsigned slot = 0; slot < STAT_SLOTS; slot++) stat_step[slot] = 0;
@@ -253,6 +253,9 @@ module sme_csr_chk
     stat_step[10] = int'(stat.rekey_done);
     stat_step[11] = int'(stat.r_poison);
     stat_step[12] = int'(stat.r_slverr) + int'(stat.b_slverr);
+    stat_step[13] = int'(stat.pf_issued);
+    stat_step[14] = int'(stat.pf_dropped);
+    stat_step[15] = int'(stat.pf_used);
     if (log_in_valid && log_in_class != SME_LOG_NONE) stat_step[16+int'(log_in_class)] += 1;
     if (log_trk_valid && log_trk_class != SME_LOG_NONE) stat_step[16+int'(log_trk_class)] += 1;
     if (log_meta_valid && log_meta_class != SME_LOG_NONE) stat_step[16+int'(log_meta_class)] += 1;
