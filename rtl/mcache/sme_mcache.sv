@@ -257,6 +257,7 @@ module sme_mcache
       .mshr_pick_fresh  (mc_pick_fresh),
       .mshr_avail       (mc_avail),
       .mshr_state       (m_state),
+      .mshr_mac         (m_mac),
       .mshr_line        (m_line),
       .mshr_level       (m_level),
       .mshr_data        (m_data),

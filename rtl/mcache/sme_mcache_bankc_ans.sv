@@ -32,6 +32,7 @@ module sme_mcache_bankc_ans
 
     // What the lists wait for
     input sme_mshr_state_e                 mshr_state[SME_MSHRS],
+    input logic            [SME_MSHRS-1:0] mshr_mac,
     input sme_data_t                       mshr_data [SME_MSHRS],
     input sme_wb_state_e                   wb_state  [   SME_WB],
     input logic                            mshr_freed,
@@ -107,6 +108,13 @@ module sme_mcache_bankc_ans
 
   logic [2:0] credit;
   logic [1:0] released;
+
+  // Failed fetches and the retry list. A failed MSHR is held until every request that was
+  // on the retry list at its failure has been handed back and has met it again in D, so
+  // one bad line is fetched and logged once. Credit passes stop meanwhile.
+  logic       holding;
+  logic       fail_pending;
+  logic       flush;
   assign released = 2'(mshr_freed) + 2'(walk_done != '0);
 
   // ---------------------------------------------------------------------------------
@@ -125,7 +133,7 @@ module sme_mcache_bankc_ans
         ready[l] = wb_state[l-SME_MSHRS] == SME_WB_FREE || wb_state[l-SME_MSHRS] == SME_WB_STUCK;
         ready_kind[l] = (wb_state[l-SME_MSHRS] == SME_WB_STUCK) ? KIND_FAIL : KIND_AGAIN;
       end else begin
-        ready[l] = credit != '0;
+        ready[l] = (credit != '0 && !holding && !fail_pending) || (flush && !fail_pending);
       end
       ready[l] = ready[l] && nonempty[l];
     end
@@ -142,6 +150,7 @@ module sme_mcache_bankc_ans
         pick = LIST_W'(l);
       end
     end
+    if (flush && ready[RETRY_LIST]) pick = LIST_W'(RETRY_LIST);
   end
 
   logic serve_valid;
@@ -263,7 +272,7 @@ module sme_mcache_bankc_ans
 
   logic [3:0] credit_next;
   assign credit_next = 4'(credit) + 4'(released) + 4'(pass_on) -
-      4'(pop && serve_list == LIST_W'(RETRY_LIST));
+      4'(pop && serve_list == LIST_W'(RETRY_LIST) && !flush);
 
   logic overflow_now;
   assign overflow_now = a_valid && a_kind == KIND_ANSWER && a_copy && !again && overflow;
@@ -297,12 +306,68 @@ module sme_mcache_bankc_ans
     end
   end
 
+  // Hold of failed MSHRs
+  logic [SME_MSHRS-1:0] failed_seen;
+  logic [SME_MSHRS-1:0] fail_new;
+  logic [SME_MSHRS-1:0] held;
+  logic [  ENTRY_W-1:0] retry_tail;
+  logic [  ENTRY_W-1:0] flush_tail;
+  logic [    ENTRY_W:0] out_count;
+  logic                 out_set;
+  logic                 out_clear;
+  logic                 flush_pop;
+  logic                 release_held;
+
   always_comb begin
     for (int unsigned x = 0; x < SME_MSHRS; x++) begin
-      mshr_hold[x] = nonempty[x] || (a_valid && a_copy && a_mshr == SME_MSHR_W'(x));
+      fail_new[x] = mshr_state[x] == SME_MSHR_FAILED && !mshr_mac[x] && !failed_seen[x];
     end
   end
 
-  assign busy = (nonempty != '0) || serve_valid || a_valid;
+  assign out_set = a_valid && a_retry && !retried[a_entry];
+  assign out_clear = look_valid && !look_again && retried[look_entry];
+  assign flush_pop = pop && serve_list == LIST_W'(RETRY_LIST) && flush;
+  assign release_held = holding && !fail_pending && !flush && out_count == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      failed_seen <= '0;
+      held <= '0;
+      holding <= 1'b0;
+      fail_pending <= 1'b0;
+      flush <= 1'b0;
+      out_count <= '0;
+    end else begin
+      for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+        failed_seen[x] <= mshr_state[x] == SME_MSHR_FAILED;
+      end
+      held <= (release_held ? '0 : held) | fail_new;
+      fail_pending <= fail_new != '0;
+      holding <= (holding && !release_held) || fail_pending;
+      out_count <= out_count + (ENTRY_W + 1)'(out_set) - (ENTRY_W + 1)'(out_clear);
+
+      // The tail is taken a clock after the failure, with no retry pass in between, so
+      // it is still on the list
+      if (fail_pending && (nonempty[RETRY_LIST] || look_retry)) begin
+        flush <= 1'b1;
+      end else if (flush_pop && head_entry == flush_tail) begin
+        flush <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (look_retry) retry_tail <= append_entry;
+    if (fail_pending) flush_tail <= look_retry ? append_entry : retry_tail;
+  end
+
+  always_comb begin
+    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+      mshr_hold[x] = nonempty[x] || (a_valid && a_copy && a_mshr == SME_MSHR_W'(x)) ||
+          held[x] || fail_new[x];
+    end
+  end
+
+  assign busy = (nonempty != '0) || serve_valid || a_valid || holding || fail_pending;
 
 endmodule

@@ -175,14 +175,15 @@ module sme_mcache_bankc_decide
 
   // Anchor of a search pass and the MSHRs for the levels below it, which take the
   // bank's picks from the second level up. A failed MSHR still anchors while other walks
-  // hold it, so the new walk fails with it and its requests fail without a second fetch
-  // of the bad line. With no walk left on it, the MSHR is freed in this clock, so the
-  // search waits instead.
+  // or the wait lists hold it, so the new walk fails with it and its requests fail without
+  // a second fetch of the bad line. With neither left, the MSHR is freed in this clock, so
+  // the search waits instead.
   logic search_anchor;
   logic anchor_picks;
   always_comb begin
     search_anchor = d_way_hit || (mshr_hit && mshr_deps[mshr_hit_idx] != '1 &&
-        (mshr_state[mshr_hit_idx] != SME_MSHR_FAILED || mshr_deps[mshr_hit_idx] != '0)) ||
+        (mshr_state[mshr_hit_idx] != SME_MSHR_FAILED || mshr_deps[mshr_hit_idx] != '0 ||
+         mshr_hold[mshr_hit_idx])) ||
         (!mshr_hit && !wb_hit && !evb_hit && d_level == levels);
     anchor_level = (d_way_hit || mshr_hit) ? d_level : d_level + 1'b1;
     anchor_picks = (anchor_level <= sme_level_t'(1)) ||

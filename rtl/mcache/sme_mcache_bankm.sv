@@ -185,16 +185,18 @@ module sme_mcache_bankm
   // ---------------------------------------------------------------------------------
   // P: MSHR installs first, then the tracker
 
-  logic          [LISTS-1:0] nonempty;
+  logic          [    LISTS-1:0] nonempty;
 
-  // A line installs once its list has been answered
-  logic                      inst_valid;
-  sme_mshr_idx_t             inst_pick;
+  // A line installs once its list has been answered, and a poisoned one also once the
+  // retry list has been sent past it
+  logic          [SME_MSHRS-1:0] mshr_held;
+  logic                          inst_valid;
+  sme_mshr_idx_t                 inst_pick;
   always_comb begin
     inst_valid = 1'b0;
     inst_pick  = '0;
     for (int x = SME_MSHRS - 1; x >= 0; x--) begin
-      if (mshr_mac[x] && !nonempty[x] &&
+      if (mshr_mac[x] && !nonempty[x] && !mshr_held[x] &&
           (mshr_state[x] == SME_MSHR_ARRIVED || mshr_state[x] == SME_MSHR_FAILED)) begin
         inst_valid = 1'b1;
         inst_pick  = sme_mshr_idx_t'(x);
@@ -749,6 +751,9 @@ module sme_mcache_bankm
       .append_entry(d_req.entry),
       .append_slot (slot),
       .nonempty    (nonempty),
+      .look_valid  (d_valid && d_in == IN_REQ),
+      .look_entry  (d_req.entry),
+      .mshr_held   (mshr_held),
       .mshr_state  (mshr_state),
       .mshr_mac    (mshr_mac),
       .mshr_line   (mshr_line),

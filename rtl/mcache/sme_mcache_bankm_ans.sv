@@ -30,6 +30,13 @@ module sme_mcache_bankm_ans
     input sme_data_t                       mshr_data [SME_MSHRS],
     input logic            [          7:0] mshr_mask [SME_MSHRS],
 
+    // Requests decided in D
+    input logic               look_valid,
+    input logic [ENTRY_W-1:0] look_entry,
+
+    // Failed MAC fills kept for the retry list, which may not install yet
+    output logic [SME_MSHRS-1:0] mshr_held,
+
     // Wake-ups
     input logic        wb_b,
     input sme_wb_idx_t wb_b_idx,
@@ -105,6 +112,11 @@ module sme_mcache_bankm_ans
   logic [CREDIT_W-1:0] credit;
   logic                retry_pop;
   logic                retry_append;
+  logic                credit_pop;
+  logic                flush;
+  logic                a_valid;
+  logic [ ENTRY_W-1:0] a_entry;
+  assign credit_pop   = retry_pop && !flush;
   assign retry_append = append && append_list == LIST_W'(RETRY_LIST);
 
   always_ff @(posedge clk) begin
@@ -112,9 +124,9 @@ module sme_mcache_bankm_ans
       credit <= '0;
     end else if (!nonempty[RETRY_LIST] && !retry_append) begin
       credit <= '0;
-    end else if (release_any && !retry_pop && credit != '1) begin
+    end else if (release_any && !credit_pop && credit != '1) begin
       credit <= credit + 1'b1;
-    end else if (!release_any && retry_pop) begin
+    end else if (!release_any && credit_pop) begin
       credit <= credit - 1'b1;
     end
   end
@@ -148,16 +160,79 @@ module sme_mcache_bankm_ans
     end
   end
 
-  assign retry_pop = nonempty[RETRY_LIST] && credit != '0;
+  // Poisoned fills and the retry list. A failed MAC MSHR is held until every read that
+  // was on the retry list at its failure has been handed back and has met it again in D,
+  // so one poisoned line is fetched and logged once. Credit passes stop meanwhile.
+  localparam int unsigned ENTRIES = 1 << ENTRY_W;
+
+  logic [SME_MSHRS-1:0] failed_seen;
+  logic [SME_MSHRS-1:0] fail_new;
+  logic [SME_MSHRS-1:0] held;
+  logic                 holding;
+  logic                 fail_pending;
+  logic [  ENTRY_W-1:0] retry_tail;
+  logic [  ENTRY_W-1:0] flush_tail;
+  logic [  ENTRIES-1:0] retried;
+  logic [    ENTRY_W:0] out_count;
+  logic                 a_retry;
+  logic                 out_set;
+  logic                 out_clear;
+  logic                 release_held;
+
+  always_comb begin
+    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+      fail_new[x] = mshr_state[x] == SME_MSHR_FAILED && mshr_mac[x] && !failed_seen[x];
+    end
+  end
+
+  assign mshr_held = held | fail_new;
+  assign out_set = a_valid && a_retry && !retried[a_entry];
+  assign out_clear = look_valid && retried[look_entry];
+  assign release_held = holding && !fail_pending && !flush && out_count == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      failed_seen <= '0;
+      held <= '0;
+      holding <= 1'b0;
+      fail_pending <= 1'b0;
+      flush <= 1'b0;
+      retried <= '0;
+      out_count <= '0;
+    end else begin
+      for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+        failed_seen[x] <= mshr_state[x] == SME_MSHR_FAILED && mshr_mac[x];
+      end
+      held <= (release_held ? '0 : held) | fail_new;
+      fail_pending <= fail_new != '0;
+      holding <= (holding && !release_held) || fail_pending;
+      if (out_clear) retried[look_entry] <= 1'b0;
+      if (a_valid && a_retry) retried[a_entry] <= 1'b1;
+      out_count <= out_count + (ENTRY_W + 1)'(out_set) - (ENTRY_W + 1)'(out_clear);
+
+      // The tail is taken a clock after the failure, with no retry pop in between, so it
+      // is still on the list
+      if (fail_pending && (nonempty[RETRY_LIST] || retry_append)) begin
+        flush <= 1'b1;
+      end else if (retry_pop && flush && head_entry == flush_tail) begin
+        flush <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retry_append) retry_tail <= append_entry;
+    if (fail_pending) flush_tail <= retry_append ? append_entry : retry_tail;
+  end
+
+  assign retry_pop = nonempty[RETRY_LIST] && !fail_pending && (flush || (credit != '0 && !holding));
   assign pop = retry_pop || wb_go || mshr_go;
   assign head_list = retry_pop ? LIST_W'(RETRY_LIST) : wb_go ? wb_list : LIST_W'(mshr_pick);
 
   // A: the popped entry
-  logic                        a_valid;
-  logic                        a_again;
-  logic          [ENTRY_W-1:0] a_entry;
-  logic          [        2:0] a_slot;
-  sme_mshr_idx_t               a_mshr;
+  logic                a_again;
+  logic          [2:0] a_slot;
+  sme_mshr_idx_t       a_mshr;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -169,6 +244,7 @@ module sme_mcache_bankm_ans
 
   always_ff @(posedge clk) begin
     a_again <= retry_pop || wb_go;
+    a_retry <= retry_pop;
     a_entry <= head_entry;
     a_slot  <= head_info;
     a_mshr  <= mshr_pick;
@@ -211,6 +287,6 @@ module sme_mcache_bankm_ans
     lost_slot <= a_slot;
   end
 
-  assign busy = (nonempty != '0) || a_valid || ans_valid;
+  assign busy = (nonempty != '0) || a_valid || ans_valid || holding || fail_pending;
 
 endmodule
