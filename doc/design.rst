@@ -635,9 +635,22 @@ takes the node, the second search is marked and starts again, and then
 anchors on the first one's node MSHR.
 
 A failed MSHR at an ancestor level still anchors a search while another walk
-holds it. The new walk then fails with it, so the requests fail as they did
-before and the bad line is not fetched a second time. Once no walk holds it,
-the MSHR is freed in that clock, and the search waits.
+or the wait lists hold it. The new walk then fails with it, so the requests
+fail as they did before and the bad line is not fetched a second time. Once
+neither holds it, the MSHR is freed in that clock, and the search waits.
+
+A request on the retry list carries no line, so the bank cannot tell which of
+them wait for a line that has just failed. We therefore hold every failed
+MSHR, from the clock it fails, until the retry list has been handed back up to
+the tail it had a clock after the failure and every request handed back from
+that list has come back to D. Those passes go ahead of the other lists and
+take no credits, and credit passes stop until the hold ends. A handed-back
+request for the failed line meets the held MSHR in D and fails at once, so one
+failed fetch gives one log entry. The hold count is a register of handed-back
+requests still on their way back, raised at each hand-back and lowered when
+one of them reaches D. Bank M holds a poisoned MAC fill the same way. Its MSHR
+goes on merging MAC writes while it is held, answers reads of merged slots,
+fails the others and installs the merged slots when the hold ends.
 
 Reservations keep the old grant rule in substance. MAC misses only allocate
 while more than 14 MSHRs are free and unreserved, so the 7 kept for walks and

@@ -238,7 +238,10 @@ the request port never closes for lack of room.
     on the retry list. Whenever a miss could start again (an MSHR free and, in
     bank C, a walk slot free) and no re-lookup is already in P to D, P takes
     the head of the retry list ahead of new requests. A re-lookup that misses
-    again goes back on the retry list.
+    again goes back on the retry list. A failed MSHR (in bank M a poisoned MAC
+    fill) keeps its line and fails every lookup that meets it until the retry
+    list has been sent again, without credits, up to the tail it had at the
+    failure, and those requests have come back to D. Only then is it freed.
 25. The install of a drained MSHR, and the last pass of a failed one, go
     through P, T, C and D like a lookup. At D the MSHR is freed only if its
     list is still empty and no lookup of its line is in T or C. Otherwise the
