@@ -110,22 +110,6 @@ buffer's write port, so the tracker never offers both to the lanes in one
 cycle. A line is settled once all of these are back, which normally happens
 long before its data.
 
-Counter requests leave oldest first, so a page's wait list in bank C answers
-its lines in burst order and a line answered early does not wait at the
-response for older lines of its burst. Every GCM entry joins an age queue of
-entry indices when it is allocated (the write of a pair counts as the older,
-as in its links), and the queue's head sits in flops. While the head is still
-in its link stages we wait for it. Once it needs its counter it is sent, and
-if it has passed its link without needing one (it waits behind an older
-request to its line, or its page is held) it leaves the queue at once. Such a
-line asks later through a small round-robin pick of the lines outside the
-queue, together with partial writes after their read and requests handed
-back. That pick fills a register of its own, and its entry goes ahead of the
-head because it is older than anything still queued. Both candidates come
-from flops, so no pick over all entries decides the request in the clock it is
-sent. A read's MAC slot request is queued when its counter request leaves,
-so slot reads keep the same order.
-
 A returning GCM line whose entry is settled goes straight to the check: the
 pads, mask and slot are read in its arrival cycle, and in the next cycle the
 ciphertext goes to GHASH while the pad XOR runs beside it. The plaintext waits
@@ -217,8 +201,8 @@ most of the clock. The tracker decides from flops instead:
 When the lanes grant every cycle, each XTS path still carries one line per
 clock and no line waits in a queue, so the read latency is unchanged. The
 counter, MAC slot, pad and mask requests of GCM lines have no such path. Their
-readies advance a queue or a request register, and the counter request that
-one of them feeds addresses no RAM.
+readies advance a queue or a request register, and the counter pick that one
+of them feeds addresses no RAM.
 
 Cipher (``sme_aes``, ``sme_xts``)
 ---------------------------------
@@ -1145,42 +1129,16 @@ the bypass stream of the same kind (0.859, 1.0 and 0.932 lines per clock):
 The warm streams stay at 100 %, 100 % and 97.7 %, and a read with a metadata
 hit adds 4 cycles over bypass.
 
-Cold reads fall short of the caps because an entry lives 204 clocks, not
-170, and most of that (150 clocks from allocation) is the wait for the
-counter. With the counter pick going round the entry indices, bank C's list
-answered a page's lines out of order, and a line answered early waited for
-the older lines of its burst (25 clocks from check to R beat). The tracker now
-sends counter requests oldest first (see the tracker section), and the
-measured effect is small. In ``d_gcm_perf`` (seed 1, default build) the
-entries waiting for response order fell from 14.4 to 11.1 on average in the
-cold read phase and from 7.2 to 2.5 in the cold mix, but those waiting for a
-counter rose from 86.2 to 89.2 and from 80.7 to 86.2. The order of the
-requests was therefore not what held the counter back. The wait is the
-counter line's fetch and check, which starts only when a page's first line
-reaches bank C, so only fetching counter lines ahead of the stream can
-shorten it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - ``d_gcm_perf``, cold, % of bypass
-     - Counter pick by index
-     - Oldest first
-   * - Read
-     - 71.3
-     - 71.1
-   * - Write
-     - 62.3
-     - 64.2
-   * - 2:1 mix
-     - 68.4
-     - 70.1
-
-The warm streams gave 100 %, 100 % and 98.1 % oldest first, and a read with a
-metadata hit still adds 4 cycles. The write gain comes with fewer bank C
-passes per page (103.7 against 114.7), mostly fewer counter lookups sent
-again and fewer install and bump passes, which we have not traced.
+Cold reads now fall short of the caps because an entry lives 204 clocks, not
+170. Most of it (150 clocks from allocation) is the wait for the counter, and
+that is longer than the budget for two reasons. The counter requests reach
+bank C in the order of the tracker's counter pick, which goes round the entry
+indices and not by age, so the list answers a page's lines out of order, and
+a line answered early waits for the older lines of its burst (25 clocks from
+check to R beat). The pick itself waits 7.7 clocks on average, because bank C
+also takes installs, searches and handed-back requests, 80.7 passes per page
+in all. An age-ordered counter pick should bring the entry life toward the
+170 clocks of the budget and reads toward 0.78 lines per clock.
 
 Writes do not touch either buffer. Their counter requests queue in bank C
 (141 clocks from request to answer and 192 clocks of entry life at 0.661 lines

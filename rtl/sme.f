@@ -35,7 +35,6 @@ rtl/axi_in/sme_axi_in_check.sv
 rtl/axi_in/sme_axi_in_split.sv
 rtl/axi_in/sme_axi_in.sv
 rtl/trk/sme_trk_idxq.sv
-rtl/trk/sme_trk_ageq.sv
 rtl/trk/sme_trk_lineq.sv
 rtl/trk/sme_trk_lineq2.sv
 rtl/trk/sme_trk_slots.sv

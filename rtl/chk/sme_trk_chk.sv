@@ -92,19 +92,7 @@ module sme_trk_chk
     input logic                           drop_urgent,
     input logic [                    4:0] drop_urgent_wait,
     input logic                           room_any,
-    input logic [ $clog2(LQ_DEPTH+1)-1:0] room,
-
-    input logic [          NUM_TRK-1:0]            e_reject,
-    input logic [          NUM_TRK-1:0]            ctr_need,
-    input logic [                  1:0]            age_push,
-    input logic [                  1:0][IDX_W-1:0] age_push_idx,
-    input logic                                    age_head_valid,
-    input logic [            IDX_W-1:0]            age_head_idx,
-    input logic                                    age_head_pop,
-    input logic [          NUM_TRK-1:0]            age_queued,
-    input logic [$clog2(NUM_TRK+1)-1:0]            age_ring_count,
-    input logic                                    late_valid,
-    input logic [            IDX_W-1:0]            late_idx
+    input logic [ $clog2(LQ_DEPTH+1)-1:0] room
 );
 
   logic        [NUM_TRK-1:0] entry_valid;
@@ -135,12 +123,10 @@ module sme_trk_chk
   assign held_count    = $countones(log_rd_held);
 
   logic [NUM_TRK-1:0] held_waiting;
-  logic [NUM_TRK-1:0] e_young_vec;
 
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
       held_waiting[i] = (e_state[i] == SME_TST_AR) || (e_state[i] == SME_TST_META);
-      e_young_vec[i]  = (e_state[i] == SME_TST_LINK);
     end
   end
 
@@ -374,46 +360,6 @@ module sme_trk_chk
     end
   end
 
-  // Allocation numbers of the entries in the age queue, and the number the next entry
-  // to leave it must carry
-  localparam int unsigned AGE_YOUNG_BOUND = 3;
-
-  logic [NUM_TRK-1:0][31:0] age_seq_q;
-  logic [31:0] age_push_seq_q;
-  logic [31:0] age_pop_seq_q;
-  logic [$clog2(AGE_YOUNG_BOUND+2)-1:0] age_young_wait_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      age_push_seq_q <= '0;
-      age_pop_seq_q  <= '0;
-    end else begin
-      age_push_seq_q <= age_push_seq_q + 32'(age_push[0]) + 32'(age_push[1]);
-      age_pop_seq_q  <= age_pop_seq_q + 32'(age_head_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (age_push[0]) begin
-      age_seq_q[age_push_idx[0]] <= age_push_seq_q;
-    end
-    if (age_push[1]) begin
-      age_seq_q[age_push_idx[1]] <= age_push_seq_q + 32'(age_push[0]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      age_young_wait_q <= '0;
-    end else if (age_head_valid && !age_head_pop && (e_state[age_head_idx] == SME_TST_LINK)) begin
-      if (32'(age_young_wait_q) <= AGE_YOUNG_BOUND) begin
-        age_young_wait_q <= age_young_wait_q + 1'b1;
-      end
-    end else begin
-      age_young_wait_q <= '0;
-    end
-  end
-
   default clocking @(posedge clk);
   endclocking
 
@@ -631,34 +577,6 @@ module sme_trk_chk
   a_room_flag :
   assert property (room_any == (room != '0));
 
-  // Age queue of the counter requests. Every GCM entry joins it at allocation, exactly
-  // once, stays in it while valid, and leaves it in allocation order.
-  for (genvar k = 0; k < 2; k++) begin : g_age_push_chk
-    assert property (age_push[k] |-> !age_queued[age_push_idx[k]]);
-  end
-  a_age_push_two :
-  assert property (&age_push |-> age_push_idx[0] != age_push_idx[1]);
-  a_age_all_gcm :
-  assert property ((entry_valid & e_young_vec & e_gcm & ~e_reject & ~age_queued) == '0);
-  a_age_live :
-  assert property ((age_queued & ~entry_valid) == '0);
-  a_age_count :
-  assert property (32'(age_ring_count) + 32'(age_head_valid) == 32'($countones(age_queued)));
-  a_age_head_queued :
-  assert property (age_head_valid |-> age_queued[age_head_idx]);
-  a_age_order :
-  assert property (age_head_pop |-> age_head_valid && (age_seq_q[age_head_idx] == age_pop_seq_q));
-  a_age_young_bound :
-  assert property (32'(age_young_wait_q) <= AGE_YOUNG_BOUND);
-
-  // A counter request leaves the queue with its entry, and a late one never comes from it
-  a_age_sent_left :
-  assert property (meta.ctr_req_valid |-> !age_queued[ctr_req_entry]);
-  a_age_late :
-  assert property (late_valid |-> ctr_need[late_idx] && !age_queued[late_idx]);
-  a_age_queued_waits :
-  assert property ((age_queued & ctr_out_q) == '0);
-
 endmodule
 
 bind sme_trk sme_trk_chk #(
@@ -741,16 +659,5 @@ bind sme_trk sme_trk_chk #(
     .drop_urgent(u_rdp.drop_urgent),
     .drop_urgent_wait(u_rdp.drop_wait_q),
     .room_any(u_rdp.room_any_q),
-    .room(u_rdp.room_q),
-    .e_reject(e_reject),
-    .ctr_need(u_gcm.need_q),
-    .age_push(g_alloc),
-    .age_push_idx(g_alloc_idx),
-    .age_head_valid(u_gcm.u_age.head_valid),
-    .age_head_idx(u_gcm.u_age.head_idx),
-    .age_head_pop(u_gcm.u_age.head_pop),
-    .age_queued(u_gcm.u_age.queued),
-    .age_ring_count(u_gcm.u_age.ring_count),
-    .late_valid(u_gcm.late_valid_q),
-    .late_idx(u_gcm.late_idx_q)
+    .room(u_rdp.room_q)
 );

@@ -192,9 +192,6 @@ module sme_trk
   logic [IDX_W-1:0] tw_pick_idx;
 
   // Integrity
-  logic [1:0] g_alloc;
-  logic [1:0][IDX_W-1:0] g_alloc_idx;
-  logic [NUM_TRK-1:0] e_young;
   logic [NUM_TRK-1:0] g_start;
   logic [NUM_TRK-1:0] g_start_inc;
   logic [NUM_TRK-1:0] g_start_keep;
@@ -727,19 +724,7 @@ module sme_trk
       .rd_data(ptb_rd_data)
   );
 
-  // Counters, MAC slots, pads and masks of GCM lines. The write of a pair counts as
-  // the older, as in its links.
-  assign g_alloc[0] = wr_alloc && (wr_req.req.mode == SME_MODE_GCM);
-  assign g_alloc_idx[0] = wr_idx;
-  assign g_alloc[1] = rd_acc && !rd_reject && (rd_req.req.mode == SME_MODE_GCM);
-  assign g_alloc_idx[1] = rd_idx;
-
-  always_comb begin
-    for (int i = 0; i < NUM_TRK; i++) begin
-      e_young[i] = (e_state[i] == SME_TST_LINK);
-    end
-  end
-
+  // Counters, MAC slots, pads and masks of GCM lines
   sme_trk_gcm #(
       .NUM_TRK      (NUM_TRK),
       .MAC_WRITE_ACK(MAC_WRITE_ACK)
@@ -749,9 +734,6 @@ module sme_trk
       .prot_size_sel(cfg.cfg.prot_size_sel),
       .e_line       (e_line),
       .e_keyid      (e_keyid),
-      .e_young      (e_young),
-      .alloc_valid  (g_alloc),
-      .alloc_idx    (g_alloc_idx),
       .start        (g_start),
       .start_inc    (g_start_inc),
       .start_keep   (g_start_keep),

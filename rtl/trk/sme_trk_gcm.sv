@@ -1,5 +1,5 @@
 // Integrity side of the tracker entries. A GCM line asks for its counter once it may
-// go, oldest first, and a read asks for its MAC slot with it. The counter answer starts its
+// go, and a read asks for its MAC slot in the same pick. The counter answer starts its
 // four counter-mode pads on the data group and its tag mask on the mask lane, all with
 // the IV fixed there. The entry is settled once every one of these has come back. A
 // write's tag goes to its MAC slot here as well, and the DRAM write waits until the
@@ -22,11 +22,6 @@ module sme_trk_gcm
     // Entry state
     input sme_line_t  [NUM_TRK-1:0] e_line,
     input sme_keyid_t [NUM_TRK-1:0] e_keyid,
-    input logic       [NUM_TRK-1:0] e_young,
-
-    // GCM entries allocated, older first
-    input logic [1:0]            alloc_valid,
-    input logic [1:0][IDX_W-1:0] alloc_idx,
 
     // Counter request wanted, with or without increment. A kept write takes the counter
     // as it is, which is minor 0 after its own page's re-encryption.
@@ -113,23 +108,11 @@ module sme_trk_gcm
 
   // Counter requests
   logic ctr_take;
-  logic ctr_issue;
-  logic [IDX_W-1:0] ctr_issue_idx;
-  logic [NUM_TRK-1:0] ctr_issue_onehot;
+  logic ctr_pick_valid;
+  logic [NUM_TRK-1:0] ctr_pick_onehot;
+  logic [IDX_W-1:0] ctr_pick_idx;
   logic ctr_valid_q;
   logic [IDX_W-1:0] ctr_idx_q;
-  logic [IDX_W-1:0] age_head_idx;
-  logic age_head_go;
-  logic age_issue;
-  logic [NUM_TRK-1:0] age_queued;
-  logic [NUM_TRK-1:0] late_req;
-  logic [NUM_TRK-1:0] late_onehot;
-  logic late_take;
-  logic late_issue;
-  logic late_pick_valid;
-  logic [IDX_W-1:0] late_pick_idx;
-  logic late_valid_q;
-  logic [IDX_W-1:0] late_idx_q;
 
   // Counter answers, decoded per channel
   logic [CH-1:0] ca_valid;
@@ -289,7 +272,7 @@ module sme_trk_gcm
           g_derr[i]       <= 1'b0;
           g_mac_done[i]   <= 1'b0;
         end else begin
-          if (ctr_issue_onehot[i]) begin
+          if (ctr_pick_onehot[i]) begin
             need_q[i]     <= 1'b0;
             pend_ctr_q[i] <= 1'b1;
             if (inc_q[i]) begin
@@ -357,67 +340,29 @@ module sme_trk_gcm
     end
   end
 
-  assign g_ready = got_q & ~pend_mac_q & ~pend_pad_q & ~pend_mask_q;
-  assign g_pend  = need_q | pend_ctr_q | pend_mac_q | pend_pad_q | pend_mask_q | drop_q;
+  assign g_ready  = got_q & ~pend_mac_q & ~pend_pad_q & ~pend_mask_q;
+  assign g_pend   = need_q | pend_ctr_q | pend_mac_q | pend_pad_q | pend_mask_q | drop_q;
 
   // A zero counter needs no slot, so a failed MAC fill does not fail its line
-  assign g_mfail = ctr_fail_q | (mac_fail_q & ~g_zero);
+  assign g_mfail  = ctr_fail_q | (mac_fail_q & ~g_zero);
 
-  // Counter requests, oldest first. An entry that did not ask while it was the age
-  // queue's head asks later through the late pick, and a late request goes ahead of the
-  // head because it is older than everything still queued. The late pick fills a
-  // register of its own, so the choice between the two is made from flops.
-  sme_trk_ageq #(
-      .NUM_TRK(NUM_TRK)
-  ) u_age (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(alloc_valid),
-      .push_idx  (alloc_idx),
-      .need      (need_q),
-      .young     (e_young),
-      .issue     (age_issue),
-      .head_idx  (age_head_idx),
-      .head_go   (age_head_go),
-      .queued    (age_queued)
-  );
-
-  assign ctr_take      = !ctr_valid_q || meta.ctr_req_ready;
-  assign late_issue    = ctr_take && late_valid_q;
-  assign age_issue     = ctr_take && !late_valid_q && age_head_go;
-  assign ctr_issue     = late_issue || age_issue;
-  assign ctr_issue_idx = late_valid_q ? late_idx_q : age_head_idx;
-
-  always_comb begin
-    late_onehot = '0;
-    ctr_issue_onehot = '0;
-    if (late_valid_q) begin
-      late_onehot[late_idx_q] = 1'b1;
-    end
-    if (ctr_issue) begin
-      ctr_issue_onehot[ctr_issue_idx] = 1'b1;
-    end
-  end
-
-  // Late requests: woken lines, released pages, partial writes after their read, and
-  // requests handed back
-  assign late_req  = need_q & ~age_queued & ~late_onehot;
-  assign late_take = !late_valid_q || late_issue;
+  // Counter requests
+  assign ctr_take = !ctr_valid_q || meta.ctr_req_ready;
 
   sme_trk_pick #(
       .N(NUM_TRK)
-  ) u_late_pick (
+  ) u_ctr_pick (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (late_req),
-      .req_now    (late_req),
+      .req        (need_q),
+      .req_now    (need_q),
       .attr       ('0),
-      .take       (late_take),
-      .pick_valid (late_pick_valid),
-      .pick_idx   (late_pick_idx),
-      // The register takes the index, and nothing waits on the picker
+      .take       (ctr_take),
+      .pick_valid (ctr_pick_valid),
+      .pick_onehot(ctr_pick_onehot),
+      .pick_idx   (ctr_pick_idx),
+      // No attribute needed, and nothing waits on the picker
       /* verilator lint_off PINCONNECTEMPTY */
-      .pick_onehot(),
       .pick_attr  (),
       .any_q      ()
       /* verilator lint_on PINCONNECTEMPTY */
@@ -425,20 +370,15 @@ module sme_trk_gcm
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      late_valid_q <= 1'b0;
-      ctr_valid_q  <= 1'b0;
+      ctr_valid_q <= 1'b0;
     end else begin
-      late_valid_q <= late_pick_valid || (late_valid_q && !late_issue);
-      ctr_valid_q  <= ctr_issue || (ctr_valid_q && !meta.ctr_req_ready);
+      ctr_valid_q <= ctr_pick_valid || (ctr_valid_q && !meta.ctr_req_ready);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (late_pick_valid) begin
-      late_idx_q <= late_pick_idx;
-    end
-    if (ctr_issue) begin
-      ctr_idx_q <= ctr_issue_idx;
+    if (ctr_pick_valid) begin
+      ctr_idx_q <= ctr_pick_idx;
     end
   end
 
@@ -602,9 +542,10 @@ module sme_trk_gcm
 
   // MAC requests, slot writes first because a DRAM write waits on each. A read's slot
   // request leaves with its first counter request, so a cold read waits for one
-  // metadata miss instead of two in a row, and slot reads keep the counters' order.
-  assign mrd_push[0] = ctr_issue && !inc_q[ctr_issue_idx] && !asked_mac_q[ctr_issue_idx];
-  assign mrd_push_idx[0] = ctr_issue_idx;
+  // metadata miss instead of two in a row. Taken from the one-hot pick, to keep the
+  // index encode and a 128-way mux off the path.
+  assign mrd_push[0] = |(ctr_pick_onehot & ~inc_q & ~asked_mac_q);
+  assign mrd_push_idx[0] = ctr_pick_idx;
 
   for (genvar k = 0; k < CH; k++) begin : g_mac_back
     assign mrd_push[k+1] = ma_valid[k] && ma_again[k] && !ma_wr[k];
