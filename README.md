@@ -62,7 +62,19 @@ Working and tested at the top level:
   A counter line miss starts its fetch at once and searches its ancestors
   one level per pass. A tree walker runs four demand walks and four
   eviction walks (one per bank C write-back entry) under an on-chip top of
-  64 versions, and eviction walks that meet on an off-chip ancestor join. Metadata tags are checked and written under the internal key.
+  64 versions, and eviction walks that meet on an off-chip ancestor join.
+  A join is taken from the holder's claim of a level through its fetch and
+  check, kept in a join mask and applied to the checked copy, and a refused
+  join waits in the walker until the holder no longer holds the line.
+  Metadata tags are checked and written under the internal key.
+- Counter-line prefetch in bank C: a stream of pages marks itself in a
+  four-entry page table, and the counter lines of the next two pages are
+  looked up by passes of their own, fetched and checked like a demand miss
+  when an MSHR chain and a walk slot are to spare, and dropped otherwise. A
+  failed prefetch that no request waited for leaves no log entry.
+- One log entry per failed metadata fetch: a failed MSHR is held until the
+  requests on the retry list have met it, and a poisoned MAC fill goes on
+  merging MAC writes while held.
 - Page re-encryption on minor overflow: the page's requests that have not
   taken a counter are held, every other line is checked and re-encrypted
   under major + 1 with the key ID in its slot, failed lines are rewritten as
@@ -83,14 +95,16 @@ Working and tested at the top level:
 - Key table with 128 key IDs behind a write-only key port, drain-gated
   commits and zeroize under traffic, key expansion and GHASH powers.
 - APB4 registers: region bounds and their checks, region build, lockdown,
-  a 16-entry error log with three sources, the interrupt and 24 statistics
-  counters. The C header is `include/sme_regs.h`.
+  a 16-entry error log with three sources and a class of its own for an
+  error response to a metadata write, the interrupt and 28 statistics
+  counters (three of them for prefetch). The C header is
+  `include/sme_regs.h`.
 - Two shipped builds, the default and `min` (16 key IDs, 32 tracker entries,
   16 KiB metadata cache), both linted and run by `make test`.
 - Checks beside the scoreboard: bound checkers of every unit, a checker of
   trusted metadata (every verified or installed counter line and node equals
   the engine's last DRAM write of it, checked against a trusted parent),
-  ten SymbiYosys proofs (`make formal`) and 38 mutant rows
+  eleven SymbiYosys proofs (`make formal`) and 38 mutant rows
   (`make mutants`), all run in CI.
 
 Top-level integrity tests use 1 GiB regions, and 16 GiB regions run in the
@@ -114,20 +128,20 @@ the known issues give the breakdown that limits each one:
 | Target | Required | Best figure | Measured by |
 |---|---|---|---|
 | Bypass read stream, 100 cycles latency | 1 line per clock | 0.949 | `a_perf_bypass_lat100` |
-| GCM sequential reads, writes and 2:1 mix, cold metadata | at least 75 % of bypass | 71.3 %, 62.3 %, 68.4 % | `d_gcm_perf` |
+| GCM sequential writes and 2:1 mix, cold metadata | at least 75 % of bypass | 74.9 %, 67.2 % | `d_gcm_perf` |
 | Whole design at 1667 ps, slow corner | no negative slack | -549.8 ps | `make synth` |
 | `sme_mcache` alone at 64 KiB | no negative slack, at most 200,000 cells | -339.7 ps, 365,709 cells | `make synth_unit UNIT=sme_mcache` |
 | `sme_walk` and `sme_trk` inside `sme_top` | no negative slack | -327.6 ps and -131.8 ps (both meet alone) | `make synth` |
 | AES round stage layout, slow corner | no negative slack | -1.3 ps setup | `make pnr PNR_UNITS=sme_aes_round` |
 | `sme_xts` layout | routed clean | stops at clock tree synthesis on hold (-49.2 ps) | `make pnr PNR_UNITS=sme_xts` |
-| Wait bound of a wait list | `e_fill_list_fairness` bound of 308 cycles | 328 cycles on seed 1 | `e_fill_list_fairness` |
 | CI time on a clean clone, 8 cores | about half an hour | 46.2 minutes | `.ci/run` |
 | Coverage in CI | `make coverage` in CI | not run in CI, 99 minutes alone | `make coverage` |
 
-One functional defect is known and not fixed: a failed counter line can be
-fetched and logged a second time by a read that waited on bank C's retry
-list (seed 7 of `dv/unit/meta/run.sh --stress`, see the known issues). The
-second fetch fails too, so no bad data is returned.
+One hang is known and not fixed: `d_gcm_prefetch_overflow` (a re-encryption
+while a stream prefetches the page) stops all traffic on seed 1 (see the
+known issues). The double log of a failed counter line from bank C's retry
+list no longer shows on seed 7 of `dv/unit/meta/run.sh --stress`, now that a
+failed MSHR is held until the retry list has met it.
 
 ## Measured results
 
@@ -146,10 +160,10 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | GCM read latency over bypass, metadata hit, latency 100 | at most 8 cycles | 4 | `d_gcm_perf` |
 | GCM sequential 4 KiB reads, warm metadata, latency 100 | at least 75 % of bypass | 100 % | `d_gcm_perf` |
 | GCM sequential 4 KiB writes, warm | at least 75 % | 100 % | `d_gcm_perf` |
-| GCM sequential 2:1 mix, warm | at least 75 % | 97.7 % | `d_gcm_perf` |
-| GCM sequential reads, cold metadata | at least 75 % | 71.3 % (missed) | `d_gcm_perf` |
-| GCM sequential writes, cold | at least 75 % | 62.3 % (missed) | `d_gcm_perf` |
-| GCM sequential 2:1 mix, cold | at least 75 % | 68.4 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, warm | at least 75 % | 96.4 % | `d_gcm_perf` |
+| GCM sequential reads, cold metadata | at least 75 % | 76.75 % | `d_gcm_perf` |
+| GCM sequential writes, cold | at least 75 % | 74.9 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, cold | at least 75 % | 67.2 % (missed) | `d_gcm_perf` |
 | Fault campaign, seeds 1 to 20 (20,000 faults in six classes) | at least 99.99 % of 20,000 detected | 100 % (0 missed) | `e_attack_campaign` (`make long` for all seeds) |
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
@@ -352,13 +366,15 @@ minutes).
 | All 30 of an earlier table (design `653cd3e`) | 26 killed, 2 proved, 2 waived, 0 failed | 12.4 minutes for the 30 rows, 4 side by side | `make mutants` |
 | 17, 29 | 2 proved, 0 failed | about 2 minutes of eqy on one core, after the copy's build check | `MUTANT_IDS=17,29 scripts/mutants.py run build/mutants_proof` |
 
-`make formal` runs ten SymbiYosys proofs on small units: the
+`make formal` runs eleven SymbiYosys proofs on small units: the
 FIFO and the slave port's register slice, the age-bounded grant as the AES
 and GHASH units use it, the slave port's burst split, the error log and the
 metadata banks' wait-list table (4 entries and 3 lists: no entry on two
-lists, nothing lost or duplicated, append order kept). All ten pass
-unbounded, by abc pdr or by k-induction with k from 4 to 16, in 19 s with
-two jobs. Each property is
+lists, nothing lost or duplicated, append order kept), and the rekey
+page's split increment of the major against a plain 58-bit increment. The
+ten older proofs pass unbounded, by abc pdr or by k-induction with k from
+4 to 16, in 19 s with two jobs, and the split increment passes by abc pdr
+in 7.4 s (`dv/formal/proofs/run.py build/formal sme_inc_split`). Each property is
 also a concurrent assertion in a bound checker, so the simulations check it
 too. The test plan lists the properties, their depths and the deliberate
 test bugs that each proof catches.
