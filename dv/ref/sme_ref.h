@@ -114,7 +114,8 @@ constexpr uint32_t kIrqLogOverflow = 1u << 1;
 inline uint32_t stat_err(LogClass log_class) { return kStatErrBase + 4 * static_cast<uint32_t>(log_class); }
 // Statistics counters whose value depends on timing or cache size, which the model cannot predict
 inline bool stat_timing(uint32_t addr) {
-  return addr == kStatMetaHit || addr == kStatMetaMiss || addr == kStatWalks || addr == kStatEvictions;
+  return addr == kStatMetaHit || addr == kStatMetaMiss || addr == kStatWalks || addr == kStatEvictions ||
+         addr == kStatPfIssued || addr == kStatPfDropped || addr == kStatPfUsed;
 }
 }  // namespace reg
 

@@ -1040,8 +1040,8 @@ void test_model_rekey_write_error(std::mt19937_64& rng) {
     uint64_t mac_line = region.mac_line_addr(line0 + 8 * 64);
     uint64_t counter_line = region.counter_line_addr(line0);
     model.meta_write_error(mac_line);
-    expect(model.log_expected().size() == 1 && logged(model, LogClass::DramWrErr, mac_line, 0),
-           "write-back error: DRAM_WRERR at the MAC line with key ID 0");
+    expect(model.log_expected().size() == 1 && logged(model, LogClass::MetaWrErr, mac_line, 0),
+           "write-back error: META_WRERR at the MAC line with key ID 0");
     expect(read_line(model, line0 + 9 * 64, 8, Line{}, Resp::SlvErr, true).empty() &&
                read_line(model, line0 + 9 * 64, 8, plains[9], Resp::Okay, false).empty(),
            "write-back error: a line under the MAC line may fail or read back");
@@ -1055,7 +1055,7 @@ void test_model_rekey_write_error(std::mt19937_64& rng) {
            "write-back error: only a tag failure under the MAC line is accepted and counted");
     model.meta_write_error(counter_line);
     expect(model.accept_open_entry(ctr_tag) && read_line(model, line0 + 64, 8, Line{}, Resp::SlvErr, true).empty() &&
-               model.apb_read(reg::stat_err(LogClass::DramWrErr)).rdata == 2,
+               model.apb_read(reg::stat_err(LogClass::MetaWrErr)).rdata == 2,
            "write-back error: after the counter line's, every line of the page may fail");
   }
 }

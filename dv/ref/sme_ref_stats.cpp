@@ -5,7 +5,7 @@ namespace sme_ref {
 
 bool Stats::mapped(uint32_t addr) {
   if (addr == reg::kStatCtrl) return true;
-  if (addr >= reg::kStatRdBypass && addr <= reg::kStatSlvErr && addr % 4 == 0) return true;
+  if (addr >= reg::kStatRdBypass && addr <= reg::kStatPfUsed && addr % 4 == 0) return true;
   return addr >= reg::stat_err(1) && addr <= reg::stat_err(12) && addr % 4 == 0;
 }
 
@@ -40,6 +40,9 @@ Registers::Access Stats::read(uint32_t addr) const {
       break;
     case reg::kStatWalks:
     case reg::kStatEvictions:
+    case reg::kStatPfIssued:
+    case reg::kStatPfDropped:
+    case reg::kStatPfUsed:
       access.exact = !gcm_seen_;
       break;
 

@@ -50,7 +50,8 @@ void expect_one_entry(MetaWriteErrorBench& bench, sme_ref::LogClass log_class, u
 // page fails with SLVERR and poison and logs one CTR_TAG entry at the same line.
 SME_SHARED_TEST(e_meta_write_error, BuiltMetaWriteErrorBench, bench, 1, 2) {
   tb.set_watchdog(bench.start_cycle + 4000000);
-  const uint8_t key = 63;
+  // the last key ID of the build (63 in the default build, 15 in the min build)
+  const uint8_t key = static_cast<uint8_t>(tb.num_keys() - 1);
   commit_gcm(bench, key, 630 + tb.seed());
 
   uint64_t page = page_addr(1900 + tb.seed());
