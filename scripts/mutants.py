@@ -244,9 +244,11 @@ def run_one(row, build, per_row):
     with open(path, "w") as handle:
         handle.writelines(lines)
 
-    # A mutant that does not build is no kill; its row must leave the table
+    # A mutant that does not build is no kill; its row must leave the table. slang elaborates
+    # the whole design in about a second, where a Verilator lint of it takes minutes; a mutant
+    # that slang takes and Verilator refuses fails its testbench build, which is no kill either
     lint = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "--top-module", "sme_top", "-f", "rtl/sme.f"],
+        ["slang", "--quiet", "--top", "sme_top", "-f", "rtl/sme.f"],
         cwd=work,
         capture_output=True,
         text=True,

@@ -918,7 +918,7 @@ void test_model_rekey(std::mt19937_64& rng) {
     expect(!model.apb_read(reg::kStatMetaHit).slverr && reg::stat_timing(reg::kStatMetaHit) &&
                !reg::stat_timing(reg::kStatRekeys),
            "timing-dependent counters are mapped but not predicted");
-    expect(model.apb_read(0x0C0).slverr && model.apb_read(0x0B4).slverr, "no counter at 0x0B4 or 0x0C0");
+    expect(model.apb_read(0x0C0).slverr && !model.apb_read(reg::kStatPfUsed).slverr, "no counter at 0x0C0");
     model.dram_quiet();
     bool logged = false;
     for (auto& entry : model.log_expected())
@@ -1215,7 +1215,8 @@ void test_stats(std::mt19937_64& rng) {
   auto stat = [&](uint32_t addr) { return model.apb_read(addr).rdata; };
 
   expect(!model.apb_read(reg::kStatCtrl).slverr && !model.apb_read(reg::stat_err(11)).slverr &&
-             model.apb_read(0x0B4).slverr && model.apb_read(0x0C0).slverr && model.apb_read(0x0F4).slverr,
+             !model.apb_read(reg::kStatPfIssued).slverr && model.apb_read(0x0C0).slverr &&
+             model.apb_read(0x0F4).slverr,
          "statistics offsets mapped, the gaps around them not");
   expect(stat(reg::kStatRdBypass) == 0 && stat(reg::kStatSlvErr) == 0, "counters zero after reset");
 
