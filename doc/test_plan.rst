@@ -115,62 +115,79 @@ every DRAM write as it happens:
 * Each MAC slot written must hold the tag and key ID of a write its data line
   has had, never an older one than DRAM already holds.
 
-============================  ==================================================================
-Test                          What it checks
-============================  ==================================================================
-``d_gcm_build``               BUILD refused with ENABLE 0, without a fresh internal key, during a
-                              build and with a GCM key ID; COMMIT_INTERNAL answering IN_USE during
-                              the build; BUILDING and BUILT; bypass traffic beside the build;
-                              the built image; clearing ENABLE clears BUILT
-``d_gcm_traffic``             INCR and WRAP bursts, unaligned starts and partial strobes on three
-                              key IDs; lines never written read as zeros; two key IDs on one
-                              line; a sweep of 2,048 pages that pushes metadata out, then a
-                              read-back of every line
-``d_gcm_poison``              DATA_POISON and DRAM_RDERR on a data line; META_POISON on a
-                              counter line and on a level-1 node fails the waiting read or
-                              write, and a retry succeeds
-``d_gcm_rmw_fail``            Partial writes whose read fails its tag, returns poison or an
-                              error response: write dropped, SLVERR on B, counter unchanged
-``d_gcm_rmw_meta_fail``       Partial writes whose read half fails on a flipped counter line or
-                              level-1 node, of a cold page and of a written page whose metadata
-                              was pushed back to DRAM: CTR_TAG or NODE_TAG at the metadata line,
-                              write dropped, SLVERR on B, counter unchanged (review row R7)
-``d_gcm_drop_under_reads``    Full writes of 4 to 12 lines to a cold page whose counter line
-                              comes back poisoned, each sent into a stream of 24 reads of 64
-                              lines (bypass and XTS in turn) at a fixed 60 cycles of latency,
-                              so a read line lands on every clock: SLVERR on B before the
-                              stream ends (at least 64 of its beats after the B), one
-                              META_POISON at the counter line, zeros on a read-back and a good
-                              write afterwards. Six pages
-``d_gcm_ctr_forward``         Counterexample 7: writes of lines 11 and 13 and then line 2 of a cold
-                              page, W beats in consecutive clocks, swept from 12 clocks before to
-                              48 after the counter line's return; each minor is checked in DRAM
-                              after the line is pushed out
-``d_gcm_key_update``          COMMIT and ZEROIZE of a GCM key ID with its reads pending
-``d_gcm_mode_switch``         A key ID committed from GCM to XTS or bypass and back while one of
-                              its 64-beat bursts is half split (design review, row 3). Bursts of
-                              it queued behind the command address the region and plain memory,
-                              so the new mode refuses one of them. At least one burst must
-                              straddle a command and at least one must wait behind one
-``d_gcm_lanes``               XTS tweaks and GCM pads of three key IDs each waiting together
-``e_node_evict_under_walk``   One line in each page under 32 level-1 nodes, then a sweep of
-                              2,048 fresh pages with a read of those lines every fourth write, so
-                              dirty nodes are written back while demand walks beneath them are
-                              pending (a corner case of the requirements). A watcher on the
-                              master port counts node writes issued while a counter-line read
-                              beneath the node is outstanding. Writes within 2,000 cycles of a
-                              fetch of the node are an eviction walk's write-through, and the
-                              test fails unless it sees at least one of the others
-``d_gcm_hammer``              130 writes to one line: two re-encryptions of its page, neighbours
-                              of another key ID keep their data
-``r_reenc_owners``            One page with lines of three key IDs, one of them zeroized and one
-                              line tampered, overflowed while reads of the page run: REKEY_TAG
-                              and REKEY_KEY logged, every line reads back as the model predicts
-``d_gcm_perf``                Sequential 4 KiB reads, writes and a 2:1 mix at 100 cycles of
-                              latency, cold and warm, against 75 % of bypass; read latency with
-                              a metadata hit against 8 cycles over bypass; a breakdown of each
-                              stream's cycles from the ports (see "Cold stream breakdown")
-============================  ==================================================================
+==============================  ==================================================================
+Test                            What it checks
+==============================  ==================================================================
+``d_gcm_build``                 BUILD refused with ENABLE 0, without a fresh internal key, during a
+                                build and with a GCM key ID; COMMIT_INTERNAL answering IN_USE during
+                                the build; BUILDING and BUILT; bypass traffic beside the build;
+                                the built image; clearing ENABLE clears BUILT
+``d_gcm_traffic``               INCR and WRAP bursts, unaligned starts and partial strobes on three
+                                key IDs; lines never written read as zeros; two key IDs on one
+                                line; a sweep of 2,048 pages that pushes metadata out, then a
+                                read-back of every line. SME_STAT_PF_USED must not exceed
+                                SME_STAT_PF_ISSUED, and the prefetches issued are printed as a
+                                share of the metadata reads seen at DRAM
+``d_gcm_poison``                DATA_POISON and DRAM_RDERR on a data line; META_POISON on a
+                                counter line and on a level-1 node fails the waiting read or
+                                write, and a retry succeeds
+``d_gcm_rmw_fail``              Partial writes whose read fails its tag, returns poison or an
+                                error response: write dropped, SLVERR on B, counter unchanged
+``d_gcm_rmw_meta_fail``         Partial writes whose read half fails on a flipped counter line or
+                                level-1 node, of a cold page and of a written page whose metadata
+                                was pushed back to DRAM: CTR_TAG or NODE_TAG at the metadata line,
+                                write dropped, SLVERR on B, counter unchanged (review row R7)
+``d_gcm_drop_under_reads``      Full writes of 4 to 12 lines to a cold page whose counter line
+                                comes back poisoned, each sent into a stream of 24 reads of 64
+                                lines (bypass and XTS in turn) at a fixed 60 cycles of latency,
+                                so a read line lands on every clock: SLVERR on B before the
+                                stream ends (at least 64 of its beats after the B), one
+                                META_POISON at the counter line, zeros on a read-back and a good
+                                write afterwards. Six pages
+``d_gcm_retry_failed_counter``  A replayed counter line fetched while eight cold pages whose
+                                counter fills are held keep every demand walk slot, with thirty
+                                reads of its page on the retry list: every read fails with
+                                poison, and exactly one CTR_TAG entry names the line
+``d_gcm_retry_failed_mac``      The same in bank M. One MAC line of a written page is fetched and
+                                held 1,200 cycles, and comes back with controller poison while
+                                the held counter fills keep the walk slots and most MSHRs busy
+                                and 26 reads of the page wait on bank M's retry list. Full writes
+                                of four of its slots are sent from 300 to 500 cycles before the
+                                fill to 20 cycles after it. The four reads of its other slots fail
+                                with poison, the other reads and the writes end OKAY, the line is
+                                fetched once, exactly one META_POISON entry names it, and every
+                                written line reads back its data. The performance monitor must
+                                count reads that waited for an MSHR in bank M and misses that
+                                waited for a walk slot in bank C
+``d_gcm_ctr_forward``           Counterexample 7: writes of lines 11 and 13 and then line 2 of a cold
+                                page, W beats in consecutive clocks, swept from 12 clocks before to
+                                48 after the counter line's return; each minor is checked in DRAM
+                                after the line is pushed out
+``d_gcm_key_update``            COMMIT and ZEROIZE of a GCM key ID with its reads pending
+``d_gcm_mode_switch``           A key ID committed from GCM to XTS or bypass and back while one of
+                                its 64-beat bursts is half split (design review, row 3). Bursts of
+                                it queued behind the command address the region and plain memory,
+                                so the new mode refuses one of them. At least one burst must
+                                straddle a command and at least one must wait behind one
+``d_gcm_lanes``                 XTS tweaks and GCM pads of three key IDs each waiting together
+``e_node_evict_under_walk``     One line in each page under 32 level-1 nodes, then a sweep of
+                                2,048 fresh pages with a read of those lines every fourth write, so
+                                dirty nodes are written back while demand walks beneath them are
+                                pending (a corner case of the requirements). A watcher on the
+                                master port counts node writes issued while a counter-line read
+                                beneath the node is outstanding. Writes within 2,000 cycles of a
+                                fetch of the node are an eviction walk's write-through, and the
+                                test fails unless it sees at least one of the others
+``d_gcm_hammer``                130 writes to one line: two re-encryptions of its page, neighbours
+                                of another key ID keep their data
+``r_reenc_owners``              One page with lines of three key IDs, one of them zeroized and one
+                                line tampered, overflowed while reads of the page run: REKEY_TAG
+                                and REKEY_KEY logged, every line reads back as the model predicts
+``d_gcm_perf``                  Sequential 4 KiB reads, writes and a 2:1 mix at 100 cycles of
+                                latency, cold and warm, against 75 % of bypass; read latency with
+                                a metadata hit against 8 cycles over bypass; a breakdown of each
+                                stream's cycles from the ports (see "Cold stream breakdown")
+==============================  ==================================================================
 
 A metadata failure in a directed test is predicted by the test, not the
 model, because only the test knows that the line cannot be cached yet (the
@@ -186,6 +203,65 @@ build. Seed 1 of each also passes on the min build, where one round of
 ``e_node_evict_under_walk`` gives 18 such write-backs. Neither is in the min
 list of ``make test``. ``d_gcm_perf`` misses its cold-stream targets
 and stands in ``dv/known_issues.txt``.
+
+Held failed fills and counter prefetch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The review of the held failed MSHR and of counter prefetch gave five cases,
+P1 to P5: a failed fill held with its only release on the retry list (P1),
+appends still on their way to a list when an install frees its MSHR (P2), a
+refused join whose answer reaches the walker after the holder's B (P3), a
+prefetch fill that returns after a rebuild (P4) and installs refused for
+write-back room in cold streams (P5). The table gives each case's test, the
+command that runs it from the top of the tree, and what seed 1 gave in our
+last run of it. Every top-level run used ``--timeout 3000``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 25 38 32
+
+   * - Case
+     - Test
+     - Command
+     - Seed 1
+   * - P1
+     - ``d_gcm_retry_failed_counter``
+     - ``dv/tb/run_tests.sh d_gcm_retry_failed_counter:1``
+     - pass, 475,647 cycles
+   * - P1
+     - ``d_gcm_retry_failed_mac``
+     - ``dv/tb/run_tests.sh d_gcm_retry_failed_mac:1``
+     - pass, 389,281 cycles, with 83 bank M read misses put on the retry
+       list and two of the four writes answered (B) 16 and 45 cycles after
+       the poisoned fill. Seed 2 passes too (389,459 cycles)
+   * - P2
+     - none at the top level. The metadata protocol model finds the freed
+       list (counterexample 22), and no unit testbench case sweeps the
+       appends around an install yet
+     - ``make model``
+     - not run with this table
+   * - P3
+     - ``e_evict_join_offsets`` (min build)
+     - ``dv/tb/run_tests.sh --config min e_evict_join_offsets:1``
+     - fail before its first offset, listed in ``dv/known_issues.txt``
+   * - P4
+     - ``d_gcm_prefetch_rebuild``
+     - ``dv/tb/run_tests.sh d_gcm_prefetch_rebuild:1``
+     - fail, OKAY with zeros where SLVERR with poison was expected (cycle
+       684,359), listed in ``dv/known_issues.txt``
+   * - P5
+     - ``d_gcm_perf``
+     - ``dv/tb/run_tests.sh d_gcm_perf:1``
+     - fail, cold reads at 76.75 %, writes at 74.91 % and the mix at
+       67.22 % of bypass against 75 %, with 82.3 bank C passes per page in
+       the cold writes, listed in ``dv/known_issues.txt``
+
+``d_gcm_traffic`` prints how many DRAM reads counter prefetch added. On the
+default build prefetch issued 7 fetches against 3,699 metadata reads (0.19 %)
+on seed 1 and 2 against 3,783 (0.05 %) on seed 2 (``dv/tb/run_tests.sh
+d_gcm_traffic:1 d_gcm_traffic:2``). Its pages lie up to 600 pages apart,
+so few lookups follow one of the page before, which is what starts a
+prefetch.
 
 Cold stream breakdown
 ~~~~~~~~~~~~~~~~~~~~~

@@ -4,6 +4,7 @@
 #include "d_gcm_common.h"
 #include "e_common.h"
 #include "e_fill_watch.h"
+#include "sme_tb_perf.h"
 #include "../../include/sme_regs.h"
 
 using namespace sme_tb;
@@ -163,6 +164,134 @@ SME_SHARED_TEST(d_gcm_retry_failed_counter, BuiltGcmBench, bench, 1) {
   std::vector<Entry> entries = take_log(bench);
   tb.check(entries_at(entries, counter_x) == 1, "%zu log entries name counter line 0x%010llx, expected one",
            entries_at(entries, counter_x), (unsigned long long)counter_x);
+  finish(bench, 400000);
+}
+
+// The same in bank M. MAC line M of page X is fetched, then held counter fills keep every demand
+// walk slot and most MSHRs, so the MAC misses of 26 more reads of X wait on bank M's retry list.
+// M returns poisoned while they wait, with writes of its other slots merged before and during
+// the hold. Exactly one META_POISON entry must name M, and the written lines must read back.
+SME_SHARED_TEST(d_gcm_retry_failed_mac, BuiltGcmBench, bench, 1) {
+  tb.set_watchdog(bench.start_cycle + 2500000);
+  const uint8_t keyid = 9;
+  commit_gcm(bench, keyid, 900 + tb.seed());
+  tb.dram.config.reorder = false;
+  const sme_ref::RegionMap& region = bench.monitor.region();
+
+  // page X written whole and its metadata pushed out
+  const uint64_t page_x = 62000 + 10 * tb.seed();
+  const uint64_t group_m = tb.rand(0, 7);
+  const uint64_t group_warm = (group_m + tb.rand(1, 7)) % 8;
+  const uint64_t mac_m = region.mac_line_addr(page_addr(page_x) + group_m * 512);
+  write_pages(bench, keyid, page_x, 1);
+  const uint64_t swept = tb.cycle();
+  sweep_metadata(bench, keyid, 70000, 2048);
+  tb.check(tb.dram.last_write(mac_m) > swept, "MAC line 0x%010llx was not written back by the sweep",
+           (unsigned long long)mac_m);
+
+  // counter line of X back on chip through a line of another MAC line
+  tb.cache.read(0, page_addr(page_x) + group_warm * 512, 0, keyid);
+  tb.drain();
+
+  // M's slots split between reads that must fail and writes that merge
+  std::vector<uint64_t> slots = {0, 1, 2, 3, 4, 5, 6, 7};
+  std::shuffle(slots.begin(), slots.end(), tb.rng());
+  auto slot_line = [&](uint64_t slot) { return page_addr(page_x) + group_m * 512 + slot * 64; };
+  MetaReads fetches(tb, region);
+  const uint64_t start = tb.cycle();
+  const PerfCounts perf_start = perf_counts();
+  e_tests::MetaFetchWatch watch(tb, region);
+  tb.dram.poison_next_read(mac_m);
+
+  std::vector<BurstPtr> failing;
+  for (int k = 0; k < 4; k++) {
+    bench.model.expect_meta_failure_once(slot_line(slots[k]), sme_ref::LogClass::MetaPoison, mac_m);
+    failing.push_back(tb.cache.read(uint16_t(16 + k), slot_line(slots[k]), 0, keyid));
+  }
+  tb.run_until([&] { return watch.last_ar(mac_m) >= start; }, 2000, "the fetch of MAC line M");
+  const uint64_t due = tb.cycle() + 1200;
+  tb.check(tb.dram.set_read_due(mac_m, due), "the fetch of MAC line 0x%010llx is not pending",
+           (unsigned long long)mac_m);
+
+  // eight cold pages, each under its own level-4 node, whose counter fills are held
+  const uint64_t hold = 3000;
+  for (int k = 0; k < 8; k++) {
+    uint64_t page = page_addr(90000 + 4099 * uint64_t(k));
+    tb.dram.delay_next_read(region.counter_line_addr(page), hold);
+    tb.cache.read(uint16_t(k), page, 0, keyid);
+  }
+  tb.tick(300);
+
+  // 26 reads of the rest of page X, none under M
+  std::vector<uint64_t> others;
+  for (uint64_t line = 0; line < 64; line++)
+    if (line / 8 != group_m) others.push_back(page_addr(page_x) + line * 64);
+  std::shuffle(others.begin(), others.end(), tb.rng());
+  others.resize(26);
+  std::vector<BurstPtr> passing;
+  for (size_t k = 0; k < others.size(); k++) passing.push_back(tb.cache.read(uint16_t(20 + k), others[k], 0, keyid));
+
+  // writes of M's other four slots, from well before the fill to just after it
+  const uint64_t write_at[4] = {due - tb.rand(300, 500), due - tb.rand(20, 50), due - tb.rand(0, 15),
+                                due + tb.rand(0, 20)};
+  std::vector<BurstPtr> writes;
+  for (int k = 0; k < 4; k++) {
+    while (tb.cycle() < write_at[k]) tb.tick();
+    writes.push_back(tb.cache.write(uint16_t(60 + k), slot_line(slots[4 + k]), 0, keyid, {tb.random_line()}));
+  }
+  tb.drain(200000);
+  const uint64_t fill_r = watch.last_r(mac_m);
+  tb.check(fill_r >= due, "MAC line M returned at %llu, before its due cycle %llu", (unsigned long long)fill_r,
+           (unsigned long long)due);
+  tb.check(watch.last_r(region.counter_line_addr(page_addr(90000))) > fill_r,
+           "the held counter fills returned before MAC line M, so the walk slots were free at its fill");
+  const PerfCounts perf = perf_counts() - perf_start;
+  tb.note("bank M retry list: %llu read misses without an MSHR, %llu answers; bank C: %llu misses without a walk slot",
+          (unsigned long long)perf.again[PerfCounts::kSlotReadNoMshr],
+          (unsigned long long)perf.again[PerfCounts::kSlotRetryAgain],
+          (unsigned long long)perf.again[PerfCounts::kCounterNoWalk]);
+  tb.check(perf.again[PerfCounts::kSlotReadNoMshr] > 0 && perf.again[PerfCounts::kCounterNoWalk] > 0,
+           "the stimulus missed its case: %llu bank M reads waited for an MSHR, %llu bank C misses for a walk slot",
+           (unsigned long long)perf.again[PerfCounts::kSlotReadNoMshr],
+           (unsigned long long)perf.again[PerfCounts::kCounterNoWalk]);
+  for (int k = 0; k < 4; k++)
+    tb.note("write of slot %llu: AW at %lld, B at %lld, cycles from M's fill", (unsigned long long)slots[4 + k],
+            (long long)(writes[k]->addr_cycle - fill_r), (long long)(writes[k]->b_cycle - fill_r));
+
+  // outcomes
+  for (const BurstPtr& read : failing)
+    tb.check(read->done && read->beats.size() == 1 && read->beats[0].resp == RESP_SLVERR && read->beats[0].poison,
+             "read of 0x%010llx under the poisoned MAC line was not failed with poison",
+             (unsigned long long)read->addr);
+  for (const BurstPtr& read : passing)
+    tb.check(read->done && read->beats.size() == 1 && read->beats[0].resp == RESP_OKAY && !read->beats[0].poison,
+             "read of 0x%010llx under another MAC line answered resp %u poison %d", (unsigned long long)read->addr,
+             read->beats[0].resp, read->beats[0].poison);
+  for (const BurstPtr& write : writes)
+    tb.check(write->done && write->bresp == RESP_OKAY, "write of 0x%010llx merged around the poisoned fill got resp %u",
+             (unsigned long long)write->addr, write->bresp);
+  tb.check(fetches.reads(mac_m) == 1, "MAC line 0x%010llx fetched %llu times for the reads that waited on it",
+           (unsigned long long)mac_m, (unsigned long long)fetches.reads(mac_m));
+  std::vector<Entry> entries = take_log(bench);
+  size_t poison_entries = size_t(std::count_if(entries.begin(), entries.end(), [&](const Entry& entry) {
+    return entry.log_class == sme_ref::LogClass::MetaPoison && entry.addr == mac_m && entry.keyid == 0;
+  }));
+  tb.check(entries.size() == 1 && poison_entries == 1,
+           "%zu log entries, %zu of them META_POISON at MAC line 0x%010llx, expected exactly that one", entries.size(),
+           poison_entries, (unsigned long long)mac_m);
+
+  // every line of M read back, the written ones with their data
+  std::vector<BurstPtr> back;
+  for (uint64_t slot = 0; slot < 8; slot++) back.push_back(tb.cache.read(uint16_t(slot), slot_line(slot), 0, keyid));
+  tb.drain();
+  for (int k = 0; k < 4; k++) {
+    const BurstPtr& read = back[slots[4 + k]];
+    tb.check(read->beats.size() == 1 && read->beats[0].resp == RESP_OKAY && !read->beats[0].poison,
+             "written line 0x%010llx read back resp %u poison %d", (unsigned long long)read->addr,
+             read->beats[0].resp, read->beats[0].poison);
+  }
+  entries = take_log(bench);
+  tb.check(entries.empty(), "%zu log entries from the read-back of MAC line M's lines", entries.size());
   finish(bench, 400000);
 }
 
