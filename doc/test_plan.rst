@@ -233,7 +233,8 @@ last run of it. Every top-level run used ``--timeout 3000``.
      - ``dv/tb/run_tests.sh d_gcm_retry_failed_mac:1``
      - pass, 389,281 cycles, with 83 bank M read misses put on the retry
        list and two of the four writes answered (B) 16 and 45 cycles after
-       the poisoned fill. Seed 2 passes too (389,459 cycles)
+       the poisoned fill. Seed 2 passes too (389,459 cycles), and so does seed 1
+       of the min build (``--config min``, 403,216 cycles)
    * - P2
      - none at the top level. The metadata protocol model finds the freed
        list (counterexample 22), and no unit testbench case sweeps the
@@ -259,7 +260,8 @@ last run of it. Every top-level run used ``--timeout 3000``.
 ``d_gcm_traffic`` prints how many DRAM reads counter prefetch added. On the
 default build prefetch issued 7 fetches against 3,699 metadata reads (0.19 %)
 on seed 1 and 2 against 3,783 (0.05 %) on seed 2 (``dv/tb/run_tests.sh
-d_gcm_traffic:1 d_gcm_traffic:2``). Its pages lie up to 600 pages apart,
+d_gcm_traffic:1 d_gcm_traffic:2``), and on seed 1 of the min build 6 against
+4,844 (0.12 %). Its pages lie up to 600 pages apart,
 so few lookups follow one of the page before, which is what starts a
 prefetch.
 
