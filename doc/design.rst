@@ -1365,6 +1365,149 @@ buffer's read port and now for their counter answer. It fell from 46.6 to
 14.4 entries with the park buffer. The test's ID pattern adds nothing, because
 128 entries hold two bursts and consecutive bursts have different IDs.
 
+Limits of the cold streams
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``d_gcm_perf`` now prints, for every phase, the passes of each bank by kind
+with those that did nothing, the write-back entries in use, the lives of
+eviction walks and tracker entries, and the prefetch outcomes with the reason
+of each drop (the test plan lists the counts). Seeds 1 and 2 give exactly
+the same figures. Here are the cold phases of
+``dv/tb/run_tests.sh --timeout 3000 d_gcm_perf:1`` on the default build:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Cold phase, per page unless given
+     - Read
+     - Write
+     - Mix
+   * - Percent of bypass (lines per clock)
+     - 76.75 (0.659)
+     - 74.91 (0.749)
+     - 67.22 (0.626)
+   * - Bank C passes (of which do nothing)
+     - 80.0 (11.6)
+     - 82.3 (13.4)
+     - 77.8 (9.5)
+   * - Installs (nacked)
+     - 9.6 (8.2)
+     - 9.6 (8.4)
+     - 9.7 (8.3)
+   * - Tracker lookups (handed back or on the retry list)
+     - 65.8 (1.8)
+     - 67.5 (3.5)
+     - 64.5 (0.5)
+   * - Prefetch passes (found on chip or dropped)
+     - 1.9 (1.6)
+     - 1.9 (1.3)
+     - 0.75 (0.66)
+   * - Bank M passes (retry list or install not made)
+     - 73.3 (1.3)
+     - 64.0 (0)
+     - 69.7 (0.2)
+   * - Prefetches issued, first used
+     - 0.34, 0.31
+     - 0.63, 0.63
+     - 0.09, 0.06
+   * - Dropped for no walk slot, for MSHR room
+     - 0.91, 0.56
+     - 1.19, 0
+     - 0.22, 0.09
+   * - Bank C write-back entries in use, of 4 (life, clocks)
+     - 0.60 (49)
+     - 1.98 (172)
+     - 0.67 (55)
+   * - Eviction walk life (clocks)
+     - 40
+     - 161
+     - 45
+   * - Tracker entries in use, of 128
+     - 117.6
+     - 111.6
+     - 114.4
+   * - Tracker entry life, of it waiting for the counter (clocks)
+     - 202, 121
+     - 175, 120
+     - 195, 132
+
+No prefetch was dropped for the gate or a stale MSHR pick, and bumps, searches
+and unpins did nothing in at most 0.13 passes per page. In the warm phases a
+write entry lives 47 clocks and waits 9 for its counter.
+
+The tracker sets the limit. An entry is held from its allocation to its end,
+so the rate is the entries in use over their life, and 111.6 / 174.6 = 0.639
+lines per clock is exactly the write phase's 2,048 lines in 3,204 clocks. In
+the middle of a stream all 128 entries are taken, so r = 128 / L. The write
+target of 0.75 lines per clock needs L of at most 171 clocks, and the mix
+target (0.75 x 0.932 = 0.699) needs at most 183. The cold writes spend 120
+of their 175 clocks waiting for the counter, against 9 when warm, and the mix
+132 of 195. Each page whose counter line was not prefetched waits for a whole
+fetch and check, and in the write phase that was 37.5 % of the pages (0.63
+prefetches issued per page), in the mix 91 %.
+
+The prefetches are dropped for lack of a demand walk slot. A prefetch must
+leave one of the four slots free, so at most two may be busy. A demand miss
+holds its slot through the fetch (about 100 clocks), the check (about 36) and
+the install, which is nacked while the MSHR's list is answered at one
+request a clock and offered again every eight clocks. The 8.4 nacks per page
+are those 64 answers, so the slot is held about 100 + 36 + 8.4 x 8 = 203
+clocks. A page comes every 64 / 0.749 = 85 clocks, so one demand walk per page
+keeps 203 / 85 = 2.4 slots busy, more than the two that a prefetch may find
+taken. A prefetched line has an empty list, installs at once and frees its
+slot after about 136 clocks (1.6 slots), so the room a stream finds depends on
+how many pages it has already missed.
+
+Bank C comes next. At 82.3 passes per page and one page in 85 clocks it takes
+a pass in 0.96 of the clocks, and at one pass a clock it carries at most 64 /
+82.3 = 0.78 lines per clock. The 8.4 install nacks are most of the 13.4 passes
+per page that do nothing. Write-back room is not what holds most of them: in
+the read phase, with 0.60 of the four bank C entries in use, the installs are
+nacked as often as in the write phase (the monitor does not split the nacks by
+cause). The write phase's entries are
+busy longer because 0.72 eviction reads per page make its walks fetch nodes
+(161 clocks against 40 for reads).
+
+We tried one change on this: a prefetch pass is offered to P only while the
+registered room flag holds, so that a stream short of walk slots or MSHRs
+waits for room in ``sme_mcache_bankc_pf`` instead of spending its pass on a
+drop in D. Measured with the same command on seeds 1 and 2 (both alike):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Cold phase
+     - Design
+     - Prefetch held for room
+   * - Reads, writes, mix (% of bypass)
+     - 76.75, 74.91, 67.22
+     - 71.85, 71.96, 68.09
+   * - Warm mix (% of bypass)
+     - 96.4
+     - 97.43
+   * - Prefetches issued per page (read, write, mix)
+     - 0.34, 0.63, 0.09
+     - 0.53, 0.84, 0.25
+   * - Prefetches dropped per page (read, write, mix)
+     - 1.47, 1.19, 0.31
+     - 0.31, 0.03, 0.03
+   * - Counter wait per entry (read, write, mix)
+     - 121, 120, 132
+     - 112, 112, 126
+   * - Write phase: clocks, tracker entries in use, installs nacked per page
+     - 3,204, 111.6, 8.4
+     - 3,323, 104.3, 9.0
+
+The drops nearly vanished and the counter wait fell, but cold reads and writes
+fell by 4.90 and 2.95 points, so the change was not kept. In the write phase the
+entries lived 169 clocks instead of 175, but only 104.3 were in use, so the
+stream was held before the tracker. We have not traced where. The arithmetic
+above points at the demand walk's slot life: while a demand miss holds its
+slot through its list, the walk slots stay short whatever the prefetch room
+test allows.
+
 Master port (``sme_axi_out``)
 -----------------------------
 

@@ -237,8 +237,33 @@ Count                               Event
 ``bankm_retry_write_no_wb``         a slot write put on the retry list, no write-back room
 ``bankm_list_again_retry``          a retry list answer of bank M (again)
 ``bankm_list_again_wb``             an again from a bank M write-back entry's list
-``bankc_passes_<kind>``             bank C passes of kind tracker, install, bump, search or unpin
+``bankc_passes_<kind>``             bank C passes of kind tracker, prefetch, install, bump, search
+                                    or unpin
+``bankc_idle_<kind>``               bank C passes of that kind that did nothing: a tracker lookup
+                                    handed back or put on the retry list, a prefetch found on chip
+                                    or dropped, a nacked install, a bump looked at again, answered
+                                    wait or refused its join, a search sent again, held or started
+                                    over, an unpin that found nothing (``all`` sums them)
+``bankc_bump_<result>``             bump answers: ``again``, ``wait``, ``join_offer``, ``claim``
+``walk_join_refused``, ``_taken``   join offers the walker refused or took
+``bankm_passes_<kind>``             bank M passes of kind read, write or install
+``bankm_idle_<kind>``               bank M reads and writes put on the retry list, installs not made
+``pf_drop_<reason>``                prefetches dropped in D: gate closed, no spare demand walk slot,
+                                    MSHR room (the room flag, the chain or the clock after an
+                                    allocation), stale MSHR pick, in that order of blame
+``pf_issued_seen``, ``pf_on_chip``  prefetches issued, and prefetch passes that found their line
 ==================================  ================================================================
+
+The monitor also sums, over the phase's clocks, the bank C and bank M
+write-back entries that are not free (printed as averages, ``wb_counter_busy_avg_of_4``
+and ``wb_mac_busy_avg_of_4``, with bank C's split by state) and the tracker
+entries in use. Divided by the entries taken these give the average lives
+``wb_counter_life_avg``, ``wb_mac_life_avg`` and ``trk_life_avg``, and the
+clocks that a bank C entry spends in ``WALKING`` per eviction walk give
+``eviction_walk_life_avg``. ``trk_counter_wait_avg`` and ``trk_slot_wait_avg``
+are the clocks per tracker entry spent waiting on a counter and on a MAC slot.
+The test fails if the prefetches issued or dropped at the probe differ from the
+statistics registers over the phase.
 
 The table gives the cold phases of seed 1 on the default build, from
 ``dv/tb/run_tests.sh d_gcm_perf:1`` (221 CPU seconds and 337 wall seconds on

@@ -39,6 +39,41 @@ struct PerfCounts {
     kPassBump,
     kPassSearch,
     kPassUnpin,
+    // Bank C decisions that did nothing, and prefetch drops by reason
+    kPfOnChip,           // prefetch pass that found its line on chip
+    kPfDropGate,         // prefetch dropped: gate closed
+    kPfDropWalk,         // prefetch dropped: no spare demand walk slot
+    kPfDropMshr,         // prefetch dropped: MSHR room (KEEP, chain or the clock after an allocation)
+    kPfDropPick,         // prefetch dropped: stale MSHR pick
+    kInstallRefused,     // install refused
+    kBumpAgain,          // bump looked again after an event
+    kBumpWait,           // bump answered wait
+    kBumpJoin,           // bump answered with a join offer
+    kBumpClaim,          // bump claimed its line and went up a level
+    kSearchRetry,        // walk search sent again
+    kSearchWait,         // walk search held by a write-back or a failed fetch
+    kSearchRestart,      // walk search started over
+    kUnpinNothing,       // unpin that found nothing
+    kJoinRefused,        // join offers the walker refused
+    kJoinTaken,          // join offers the walker took
+    kSlotReadPass,       // bank M read passes
+    kSlotWritePass,      // bank M write passes
+    kSlotInstallPass,    // bank M install passes
+    kSlotReadRetry,      // bank M reads put on the retry list
+    kSlotWriteRetry,     // bank M writes put on the retry list
+    kSlotInstallRefused, // bank M install passes that did not install
+    kPfIssued,           // prefetches issued
+    // Sums over clocks and counts of starts
+    kTrkBusy,
+    kTrkStarts,
+    kWbCounterBusy,
+    kWbCounterWalking,
+    kWbCounterNeedWalk,
+    kWbCounterSent,
+    kWbMacBusy,
+    kWbCounterAllocs,
+    kWbMacAllocs,
+    kEvictTakes,
     kCauses
   };
   std::array<uint64_t, kCauses> again{};

@@ -142,6 +142,92 @@ struct PhaseMeter {
     if (cache.pending_writes() > 0 && !snap.s.w.fire()) ++no_w_beat;
   }
 
+  // Passes that did nothing, buffer occupancy and lives, and prefetch outcomes by reason
+  void print_breakdown(Tb& tb, const std::string& prefix, int pages) const {
+    auto count = [&](PerfCounts::Cause cause) { return double(perf.again[cause]); };
+    auto per_page = [&](const std::string& name, double value) {
+      tb.measure(prefix + name + "_per_page", value / pages);
+    };
+    auto ratio = [](double num, double den) { return den > 0.0 ? num / den : 0.0; };
+    double clocks = perf.cycles ? double(perf.cycles) : 1.0;
+
+    // bank C, by kind
+    double tracker_idle = count(PerfCounts::kCounterStale) + count(PerfCounts::kCounterPickStale) +
+                          count(PerfCounts::kCounterAgainOther) + count(PerfCounts::kCounterNoWalk) +
+                          count(PerfCounts::kCounterNoChain);
+    double pf_idle = count(PerfCounts::kPfOnChip) + count(PerfCounts::kPfDropGate) +
+                     count(PerfCounts::kPfDropWalk) + count(PerfCounts::kPfDropMshr) +
+                     count(PerfCounts::kPfDropPick);
+    double install_idle = count(PerfCounts::kInstallRefused);
+    double bump_idle = count(PerfCounts::kBumpAgain) + count(PerfCounts::kBumpWait) + count(PerfCounts::kJoinRefused);
+    double search_idle =
+        count(PerfCounts::kSearchRetry) + count(PerfCounts::kSearchWait) + count(PerfCounts::kSearchRestart);
+    double unpin_idle = count(PerfCounts::kUnpinNothing);
+    per_page("bankc_idle_tracker", tracker_idle);
+    per_page("bankc_idle_prefetch", pf_idle);
+    per_page("bankc_idle_install", install_idle);
+    per_page("bankc_idle_bump", bump_idle);
+    per_page("bankc_idle_search", search_idle);
+    per_page("bankc_idle_unpin", unpin_idle);
+    per_page("bankc_idle_all", tracker_idle + pf_idle + install_idle + bump_idle + search_idle + unpin_idle);
+    per_page("bankc_bump_again", count(PerfCounts::kBumpAgain));
+    per_page("bankc_bump_wait", count(PerfCounts::kBumpWait));
+    per_page("bankc_bump_join_offer", count(PerfCounts::kBumpJoin));
+    per_page("bankc_bump_claim", count(PerfCounts::kBumpClaim));
+    per_page("walk_join_refused", count(PerfCounts::kJoinRefused));
+    per_page("walk_join_taken", count(PerfCounts::kJoinTaken));
+    per_page("bankc_search_retry", count(PerfCounts::kSearchRetry));
+    per_page("bankc_search_wait", count(PerfCounts::kSearchWait));
+    per_page("bankc_search_restart", count(PerfCounts::kSearchRestart));
+
+    // bank M, by kind
+    double m_idle = count(PerfCounts::kSlotReadRetry) + count(PerfCounts::kSlotWriteRetry) +
+                    count(PerfCounts::kSlotInstallRefused);
+    per_page("bankm_passes_read", count(PerfCounts::kSlotReadPass));
+    per_page("bankm_passes_write", count(PerfCounts::kSlotWritePass));
+    per_page("bankm_passes_install", count(PerfCounts::kSlotInstallPass));
+    per_page("bankm_idle_read", count(PerfCounts::kSlotReadRetry));
+    per_page("bankm_idle_write", count(PerfCounts::kSlotWriteRetry));
+    per_page("bankm_idle_install", count(PerfCounts::kSlotInstallRefused));
+    per_page("bankm_idle_all", m_idle);
+
+    // write-back entries, eviction walks and tracker entries
+    tb.measure(prefix + "wb_counter_busy_avg_of_4", count(PerfCounts::kWbCounterBusy) / clocks);
+    tb.measure(prefix + "wb_counter_needwalk_avg", count(PerfCounts::kWbCounterNeedWalk) / clocks);
+    tb.measure(prefix + "wb_counter_walking_avg", count(PerfCounts::kWbCounterWalking) / clocks);
+    tb.measure(prefix + "wb_counter_sent_avg", count(PerfCounts::kWbCounterSent) / clocks);
+    tb.measure(prefix + "wb_mac_busy_avg_of_4", count(PerfCounts::kWbMacBusy) / clocks);
+    per_page("wb_counter_allocs", count(PerfCounts::kWbCounterAllocs));
+    per_page("wb_mac_allocs", count(PerfCounts::kWbMacAllocs));
+    tb.measure(prefix + "wb_counter_life_avg",
+               ratio(count(PerfCounts::kWbCounterBusy), count(PerfCounts::kWbCounterAllocs)));
+    tb.measure(prefix + "wb_mac_life_avg", ratio(count(PerfCounts::kWbMacBusy), count(PerfCounts::kWbMacAllocs)));
+    tb.measure(prefix + "eviction_walk_life_avg",
+               ratio(count(PerfCounts::kWbCounterWalking), count(PerfCounts::kEvictTakes)));
+    tb.measure(prefix + "trk_busy_avg", count(PerfCounts::kTrkBusy) / clocks);
+    tb.measure(prefix + "trk_life_avg", ratio(count(PerfCounts::kTrkBusy), count(PerfCounts::kTrkStarts)));
+    tb.measure(prefix + "trk_counter_wait_avg", ratio(double(perf.on_counter), count(PerfCounts::kTrkStarts)));
+    tb.measure(prefix + "trk_slot_wait_avg", ratio(double(perf.on_slot), count(PerfCounts::kTrkStarts)));
+
+    // prefetch, as the bank decided it
+    per_page("pf_issued_seen", count(PerfCounts::kPfIssued));
+    per_page("pf_on_chip", count(PerfCounts::kPfOnChip));
+    per_page("pf_drop_gate", count(PerfCounts::kPfDropGate));
+    per_page("pf_drop_no_walk_slot", count(PerfCounts::kPfDropWalk));
+    per_page("pf_drop_no_mshr_room", count(PerfCounts::kPfDropMshr));
+    per_page("pf_drop_stale_pick", count(PerfCounts::kPfDropPick));
+
+    // the probes must agree with the statistics registers
+    if (prefetch_mapped) {
+      double drops = count(PerfCounts::kPfDropGate) + count(PerfCounts::kPfDropWalk) +
+                     count(PerfCounts::kPfDropMshr) + count(PerfCounts::kPfDropPick);
+      tb.check(count(PerfCounts::kPfIssued) == double(prefetch[0]), "%s: %.0f prefetches issued at the probe, %u in the register",
+               prefix.c_str(), count(PerfCounts::kPfIssued), prefetch[0]);
+      tb.check(drops == double(prefetch[1]), "%s: %.0f prefetches dropped at the probe, %u in the register",
+               prefix.c_str(), drops, prefetch[1]);
+    }
+  }
+
   void print(Tb& tb, const std::string& phase, int pages, bool reads, bool writes) const {
     static const char* kNames[kKinds] = {"counter", "node", "mac"};
     std::string prefix = "gcm_" + phase + "_";
@@ -162,16 +248,17 @@ struct PhaseMeter {
     tb.measure(prefix + "entries_on_counter_avg", double(perf.on_counter) / monitor_cycles);
     tb.measure(prefix + "entries_on_slot_avg", double(perf.on_slot) / monitor_cycles);
     tb.measure(prefix + "entries_on_order_avg", double(perf.on_order) / monitor_cycles);
-    static const char* kCauseNames[PerfCounts::kCauses] = {
+    static const char* kCauseNames[PerfCounts::kPfOnChip] = {
         "bankc_again_stale",          "bankc_again_pick_stale",  "bankc_again_roll",
         "bankc_retry_no_walk_slot",   "bankc_retry_no_chain",    "bankc_list_again_retry",
         "bankc_list_again_overflow",  "bankc_list_again_wb",     "bankm_retry_read_no_mshr",
         "bankm_retry_partial_no_mshr", "bankm_retry_write_no_wb", "bankm_list_again_retry",
         "bankm_list_again_wb",        "bankc_lookups",           "bankc_passes_tracker",
-        "",                           "bankc_passes_install",    "bankc_passes_bump",
+        "bankc_passes_prefetch",      "bankc_passes_install",    "bankc_passes_bump",
         "bankc_passes_search",        "bankc_passes_unpin"};
-    for (unsigned k = 0; k < PerfCounts::kCauses; ++k)
-      if (kCauseNames[k][0] != '\0') tb.measure(prefix + kCauseNames[k] + "_per_page", double(perf.again[k]) / pages);
+    for (unsigned k = 0; k < PerfCounts::kPfOnChip; ++k)
+      tb.measure(prefix + kCauseNames[k] + "_per_page", double(perf.again[k]) / pages);
+    print_breakdown(tb, prefix, pages);
     if (reads) {
       tb.measure(prefix + "host_read_latency_avg", latency_count ? double(latency_sum) / double(latency_count) : 0.0);
       tb.measure(prefix + "host_read_latency_max", double(latency_max));

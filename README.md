@@ -128,7 +128,7 @@ the known issues give the breakdown that limits each one:
 | Target | Required | Best figure | Measured by |
 |---|---|---|---|
 | Bypass read stream, 100 cycles latency | 1 line per clock | 0.949 | `a_perf_bypass_lat100` |
-| GCM sequential writes and 2:1 mix, cold metadata | at least 75 % of bypass | 74.9 %, 67.2 % | `d_gcm_perf` |
+| GCM sequential writes and 2:1 mix, cold metadata | at least 75 % of bypass | 74.91 %, 67.22 % | `d_gcm_perf` |
 | Whole design at 1667 ps, slow corner | no negative slack | -549.8 ps | `make synth` |
 | `sme_mcache` alone at 64 KiB | no negative slack, at most 200,000 cells | -339.7 ps, 365,709 cells | `make synth_unit UNIT=sme_mcache` |
 | `sme_walk` and `sme_trk` inside `sme_top` | no negative slack | -327.6 ps and -131.8 ps (both meet alone) | `make synth` |
@@ -162,8 +162,8 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | GCM sequential 4 KiB writes, warm | at least 75 % | 100 % | `d_gcm_perf` |
 | GCM sequential 2:1 mix, warm | at least 75 % | 96.4 % | `d_gcm_perf` |
 | GCM sequential reads, cold metadata | at least 75 % | 76.75 % | `d_gcm_perf` |
-| GCM sequential writes, cold | at least 75 % | 74.9 % (missed) | `d_gcm_perf` |
-| GCM sequential 2:1 mix, cold | at least 75 % | 67.2 % (missed) | `d_gcm_perf` |
+| GCM sequential writes, cold | at least 75 % | 74.91 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, cold | at least 75 % | 67.22 % (missed) | `d_gcm_perf` |
 | Fault campaign, seeds 1 to 20 (20,000 faults in six classes) | at least 99.99 % of 20,000 detected | 100 % (0 missed) | `e_attack_campaign` (`make long` for all seeds) |
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
@@ -171,6 +171,16 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | Joined without `sme_mcache`, design `5f368b5` | no negative slack | +61.9 ps | `make synth SYNTH_SKIP=sme_mcache SYNTH_PREBUILT=<folder>` |
 | Every unit of the integrated design, alone and in `sme_top`, slow corner, 1667 ps | no negative slack | see the unit table below | `make synth` |
 | Re-encryption: hammer stream of writes to one line against a sequential write stream, latency 100 | none given | 0.020 against 0.674 lines per clock (3.0 %), 434 cycles of B gap at each overflow against 44 | `f_rekey_perf` |
+
+The cold and warm GCM figures are from `dv/tb/run_tests.sh --timeout 3000
+d_gcm_perf:1 d_gcm_perf:2` on the default build, and both seeds give the same
+figures. The test's breakdown shows the tracker holding the cold writes and
+the mix: their entries live 175 and 195 clocks, 120 and 132 of them waiting
+for the counter, against the 171 and 183 that the targets allow with 128
+entries, because most counter-line prefetches are dropped for lack of a
+demand walk slot. Holding a prefetch at P until it has room cut the drops
+but gave 71.85 %, 71.96 % and 68.09 % cold, so it is not in the design (see
+"Limits of the cold streams" in the design document).
 
 The min build (32 tracker entries, 16 KiB cache) gives 74.6 %, 27.4 % and
 64.3 % cold and 90.4 %, 64.0 % and 77.3 % warm for reads, writes and the mix,
