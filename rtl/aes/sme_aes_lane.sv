@@ -21,8 +21,8 @@ module sme_aes_lane
 );
 
   localparam int unsigned STATE_W = BLOCKS * SME_BLOCK_W;
-  localparam int unsigned COLUMNS = SME_BLOCK_W / 32;
-  localparam int unsigned SELECT_COPIES = COLUMNS * BLOCKS + 1;
+  localparam int unsigned BYTES = SME_BLOCK_W / 8;
+  localparam int unsigned SELECT_COPIES = BYTES * BLOCKS + 1;
 
   logic                         load_valid;
   logic                         load_decrypt;

@@ -2,16 +2,17 @@
 // The key window holds the round key used here (cur, bits 127:0) and the one before it in
 // the operation's order (prev, bits 255:128). Encryption derives round key ROUND+1 forward and
 // decryption derives round key 13-ROUND backward, so the next stage again finds its key in cur.
-// The direction comes in SELECT_COPIES copies, one per column of each block and one for the key
-// step, and each copy is registered on its own for the next stage.
+// The direction comes in SELECT_COPIES copies, one per byte of each block and one for the key
+// step, and each copy is registered on its own for the next stage. A byte's copy drives only
+// that byte's row shift, S-box, key addition and column mix output, which keeps its fanout small.
 module sme_aes_round
   import sme_pkg::*;
 #(
     parameter  int unsigned ROUND         = 1,
     parameter  int unsigned BLOCKS        = 1,
     parameter  int unsigned SIDE_W        = 1,
-    localparam int unsigned COLUMNS       = SME_BLOCK_W / 32,
-    localparam int unsigned SELECT_COPIES = COLUMNS * BLOCKS + 1
+    localparam int unsigned BYTES         = SME_BLOCK_W / 8,
+    localparam int unsigned SELECT_COPIES = BYTES * BLOCKS + 1
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -30,8 +31,8 @@ module sme_aes_round
     output sme_key_t                          out_window
 );
 
-  localparam int unsigned BYTES = SME_BLOCK_W / 8;
-  localparam int unsigned KEY_COPY = COLUMNS * BLOCKS;
+  localparam int unsigned COLUMNS = SME_BLOCK_W / 32;
+  localparam int unsigned KEY_COPY = BYTES * BLOCKS;
   localparam bit LAST = (ROUND == SME_AES_ROUNDS);
   localparam bit ROTATE = (ROUND % 2) == 1;
   localparam logic [7:0][7:0] RCON = {8'h80, 8'h40, 8'h20, 8'h10, 8'h08, 8'h04, 8'h02, 8'h01};
@@ -77,7 +78,7 @@ module sme_aes_round
       localparam int unsigned COL = k / 4;
       localparam int unsigned FROM_ENC = b * BYTES + ROW + 4 * ((COL + ROW) % 4);
       localparam int unsigned FROM_DEC = b * BYTES + ROW + 4 * ((COL + 4 - ROW) % 4);
-      localparam int unsigned COPY = b * COLUMNS + COL;
+      localparam int unsigned COPY = b * BYTES + k;
       logic [7:0] shifted;
 
       assign shifted = in_decrypt[COPY] ? in_state[FROM_DEC*8+:8] : in_state[FROM_ENC*8+:8];
@@ -98,18 +99,25 @@ module sme_aes_round
       assign next_state[b*SME_BLOCK_W+:SME_BLOCK_W] = substituted ^ round_key;
     end else begin : g_mix
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
-        logic        decrypt;
+        logic [ 3:0] decrypt;
         logic [31:0] column_key;
         logic [31:0] keyed;
+        logic [31:0] premixed;
         logic [31:0] column;
         logic [31:0] mixed;
 
-        assign decrypt = in_decrypt[b*COLUMNS+c];
+        assign decrypt = in_decrypt[b*BYTES+c*4+:4];
         assign column_key = round_key[c*32+:32];
-        assign keyed = substituted[c*32+:32] ^ (decrypt ? column_key : '0);
-        assign column = decrypt ? inv_premix_column(keyed) : keyed;
+        assign premixed = inv_premix_column(keyed);
         assign mixed = mix_column(column);
-        assign next_state[b*SME_BLOCK_W+c*32+:32] = mixed ^ (decrypt ? '0 : column_key);
+
+        // Each byte of the column takes the select copy of its own byte
+        for (genvar j = 0; j < 4; j++) begin : g_row
+          assign keyed[j*8+:8] = substituted[c*32+j*8+:8] ^ (decrypt[j] ? column_key[j*8+:8] : '0);
+          assign column[j*8+:8] = decrypt[j] ? premixed[j*8+:8] : keyed[j*8+:8];
+          assign next_state[b*SME_BLOCK_W+c*32+j*8+:8] =
+              mixed[j*8+:8] ^ (decrypt[j] ? '0 : column_key[j*8+:8]);
+        end
       end
     end
   end

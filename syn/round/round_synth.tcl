@@ -16,7 +16,7 @@ read_slang --keep-hierarchy -G ROUND=$::env(SME_ROUND) -G BLOCKS=$::env(SME_BLOC
 hierarchy -top sme_aes_round
 synth -top sme_aes_round -flatten
 opt_clean -purge
-select -assert-count [expr {4 * $::env(SME_BLOCKS) + 1}] sme_aes_round/t:sme_aes_select_copy*
+select -assert-count [expr {16 * $::env(SME_BLOCKS) + 1}] sme_aes_round/t:sme_aes_select_copy*
 
 # Map flops and logic to the slow-corner cells
 set lib_args {}
