@@ -132,7 +132,7 @@ the known issues give the breakdown that limits each one:
 | Whole design at 1667 ps, slow corner | no negative slack | -549.8 ps | `make synth` |
 | `sme_mcache` alone at 64 KiB | no negative slack, at most 200,000 cells | -339.7 ps, 365,709 cells | `make synth_unit UNIT=sme_mcache` |
 | `sme_walk` and `sme_trk` inside `sme_top` | no negative slack | -327.6 ps and -131.8 ps (both meet alone) | `make synth` |
-| AES round stage layout, slow corner | no negative slack | -1.3 ps setup | `make pnr PNR_UNITS=sme_aes_round` |
+| AES round stage layout, slow corner | no negative slack | -7.45 ps setup at global routing, not yet routed | `make pnr PNR_UNITS=sme_aes_round` |
 | `sme_xts` layout | routed clean | stops at clock tree synthesis on hold (-49.2 ps) | `make pnr PNR_UNITS=sme_xts` |
 | CI time on a clean clone, 8 cores | about half an hour | 46.2 minutes | `.ci/run` |
 | Coverage in CI | `make coverage` in CI | not run in CI, 99 minutes alone | `make coverage` |
@@ -443,12 +443,24 @@ on the fanout of its encrypt or decrypt select (four buffers, 186 ps). Under
 the common port budget it had missed by 214.2 ps (41,532 cells, 84 minutes),
 and a second attempt with timing repair at floorplan and a placement density
 of 0.65 was worse at every stage and was stopped in detailed routing.
-The select now leaves each stage in 17 flops (one per column of each block
-and one for the key step), each its own module so that Yosys does not merge
-them, and the round-stage synthesis checks their number. In the layout with
-the copies each copy still drives about 86 loads through three buffers, and
-global routing gave -5.2 ps at the slow corner, on the path from the select
-copy of one column through its S-boxes.
+That row is for a stage with a single select. With 17 copies of the select
+(one per column of each block and one for the key step) each copy still
+drove about 86 loads through three buffers, and global routing gave -5.2 ps
+at the slow corner, on the path from the select copy of one column through
+its S-boxes. That run was stopped in detailed routing.
+
+The select now leaves each stage in 65 flops, one per byte of each block
+and one for the key step. Each copy is its own module so that Yosys does not
+merge them, and the round-stage synthesis checks their number. A byte's copy
+drives only that byte's row shift, S-box, key addition and column mix
+output. In `make pnr PNR_UNITS=sme_aes_round` with these copies the stage
+has 30,358 cells after synthesis. It misses the slow corner by 5.14 ps after
+clock tree synthesis and by 7.45 ps at global routing (16 endpoints, -24.98
+ps in total, 34,120 cells, 42.8 %), with hold at +19.68 ps at the fast
+corner. The worst path no longer starts at a select copy. It runs from the
+input `in_state[177]` through the S-box and column mix of its byte into a
+state flop, so the remaining miss is in the round logic itself. No routed
+figure exists yet for this design.
 
 `sme_mcache_port` is 350 cells after synthesis behind 2,446 port bits, so
 its die is sized by the pins on its edge (3 % utilisation asked for). The
@@ -577,10 +589,12 @@ still run in `make test`, and their failures are reported but do not fail it.
   flops in front of the macros also failed hold there (-70.1 ps), and one
   with falling-edge flops got past clock tree synthesis but ran out of
   memory in detailed routing, so neither change was kept. The AES round
-  stage, with its inputs now timed from the previous stage's flops, is
-  routed clean and misses setup at the slow corner by 1.3 ps (`make pnr
-  PNR_UNITS=sme_aes_round`), on the fanout of its encrypt or decrypt
-  select. `sme_trk`, `sme_keys`, `sme_rekey`, `sme_walk`,
+  stage, with its inputs timed from the previous stage's flops, routed
+  clean and missed setup at the slow corner by 1.3 ps with a single
+  encrypt or decrypt select, on that select's fanout. With one select copy
+  per byte it misses by 7.45 ps at global routing (`make pnr
+  PNR_UNITS=sme_aes_round`) on a path through the S-box and column mix, and
+  it has not been routed yet. `sme_trk`, `sme_keys`, `sme_rekey`, `sme_walk`,
   `sme_ghash`, `sme_aes` and `sme_mcache` are too large to lay out here.
 - `make gls` checks two units against their RTL from unknown flop state:
   `sme_csr` on its routed netlist and `sme_xts`, the unit with register-file
