@@ -459,8 +459,10 @@ clock tree synthesis and by 7.45 ps at global routing (16 endpoints, -24.98
 ps in total, 34,120 cells, 42.8 %), with hold at +19.68 ps at the fast
 corner. The worst path no longer starts at a select copy. It runs from the
 input `in_state[177]` through the S-box and column mix of its byte into a
-state flop, so the remaining miss is in the round logic itself. No routed
-figure exists yet for this design.
+state flop, so the remaining miss is in the round logic itself. The
+detailed routing of that run was killed for lack of memory (9.3 GB, with
+other jobs on the machine) at the start of its second optimization pass, so
+no routed figure exists yet for this design.
 
 `sme_mcache_port` is 350 cells after synthesis behind 2,446 port bits, so
 its die is sized by the pins on its edge (3 % utilisation asked for). The
