@@ -249,7 +249,9 @@ one per clock, before the engine starts to run (128 cycles at 128 key IDs).
 For region builds the key table tells the registers whether the internal key
 is fresh (committed and expanded since the last build started) and whether any
 key ID is in GCM mode, counting a GCM commit that is still draining. It also
-pulses when a COMMIT_INTERNAL takes effect, which clears ``BUILT``.
+pulses when a COMMIT_INTERNAL takes effect, which clears ``BUILT``. These
+flags, the key port ready and the hold flags are flops loaded from the next
+state of the command, so they keep their timing.
 
 Page re-encryption (``sme_rekey``, ``sme_trk_hold``)
 ----------------------------------------------------
@@ -1386,7 +1388,13 @@ grants).
 Registers (``sme_csr``)
 -----------------------
 
-An APB access completes in its first access cycle. The error log is a
+An APB access completes in its first access cycle. Its read data, PSLVERR
+and, for a BUILD write, the build start are worked out in the clock before,
+from PADDR, PWRITE, PWDATA and PSTRB, which the protocol holds from the setup
+cycle on, and from the register state of that clock. They are registered, so
+every output of ``sme_csr`` leaves from a flop. A read therefore returns the
+state of the setup cycle (of the last waiting access cycle while the engine
+does not run yet), and PREADY follows run a clock late. The error log is a
 16-entry queue that takes one entry per source per cycle from three sources
 (slave port, tracker, metadata, in that order), counts what it loses, and
 raises the interrupt. Lockdown watches the three sources ahead of the queue,
@@ -1394,7 +1402,14 @@ so an entry lost to a full log still locks integrity mode down.
 
 An accepted BUILD write pulses the build start in its own access cycle. The
 key table sees that pulse in the same clock and refuses a COMMIT_INTERNAL or
-a GCM commit that arrives with it.
+a GCM commit that arrives with it. Because a REGION_CTRL write is decided a
+clock ahead from the key table's flags, a commit that the key table takes in
+that clock is not seen by the decision. The key table closes this window by
+checking the region again when the commit leaves its drain (a GCM commit needs
+``BUILT`` and no build, a COMMIT_INTERNAL needs no build). That check comes at
+least 7 clocks after the commit was taken (the internal settle wait) and 14
+for a GCM commit (the key expansion), while the write lands within 3, and a
+commit that fails it answers NOT_BUILT or IN_USE and changes nothing.
 
 Statistics events reach the registers as one-clock pulses on ``sme_stat_if``.
 The slave port drives the lines it hands to the tracker (not those of refused
@@ -1513,11 +1528,25 @@ take a flop within its latency budget. A unit whose timing run has no
 output list, a line of the list that does not parse, or a table row that
 does not parse fails the run as well.
 
-No output is exempt at present, so this section has no table yet. An
-exception is a row of a simple table here with the unit and the port in
+An exception is a row of the table below with the unit and the port in
 literals, the port as the netlist spells it (``trk.rd_rsp_data`` for the
 ``rd_rsp_data`` signal of the ``trk`` interface), then the reason and the
-port's slack in ``make synth``.
+port's worst slack. The slacks given here are those of the unit alone
+(``make synth_unit UNIT=sme_keys``, ports flop to flop).
+
+==============  ===================  ==============================================  ==========
+Unit            Port                 Reason                                          Slack
+==============  ===================  ==============================================  ==========
+``sme_keys``    ``keyrd_data.key``   Key of an AES lane, read at the lane's grant    +1294.6 ps
+                                     and used by its first round in the next
+                                     clock. The key of a request is known only at
+                                     its grant, so a flop after the key RAMs adds a
+                                     clock to every AES operation, and the XTS read
+                                     would pass its 18 cycles over bypass once both
+                                     whitening stages are registered.
+``sme_keys``    ``keyrd_mask.key``   The same for the mask lane (GCM pads and tag    +1295.5 ps
+                                     masks, H at a commit).
+==============  ===================  ==============================================  ==========
 
 Testbench
 ---------

@@ -66,7 +66,7 @@ module sme_csr_chk
   logic                          mapped;
   int unsigned                   region_log2;
   logic                          region_legal;
-  logic            [ENTRY_W-1:0] log_model      [         $];
+  logic            [ENTRY_W-1:0] log_model        [         $];
   int unsigned                   lost_model;
   logic            [ENTRY_W-1:0] head_expected;
   longint unsigned               prot_start;
@@ -79,12 +79,17 @@ module sme_csr_chk
   logic                          lock_before;
   logic                          irq_expected;
   logic                          build_allowed;
+  logic                          build_conditions;
+  logic                          decided_build;
+  logic                          decided_busy;
+  logic            [       31:0] decided_stat;
+  logic            [       31:0] stat_expected;
   logic                          lock_event;
 
   // Statistics by offset slot from 0x080; the registers show a clock's events two clocks later
-  logic            [       31:0] stat_model     [STAT_SLOTS];
-  logic            [       31:0] stat_shown     [STAT_SLOTS];
-  int unsigned                   stat_step      [STAT_SLOTS];
+  logic            [       31:0] stat_model       [STAT_SLOTS];
+  logic            [       31:0] stat_shown       [STAT_SLOTS];
+  int unsigned                   stat_step        [STAT_SLOTS];
   logic                          stat_cleared;
   logic                          stat_read;
   int unsigned                   stat_slot;
@@ -116,13 +121,19 @@ module sme_csr_chk
   // Values one cycle back
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cfg_before   <= '0;
-      lock_before  <= 1'b0;
-      irq_expected <= 1'b0;
+      cfg_before    <= '0;
+      lock_before   <= 1'b0;
+      irq_expected  <= 1'b0;
+      decided_build <= 1'b0;
+      decided_busy  <= 1'b0;
+      decided_stat  <= '0;
     end else begin
-      cfg_before   <= cfg;
-      lock_before  <= cfg_lock;
-      irq_expected <= |(irq_status & irq_enable);
+      cfg_before    <= cfg;
+      lock_before   <= cfg_lock;
+      irq_expected  <= |(irq_status & irq_enable);
+      decided_build <= build_conditions;
+      decided_busy  <= cfg.building || gcm_any;
+      decided_stat  <= stat_expected;
     end
   end
 
@@ -194,9 +205,12 @@ module sme_csr_chk
   assert property (@(posedge clk) disable iff (!rst_n) int'(log_lost_count) == lost_model);
 
   // Region build: a start only from an accepted BUILD write with every condition met
-  assign build_allowed = access && pwrite && (paddr == 12'h024) && pstrb && pwdata[1]
-      && pwdata[0] && !cfg_lock && region_legal && internal_fresh && !gcm_any
+  // Read data and refusals are decided in the clock before the access completes, from the
+  // state of that clock
+  assign build_conditions = !cfg_lock && region_legal && internal_fresh && !gcm_any
       && !cfg.building;
+  assign build_allowed = access && pwrite && (paddr == 12'h024) && pstrb && pwdata[1]
+      && pwdata[0] && decided_build;
 
   assert property (@(posedge clk) disable iff (!rst_n) build_start |-> build_allowed && !pslverr);
   assert property (@(posedge clk) disable iff (!rst_n) build_allowed |-> build_start);
@@ -216,7 +230,7 @@ module sme_csr_chk
   assert property (@(posedge clk) disable iff (!rst_n) internal_commit |=> !cfg.built);
   assert property (@(posedge clk) disable iff (!rst_n) cfg.built |-> cfg.valid);
   assert property (@(posedge clk) disable iff (!rst_n)
-      access && pwrite && (paddr == 12'h024) && (cfg.building || gcm_any) |-> pslverr);
+      access && pwrite && (paddr == 12'h024) && decided_busy |-> pslverr);
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> cfg.meta_reads == $past(
       gcm_any || cfg.building
   ));
@@ -261,6 +275,9 @@ module sme_csr_chk
     if (log_meta_valid && log_meta_class != SME_LOG_NONE) stat_step[16+int'(log_meta_class)] += 1;
   end
 
+  assign stat_expected = (stat_cleared || !stat_read || (stat_slot >= STAT_SLOTS)) ? '0
+      : stat_shown[stat_slot];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stat_cleared <= 1'b0;
@@ -283,7 +300,7 @@ module sme_csr_chk
       access && pwrite && (paddr == 12'h070) && pstrb && pwdata[0] |-> stat_clear);
   assert property (@(posedge clk) disable iff (!rst_n)
       access && !pwrite && stat_read && stat_slot_used
-      |-> !pslverr && prdata == (stat_cleared ? '0 : stat_shown[stat_slot]));
+      |-> !pslverr && prdata == decided_stat);
   assert property (@(posedge clk) disable iff (!rst_n)
       !(stat.ctr_hit && stat.ctr_miss) && !(stat.mac_hit && stat.mac_miss));
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,9 +1,9 @@
 // APB4 registers: region bounds and build, error log, lockdown, interrupt and statistics.
-// Once the engine runs, an access completes in its first access cycle. PADDR, PWRITE, PWDATA
-// and PSTRB are registered in the setup cycle, so read data and PSLVERR come from flops and no
-// port input reaches an output in the same clock. A write that is not refused takes effect at
-// the end of its access cycle. An accepted BUILD write pulses the build start in its own
-// access cycle, so that the key table sees the build in the same clock as the registers do.
+// Once the engine runs, an access completes in its first access cycle. Read data, PSLVERR and
+// the build start are worked out from the APB inputs in the cycle before the access and
+// registered, so every APB output and the build start leave from flops. A write that is not
+// refused takes effect at the end of its access cycle, and the key table re-checks a commit
+// that it took while a region write was being decided.
 module sme_csr
   import sme_pkg::*;
 (
@@ -99,6 +99,7 @@ module sme_csr
   logic           [                  3:0] pstrb_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                   pwrite_q;
+  logic                                   run_q;
   logic                                   write_done;
   logic                                   mapped;
   logic                                   region_reg;
@@ -111,6 +112,12 @@ module sme_csr
   logic                                   enable_clear;
   logic                                   access_error;
   logic           [           DATA_W-1:0] read_value;
+  logic                                   decide;
+  logic                                   completes_next;
+  logic                                   build_ok;
+  logic           [           DATA_W-1:0] prdata_q;
+  logic                                   pslverr_q;
+  logic                                   build_start_q;
 
   // Region check
   logic           [SME_ADDR_W-1:PROT_LSB] prot_below;
@@ -142,9 +149,22 @@ module sme_csr
   logic                                   stat_mapped;
   logic           [           DATA_W-1:0] stat_value;
 
-  assign apb_pready = run.run;
-  assign access     = apb_psel && apb_penable;
-  assign setup      = apb_psel && !apb_penable;
+  assign apb_pready     = run_q;
+  assign access         = apb_psel && apb_penable;
+  assign setup          = apb_psel && !apb_penable;
+
+  // The answer is worked out in every cycle before the one that completes, from the APB
+  // inputs, which hold from setup to the end of the access
+  assign decide         = setup || (access && !run_q);
+  assign completes_next = decide && run.run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= run.run;
+    end
+  end
 
   // Transfer fields, held from the setup cycle through the access cycle
   always_ff @(posedge clk) begin
@@ -180,7 +200,7 @@ module sme_csr
   always_comb begin
     mapped = 1'b1;
     read_value = '0;
-    case (paddr_q)
+    case (apb_paddr)
       REG_ID: read_value = SME_ID_VALUE;
       REG_CTRL: read_value = {30'd0, lockdown_en, cfg_lock};
       REG_STATUS: read_value = {27'd0, building, lockdown, built, region_enable, run.run};
@@ -205,13 +225,13 @@ module sme_csr
     endcase
   end
 
-  assign region_reg = (paddr_q >= REG_PROT_BASE_LO) && (paddr_q <= REG_REGION_CTRL);
-  assign base_reg = (paddr_q >= REG_PROT_BASE_LO) && (paddr_q <= REG_META_BASE_HI);
+  assign region_reg = (apb_paddr >= REG_PROT_BASE_LO) && (apb_paddr <= REG_REGION_CTRL);
+  assign base_reg = (apb_paddr >= REG_PROT_BASE_LO) && (apb_paddr <= REG_META_BASE_HI);
 
   // Region control write, with byte 0 enabled
-  assign region_ctrl_write = (paddr_q == REG_REGION_CTRL);
-  assign enable_write = region_ctrl_write && pstrb_q[0] && pwdata_q[REGION_ENABLE_BIT];
-  assign build_write = region_ctrl_write && pstrb_q[0] && pwdata_q[REGION_BUILD_BIT];
+  assign region_ctrl_write = (apb_paddr == REG_REGION_CTRL);
+  assign enable_write = region_ctrl_write && apb_pstrb[0] && apb_pwdata[REGION_ENABLE_BIT];
+  assign build_write = region_ctrl_write && apb_pstrb[0] && apb_pwdata[REGION_BUILD_BIT];
 
   // Refused writes. A size above 4 is stored and only refused when ENABLE is set. While a
   // build runs or a key ID is in GCM mode, the region must not move, so every write to
@@ -231,21 +251,35 @@ module sme_csr
     if (enable_write && !region_ok) begin
       write_refused = 1'b1;
     end
-    if (build_write && !(pwdata_q[REGION_ENABLE_BIT] && keyst.internal_fresh)) begin
+    if (build_write && !(apb_pwdata[REGION_ENABLE_BIT] && keyst.internal_fresh)) begin
       write_refused = 1'b1;
     end
   end
 
-  assign access_error = !mapped || (pwrite_q && write_refused);
-  assign write_done = access && run.run && pwrite_q && !access_error;
+  assign access_error = !mapped || (apb_pwrite && write_refused);
+  assign build_ok = apb_pwrite && build_write && !access_error;
 
-  // Valid whenever the registered transfer is in its access cycle; the requester samples
-  // them only then
-  assign apb_prdata = pwrite_q ? '0 : read_value;
-  assign apb_pslverr = access_error;
+  // Read data is zero for a write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prdata_q      <= '0;
+      pslverr_q     <= 1'b0;
+      build_start_q <= 1'b0;
+    end else begin
+      if (decide) begin
+        prdata_q  <= apb_pwrite ? '0 : read_value;
+        pslverr_q <= access_error;
+      end
+      build_start_q <= completes_next && build_ok;
+    end
+  end
 
-  assign build_accept = write_done && build_write;
-  assign enable_clear = write_done && region_ctrl_write && pstrb_q[0]
+  assign apb_prdata = prdata_q;
+  assign apb_pslverr = pslverr_q;
+
+  assign write_done = access && run_q && pwrite_q && !pslverr_q;
+  assign build_accept = build_start_q;
+  assign enable_clear = write_done && (paddr_q == REG_REGION_CTRL) && pstrb_q[0]
       && !pwdata_q[REGION_ENABLE_BIT];
 
   // Control and region registers
@@ -339,7 +373,7 @@ module sme_csr
       .log_trk    (log_trk),
       .log_meta   (log_meta),
       .clear      (stat_clear),
-      .read_addr  (paddr_q),
+      .read_addr  (apb_paddr),
       .read_mapped(stat_mapped),
       .read_value (stat_value)
   );

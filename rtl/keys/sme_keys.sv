@@ -55,7 +55,7 @@ module sme_keys
   sme_keys_state_e                   state;
   logic                              run_q;
   logic            [     KIDX_W-1:0] clear_idx;
-  sme_mode_e                         mode_q           [  NUM_KEYS];
+  sme_mode_e                         mode_q              [  NUM_KEYS];
 
   // Staging and internal key
   sme_key_t                          staged_data;
@@ -70,9 +70,10 @@ module sme_keys
   sme_mode_e                         cmd_mode;
   logic                              cmd_internal;
   logic                              cmd_commit;
+  logic                              cmd_refused;
   logic                              hold_q;
   logic            [   SETTLE_W-1:0] settle_count;
-  sme_block_t                        powers           [SME_HPOW_N];
+  sme_block_t                        powers              [SME_HPOW_N];
   logic            [POWER_IDX_W-1:0] power_idx;
 
   // Command decode
@@ -86,10 +87,26 @@ module sme_keys
   logic                              internal_fresh_q;
   logic                              internal_refused;
   logic                              gcm_unbuilt;
+  logic                              gcm_late;
+  logic                              internal_late;
   logic                              staged_ok;
   sme_key_status_e                   commit_status;
   logic                              rsp_valid_q;
   sme_key_status_e                   rsp_status_q;
+
+  // Registered key state, each worked out from the next state of the command
+  logic                              ready_q;
+  logic                              apply_q;
+  logic                              internal_pending_q;
+  logic                              internal_commit_q;
+  logic                              gcm_any_q;
+  logic                              fresh_q;
+  logic                              gcm_in_use_next;
+  logic                              gcm_pending_next;
+  logic                              internal_busy_next;
+  logic                              internal_fresh_next;
+  logic                              to_drain;
+  logic                              mode_write;
 
   // Helpers and RAM write port
   logic                              expand_start;
@@ -140,6 +157,8 @@ module sme_keys
   // nor a GCM key can slip in under it
   assign gcm_unbuilt = !cfg.cfg.built || cfg.cfg.building || keyst.build_start;
   assign internal_refused = gcm_in_use || cfg.cfg.building || keyst.build_start;
+  assign gcm_late = (cmd_mode == SME_MODE_GCM) && cmd_commit && gcm_unbuilt;
+  assign internal_late = cfg.cfg.building || keyst.build_start;
 
   // Internal key swap under a live tree
   always_comb begin
@@ -165,10 +184,22 @@ module sme_keys
 
   // Readys and valids are masked in reset because the first reset edge has not yet
   // cleared the flops behind them
-  assign kp_ready = rst_n && run_q && (state == KEYS_IDLE);
+  assign kp_ready = rst_n && ready_q;
   assign kp_rsp_valid = rst_n && rsp_valid_q;
   assign kp_rsp_status = rsp_status_q;
   assign accept = kp_valid && kp_ready;
+
+  always_comb begin
+    to_drain = 1'b0;
+    if (accept) begin
+      case (cmd)
+        SME_KCMD_COMMIT:          to_drain = (commit_status == SME_KSTAT_OK);
+        SME_KCMD_COMMIT_INTERNAL: to_drain = data_staged && !internal_refused;
+        SME_KCMD_ZEROIZE:         to_drain = keyid_ok;
+        default:                  to_drain = 1'b0;
+      endcase
+    end
+  end
 
   assign expand_start = accept && (cmd == SME_KCMD_COMMIT) && (commit_status == SME_KSTAT_OK)
       && (req_mode inside {SME_MODE_XTS, SME_MODE_GCM});
@@ -190,6 +221,7 @@ module sme_keys
       cmd_mode      <= SME_MODE_OFF;
       cmd_internal  <= 1'b0;
       cmd_commit    <= 1'b0;
+      cmd_refused   <= 1'b0;
       hold_q        <= 1'b0;
       settle_count  <= '0;
       power_idx     <= '0;
@@ -220,6 +252,7 @@ module sme_keys
             cmd_keyid    <= kp_keyid;
             cmd_internal <= 1'b0;
             cmd_commit   <= 1'b0;
+            cmd_refused  <= 1'b0;
             settle_count <= '0;
 
             case (cmd)
@@ -283,10 +316,16 @@ module sme_keys
           end
         end
 
+        // The registers decide a region write from key state a clock old, so a commit
+        // taken meanwhile checks the region again before it writes anything. The key
+        // expansion and the internal settle wait keep this check well after such a write.
         KEYS_DRAIN: begin
           if (cmd_internal) begin
             if (settle_count != SETTLE_W'(INTERNAL_SETTLE)) begin
               settle_count <= settle_count + 1'b1;
+            end else if (internal_late) begin
+              cmd_refused <= 1'b1;
+              state       <= KEYS_DONE;
             end else if (!keyctl.meta_busy) begin
               internal_key <= staged_data;
               state <= KEYS_H_REQ;
@@ -294,7 +333,8 @@ module sme_keys
           end else if (settle_count != SETTLE_W'(HOLD_SETTLE)) begin
             settle_count <= settle_count + 1'b1;
           end else if (!keyctl.in_busy && !keyctl.trk_busy && expand_done) begin
-            state <= KEYS_WRITE;
+            cmd_refused <= gcm_late;
+            state       <= gcm_late ? KEYS_DONE : KEYS_WRITE;
           end
         end
 
@@ -327,7 +367,9 @@ module sme_keys
         end
 
         KEYS_DONE: begin
-          if (cmd_internal) begin
+          if (cmd_refused) begin
+            rsp_status_q <= cmd_internal ? SME_KSTAT_IN_USE : SME_KSTAT_NOT_BUILT;
+          end else if (cmd_internal) begin
             for (int power = 0; power < SME_HPOW_N; power++) begin
               internal_hpow[power*SME_BLOCK_W+:SME_BLOCK_W] <= powers[power];
             end
@@ -343,12 +385,48 @@ module sme_keys
           for (int power = 0; power < SME_HPOW_N; power++) begin
             powers[power] <= '0;
           end
-          hold_q       <= 1'b0;
-          rsp_valid_q  <= 1'b1;
-          rsp_status_q <= SME_KSTAT_OK;
-          state        <= KEYS_IDLE;
+          hold_q      <= 1'b0;
+          rsp_valid_q <= 1'b1;
+          state       <= KEYS_IDLE;
+          if (!cmd_refused) begin
+            rsp_status_q <= SME_KSTAT_OK;
+          end
         end
       endcase
+    end
+  end
+
+  // Key port ready and the hold flags
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q            <= 1'b0;
+      apply_q            <= 1'b0;
+      internal_pending_q <= 1'b0;
+      internal_commit_q  <= 1'b0;
+    end else begin
+      if (((state == KEYS_CLEAR) && (clear_idx == KIDX_W'(NUM_KEYS - 1)))
+          || (state == KEYS_DONE)) begin
+        ready_q <= 1'b1;
+      end else if (to_drain) begin
+        ready_q <= 1'b0;
+      end
+
+      if ((state == KEYS_DRAIN) && !cmd_internal && (settle_count == SETTLE_W'(HOLD_SETTLE))
+          && !keyctl.in_busy && !keyctl.trk_busy && expand_done) begin
+        apply_q <= 1'b1;
+      end else if (state == KEYS_DONE) begin
+        apply_q <= 1'b0;
+      end
+
+      if (to_drain && (cmd == SME_KCMD_COMMIT_INTERNAL)) begin
+        internal_pending_q <= 1'b1;
+      end else if ((state == KEYS_DRAIN) && (settle_count == SETTLE_W'(INTERNAL_SETTLE))
+          && (internal_late || !keyctl.meta_busy)) begin
+        internal_pending_q <= 1'b0;
+      end
+
+      internal_commit_q <= (state == KEYS_POWERS) && mul_done && cmd_internal
+          && (power_idx == POWER_IDX_W'(SME_HPOW_N - 1));
     end
   end
 
@@ -426,7 +504,7 @@ module sme_keys
   );
 
   // H powers, written when a command finishes. The powers register is zero unless GCM filled it.
-  assign hpow_wr_en = (state == KEYS_CLEAR) || ((state == KEYS_DONE) && !cmd_internal);
+  assign hpow_wr_en = (state == KEYS_CLEAR) || ((state == KEYS_DONE) && !cmd_internal && !cmd_refused);
   for (genvar power = 0; power < SME_HPOW_N; power++) begin : g_hpow_wr
     assign hpow_wr_data[power*SME_BLOCK_W+:SME_BLOCK_W] = powers[power];
   end
@@ -472,26 +550,47 @@ module sme_keys
       && !(state inside {KEYS_CLEAR, KEYS_IDLE});
   assign internal_busy = cmd_internal && !(state inside {KEYS_CLEAR, KEYS_IDLE});
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      internal_fresh_q <= 1'b0;
-    end else if ((state == KEYS_DONE) && cmd_internal) begin
-      internal_fresh_q <= 1'b1;
-    end else if (keyst.build_start) begin
-      internal_fresh_q <= 1'b0;
+  assign mode_write = (state == KEYS_DONE) && !cmd_internal && !cmd_refused;
+  assign internal_fresh_next = ((state == KEYS_DONE) && cmd_internal && !cmd_refused)
+      || (internal_fresh_q && !keyst.build_start);
+  assign internal_busy_next = (to_drain && (cmd == SME_KCMD_COMMIT_INTERNAL))
+      || (internal_busy && (state != KEYS_DONE));
+  assign gcm_pending_next = (to_drain && (cmd == SME_KCMD_COMMIT) && (req_mode == SME_MODE_GCM))
+      || (gcm_pending && (state != KEYS_DONE));
+
+  always_comb begin
+    gcm_in_use_next = 1'b0;
+    for (int key = 0; key < NUM_KEYS; key++) begin
+      if (mode_write && (cmd_keyid[KIDX_W-1:0] == KIDX_W'(key))) begin
+        gcm_in_use_next |= (cmd_mode == SME_MODE_GCM);
+      end else begin
+        gcm_in_use_next |= (mode_q[key] == SME_MODE_GCM);
+      end
     end
   end
 
-  assign keyst.internal_fresh    = internal_fresh_q && !internal_busy;
-  assign keyst.gcm_any           = gcm_in_use || gcm_pending;
-  assign keyst.internal_commit   = (state == KEYS_DONE) && cmd_internal;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      internal_fresh_q <= 1'b0;
+      fresh_q          <= 1'b0;
+      gcm_any_q        <= 1'b0;
+    end else begin
+      internal_fresh_q <= internal_fresh_next;
+      fresh_q          <= internal_fresh_next && !internal_busy_next;
+      gcm_any_q        <= gcm_in_use_next || gcm_pending_next;
+    end
+  end
+
+  assign keyst.internal_fresh    = fresh_q;
+  assign keyst.gcm_any           = gcm_any_q;
+  assign keyst.internal_commit   = internal_commit_q;
 
   // Control outputs
   assign run.run                 = run_q;
   assign keyctl.hold_valid       = hold_q;
-  assign keyctl.internal_pending = cmd_internal && (state == KEYS_DRAIN);
+  assign keyctl.internal_pending = internal_pending_q;
   assign keyctl.hold_keyid       = cmd_keyid;
-  assign keyctl.hold_apply       = hold_q && (state != KEYS_DRAIN);
+  assign keyctl.hold_apply       = apply_q;
   for (genvar key = 0; key < NUM_KEYS; key++) begin : g_mode
     assign keyctl.mode[key] = mode_q[key];
   end
