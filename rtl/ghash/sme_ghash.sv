@@ -140,10 +140,9 @@ module sme_ghash
   logic       [PRODUCT_W-1:0]                s3_sum;
   logic       [SME_TAG_W-1:0]                s3_tag;
 
-  logic                                      s4_valid;
+  logic       [  CLIENTS-1:0]                s4_valid;
   logic       [  ENTRY_W-1:0]                s4_entry;
-  logic       [  CLIENTS-1:0]                s4_route;
-  logic                                      rsp_valid;
+  logic       [  CLIENTS-1:0]                rsp_valid;
   logic       [SME_TAG_W-1:0]                s4_tag;
   logic                                      s4_match;
 
@@ -226,12 +225,12 @@ module sme_ghash
       s1_valid <= 1'b0;
       s2_valid <= 1'b0;
       s3_valid <= 1'b0;
-      s4_valid <= 1'b0;
+      s4_valid <= '0;
     end else begin
       s1_valid <= req_valid;
       s2_valid <= s1_valid;
       s3_valid <= s2_valid;
-      s4_valid <= s3_valid;
+      s4_valid <= s3_valid ? s3_route : '0;
     end
   end
 
@@ -299,19 +298,18 @@ module sme_ghash
   always_ff @(posedge clk) begin
     if (s3_valid) begin
       s4_entry <= s3_entry;
-      s4_route <= s3_route;
       s4_tag   <= s3_tag;
       s4_match <= (s3_tag == s3_expect);
     end
   end
 
-  // Results go to every client, rsp_valid picks the owner. The last stage clears only at
-  // the end of the first reset cycle, so rst_n masks it.
-  assign rsp_valid        = s4_valid && rst_n;
-  assign trk_rd.rsp_valid = rsp_valid && s4_route[0];
-  assign trk_wr.rsp_valid = rsp_valid && s4_route[1];
-  assign meta.rsp_valid   = rsp_valid && s4_route[2];
-  assign rekey.rsp_valid  = rsp_valid && s4_route[3];
+  // Results go to every client, and each client has its own valid flop in the last stage.
+  // That stage clears only at the end of the first reset cycle, so rst_n masks it.
+  assign rsp_valid        = rst_n ? s4_valid : '0;
+  assign trk_rd.rsp_valid = rsp_valid[0];
+  assign trk_wr.rsp_valid = rsp_valid[1];
+  assign meta.rsp_valid   = rsp_valid[2];
+  assign rekey.rsp_valid  = rsp_valid[3];
 
   assign trk_rd.rsp_entry = s4_entry;
   assign trk_wr.rsp_entry = s4_entry;
