@@ -47,7 +47,9 @@ An AR or AW is checked for shape, area and lockdown in its handshake cycle,
 waits in a two-entry input register, takes its key ID's mode from the key
 table's mode flops, and is cut into one line request per clock. The register
 takes a burst whenever it has room, so AxREADY depends only on its own state
-and on run, never on an input. A burst taken while its key ID is being
+and on run, never on an input. AxREADY, RREADY and BREADY toward the tracker
+are flops, loaded with the room the two-entry register will have in the next
+clock, so they open a clock after run rises. A burst taken while its key ID is being
 updated is marked and stays at the head without counting towards the drain.
 The mark clears in the first clock the update no longer holds that key ID,
 and the burst then goes on under the new state. A refused burst still
@@ -55,7 +57,8 @@ becomes its full number of lines, marked refused, so the tracker can answer
 every beat in the right place of its ID's order without a side path.
 
 W beats are taken only for the write burst at the head of the AW queue, so
-every W beat becomes exactly one write line. WLAST is compared with the beat
+every W beat becomes exactly one write line. WREADY is therefore still a
+decode of the split's state and the line register's room, not a flop. WLAST is compared with the beat
 count, and from the first disagreement on, the lines are marked to be dropped.
 
 A read line is held until every W beat accepted up to its AR cycle has
@@ -239,7 +242,9 @@ Keys (``sme_keys``)
 
 The key port stages a data key and a tweak key. A commit or zeroize raises a
 hold on its key ID, which the slave port honours for new bursts, and waits
-until the slave port and the tracker both report that key ID idle. Then it
+until the slave port and the tracker both report that key ID idle. The slave
+port's busy flag is registered and shows its state of the clock before,
+which the key table's two settle clocks after raising the hold cover. Then it
 writes the key RAMs, computes H on the mask lane and H² to H⁶ with a serial
 multiplier (GCM only), updates the mode flops and responds. The decryption
 start key is expanded while the drain runs. Each consumer has its own copy of
@@ -1414,7 +1419,7 @@ commit that fails it answers NOT_BUILT or IN_USE and changes nothing.
 Statistics events reach the registers as one-clock pulses on ``sme_stat_if``.
 The slave port drives the lines it hands to the tracker (not those of refused
 bursts), with the mode of their burst, and the R and B handshakes that carry
-poison or SLVERR. Beats discarded after a WLAST disagreement still enter the
+poison or SLVERR, each from a flop a clock after its handshake. Beats discarded after a WLAST disagreement still enter the
 tracker as dropped lines, but they are not counted. The metadata cache
 drives its lookup results, the demand walks it grants and the write-back
 buffer entries it sends to DRAM. The rekey unit drives the end of each page

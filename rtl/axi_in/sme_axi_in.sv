@@ -130,6 +130,8 @@ module sme_axi_in
   sme_axi_in_r_t     r_out;
   logic              b_in_valid;
   logic              b_in_ready;
+  logic              in_busy_now;
+  logic              in_busy_q;
   sme_axi_in_b_t     b_in;
   sme_axi_in_b_t     b_out;
 
@@ -151,7 +153,7 @@ module sme_axi_in
   // Read address acceptance
   assign ar_in_held    = keyctl.hold_valid && (s_axi_aruser == keyctl.hold_keyid);
   assign ar_in_valid   = s_axi_arvalid && run.run;
-  assign s_axi_arready = ar_in_ready && run.run;
+  assign s_axi_arready = rst_n && ar_in_ready;
 
   sme_axi_in_decode u_ar_decode (
       .id     (s_axi_arid),
@@ -168,6 +170,7 @@ module sme_axi_in
   sme_axi_in_areg u_ar_slice (
       .clk        (clk),
       .rst_n      (rst_n),
+      .enable     (run.run),
       .in_valid   (ar_in_valid),
       .in_ready   (ar_in_ready),
       .in_data    (ar_decoded),
@@ -187,7 +190,7 @@ module sme_axi_in
   // Write address acceptance
   assign aw_in_held    = keyctl.hold_valid && (s_axi_awuser == keyctl.hold_keyid);
   assign aw_in_valid   = s_axi_awvalid && run.run;
-  assign s_axi_awready = aw_in_ready && run.run;
+  assign s_axi_awready = rst_n && aw_in_ready;
 
   sme_axi_in_decode u_aw_decode (
       .id     (s_axi_awid),
@@ -204,6 +207,7 @@ module sme_axi_in
   sme_axi_in_areg u_aw_slice (
       .clk        (clk),
       .rst_n      (rst_n),
+      .enable     (run.run),
       .in_valid   (aw_in_valid),
       .in_ready   (aw_in_ready),
       .in_data    (aw_decoded),
@@ -296,6 +300,7 @@ module sme_axi_in
   ) u_rd_slice (
       .clk        (clk),
       .rst_n      (rst_n),
+      .enable     (1'b1),
       .in_valid   (rd_line_valid),
       .in_ready   (rd_line_ready),
       .in_data    (rd_line),
@@ -358,6 +363,7 @@ module sme_axi_in
   ) u_wr_slice (
       .clk        (clk),
       .rst_n      (rst_n),
+      .enable     (1'b1),
       .in_valid   (wr_line_valid),
       .in_ready   (wr_line_ready),
       .in_data    (wr_entry),
@@ -406,7 +412,9 @@ module sme_axi_in
     wr_handed_keyid <= wr_req.req.keyid;
   end
 
-  assign keyctl.in_busy =
+  // The key table samples in_busy only after its settle time, so a registered copy a clock
+  // behind is early enough
+  assign in_busy_now =
       (ar_head_valid && !ar_head_held && (ar_head.keyid == keyctl.hold_keyid))
       || (ar_spare_valid && !ar_spare_held && (ar_spare.keyid == keyctl.hold_keyid))
       || (rd_cur_valid && (rd_cur.keyid == keyctl.hold_keyid))
@@ -420,9 +428,19 @@ module sme_axi_in
       || (wr_spare_valid && (wr_spare.line.keyid == keyctl.hold_keyid))
       || (wr_handed && (wr_handed_keyid == keyctl.hold_keyid));
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_busy_q <= 1'b0;
+    end else begin
+      in_busy_q <= in_busy_now;
+    end
+  end
+
+  assign keyctl.in_busy = in_busy_q;
+
   // Read responses
   assign r_in_valid = rsp.r_valid && run.run;
-  assign rsp.r_ready = r_in_ready && run.run;
+  assign rsp.r_ready = rst_n && r_in_ready;
 
   always_comb begin
     r_in.id     = rsp.r_id;
@@ -437,6 +455,7 @@ module sme_axi_in
   ) u_r_slice (
       .clk        (clk),
       .rst_n      (rst_n),
+      .enable     (run.run),
       .in_valid   (r_in_valid),
       .in_ready   (r_in_ready),
       .in_data    (r_in),
@@ -455,7 +474,7 @@ module sme_axi_in
 
   // Write responses
   assign b_in_valid  = rsp.b_valid && run.run;
-  assign rsp.b_ready = b_in_ready && run.run;
+  assign rsp.b_ready = rst_n && b_in_ready;
 
   always_comb begin
     b_in.id   = rsp.b_id;
@@ -467,6 +486,7 @@ module sme_axi_in
   ) u_b_slice (
       .clk        (clk),
       .rst_n      (rst_n),
+      .enable     (run.run),
       .in_valid   (b_in_valid),
       .in_ready   (b_in_ready),
       .in_data    (b_in),
@@ -477,16 +497,30 @@ module sme_axi_in
       .spare_data (b_spare)
   );
 
-  assign s_axi_bid = b_out.id;
+  assign s_axi_bid   = b_out.id;
   assign s_axi_bresp = b_out.resp;
 
   // Statistics
-  assign stat.rd_line = rd_req.valid && rd_req.ready && !rd_req.req.reject;
-  assign stat.rd_mode = rd_req.req.mode;
-  assign stat.wr_line = wr_req.valid && wr_req.ready && !wr_req.req.reject && !wr_req.req.drop;
-  assign stat.wr_mode = wr_req.req.mode;
-  assign stat.r_poison = s_axi_rvalid && s_axi_rready && r_out.poison;
-  assign stat.r_slverr = s_axi_rvalid && s_axi_rready && (r_out.resp == SME_RESP_SLVERR);
-  assign stat.b_slverr = s_axi_bvalid && s_axi_bready && (b_out.resp == SME_RESP_SLVERR);
+  // Statistics pulses, a clock after their handshakes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat.rd_line  <= 1'b0;
+      stat.wr_line  <= 1'b0;
+      stat.r_poison <= 1'b0;
+      stat.r_slverr <= 1'b0;
+      stat.b_slverr <= 1'b0;
+    end else begin
+      stat.rd_line  <= rd_req.valid && rd_req.ready && !rd_req.req.reject;
+      stat.wr_line  <= wr_req.valid && wr_req.ready && !wr_req.req.reject && !wr_req.req.drop;
+      stat.r_poison <= s_axi_rvalid && s_axi_rready && r_out.poison;
+      stat.r_slverr <= s_axi_rvalid && s_axi_rready && (r_out.resp == SME_RESP_SLVERR);
+      stat.b_slverr <= s_axi_bvalid && s_axi_bready && (b_out.resp == SME_RESP_SLVERR);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stat.rd_mode <= rd_req.req.mode;
+    stat.wr_mode <= wr_req.req.mode;
+  end
 
 endmodule

@@ -291,10 +291,14 @@ module sme_axi_in_chk
 
   // Key update hold and drain. Lines of bursts taken under the hold are not handed over
   // while it lasts.
-  assert property (@(posedge clk) disable iff (!rst_n) hold_valid && hold_pending |-> in_busy);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hold_valid && !in_busy |-> !(rd_valid && (rd_req.keyid == hold_keyid))
-      && !(wr_valid && (wr_req.keyid == hold_keyid)));
+  // in_busy is registered, so it shows the state of the clock before
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid && $past(
+      hold_valid && hold_pending
+  ) |-> in_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid && $past(
+      hold_valid
+  ) && !in_busy |-> !(rd_valid && (rd_req.keyid == hold_keyid)) &&
+      !(wr_valid && (wr_req.keyid == hold_keyid)));
   assert property (@(posedge clk) disable iff (!rst_n)
       hold_valid && ((rd_take && (rd_req.keyid == hold_keyid))
       || (wr_take && (wr_req.keyid == hold_keyid))) |-> hold_pending);

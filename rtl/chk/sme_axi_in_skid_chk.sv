@@ -36,7 +36,7 @@ module sme_axi_in_skid_chk #(
 
   // No overflow or underflow
   a_skid_no_overflow :
-  assert property (held <= 2 && in_ready == (held != 2) && (!spare_valid || out_valid));
+  assert property (held <= 2 && (in_ready -> (held != 2)) && (!spare_valid || out_valid));
   a_skid_no_underflow :
   assert property (held == int'(out_valid) + int'(spare_valid));
 
