@@ -261,23 +261,25 @@ of Yosys.
 Each unit's timing run also lists every output bit that does not leave from
 one of the unit's flops (design document, Outputs not from a flop), and
 `make synth` and `make synth_unit` fail on any such port that the design
-document does not exempt. No port is exempt yet. On the six smaller units
-(`make synth_unit UNIT=<unit>`, one at a time) the list gives:
+document does not exempt. The key read ports of `sme_keys` are exempt,
+because a flop there would add a clock to every AES operation. On the six
+smaller units (`make synth_unit UNIT=<unit> SYNTH_JOBS=2`, one at a time,
+before on design `e13e498` and after on the design commit named) the list
+gives:
 
-| Unit | Output bits not from a flop | Ports not allowed | Worst slack alone before | After |
-|---|---|---|---|---|
-| `sme_xts` | 2,751 of 2,772 (9 tied) | 20, the whitened data both ways, the tweak path, entries and valids passed through | +1231.3 ps | not changed |
-| `sme_axi_in` | 15 of 1,316 (4 tied) | 11, the AXI readies, the response readies, key busy and statistics pulses | +832.4 ps | not changed |
-| `sme_axi_out` | 721 of 2,847 (27 tied) | 26, the AR, AW and W channels to the controller and the client readies and valids | +1097.3 ps | not changed |
-| `sme_csr` | 36 of 67 | 5, then 4 with `cfg.meta_reads` registered (APB read data and error, build start) | +779.1 ps | +741.7 ps |
-| `sme_keys` | 1,423 of 1,701 (138 tied) | 8, the key and H-power read data, key status and the key port ready | +401.7 ps | not changed |
-| `sme_ghash` | 17 of 277 | 11, the client readies and response valids and the H-power request | +1066.6 ps | not changed |
+| Unit | Ports not allowed before | Ports not allowed after | Cells before, after | Worst slack alone before, after | Design after |
+|---|---|---|---|---|---|
+| `sme_csr` | 4, APB read data and error, build start | none | 12,137, 11,679 | +775.5 ps, +782.6 ps | `73e94da` |
+| `sme_keys` | 9, key and H-power read data, key status, key port ready, hold flags | `hpow.hpow` (and the two exempt key read ports) | 21,907, 22,013 | +354.1 ps, +387.0 ps | `73e94da` |
+| `sme_ghash` | 11, client readies and response valids, H-power request | 7, client readies and H-power request | 77,722, 77,711 | +1066.6 ps, +1058.9 ps | `c0db88d` |
+| `sme_axi_in` | 11, AXI readies, response readies, key busy, statistics pulses | `s_axi_wready` | 12,994, 13,160 | +832.4 ps, +826.7 ps | `b46693d` |
+| `sme_xts` | 20, whitened data both ways, tweak path, entries and valids passed through | not changed | 3,724 | +1231.3 ps | |
+| `sme_axi_out` | 26, AR, AW and W channels to the controller, client readies and valids | not changed | 9,402 | +1097.3 ps | |
 
-Only `sme_csr` has been changed so far, and its slack alone moved by ABC's
-mapping, not by the flop. The metadata read share of `sme_axi_out` now
-follows `cfg.meta_reads` a clock late, which is safe because a data read
-granted in that clock is the same as one granted just before the flag
-rises. The other ports are open, and the known issues list them.
+The ports that are still open are listed in the known issues with what
+stands in their way. The metadata read share of `sme_axi_out` follows
+`cfg.meta_reads` a clock late, which is safe because a data read granted in
+that clock is the same as one granted just before the flag rises.
 
 `sme_walk`'s walkers have flat ports, and `sme_walk` drives every output of
 the walk interface once. Before that, Yosys warned of conflicting drivers on
