@@ -47,7 +47,9 @@ An AR or AW is checked for shape, area and lockdown in its handshake cycle,
 waits in a two-entry input register, takes its key ID's mode from the key
 table's mode flops, and is cut into one line request per clock. The register
 takes a burst whenever it has room, so AxREADY depends only on its own state
-and on run, never on an input. A burst taken while its key ID is being
+and on run, never on an input. AxREADY, RREADY and BREADY toward the tracker
+are flops, loaded with the room the two-entry register will have in the next
+clock, so they open a clock after run rises. A burst taken while its key ID is being
 updated is marked and stays at the head without counting towards the drain.
 The mark clears in the first clock the update no longer holds that key ID,
 and the burst then goes on under the new state. A refused burst still
@@ -55,7 +57,8 @@ becomes its full number of lines, marked refused, so the tracker can answer
 every beat in the right place of its ID's order without a side path.
 
 W beats are taken only for the write burst at the head of the AW queue, so
-every W beat becomes exactly one write line. WLAST is compared with the beat
+every W beat becomes exactly one write line. WREADY is therefore still a
+decode of the split's state and the line register's room, not a flop. WLAST is compared with the beat
 count, and from the first disagreement on, the lines are marked to be dropped.
 
 A read line is held until every W beat accepted up to its AR cycle has
@@ -239,7 +242,9 @@ Keys (``sme_keys``)
 
 The key port stages a data key and a tweak key. A commit or zeroize raises a
 hold on its key ID, which the slave port honours for new bursts, and waits
-until the slave port and the tracker both report that key ID idle. Then it
+until the slave port and the tracker both report that key ID idle. The slave
+port's busy flag is registered and shows its state of the clock before,
+which the key table's two settle clocks after raising the hold cover. Then it
 writes the key RAMs, computes H on the mask lane and H² to H⁶ with a serial
 multiplier (GCM only), updates the mode flops and responds. The decryption
 start key is expanded while the drain runs. Each consumer has its own copy of
@@ -249,7 +254,9 @@ one per clock, before the engine starts to run (128 cycles at 128 key IDs).
 For region builds the key table tells the registers whether the internal key
 is fresh (committed and expanded since the last build started) and whether any
 key ID is in GCM mode, counting a GCM commit that is still draining. It also
-pulses when a COMMIT_INTERNAL takes effect, which clears ``BUILT``.
+pulses when a COMMIT_INTERNAL takes effect, which clears ``BUILT``. These
+flags, the key port ready and the hold flags are flops loaded from the next
+state of the command, so they keep their timing.
 
 Page re-encryption (``sme_rekey``, ``sme_trk_hold``)
 ----------------------------------------------------
@@ -1529,7 +1536,13 @@ grants).
 Registers (``sme_csr``)
 -----------------------
 
-An APB access completes in its first access cycle. The error log is a
+An APB access completes in its first access cycle. Its read data, PSLVERR
+and, for a BUILD write, the build start are worked out in the clock before,
+from PADDR, PWRITE, PWDATA and PSTRB, which the protocol holds from the setup
+cycle on, and from the register state of that clock. They are registered, so
+every output of ``sme_csr`` leaves from a flop. A read therefore returns the
+state of the setup cycle (of the last waiting access cycle while the engine
+does not run yet), and PREADY follows run a clock late. The error log is a
 16-entry queue that takes one entry per source per cycle from three sources
 (slave port, tracker, metadata, in that order), counts what it loses, and
 raises the interrupt. Lockdown watches the three sources ahead of the queue,
@@ -1537,12 +1550,19 @@ so an entry lost to a full log still locks integrity mode down.
 
 An accepted BUILD write pulses the build start in its own access cycle. The
 key table sees that pulse in the same clock and refuses a COMMIT_INTERNAL or
-a GCM commit that arrives with it.
+a GCM commit that arrives with it. Because a REGION_CTRL write is decided a
+clock ahead from the key table's flags, a commit that the key table takes in
+that clock is not seen by the decision. The key table closes this window by
+checking the region again when the commit leaves its drain (a GCM commit needs
+``BUILT`` and no build, a COMMIT_INTERNAL needs no build). That check comes at
+least 7 clocks after the commit was taken (the internal settle wait) and 14
+for a GCM commit (the key expansion), while the write lands within 3, and a
+commit that fails it answers NOT_BUILT or IN_USE and changes nothing.
 
 Statistics events reach the registers as one-clock pulses on ``sme_stat_if``.
 The slave port drives the lines it hands to the tracker (not those of refused
 bursts), with the mode of their burst, and the R and B handshakes that carry
-poison or SLVERR. Beats discarded after a WLAST disagreement still enter the
+poison or SLVERR, each from a flop a clock after its handshake. Beats discarded after a WLAST disagreement still enter the
 tracker as dropped lines, but they are not counted. The metadata cache
 drives its lookup results, the demand walks it grants and the write-back
 buffer entries it sends to DRAM. The rekey unit drives the end of each page
@@ -1656,11 +1676,25 @@ take a flop within its latency budget. A unit whose timing run has no
 output list, a line of the list that does not parse, or a table row that
 does not parse fails the run as well.
 
-No output is exempt at present, so this section has no table yet. An
-exception is a row of a simple table here with the unit and the port in
+An exception is a row of the table below with the unit and the port in
 literals, the port as the netlist spells it (``trk.rd_rsp_data`` for the
 ``rd_rsp_data`` signal of the ``trk`` interface), then the reason and the
-port's slack in ``make synth``.
+port's worst slack. The slacks given here are those of the unit alone
+(``make synth_unit UNIT=sme_keys``, ports flop to flop).
+
+==============  ===================  ==============================================  ==========
+Unit            Port                 Reason                                          Slack
+==============  ===================  ==============================================  ==========
+``sme_keys``    ``keyrd_data.key``   Key of an AES lane, read at the lane's grant    +1294.6 ps
+                                     and used by its first round in the next
+                                     clock. The key of a request is known only at
+                                     its grant, so a flop after the key RAMs adds a
+                                     clock to every AES operation, and the XTS read
+                                     would pass its 18 cycles over bypass once both
+                                     whitening stages are registered.
+``sme_keys``    ``keyrd_mask.key``   The same for the mask lane (GCM pads and tag    +1295.5 ps
+                                     masks, H at a commit).
+==============  ===================  ==============================================  ==========
 
 Testbench
 ---------
