@@ -626,13 +626,18 @@ meet the MSHR meanwhile are appended behind, so one line's requests are
 answered in the order they reached D. Every answer carries the whole line as
 it was before the request, which the rekey unit reads.
 
-A write whose minor is already 63 is answered with overflow and drains the
-list: every request still on it, and every one appended before the list runs
-empty, gets again, and the tracker's page hold takes them. Requests appended
-after that are answered from the copy as a way would answer them. The drain
-cannot last until the install, because the tracker sends a handed-back read
-again at once, so the list would never run empty and the install would never
-be acked. If pins are on,
+A write whose minor is already 63 is answered with overflow and ends the
+list: every request that was behind it on the list gets again, and the
+tracker's page hold takes them. Requests appended after the overflow's answer
+are answered from the copy as a way would answer them. We tell the two apart
+by a generation bit per MSHR list, which every append records and every
+overflow from the copy flips, so an entry whose bit differs from its list's
+was appended before the overflow. The drain must not last until the list
+runs empty, because the tracker sends a handed-back read again at once. A
+page's reads that meet the MSHR then circle through the list for good, the
+list never empties, the install is never acked and the page never goes quiet
+(``d_gcm_prefetch_overflow`` hung this way). ``sme_mcache_bankc_ans_chk``
+asserts that an overflow hands back exactly the requests behind it. If pins are on,
 the MSHR remembers the overflow and its install pins the new way, exactly as a
 way hit pins its way at M. An unpin that finds the line still in its MSHR
 clears that flag instead. A roll that meets an MSHR, or misses and starts the

@@ -231,7 +231,12 @@ the request port never closes for lack of room.
 21. A counter write whose minor is already 63 is answered as an overflow and
     ends the list. The requests still on the list go back to the tracker
     unanswered, and the re-encryption hold takes them as requests without a
-    counter. A failed fill answers every request on its list with a failure.
+    counter. Only those go back: a request appended after the overflow's
+    answer is answered from the copy, as a pinned way would answer it. A read
+    whose DRAM fetch is out is sent again at once and cannot be held, so if
+    it were handed back too it would keep the list from emptying, and the
+    line would never be installed. A failed fill answers every request on its
+    list with a failure.
 22. A request that meets a write-back entry waits on that entry's list (a MAC
     write into an entry not yet sent merges instead, see rule 23). Metadata
     writes are posted, so the entry is freed when its write is sent, and its

@@ -129,6 +129,13 @@ bool Model::start_build() {
     if (keys_.entry(k).mode == Mode::Gcm) return false;
   RegionMap region = regs_.region();
   gcm_.reset(region);
+
+  // The build zeroes every counter, so data lines written before it read as never written
+  for (auto& [line, history] : lines_)
+    for (DramLine& version : history.versions) {
+      version.gcm = false;
+      version.rekey = false;
+    }
   keys_.mark_build();
   regs_.set_built(false);
   regs_.set_building(true);

@@ -718,6 +718,20 @@ void test_model_gcm(std::mt19937_64& rng) {
     rekey_key |= entry.log_class == LogClass::RekeyKey && entry.addr == neighbour && entry.keyid == 9;
   expect(rekey_key && model.gcm().overflows() == 3, "REKEY_KEY for a line of a zeroized key ID");
 
+  // a rebuild zeroes every counter, so a line written before it reads as zeros under a new key
+  commit(model, 8, Mode::Bypass, 8);
+  model.key_command(KeyCmd::Zeroize, 9, Mode::Off, Key{});
+  model.key_command(KeyCmd::LoadData, 0, Mode::Off, key_bytes(42));
+  model.key_command(KeyCmd::CommitInternal, 0, Mode::Off, Key{});
+  expect(model.build_region(), "rebuild after the key IDs left GCM mode");
+  commit(model, 8, Mode::Gcm, 18);
+  read.addr = page;
+  read.keyid = 8;
+  model.accept_read(read);
+  expect(model.check_read_beat(4, Line{}, Resp::Okay, false, true).empty(), "line written before the rebuild reads as zeros");
+  model.accept_read(read);
+  expect(!model.check_read_beat(4, last, Resp::Okay, false, true).empty(), "old data after the rebuild is caught");
+
   // (key, IV) monitor
   IvMonitor monitor;
   expect(monitor.use(key_bytes(1), gcm_data_iv(1, 2, 3)), "first use of an IV");

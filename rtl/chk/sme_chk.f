@@ -26,3 +26,4 @@ rtl/chk/sme_rekey_page_cov.sv
 rtl/chk/sme_meta_trust_chk.sv
 rtl/chk/sme_perf_mon.sv
 rtl/chk/sme_mcache_pf_chk.sv
+rtl/chk/sme_mcache_bankc_ans_chk.sv

@@ -75,16 +75,28 @@ module sme_mcache_bankc_ans
   // ---------------------------------------------------------------------------------
   // List table
 
-  logic [  LISTS-1:0] nonempty;
-  logic [ LIST_W-1:0] serve_list;
-  logic [ENTRY_W-1:0] head_entry;
-  logic [ INFO_W-1:0] head_info;
-  logic               pop;
+  logic [    LISTS-1:0] nonempty;
+  logic [   LIST_W-1:0] serve_list;
+  logic [  ENTRY_W-1:0] head_entry;
+  logic [   INFO_W-1:0] head_info;
+  logic                 head_gen;
+  logic                 pop;
+
+  // Each MSHR list carries a generation bit that an overflow answered from the copy
+  // flips. The lists are in order, so the entries still of the old generation are
+  // exactly those that were behind the overflow, and only they are handed back.
+  logic [SME_MSHRS-1:0] gen;
+  logic                 append_gen;
+  logic [     INFO_W:0] append_word;
+  logic [     INFO_W:0] head_word;
+  assign append_gen = append_list < LIST_W'(SME_MSHRS) && gen[sme_mshr_idx_t'(append_list)];
+  assign append_word = {append_gen, append_info};
+  assign {head_gen, head_info} = head_word;
 
   sme_mcache_wait #(
       .ENTRY_W(ENTRY_W),
       .LISTS  (LISTS),
-      .INFO_W (INFO_W)
+      .INFO_W (INFO_W + 1)
   ) u_wait (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -92,11 +104,11 @@ module sme_mcache_bankc_ans
       .append      (append),
       .append_list (append_list),
       .append_entry(append_entry),
-      .append_info (append_info),
+      .append_info (append_word),
       .nonempty    (nonempty),
       .head_list   (serve_list),
       .head_entry  (head_entry),
-      .head_info   (head_info),
+      .head_info   (head_word),
       /* verilator lint_off PINCONNECTEMPTY */
       .head_last   (),
       /* verilator lint_on PINCONNECTEMPTY */
@@ -183,6 +195,7 @@ module sme_mcache_bankc_ans
   kind_e                       a_kind;
   logic          [ENTRY_W-1:0] a_entry;
   logic          [ INFO_W-1:0] a_info;
+  logic                        a_gen;
   sme_mshr_idx_t               a_mshr;
   logic                        a_copy;
   logic                        a_retry;
@@ -197,6 +210,7 @@ module sme_mcache_bankc_ans
     a_kind  <= ready_kind[serve_list];
     a_entry <= head_entry;
     a_info  <= head_info;
+    a_gen   <= head_gen;
     a_mshr  <= serve_mshr;
     a_copy  <= serve_list < LIST_W'(SME_MSHRS);
     a_retry <= serve_list == LIST_W'(RETRY_LIST);
@@ -211,7 +225,7 @@ module sme_mcache_bankc_ans
   sme_mshr_idx_t                           last_idx;
   logic          [SME_PAGE_LINES_LOG2-1:0] last_slot;
   logic          [        SME_MINOR_W-1:0] last_minor;
-  logic          [          SME_MSHRS-1:0] drain;
+  logic                                    behind;
 
   sme_data_t                               line_now;
   logic          [SME_PAGE_LINES_LOG2-1:0] slot;
@@ -229,8 +243,9 @@ module sme_mcache_bankc_ans
     inc = a_info[INFO_W-1];
     minor = line_now[SME_CTR_MINOR_LSB+SME_MINOR_W*slot+:SME_MINOR_W];
     overflow = inc && minor == '1;
-    // An overflow ends its list: what follows goes back to the tracker
-    again = (a_kind == KIND_AGAIN) || (a_kind == KIND_ANSWER && a_copy && drain[a_mshr]);
+    // An overflow ends its list: what was behind it goes back to the tracker
+    behind = a_copy && a_gen != gen[a_mshr];
+    again = (a_kind == KIND_AGAIN) || (a_kind == KIND_ANSWER && behind);
   end
 
   assign mshr_write = a_valid && a_kind == KIND_ANSWER && !again && inc && !overflow;
@@ -279,20 +294,22 @@ module sme_mcache_bankc_ans
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      drain <= '0;
+      gen <= '0;
       pin_at_install <= '0;
       credit <= '0;
       retried <= '0;
     end else begin
       for (int unsigned x = 0; x < SME_MSHRS; x++) begin
-        // The requests behind an overflow go back. Once they are gone, later ones are
-        // answered from the copy as a way would answer them, and the tracker's page
-        // hold sorts them out.
-        if (!mshr_hold[x]) drain[x] <= 1'b0;
         if (mshr_state[x] == SME_MSHR_FREE) pin_at_install[x] <= 1'b0;
       end
+
+      // The requests behind an overflow go back. Requests appended after its answer are
+      // answered from the copy as a way would answer them, and the tracker's page hold
+      // sorts them out. Handing those back too kept reads whose fetch was out circling
+      // through the list, which held the MSHR, so the line was never installed and the
+      // page never went quiet.
       if (overflow_now) begin
-        drain[a_mshr] <= 1'b1;
+        gen[a_mshr] <= !gen[a_mshr];
         if (pin_enable) pin_at_install[a_mshr] <= 1'b1;
       end
       if (unpin) pin_at_install[unpin_idx] <= 1'b0;

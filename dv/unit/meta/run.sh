@@ -105,6 +105,7 @@ build_one() {
     "$root/rtl/chk/sme_walk_evict_chk.sv" \
     "$root/rtl/chk/sme_mcache_wait_chk.sv" \
     "$root/rtl/chk/sme_mcache_pf_chk.sv" \
+    "$root/rtl/chk/sme_mcache_bankc_ans_chk.sv" \
     "$root/rtl/chk/sme_mcache_cov.sv" \
     "$root/rtl/chk/sme_meta_trust_chk.sv" \
     "$here/sme_meta_tb.sv" \

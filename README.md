@@ -137,9 +137,7 @@ the known issues give the breakdown that limits each one:
 | CI time on a clean clone, 8 cores | about half an hour | 46.2 minutes | `.ci/run` |
 | Coverage in CI | `make coverage` in CI | not run in CI, 99 minutes alone | `make coverage` |
 
-One hang is known and not fixed: `d_gcm_prefetch_overflow` (a re-encryption
-while a stream prefetches the page) stops all traffic on seed 1 (see the
-known issues). The double log of a failed counter line from bank C's retry
+The double log of a failed counter line from bank C's retry
 list no longer shows on seed 7 of `dv/unit/meta/run.sh --stress`, now that a
 failed MSHR is held until the retry list has met it.
 
