@@ -979,7 +979,14 @@ min build (bank C has 16 sets of 8 ways) with the 1 GiB region of the
 
 The tests steer lines into sets by the rule of "Bank C placement" above. A
 victim is made the oldest line of its set by eight clean fills, then its own
-install, then seven more clean fills, so the next fill in that set evicts it.
+install, then seven more installs, so the next fill in that set evicts it.
+Before the burial the test counts the demand and prefetch fetches of counter
+lines and nodes in the victim's set since the victim's own fetch, because each
+of them is an install that it did not ask for, and it fills only the rest.
+Pages of one level-1 node are written from the highest down, so that no
+lookup finds the page below its own in bank C's page table and starts a
+prefetch. A prefetch can fetch the next node, which lands in a set that the
+test does not steer and may be installed beside the victim in either order.
 That fill comes from a trigger, a read of a never-written line in a fresh page
 of the victim's set whose nodes were warmed by a read of a sibling page, so the
 trigger fetches only its counter line and the fill follows the read by a
@@ -987,7 +994,10 @@ fixed time. Two triggers issued a set number of clocks apart then evict two
 victims that far apart, and each test prints the gap between the two fills
 that it saw on the master port. Ancestors are pushed off chip while still
 clean, by 24 fills in their set, and later fills never use pages beneath them.
-A round fails if a victim was not written back after its trigger.
+A round fails if a victim was not written back after its trigger. An eviction
+walk that checks and tags four levels can keep the ports quiet for longer than
+the 64 clocks that end a drain, so the test waits up to 4,000 more clocks for
+the victims' writes before it decides.
 
 A watch on the master port checks the one-copy rule from outside. No counter
 line or node may be fetched while an earlier fetch of it is still out, or
@@ -1026,6 +1036,15 @@ Test                      Fault   Stimulus
                                   of the node
 ``e_evict_join_gap``      E1      Two dirty siblings under one off-chip node, their fills 0 to 40
                                   clocks apart in steps of 2, then 60 to 200 in steps of 35
+``e_evict_join_offsets``          Two dirty siblings under one off-chip node with its whole chain
+                                  pushed off chip, the higher page written first so that no
+                                  prefetch starts. A first round with the fills 1,500 clocks apart
+                                  measures the first walk's node fetch, node write, node B and last
+                                  B after its fill, and later rounds put the second walk's bump at
+                                  every clock from 10 before to 10 after its tag request (24 clocks
+                                  before the write), the node's B and the last B. Each round needs
+                                  every chain line written back, one write of the node per eviction
+                                  fetch of it, and the audited tree whole in DRAM
 ``e_evict_wb_bump``       E2      A level-1 node made dirty by one child's eviction, and another dirty
                                   child of it, evicted -40 to +40 clocks apart in steps of 4 (of 1
                                   from -16 to 0) while the controller stalls AW (60 %) and W (30 %)

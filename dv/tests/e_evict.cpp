@@ -17,10 +17,23 @@ void prefill(EvictBench& eb, const std::vector<uint64_t>& victims) {
   for (uint64_t victim : victims) eb.fill_set(victim, kWays, victims);
 }
 
-// Seven fills after a victim's own install make it the oldest line of its set, so that the
-// next fill there takes its way
+// Seven installs after a victim's own make it the oldest line of its set, so that the next
+// fill there takes its way. Installs the test did not ask for (a node fetched for a prefetch,
+// say) count as well, so only the rest are filled.
 void bury(EvictBench& eb, const std::vector<uint64_t>& victims) {
-  for (uint64_t victim : victims) eb.fill_set(victim, kWays - 1, victims);
+  for (uint64_t victim : victims) {
+    int installed = eb.installs_since_own(victim);
+    eb.tb.check(installed >= 0, "victim 0x%010llx was never fetched before its burial", (unsigned long long)victim);
+    if (installed < kWays - 1) eb.fill_set(victim, kWays - 1 - installed, victims);
+  }
+}
+
+// Pages written from the highest down, so that no lookup finds the page below its own in bank
+// C's page table and starts a prefetch. The nodes of a prefetch land in sets that the test does
+// not steer, and such an install beside a victim's own spoils the count that buries it.
+void write_down(EvictBench& eb, std::vector<uint64_t> pages) {
+  std::sort(pages.rbegin(), pages.rend());
+  for (uint64_t page : pages) eb.write(page);
 }
 
 // Clean nodes pushed out of bank C, and pages under them kept out of later fills
@@ -108,8 +121,23 @@ std::string set_history(EvictBench& eb, uint64_t victim, uint64_t since) {
   return text;
 }
 
+// A walk that checks and tags four levels can stay off the ports for longer than the quiet
+// clocks that end a drain, so a victim's write may still be to come. No eviction walk needs
+// this long once the ports are quiet.
+constexpr uint64_t kWriteWait = 4000;
+
 // Victims must leave after the cue, never during the burial
 void expect_evicted(EvictBench& eb, const std::vector<uint64_t>& victims, uint64_t round_start, uint64_t cue) {
+  Tb& tb = eb.tb;
+  auto all_written = [&] {
+    for (uint64_t victim : victims)
+      if (!eb.port->write_of(victim, MetaPortLog::kAnyClass, cue)) return false;
+    return true;
+  };
+  uint64_t wait_start = tb.cycle();
+  while (!all_written() && tb.cycle() - wait_start < kWriteWait) tb.tick();
+  tb.drain();
+
   for (uint64_t victim : victims) {
     const MetaPortLog::Access* early = eb.port->write_of(victim, MetaPortLog::kAnyClass, round_start);
     if (early && early->issue >= cue) continue;
@@ -334,7 +362,7 @@ SME_TEST(e_evict_concurrent, 1, 2) {
     uint64_t round_start = tb.cycle();
 
     prefill(eb, victims);
-    for (uint64_t page : chosen) eb.write(page);
+    write_down(eb, chosen);
     tb.drain();
     push_off_chip(eb, {node}, victims);
 
@@ -423,8 +451,7 @@ SME_TEST(e_evict_join_gap, 1, 2) {
     uint64_t round_start = tb.cycle();
 
     prefill(eb, victims);
-    eb.write(page_a);
-    eb.write(page_b);
+    write_down(eb, {page_a, page_b});
     tb.drain();
     push_off_chip(eb, {node}, victims);
     Cue cue = evict_pair(eb, counter_a, counter_b, gap);
@@ -438,71 +465,113 @@ SME_TEST(e_evict_join_gap, 1, 2) {
 }
 
 // Sibling victims under one off-chip node, the second evicted in every clock around the
-// moment the first one's walk asks the node's tag and around the node's B. A first round
-// finds both moments from the node's write, so the sweep follows the design's timing. A
-// late sibling is refused and must wait for the B, never hang or resend early.
+// moment the first one's walk asks the node's tag, around the node's B and around the last B
+// of that walk. Every round pushes the whole chain above the victims off chip, so the first
+// walk always fetches each node level and keeps the same timing. A first round with the
+// second victim far behind measures that timing at the ports. A late sibling is refused and
+// must wait until the holder lets go of the node, never hang or resend early.
 SME_TEST(e_evict_join_offsets, 1) {
   EvictBench eb(tb, 3, 12000000);
   Pages& pages = *eb.pages;
 
   // The tag is asked about one mask-lane and GHASH pass before the write is issued
-  constexpr int kTagAhead = 24;
-  constexpr int kAround = 10;
+  constexpr int64_t kTagAhead = 24;
+  constexpr int64_t kAround = 10;
+  constexpr int kAlone = 1500;
 
-  auto run_round = [&](int gap, int64_t* write_issue, int64_t* write_done, int64_t* fill_gap) {
+  // The first walk's port events, in clocks after its trigger's fill
+  struct Timing {
+    int64_t fetch = 0;
+    int64_t write = 0;
+    int64_t node_b = 0;
+    int64_t last_b = 0;
+  };
+
+  auto run_round = [&](int gap, Timing* timing) {
     uint64_t node_index = 0, page_a = 0, page_b = 0;
+    std::vector<uint64_t> path;
     for (;;) {
       node_index = tb.rand(0, kPages / 8 - 1);
       unsigned a = unsigned(tb.rand(0, 7)), b = unsigned(tb.rand(0, 6));
       if (b >= a) ++b;
       page_a = node_index * 8 + a;
       page_b = node_index * 8 + b;
+      path = pages.path(page_a);
       std::vector<uint64_t> victims{pages.counter(page_a), pages.counter(page_b)};
+      std::vector<uint64_t> lines = victims;
+      lines.insert(lines.end(), path.begin() + 1, path.end());
       if (subtree_fresh(pages, node_index * 8, 8) && pages.clear_of(page_a, victims) &&
-          eb.placeable({victims[0], victims[1], pages.node(page_a, 1)}, victims))
+          eb.placeable(lines, victims))
         break;
     }
     uint64_t counter_a = pages.counter(page_a), counter_b = pages.counter(page_b);
-    uint64_t node = pages.node(page_a, 1);
+    uint64_t node = path[1];
     std::vector<uint64_t> victims{counter_a, counter_b};
+    std::vector<uint64_t> chain(path.begin() + 1, path.end());
     take_subtree(pages, node_index * 8, 8);
     uint64_t round_start = tb.cycle();
 
     prefill(eb, victims);
-    eb.write(page_a);
-    eb.write(page_b);
+    write_down(eb, {page_a, page_b});
     tb.drain();
-    push_off_chip(eb, {node}, victims);
+    push_off_chip(eb, chain, victims);
     Cue cue = evict_pair(eb, counter_a, counter_b, gap);
     expect_evicted(eb, victims, round_start, cue.start);
+    for (uint64_t line : chain)
+      tb.check(eb.port->write_of(line, MetaPortLog::kAnyClass, cue.start) != nullptr,
+               "round of gap %d: off-chip node 0x%010llx was not written back", gap, (unsigned long long)line);
 
-    const MetaPortLog::Access* write = eb.port->write_of(node, MetaPortLog::kAnyClass, cue.start);
-    tb.check(write != nullptr, "node 0x%010llx was not written back in the round of gap %d",
-             (unsigned long long)node, gap);
-    if (write && write_issue) *write_issue = int64_t(write->issue) - int64_t(cue.first_fill);
-    if (write && write_done) *write_done = int64_t(write->done) - int64_t(cue.first_fill);
-    if (fill_gap) *fill_gap = cue.fill_gap;
-    return eviction_fetches(eb, node, cue.start);
+    // Every walk that fetched the node wrote it back once, and a joiner did neither
+    int fetches = eviction_fetches(eb, node, cue.start);
+    int writes = writes_of(eb, node, cue.start);
+    tb.check(fetches >= 1 && writes == fetches,
+             "round of gap %d: node 0x%010llx had %d eviction fetches and %d writes", gap,
+             (unsigned long long)node, fetches, writes);
+
+    std::vector<std::string> mismatches = eb.audit_tree();
+    std::string listing;
+    for (size_t n = 0; n < mismatches.size() && n < 12; ++n) listing += "\n  " + mismatches[n];
+    tb.check(mismatches.empty(), "round of gap %d: %zu tree lines in DRAM disagree:%s", gap, mismatches.size(),
+             listing.c_str());
+
+    if (timing) {
+      int64_t fill = int64_t(cue.first_fill);
+      const MetaPortLog::Access* fetch = eb.port->read_of(node, kEviction, cue.start);
+      const MetaPortLog::Access* write = eb.port->write_of(node, MetaPortLog::kAnyClass, cue.start);
+      timing->fetch = int64_t(fetch->issue) - fill;
+      timing->write = int64_t(write->issue) - fill;
+      timing->node_b = int64_t(write->done) - fill;
+      timing->last_b = 0;
+      std::vector<uint64_t> holder_lines = chain;
+      holder_lines.push_back(gap < 0 ? counter_b : counter_a);
+      for (uint64_t line : holder_lines) {
+        const MetaPortLog::Access* access = eb.port->write_of(line, MetaPortLog::kAnyClass, cue.start);
+        timing->last_b = std::max(timing->last_b, int64_t(access->done) - fill);
+      }
+    }
+    for (size_t level = 1; level < chain.size(); ++level) eb.off_chip.erase(chain[level]);
+    return strf(" %d/%lld/%d/%d", gap, (long long)cue.fill_gap, fetches, writes);
   };
 
-  int64_t issue = 0, done = 0;
-  run_round(0, &issue, &done, nullptr);
-  tb.check(issue > kTagAhead && done > issue, "the first round's node write was not seen");
+  Timing timing;
+  run_round(kAlone, &timing);
+  tb.check(timing.fetch > 0 && timing.write > timing.fetch + kTagAhead && timing.node_b > timing.write &&
+               timing.last_b >= timing.node_b,
+           "the first round's node fetch, write and B were not seen in order (%lld, %lld, %lld, %lld)",
+           (long long)timing.fetch, (long long)timing.write, (long long)timing.node_b, (long long)timing.last_b);
 
-  std::vector<int> gaps;
-  for (int64_t gap = issue - kTagAhead - kAround; gap <= issue - kTagAhead + kAround; ++gap)
-    if (gap >= 0) gaps.push_back(int(gap));
-  for (int64_t gap = done - kAround; gap <= done + kAround; ++gap) gaps.push_back(int(gap));
+  // The second walk's bump is answered a few clocks before its node fetch would go out, so a
+  // gap puts that answer at the first walk's moment minus the fetch's lead
+  std::set<int> gaps;
+  for (int64_t moment : {timing.write - kTagAhead, timing.node_b, timing.last_b})
+    for (int64_t gap = moment - timing.fetch - kAround; gap <= moment - timing.fetch + kAround; ++gap)
+      if (gap >= 0) gaps.insert(int(gap));
 
   std::string seen;
-  for (int gap : gaps) {
-    int64_t fill_gap = 0;
-    int fetches = run_round(gap, nullptr, nullptr, &fill_gap);
-    seen += strf(" %d/%lld/%d", gap, (long long)fill_gap, fetches);
-  }
-  tb.note("node write %lld and B %lld clocks after the first fill; gap asked / fill gap seen / "
-          "eviction fetches of the node:%s",
-          (long long)issue, (long long)done, seen.c_str());
+  for (int gap : gaps) seen += run_round(gap, nullptr);
+  tb.note("first walk's node fetch %lld, node write %lld, node B %lld and last B %lld clocks after its fill",
+          (long long)timing.fetch, (long long)timing.write, (long long)timing.node_b, (long long)timing.last_b);
+  tb.note("gap asked / fill gap seen / eviction fetches of the node / writes of the node:%s", seen.c_str());
   eb.finish_all();
 }
 
@@ -619,8 +688,7 @@ SME_TEST(e_evict_grandparent, 1, 2) {
     uint64_t round_start = tb.cycle();
 
     prefill(eb, victims);
-    eb.write(page_a);
-    eb.write(page_b);
+    write_down(eb, {page_a, page_b});
     tb.drain();
     push_off_chip(eb, {pages.node(page_a, 1), pages.node(page_b, 1), grandparent}, victims);
     Cue cue = evict_pair(eb, counter_a, counter_b, gap);

@@ -188,6 +188,29 @@ struct EvictBench {
     return true;
   }
 
+  // Installs in target's set on the 16-set build since target's own latest fetch. Every demand
+  // or prefetch fetch of a counter line or node installs it, and an eviction walk's fetch
+  // installs nothing. Returns -1 if target was never fetched.
+  int installs_since_own(uint64_t target) const {
+    auto found = port->reads.find(target);
+    if (found == port->reads.end()) return -1;
+    uint64_t own = 0;
+    bool fetched = false;
+    for (const MetaPortLog::Access& access : found->second)
+      if (access.id_class != kEviction) {
+        own = std::max(own, access.issue);
+        fetched = true;
+      }
+    if (!fetched) return -1;
+    int count = 0;
+    for (auto& [line, accesses] : port->reads) {
+      if (line == target || apart(line, target) || !watch->tree_line(line)) continue;
+      for (const MetaPortLog::Access& access : accesses)
+        if (access.id_class != kEviction && access.issue > own) ++count;
+    }
+    return count;
+  }
+
   // Never-written lines of count fresh pages in target's set, read at once. Each read installs
   // a clean counter line there.
   void fill_set(uint64_t target, int count, const std::vector<uint64_t>& avoid) {
