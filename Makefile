@@ -72,7 +72,7 @@ LONG_TESTS := d_gcm_build d_gcm_traffic d_gcm_poison d_gcm_rmw_fail d_gcm_key_up
 # The 16 GiB case runs again on the min build, because the eviction deadlock case of the
 # design review (row 1) is to be run with the smallest cache. The eviction tests run only there,
 # and d_gcm_perf runs there a second time for the 16 KiB cache's figures.
-LONG_MIN_TESTS := g_size_region:3 d_gcm_perf:1 e_evict_siblings e_evict_concurrent e_evict_join_gap \
+LONG_MIN_TESTS := g_size_region:3 d_gcm_perf:1 e_evict_siblings e_evict_concurrent e_evict_join_gap e_evict_join_offsets \
   e_evict_wb_bump e_evict_grandparent e_evict_demand_meets e_evict_slots_full e_fill_cold_pages
 long:
 	status=0; \

@@ -99,7 +99,7 @@ tally_top() {
 # fault campaign's twenty, and starts them first; `make long` runs every seed of them.
 heavy='^(d_gcm_|e_attack_campaign|e_node_|e_mac_|e_fill_|e_evict_|e_rebuild_|e_reset_mid_|g_noisy_|g_stat_|f_rekey_)'
 # The eviction tests steer lines into the 16 KiB cache's sets and run on the min build only
-min_only='^e_evict_(siblings|concurrent|join_gap|wb_bump|grandparent|demand_meets|slots_full)$'
+min_only='^e_evict_(siblings|concurrent|join_gap|join_offsets|wb_bump|grandparent|demand_meets|slots_full)$'
 heavy_seeds=${HEAVY_SEEDS:-1}
 campaign_seeds=${CAMPAIGN_SEEDS:-1}
 run_top default "$jobs" a_smoke
