@@ -931,6 +931,22 @@ MAC fills arrive while the walks decide. It requires one log entry per
 failure (186 in all). Before the walks waited for room in the log, it lost
 3 to 7 entries on each of seeds 1 to 3 at 1 GiB and 16 GiB with a 64 KiB
 cache. A watchdog fails the run when no response arrives for 20,000 cycles.
+
+Two directed cases follow the failed-fetch and prefetch fixes. In the retry
+case eight cold walks, whose fills DRAM holds back, take the four demand walk
+slots and the head of the retry list, and thirty reads of page X wait behind
+them. X's counter line is tampered (or poisoned, in every other round), so
+X's own walk fails once the slots free up. In each of four rounds the line
+must be fetched once and logged once, and every read of X must fail. The
+case does not show that some of the reads are still on the retry list when
+the line fails, because mutant row 48 (the flush ended at its first pop)
+passes it. In the stream case twelve streams of six cold pages are stopped 0 to 15 clocks after
+the last page's request, by the invalidation of a new build or by an
+internal-key commit, while the prefetches ahead may still wait for their
+pass. No prefetch may start while either is pending (``a_pf_no_build``), and
+the cache must go idle for the commit. Over the whole run at most four
+counter-line fetches may be out on the MSHR port, one per demand walk slot,
+and the run must reach four.
 The default run, which ``make test`` uses, takes three 16 GiB seeds with a
 16 KiB cache and one 1 GiB seed with a 64 KiB cache. ``run.sh --stress``
 runs twice as many requests on six 16 GiB seeds and the 1 GiB seed for use

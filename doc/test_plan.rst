@@ -1050,18 +1050,88 @@ Test                      Fault   Stimulus
                                   20,000 quiet cycles catch a hang
 ========================  ======  ====================================================================
 
-The faults of the concurrent eviction walks map to the tests as follows.
+The faults of the concurrent eviction walks (E1 to E5) and of the stream,
+join and timing change (P1 to P5) map to the tests as follows. Each fault
+that has a fix in the RTL is also planted as one row of ``dv/mutants.tsv``,
+which undoes the fix on one line of a copy of the design (see "Mutants").
+These rows run the metadata unit testbench's quick run
+(``dv/unit/meta/run.sh --quick``), because it reaches every planted case that
+a top-level test would, at a fraction of the cost.
 
-=====  =======================================================  ===========================
-Fault  Case                                                     Test
-=====  =======================================================  ===========================
-E1     A victim joins a walk after the shared line was hashed   ``e_evict_join_gap``
-E2     A bump into a write-back entry after its hash            ``e_evict_wb_bump``
-E3     An ancestor in another walk's buffer fetched again       ``e_evict_grandparent``
-E4     A demand walk meets a line in an eviction walk's buffer  ``e_evict_demand_meets``
-E5     Every walk slot held by demand walks                     ``e_evict_slots_full``
-=====  =======================================================  ===========================
+=====  ===========================================  ================================  ===  ==========
+Fault  Case                                         Test                              Row  Result
+=====  ===========================================  ================================  ===  ==========
+E1     A victim joins a walk after the shared       ``e_evict_join_gap``              43   killed
+       line was hashed
+E2     A bump into a write-back entry after its     ``e_evict_wb_bump``               44   killed
+       hash
+E3     An ancestor in another walk's buffer         ``e_evict_grandparent``           45   killed
+       fetched again
+E4     A demand walk meets a line in an eviction    ``e_evict_demand_meets``          46   killed
+       walk's buffer
+E5     Every walk slot held by demand walks         ``e_evict_slots_full``            47   killed
+P1     A failed counter line met by reads on the    ``d_gcm_retry_failed_counter``    48   survived
+       retry list                                   and the unit retry case
+P2     An install frees its MSHR while an append    unit testbench, wait-list proof        not built
+       is in flight to the list table
+P3     A join refused just before the holder's B    ``e_evict_join_offsets``          49   survived
+P4     Prefetches in flight across a build or an    ``d_gcm_prefetch_rebuild`` and    50   killed
+       internal-key commit                          the unit stream case
+P5     Installs refused for write-back room         ``d_gcm_perf``                         not built
+=====  ===========================================  ================================  ===  ==========
 
+Each row was run alone (``MUTANT_IDS=<row> MUTANT_JOBS=1 MUTANT_ROW_JOBS=2
+scripts/mutants.py run build/mutants``). On the unmodified design the quick
+run took 4:43 of wall time and 5:15 of CPU time with its build, and the rows
+took 3.5 to 6.7 minutes of wall time each on the loaded machine. Rows 43
+to 46 ran on the bench before its retry and stream cases were added, rows
+47, 48 and 50 on the bench with them. Here is how each row ended:
+
+* Row 43 drops ``!ev_asked[j]`` from a holder's join window, so a level takes
+  joiners after its tag request. The run stopped on ``a_join_before_tag`` in
+  ``sme_walk_chk``.
+* Row 44 lets a node's write-back entry take bumps after its walk has hashed
+  it. ``a_wb_bump_target`` in ``sme_mcache_wb_chk`` fired.
+* Row 45 passes a line held in another walk's eviction buffer as off chip, so
+  a second walk claims and fetches it. The watchdog stopped the run at cycle
+  108,133.
+* Row 46 lets a demand walk's search look past a line held in an eviction
+  buffer, so it fetches the old image. Intact chains were answered with fail
+  from cycle 88,395 on.
+* Row 47 lets demand walks take all eight walk slots. The engine does not hang
+  with it, since every eviction walk has its own logic in ``sme_walk``, so
+  what stops it is the bench's limit of four counter-line fetches out at once
+  on the MSHR port, the limit that ``e_evict_slots_full`` checks at the top
+  level. It failed at cycle 61,667, in the burst case.
+* Row 48 ends the retry list's flush at its first pop instead of the
+  recorded tail. It survived the bench's retry case, which fetched and logged
+  each failed line once with it, so that case does not show reads still on
+  the retry list when the line fails. ``d_gcm_retry_failed_counter`` was not
+  run against it.
+* Row 49 wakes a refused join only on its holder's release at the last B. It
+  survived the quick run and a run of the same build with 20,000 requests
+  (``META_REQUESTS=20000``, 2,298,283 cycles). ``e_evict_join_offsets``, the
+  test of that window, fails on the unmodified design, so it cannot show the
+  kill either.
+* Row 50 drops the pending build and commit from the prefetch gate
+  (``pf_allow`` in ``sme_mcache``). ``a_pf_no_build`` in
+  ``sme_mcache_pf_chk`` fired in the bench's stream case, with a prefetch
+  issued while the stop was pending. The port-level outcome of P4 belongs to
+  ``d_gcm_prefetch_rebuild``, which fails on the unmodified design (see
+  ``dv/known_issues.txt``), so the kill is shown by that checker only.
+
+Rows 48 and 49 stay in the table with active=no, and ``dv/known_issues.txt``
+lists them (``mutant_p1_survives``, ``mutant_p3_survives``). P2 (an install
+that counts the appends still in flight to the list table) and P5 (posted
+metadata writes) are fixes that are not built yet, so no row can undo them.
+Their tests are the ones the review names, and ``meta_posted_writes`` in
+``dv/known_issues.txt`` gives what is missing for P5.
+
+With the retry and stream cases and the fetch limit, the bench's default run
+(``dv/unit/meta/run.sh``) passed on the unmodified design: seeds 1, 2 and 4
+at 16 GiB with the 16 KiB cache and seed 3 at 1 GiB with the 64 KiB cache,
+each with at most four counter-line fetches out at once, in 27:56 of wall
+time and 18:06 of user time beside other jobs.
 The runs below are seed 1 of each test on the min build with four eviction
 walks, from a ``make test`` run on the shared machine, beside the rest of the
 suite (``.ci/run`` on a clean clone). Each run builds its region first
@@ -1098,7 +1168,9 @@ The ports show neither when a walk hashes a line nor when a victim takes a
 write-back entry, so which gaps fall inside each fault's window is not known.
 Mutant rows 35 (a join after the hash) and 36 (a bump into a write-back entry
 whose walk has asked for its tag) apply two of the faults to a copy of the
-design, and ``make mutants`` runs the eviction tests against them. The
+design, and ``make mutants`` runs the eviction tests against them. Rows 43
+to 47 plant E1 to E5 as the review gives them and run the metadata unit
+testbench (see the table above). The
 grandparent case runs on 1 GiB rather than 16 GiB, because it needs only two
 off-chip levels and a 16 GiB build alone is about 4.8 million cycles.
 
@@ -1397,8 +1469,11 @@ of one MAC line into bank M while it is fetched. With the mutant that test
 stops at cycle 300,449 on ``a_one_copy_mshr`` in ``sme_mcache_chk`` (two busy
 MSHRs hold one line), and the unmodified design passes it.
 
-The table now holds 38 rows: 34 killed, 2 proved equivalent (17 and 29) and
-2 waived (5 and 6). Rows 37 to 42 were run one or two at a time
+The table held 38 rows at that count: 34 killed, 2 proved equivalent (17
+and 29) and 2 waived (5 and 6). Rows 43 to 50 were then placed by hand to
+plant review faults E1 to E5, P1, P3 and P4, one line each. Their notes say
+so, and "Eviction walks that meet" gives their results: six killed, and rows
+48 and 49 survived and are inactive. Rows 37 to 42 were run one or two at a time
 (``MUTANT_IDS=37,38,39,40 MUTANT_JOBS=2 MUTANT_ROW_JOBS=1 scripts/mutants.py
 run build/mutants``, then rows 39, 41 and 42 again). The older rows were not
 run again for this count, so their results are the ones recorded above.

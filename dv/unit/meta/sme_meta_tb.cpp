@@ -34,6 +34,8 @@ constexpr uint64_t kWatchdog = 20000;
 constexpr unsigned kBurstRounds = 6;
 constexpr unsigned kBurstMacs = 24;
 constexpr unsigned kColdMacs = 48;
+// Walk slots of demand walks and prefetches. The other four belong to eviction walks.
+constexpr unsigned kDemandWalks = 4;
 
 int passed = 0;
 int failed = 0;
@@ -159,10 +161,10 @@ class Bench {
     rekey_lost_slots();
     mac_fill_wait();
     log_burst();
+    retry_fail();
     traffic(requests_, true);
     drain("after traffic");
-    invalidate();
-    rebuild();
+    stream_stops();
     traffic(requests_ / 2, false);
     drain("after rebuild");
     check_logs();
@@ -252,6 +254,7 @@ class Bench {
     top_->mac_req_keyid = static_cast<uint8_t>((mac_value_ >> 56) & 0x7f);
     top_->mac_req_entry = mac_entry_;
     top_->inval_req = inval_req_;
+    top_->internal_pending = internal_pending_;
 
     // DRAM: one read and one B per port per clock, in any order among those due
     top_->ar_ready = static_cast<uint8_t>(rng_() % 8 ? 3 : 1);
@@ -363,6 +366,16 @@ class Bench {
         uint64_t addr = line << 6;
         check(region_.in_meta(addr), "metadata read inside the carve-out", cycle_);
         check(read_idx_[port].insert(idx).second, "read index reused while outstanding", cycle_);
+        if (reads_of_[addr]++ == 0) first_read_[addr] = cycle_;
+        if (verbose_ && addr == watched_) {
+          std::printf("  read of %llx at cycle %llu\n", (unsigned long long)addr, (unsigned long long)cycle_);
+        }
+        // Each demand walk fetches one counter line on the MSHR port
+        if (port == 0 && is_tree_line(addr) && addr < level_base(1)) {
+          counter_reads_.insert(idx);
+          check(counter_reads_.size() <= kDemandWalks, "at most four counter-line fetches out at once", cycle_);
+          if (counter_reads_.size() > most_counter_reads_) most_counter_reads_ = counter_reads_.size();
+        }
         uint64_t due = cycle_ + 60 + rng_() % 41;
         if (burst_hold_) due = burst_release_ + (is_tree_line(addr) ? 0 : burst_lag_);
         reads_[port].push_back({due, idx, addr});
@@ -378,7 +391,9 @@ class Bench {
         bresp_[port].push_back({cycle_ + 60 + rng_() % 41, idx, line << 6});
       }
       if ((top_->r_valid >> port) & 1) {
-        read_idx_[port].erase(static_cast<unsigned>(get_field(reinterpret_cast<uint32_t*>(&top_->r_idx), 7 * port, 7)));
+        unsigned idx = static_cast<unsigned>(get_field(reinterpret_cast<uint32_t*>(&top_->r_idx), 7 * port, 7));
+        read_idx_[port].erase(idx);
+        if (port == 0) counter_reads_.erase(idx);
       }
     }
 
@@ -1033,6 +1048,110 @@ class Bench {
     std::printf("log burst: %zu failures, %u log entries\n", burst.size(), logged);
   }
 
+  void send_ctr(Op op, uint64_t addr, bool fail) {
+    int e = free_entry();
+    entries_[e] = Entry{true, op, addr, fail, cycle_};
+    ctr_req_ = entries_[e];
+    ctr_entry_ = static_cast<unsigned>(e);
+    ctr_hold_ = true;
+    issued_++;
+    while (ctr_hold_) {
+      issue(false);
+      tick();
+    }
+  }
+
+  // A failed counter line met from the retry list. Every demand walk slot is held by a cold
+  // walk whose fills DRAM keeps back, and four more cold pages and then thirty reads of page X
+  // wait on the retry list. Once
+  // the slots free, one of them starts X's walk, a few join its list and the line fails.
+  // The line must be fetched and logged once, and every read of X must fail.
+  void retry_fail() {
+    uint64_t base = region_.pages() / 2 + 80000;
+    for (unsigned round = 0; round < 4; round++) {
+      uint64_t page_x = base + 5000 * round;
+      uint64_t counter_x = ctr_addr(page_x);
+      watched_ = counter_x;
+      if (verbose_) std::printf("round %u page %llu from cycle %llu\n", round, (unsigned long long)page_x, (unsigned long long)cycle_);
+      if (round % 2 == 0) {
+        dram(counter_x)[7 + round] ^= 0x20;
+        expected_logs_.insert({3, counter_x});
+      } else {
+        poison_.insert(counter_x);
+        expected_logs_.insert({6, counter_x});
+      }
+      failed_pages_.insert(page_x);
+
+      burst_hold_ = true;
+      burst_release_ = cycle_ + 300 + 100 * round;
+      burst_lag_ = 0;
+      for (unsigned k = 0; k < 2 * kDemandWalks; k++) {
+        send_ctr(Op::CtrRead, region_.prot_base + (page_x + 600 * (k + 1)) * 4096, false);
+      }
+      for (int i = 0; i < 20; i++) tick();
+      for (unsigned k = 0; k < 30; k++) send_ctr(Op::CtrRead, region_.prot_base + page_x * 4096 + 64 * k, true);
+      check(cycle_ < burst_release_, "thirty reads sent while the walk slots are held", cycle_);
+      while (cycle_ < burst_release_ + 20) {
+        issue(false);
+        tick();
+      }
+      burst_hold_ = false;
+      drain("after reads of a failed counter line on the retry list");
+      check(first_read_[counter_x] >= burst_release_, "page X's walk waited for the held walks", cycle_);
+      check(reads_of_[counter_x] == 1, "failed counter line fetched once", cycle_);
+      if (reads_of_[counter_x] != 1 && failed < 30) {
+        std::printf("  round %u counter line %llx fetched %llu times\n", round, (unsigned long long)counter_x,
+                    (unsigned long long)reads_of_[counter_x]);
+      }
+      poison_.erase(counter_x);
+    }
+    std::printf("retry fail: 4 failed counter lines, 30 reads of each sent while the walk slots were held\n");
+  }
+
+  // Streams of cold pages, stopped by the invalidation of a new build or by an internal-key
+  // commit while the prefetches ahead of the last page may still wait for their pass. Once
+  // either is pending no prefetch may start (a_pf_no_build in sme_mcache_pf_chk), and the
+  // commit's wait for an idle cache must end.
+  void stream_stops() {
+    unsigned ahead = 0;
+    for (unsigned round = 0; round < 12; round++) {
+      uint64_t first = region_.pages() / 2 + 100000 + 64 * round;
+      for (unsigned p = 0; p < 6; p++) {
+        send_ctr(Op::CtrRead, region_.prot_base + (first + p) * 4096, false);
+        if (p == 5) break;
+        uint64_t start = cycle_;
+        while (outstanding() > 0 && cycle_ - start < 5000) {
+          issue(false);
+          tick();
+        }
+      }
+      for (unsigned i = 0; i < 3 * (round / 2); i++) tick();
+      for (uint64_t p = first + 6; p < first + 8; p++) ahead += reads_of_.count(ctr_addr(p)) != 0;
+
+      // The invalidation comes before the stream's last answer, and what was handed back
+      // meanwhile goes again on the new build, where a never-written page reads the same
+      if (round % 2 == 0) {
+        invalidate();
+        rebuild();
+        drain("after a stream stopped by an invalidation");
+        continue;
+      }
+      internal_pending_ = true;
+      uint64_t start = cycle_;
+      while ((outstanding() > 0 || top_->meta_busy) && cycle_ - start < 20000) {
+        issue(false);
+        tick();
+      }
+      check(!top_->meta_busy, "cache idle for an internal-key commit", cycle_);
+      internal_pending_ = false;
+      drain("after a stream stopped by an internal-key commit");
+      invalidate();
+      rebuild();
+    }
+    std::printf("stream stops: 12 streams, %u counter lines ahead fetched before the stop\n", ahead);
+    check(ahead > 0, "streams prefetched the pages ahead", cycle_);
+  }
+
   void invalidate() {
     inval_req_ = true;
     inval_done_ = false;
@@ -1094,6 +1213,8 @@ class Bench {
                 (unsigned long long)cycle_, (unsigned long long)ghash_grants_, (unsigned long long)ghash_waits_,
                 (unsigned long long)mac_answers_, (unsigned long long)mac_agains_);
     check(mac_answers_ > 0, "MAC reads were answered from a wait list", cycle_);
+    std::printf("counter-line fetches out at once: at most %zu\n", most_counter_reads_);
+    check(most_counter_reads_ == kDemandWalks, "counter-line fetches reached the demand walk slots", cycle_);
     check(ghash_waits_ > 0, "metadata GHASH requests waited behind other clients", cycle_);
   }
 
@@ -1155,6 +1276,12 @@ class Bench {
   uint64_t ghash_waits_ = 0;
   uint64_t ghash_grants_ = 0;
   bool inval_req_ = false;
+  bool internal_pending_ = false;
+  std::map<uint64_t, uint64_t> reads_of_;
+  std::map<uint64_t, uint64_t> first_read_;
+  uint64_t watched_ = 0;
+  std::set<unsigned> counter_reads_;
+  size_t most_counter_reads_ = 0;
   bool inval_done_ = false;
   bool writes_closed_ = false;
   bool replay_ = false;

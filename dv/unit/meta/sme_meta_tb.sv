@@ -51,9 +51,11 @@ module sme_meta_tb
     output logic                            mac_ans_fail,
     output logic                            mac_ans_again,
 
-    // Invalidation
+    // Invalidation and the internal-key commit's wait
     input  logic inval_req,
     output logic inval_done,
+    input  logic internal_pending,
+    output logic meta_busy,
 
     // DRAM, port 0 for MSHRs and port 1 for eviction walks
     output logic [1:0]                     ar_valid,
@@ -131,7 +133,8 @@ module sme_meta_tb
     cfg_bus.cfg.meta_reads = 1'b1;
   end
   assign run_bus.run = run;
-  assign keyctl_bus.internal_pending = 1'b0;
+  assign keyctl_bus.internal_pending = internal_pending;
+  assign meta_busy = keyctl_bus.meta_busy;
 
   assign meta_bus.ctr_req_valid = ctr_req_valid;
   assign meta_bus.ctr_req_inc = ctr_req_inc;
