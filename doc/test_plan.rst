@@ -1082,10 +1082,9 @@ P5     Installs refused for write-back room         ``d_gcm_perf``              
 
 Each row was run alone (``MUTANT_IDS=<row> MUTANT_JOBS=1 MUTANT_ROW_JOBS=2
 scripts/mutants.py run build/mutants``). On the unmodified design the quick
-run took 4:43 of wall time and 5:15 of CPU time with its build, and the rows
-took 3.5 to 6.7 minutes of wall time each on the loaded machine. Rows 43
-to 46 ran on the bench before its retry and stream cases were added, rows
-47, 48 and 50 on the bench with them. Here is how each row ended:
+run took 3:31 of wall time and 4:56 of CPU time with its build, and the rows
+took 3.3 to 6.5 minutes of wall time each on the loaded machine, all on the
+bench with its retry and stream cases. Here is how each row ended:
 
 * Row 43 drops ``!ev_asked[j]`` from a holder's join window, so a level takes
   joiners after its tag request. The run stopped on ``a_join_before_tag`` in
@@ -1093,11 +1092,12 @@ to 46 ran on the bench before its retry and stream cases were added, rows
 * Row 44 lets a node's write-back entry take bumps after its walk has hashed
   it. ``a_wb_bump_target`` in ``sme_mcache_wb_chk`` fired.
 * Row 45 passes a line held in another walk's eviction buffer as off chip, so
-  a second walk claims and fetches it. The watchdog stopped the run at cycle
-  108,133.
+  a second walk claims and fetches it. A log entry named an intact line
+  (cycle 477,953), and on the bench before the new cases the watchdog stopped
+  the run at cycle 108,133.
 * Row 46 lets a demand walk's search look past a line held in an eviction
   buffer, so it fetches the old image. Intact chains were answered with fail
-  from cycle 88,395 on.
+  from cycle 110,073 on.
 * Row 47 lets demand walks take all eight walk slots. The engine does not hang
   with it, since every eviction walk has its own logic in ``sme_walk``, so
   what stops it is the bench's limit of four counter-line fetches out at once
