@@ -4,6 +4,7 @@ module sme_axi_in_skid_formal #(
 ) (
     input logic             clk,
     input logic             rst_n,
+    input logic             enable,
     input logic             in_valid,
     input logic [WIDTH-1:0] in_data,
     input logic             out_ready,
@@ -23,6 +24,7 @@ module sme_axi_in_skid_formal #(
   ) u_skid (
       .clk        (clk),
       .rst_n      (rst_n),
+      .enable     (enable),
       .in_valid   (in_valid),
       .in_ready   (in_ready),
       .in_data    (in_data),
@@ -42,6 +44,7 @@ module sme_axi_in_skid_formal #(
   entry_t       token;
   logic         stalled;
   entry_t       stalled_data;
+  logic         enable_q;
 
   assign push = in_valid && in_ready;
   assign pop  = out_valid && out_ready;
@@ -58,7 +61,9 @@ module sme_axi_in_skid_formal #(
       held     <= '0;
       tracking <= 1'b0;
       stalled  <= 1'b0;
+      enable_q <= 1'b0;
     end else begin
+      enable_q     <= enable;
       held         <= held + 2'(push) - 2'(pop);
       stalled      <= out_valid && !out_ready;
       stalled_data <= out_data;
@@ -79,7 +84,7 @@ module sme_axi_in_skid_formal #(
       // No overflow or underflow
       assert (held <= 2'd2);
       assert (held == 2'(out_valid) + 2'(spare_valid));
-      assert (in_ready == (held != 2'd2));
+      assert (in_ready == (enable_q && held != 2'd2));
       assert (!spare_valid || out_valid);
 
       // A stalled output holds its entry
