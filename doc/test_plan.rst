@@ -1595,7 +1595,10 @@ The table held 38 rows at that count: 34 killed, 2 proved equivalent (17
 and 29) and 2 waived (5 and 6). Rows 43 to 50 were then placed by hand to
 plant review faults E1 to E5, P1, P3 and P4, one line each. Their notes say
 so, and "Eviction walks that meet" gives their results: six killed, and rows
-48 and 49 survived and are inactive. Rows 37 to 42 were run one or two at a time
+48 and 49 survived and are inactive. Row 3 then left the table, because its
+line (the slave port's B ready) is gone once that ready comes from the register
+slice. In the clean-clone run on design ``bec1ce3`` the 44 rows then active
+gave 40 killed, 2 proved and 2 waived. Rows 37 to 42 were run one or two at a time
 (``MUTANT_IDS=37,38,39,40 MUTANT_JOBS=2 MUTANT_ROW_JOBS=1 scripts/mutants.py
 run build/mutants``, then rows 39, 41 and 42 again). The older rows were not
 run again for this count, so their results are the ones recorded above.
@@ -2397,8 +2400,19 @@ failing test, rows that build a region go first, lint and elaboration run
 beside the suite, and the min build's light tests follow the default suite
 on every job. The clean-clone run on design ``3e80071`` then passed in 46.2
 minutes and 255 CPU minutes, with ``make test`` ending 34 minutes in and the
-mutants 12 minutes later. All three runs are over the half hour that CI aims
-at, as the known issues say.
+mutants 12 minutes later.
+
+The latest clean-clone run (design ``bec1ce3``, empty HOME, idle 8-core
+machine, nothing else running) took 50.8 minutes of wall time. Each mutant
+copy is now elaborated by slang before its build instead of by a Verilator
+lint, so the 44 rows then active ended 35 minutes in, beside the suite. The
+default suite ended 41 minutes in, and the min build's integrity list,
+which runs on a quarter of the jobs beside it, ended 50 minutes in, so its
+last tests set the end of the run. The top-level runs took 157 CPU minutes.
+That run failed ``make formal`` on the register slice proof, whose harness
+did not drive the slice's new run enable, and ``make formal`` passes whole
+with the harness fixed. Every one of these runs is over the half hour that
+CI aims at, as the known issues say.
 
 The table below is from an older run on a clean clone with an empty HOME, on
 an otherwise idle 8-core machine (design ``653cd3e``), with the mutants after

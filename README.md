@@ -104,8 +104,8 @@ Working and tested at the top level:
 - Checks beside the scoreboard: bound checkers of every unit, a checker of
   trusted metadata (every verified or installed counter line and node equals
   the engine's last DRAM write of it, checked against a trusted parent),
-  eleven SymbiYosys proofs (`make formal`) and 38 mutant rows
-  (`make mutants`), all run in CI.
+  eleven SymbiYosys proofs (`make formal`) and 45 mutant rows, 43 of them
+  active (`make mutants`), all run in CI.
 
 Top-level integrity tests use 1 GiB regions, and 16 GiB regions run in the
 metadata unit testbench and in `make long` (`g_size_region`, on the default
@@ -132,9 +132,9 @@ the known issues give the breakdown that limits each one:
 | Whole design at 1667 ps, slow corner | no negative slack | -549.8 ps | `make synth` |
 | `sme_mcache` alone at 64 KiB | no negative slack, at most 200,000 cells | -339.7 ps, 365,709 cells | `make synth_unit UNIT=sme_mcache` |
 | `sme_walk` and `sme_trk` inside `sme_top` | no negative slack | -327.6 ps and -131.8 ps (both meet alone) | `make synth` |
-| AES round stage layout, slow corner | no negative slack | -7.45 ps setup at global routing, not yet routed | `make pnr PNR_UNITS=sme_aes_round` |
+| AES round stage layout, slow corner | no negative slack | -1.3 ps routed with one select, -7.45 ps at global routing with one select copy per byte (not routed) | `make pnr PNR_UNITS=sme_aes_round` |
 | `sme_xts` layout | routed clean | stops at clock tree synthesis on hold (-49.2 ps) | `make pnr PNR_UNITS=sme_xts` |
-| CI time on a clean clone, 8 cores | about half an hour | 46.2 minutes | `.ci/run` |
+| CI time on a clean clone, 8 cores | about half an hour | 50.8 minutes (46.2 on an earlier, smaller design) | `.ci/run` |
 | Coverage in CI | `make coverage` in CI | not run in CI, 99 minutes alone | `make coverage` |
 
 The double log of a failed counter line from bank C's retry
@@ -339,41 +339,42 @@ install read, both answer engines and bank M's read already take their data
 a clock after the index, but the walker's two MSHR reads, its write-back
 read and its two bump reads would have to give their index a clock earlier.
 
-The mutant table (`dv/mutants.tsv`) has 38 rows, and `make mutants` runs each
-against its test or its proof. Rows 37 to 42 were drawn across the units
-and from the wait-list table, and each was killed when it was run alone
-(row 39, a bank M lookup that never meets its MSHR, by the one-copy
-assertion in `d_gcm_traffic`, rows 41 and 42 by the wait-list proof). Rows 17 and 29 are loop bounds that run one pass past the
-end of an array, and eqy proves each mutated unit equivalent to the original
-(`dv/formal/mutants`), so `make mutants` runs those proofs instead of their
-tests. Rows 5 and 6 are waived as equivalent, which uses the two waivers
-allowed. The test plan describes how rows are settled. Rows 35 and 36 break
-two of the eviction walks' join rules (a join after the hash, and a bump into
-a write-back entry whose own walk has asked for its tag).
+The mutant table (`dv/mutants.tsv`) has 45 rows, and `make mutants` runs
+each active row against its test or its proof. Rows 37 to 42 were drawn
+across the units and from the wait-list table. Rows 17 and 29 are loop
+bounds that run one pass past the end of an array, and eqy proves each
+mutated unit equivalent to the original (`dv/formal/mutants`), so `make
+mutants` runs those proofs instead of their tests. Rows 5 and 6 are waived
+as equivalent, which uses the two waivers allowed. Rows 35 and 36 break two
+of the eviction walks' join rules. Rows 43 to 50 are deliberate test bugs
+that undo the fixes of the design review's faults E1 to E5, P1, P3 and P4
+on one line each, and run on the metadata unit testbench. Rows 48 (P1) and
+49 (P3) survive their tests, the top-level ones included, so they are
+inactive and listed as known issues. Row 3 left the table because its line
+is gone (the slave port's B ready moved into its register slice). The test
+plan describes how rows are settled.
 
 CI runs lint, elaboration and the proofs beside `make test`, and the
 mutants beside it too once both top-level testbenches are built, at a lower
 priority. A mutant row's test list stops at its first failing test, and
-rows that build a region run first. On a clean clone with an empty HOME
-(design `3e80071`) `.ci/run` passed in 46.2 minutes of wall time and 255 CPU
-minutes, over the half hour that CI aims at: lint, elaboration, 347 tests
-passed and 0 failed (known issues `d_gcm_perf`, `e_fill_list_fairness` and
-`a_perf_bypass_lat100`), 55,843,991 unit and self-test checks passed and 0
-failed, 10 proofs passed, and the 38 mutant rows gave 34 killed, 2 proved,
-2 waived and 0 failed. `make test` ended 34 minutes in and the mutants 12
-minutes later. A two-core debug run shared the machine for the first 12
-minutes. The run before these changes (61.2 minutes, 311 CPU minutes) had
-the mutants run every test of their lists and the min build's light tests
-on two jobs. The 16 GiB eviction deadlock case (`g_size_region:3` on the
-min build, in `make long`) passed on the park-buffer design before the
-tweak hand-off fix in 5,227,471 cycles and 24,624,265 checks (29 CPU
-minutes).
+rows that build a region run first. Each row's copy is elaborated by slang
+before its build, in about a second, where a Verilator lint took minutes.
+On a clean clone with an empty HOME (design `bec1ce3`, the idle 8-core
+machine) `.ci/run` took 50.8 minutes of wall time: lint, elaboration, 362
+tests passed and 0 failed (known issues `d_gcm_perf` and
+`a_perf_bypass_lat100`), 57,172,970 unit and self-test checks passed and 0
+failed, and the 44 mutant rows then active gave 40 killed, 2 proved, 2
+waived and 0 failed. `make formal` failed on the register slice proof,
+whose harness lacked the slice's new run enable, and passes whole with it
+(`make formal`, 11 proofs). The default suite ended 41 minutes in, the
+mutants 35 minutes in, and the last 5 minutes were the min build's
+integrity list on its two jobs. The top-level runs took 157 CPU minutes.
 
 | Rows run | Result | Time per row | Command |
 |---|---|---|---|
-| All 38 (design `3e80071`, in `.ci/run`) | 34 killed, 2 proved, 2 waived, 0 failed | from 10 to 46 minutes into the run, 4 side by side, beside the suite for the first 24 | `make mutants` |
-| All 38 (design `7a41897`, in `.ci/run`) | 34 killed, 2 proved, 2 waived, 0 failed | about 36 minutes for the 38 rows after the suite, 4 side by side | `make mutants` |
-| All 30 of an earlier table (design `653cd3e`) | 26 killed, 2 proved, 2 waived, 0 failed | 12.4 minutes for the 30 rows, 4 side by side | `make mutants` |
+| All 44 active (design `bec1ce3`, in `.ci/run`) | 40 killed, 2 proved, 2 waived, 0 failed | from 2.9 to 22.1 minutes into the mutant run, 4 side by side, beside the suite | `make mutants` |
+| 48, 49 with top-level tests (copy of the table) | 2 survived | 9.0 and 10.5 minutes | `MUTANT_IDS=48,49 scripts/mutants.py run build/mutants` |
+| All 38 of an earlier table (design `3e80071`, in `.ci/run`) | 34 killed, 2 proved, 2 waived, 0 failed | from 10 to 46 minutes into the run | `make mutants` |
 | 17, 29 | 2 proved, 0 failed | about 2 minutes of eqy on one core, after the copy's build check | `MUTANT_IDS=17,29 scripts/mutants.py run build/mutants_proof` |
 
 `make formal` runs eleven SymbiYosys proofs on small units: the
@@ -517,29 +518,21 @@ still run in `make test`, and their failures are reported but do not fail it.
   for the 88 that data may hold, so a data stream then gets 88 slots over
   102 cycles (0.863). `d_gcm_perf` measures its bypass read stream at 0.859
   lines per clock.
-- Cold GCM streams miss 75 %. Seed 1 gives 71.3 % (reads), 62.3 %
-  (writes) and 68.4 % (mix) of bypass cold, and 100 %, 100 % and 97.7 %
-  warm (`d_gcm_perf`). The design document's cold page budget gives the
-  arithmetic. Cold reads were capped near half a line per clock because a
-  parked line took each port of the read return buffer twice, and the park
-  buffer lifted them from 56.2 % to 71.3 %. A cold read entry now lives
-  about 204 cycles, 150 of them waiting for its counter, whose requests
-  reach bank C in entry order rather than by age. Bank C limits cold writes
-  at 114.7 passes per page, of which 23.8 are eviction bumps (16.6 of them
-  joins that their holder refused and that the walk sends again) and 14.5
-  are install passes for 2.5 lines fetched. Holding the installs in bank C
-  cut them to 2.1 per page without speeding the stream, and the tracker
-  alone would allow about 74 % for writes. A trace of the cold write phase
-  found bank C busy in 399 of every 400 clocks, with 41.6 of its 114.7
-  passes per page doing nothing: refused joins, nacked installs and
-  lookups handed back. An eviction walk accepts a join for only one or two
-  clocks before it asks a level's tag, against 6.1 clocks for a bump's
-  answer, so most joins are refused and sent again (the design document,
-  "Repeated passes of cold writes"). A join window that holds the tag for
-  16 clocks after a refusal cut the passes to 82.9 per page and raised cold
-  writes to 64.8 %, but lowered both mix figures by about two points, so it
-  was not kept. Earlier attempts were 16-, 32- and 64-entry pending tables,
-  four eviction walks and the wait lists.
+- Cold GCM writes and the 2:1 mix miss 75 %. Seed 1 gives 76.75 % (reads),
+  74.91 % (writes) and 67.22 % (mix) of bypass cold, and 100 %, 100 % and
+  96.4 % warm (`d_gcm_perf`, seeds 1 and 2 alike). In the middle of a stream
+  all 128 tracker entries are taken, so the rate is 128 over the entry
+  life. Cold write entries live 175 clocks, 120 of them waiting for their
+  counter, against the 171 that 0.75 lines per clock allows, and mix
+  entries 195 against 183. The counter waits are whole fetches because most
+  prefetches are dropped for lack of a demand walk slot (1.19 dropped
+  against 0.63 issued per page in the write phase). The attempts were
+  counter prefetch (which lifted the figures from 71.3, 62.3 and 68.4 %),
+  the tracker's oldest-first counter order (71.6, 71.4 and 69.8 %, not
+  kept) and holding a prefetch at P until its room holds (71.85, 71.96 and
+  68.09 %, not kept). Posted metadata writes and the install's reserved
+  write-back entry are not built. The design document, "Limits of the cold
+  streams", gives the breakdown that `d_gcm_perf` prints.
 - Timing: the whole design misses 1667 ps by 549.8 ps (one `make synth`
   from scratch, design `14f1ca3`), mostly on paths into and out of
   `sme_mcache` and the walker. `sme_mcache` alone misses by 339.7 ps at best
@@ -560,31 +553,21 @@ still run in `make test`, and their failures are reported but do not fail it.
   and was taken out.
 - Wait lists: each bank's answer engine picks the ready list of lowest
   index, so no wait bound is proved. `e_fill_list_fairness` measures the
-  wait at the ports, and its seed 1 fails: reads on a bank C list behind a
-  3,072-read stream came back 328 cycles after their fill against the
-  test's bound of 308 (295 before the tracker's park buffer). A round-robin
-  pick, which bounds the wait, lowered the cold streams and was not kept. The
-  wait-list model leaves out stages R, M and W, more than one MSHR,
-  write-back entry or way, and the re-encryption after an overflow. The
-  min build's eviction tests pass on seed 2 as well, and its 16 GiB
-  deadlock case and `d_gcm_perf` pass on the wait-list design. Seeds 2 to 20
-  of the fault campaign detected all of their 1,000 faults each on
-  `14f1ca3`.
-- The metadata unit testbench's stress run (`dv/unit/meta/run.sh --stress`,
-  by hand) fails one of its seven cases: on seed 7 (16 GiB, 16 KiB cache) a
-  tampered counter line is logged twice where the testbench expects one
-  entry. The other six cases pass, and so does the default run in `make
-  test`. Two reads of the page waited on bank C's retry list while every
-  demand walk slot was busy. The first to get a slot fetched the replayed
-  counter line, logged it and dropped its MSHR, since no request was on
-  that MSHR's own list, and the second then fetched the line again and
-  logged it a second time. The retry list keeps tracker entries without
-  their line, so a failed line cannot answer them, and the interface
-  promises one log entry however many requests waited. By reasoning the
-  same race is open at the top level, and in bank M for a poisoned MAC
-  fill. It is not fixed, because neither a search of the retry list nor a
-  record of failed lines is a local change, and it is the symptom that the
-  reverted bank C change showed on seed 4.
+  wait at the ports and passes seeds 1 to 3 of both builds (bank C 211 to
+  236 cycles against the test's bound of 308 on the default build, 89 to 94
+  against 212 on the min build). A round-robin pick, which bounds the wait,
+  lowered the cold streams and was not kept. The wait-list model leaves out
+  stages R, M and W, more than one MSHR, write-back entry or way, and the
+  re-encryption after an overflow, and `make model` does not pass whole.
+- A failed MSHR is held until bank C's retry list has been sent again up
+  to its tail, and bank M holds a poisoned MAC fill the same way, so a
+  failed line is logged once however many requests waited
+  (`d_gcm_retry_failed_counter`, `d_gcm_retry_failed_mac`, and seed 7 of
+  the metadata unit's stress run, which logged it twice before). The whole
+  stress run (`dv/unit/meta/run.sh --stress`) has not been repeated on this
+  design. The planted faults of this rule (P1, mutant row 48) and of the
+  refused join's level wake (P3, row 49) survive every test run against
+  them, so those rows are inactive and the tests do not yet reach the case.
 - Four eviction walks run beside four demand walks. The eviction model
   checks their rules at a smaller size (2 eviction walks and 3 walk slots),
   and the slot give-back rule it also allows is not built.
@@ -593,8 +576,17 @@ still run in `make test`, and their failures are reported but do not fail it.
   (about 300,000 cycles and 95 CPU seconds). `make long` runs every seed.
   `make model` (the Murphi models of the metadata protocol) is not part of
   CI either.
-- CI aims at half an hour and takes about an hour on a clean clone (61.2
-  and 66.8 minutes in the last two runs).
+- CI aims at half an hour. Its last clean-clone run took 50.8 minutes on
+  the idle 8-core machine, with `make test` ending 50 minutes in and the
+  mutants 35 minutes in. That run failed `make formal` on the register
+  slice proof, whose harness had not been given the slice's new run enable.
+  With the harness fixed, `make formal` passes whole, but no whole `.ci/run`
+  has been made since.
+- Unit outputs: `sme_csr` has every output from a flop. `sme_keys`
+  (`hpow.hpow`), `sme_ghash` (four client readies and the H-power request),
+  `sme_axi_in` (`s_axi_wready`), `sme_xts` (20 ports) and `sme_axi_out` (26
+  ports) still have outputs that `make synth_unit` lists, and `sme_mcache`
+  has not been rebuilt to the timing structure.
 - `make pnr` has passed on `sme_csr`, `sme_mcache_port`, `sme_axi_out` and
   `sme_axi_in`. `sme_xts` stops at clock tree synthesis on hold at its
   macros' write data pins (-49.2 ps, two attempts). A third attempt with
@@ -605,8 +597,9 @@ still run in `make test`, and their failures are reported but do not fail it.
   clean and missed setup at the slow corner by 1.3 ps with a single
   encrypt or decrypt select, on that select's fanout. With one select copy
   per byte it misses by 7.45 ps at global routing (`make pnr
-  PNR_UNITS=sme_aes_round`) on a path through the S-box and column mix, and
-  it has not been routed yet. `sme_trk`, `sme_keys`, `sme_rekey`, `sme_walk`,
+  PNR_UNITS=sme_aes_round`) on a path from the stage's input through the
+  S-box and column mix. Its detailed routing ran out of memory on a shared
+  machine and was not finished, so no routed figure exists for it. `sme_trk`, `sme_keys`, `sme_rekey`, `sme_walk`,
   `sme_ghash`, `sme_aes` and `sme_mcache` are too large to lay out here.
 - `make gls` checks two units against their RTL from unknown flop state:
   `sme_csr` on its routed netlist and `sme_xts`, the unit with register-file
