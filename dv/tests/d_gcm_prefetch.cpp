@@ -117,6 +117,17 @@ struct MetaReads {
   ~MetaReads() { tb.on_cycle[slot] = [](const Snapshot&) {}; }
 };
 
+// Eight cold pages, pages apart by stride, whose counter fills the controller holds back, so
+// that they keep every demand walk slot busy
+void hold_walk_slots(Tb& tb, const sme_ref::RegionMap& region, uint8_t keyid, uint64_t stride, uint64_t hold) {
+  for (int k = 0; k < 8; k++) {
+    uint64_t page = page_addr(90000 + stride * uint64_t(k));
+    tb.dram.delay_next_read(region.counter_line_addr(page), hold);
+    tb.cache.read(uint16_t(k), page, 0, keyid);
+  }
+  tb.tick(300);
+}
+
 }  // namespace
 
 // A replayed counter line is fetched while every demand walk slot is held by a cold counter line
@@ -142,13 +153,7 @@ SME_SHARED_TEST(d_gcm_retry_failed_counter, BuiltGcmBench, bench, 1) {
   tb.dram.restore(counter_x, old_counter);
 
   // eight cold pages whose counter fills are held, then thirty reads of page X
-  const uint64_t hold = 3000;
-  for (int k = 0; k < 8; k++) {
-    uint64_t page = page_addr(90000 + 300 * uint64_t(k));
-    tb.dram.delay_next_read(region.counter_line_addr(page), hold);
-    tb.cache.read(uint16_t(k), page, 0, keyid);
-  }
-  tb.tick(300);
+  hold_walk_slots(tb, region, keyid, 300, 3000);
   std::vector<BurstPtr> reads;
   for (int k = 0; k < 30; k++) {
     uint64_t line = page_addr(page_x) + uint64_t(2 * k) * 64;
@@ -214,13 +219,7 @@ SME_SHARED_TEST(d_gcm_retry_failed_mac, BuiltGcmBench, bench, 1) {
            (unsigned long long)mac_m);
 
   // eight cold pages, each under its own level-4 node, whose counter fills are held
-  const uint64_t hold = 3000;
-  for (int k = 0; k < 8; k++) {
-    uint64_t page = page_addr(90000 + 4099 * uint64_t(k));
-    tb.dram.delay_next_read(region.counter_line_addr(page), hold);
-    tb.cache.read(uint16_t(k), page, 0, keyid);
-  }
-  tb.tick(300);
+  hold_walk_slots(tb, region, keyid, 4099, 3000);
 
   // 26 reads of the rest of page X, none under M
   std::vector<uint64_t> others;
