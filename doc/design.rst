@@ -80,7 +80,8 @@ every posted write (in flops), and the read ID against every read. The match
 that is still the tail of its chain gets a forward link to the new entry. When
 an entry finishes, it wakes its successor by index. The same mechanism keeps
 per-ID R order, and a separate queue of write bursts collects each burst's
-lines and answers its B in order once the last line has been handed to DRAM.
+lines and answers its B in order once the last line is in the DRAM write
+queue.
 
 Writes are posted. A write line leaves its entry as soon as its data is
 handed to the master port, and the posted-write table keeps its line until
@@ -252,8 +253,9 @@ the key RAMs, written together. After reset every key RAM entry is cleared,
 one per clock, before the engine starts to run (128 cycles at 128 key IDs).
 
 For region builds the key table tells the registers whether the internal key
-is fresh (committed and expanded since the last build started) and whether any
-key ID is in GCM mode, counting a GCM commit that is still draining. It also
+is fresh (committed and expanded since the last build started, with no
+COMMIT_INTERNAL executing) and whether any key ID is in GCM mode, counting a
+GCM commit that is still draining. It also
 pulses when a COMMIT_INTERNAL takes effect, which clears ``BUILT``. These
 flags, the key port ready and the hold flags are flops loaded from the next
 state of the command, so they keep their timing.

@@ -173,8 +173,9 @@ Signal               Dir   Width  Use
 Reset and start-up
 ------------------
 
-One reset covers the whole engine. While ``rst_n`` is low, and afterwards until
-the engine is idle, no ready on any port is high and no valid is driven. After
+One reset covers the whole engine. From the first rising edge of ``clk`` at
+which ``rst_n`` is low, and afterwards until the engine runs, no ready on any
+port is high and no valid is driven. After
 ``rst_n`` rises the engine clears its key storage, one key ID per clock, and
 then starts to run. The first cycle in which any ready may be high comes at
 most 512 cycles after reset ends (``SME_STATUS.RUN`` reads 1 from then on). A
@@ -250,7 +251,7 @@ WLAST is checked against AxLEN. Beats are always counted by AxLEN. From the
 first beat whose WLAST disagrees with that count, that beat and every later
 beat of the burst are discarded. Earlier beats are written. The burst's B is
 SLVERR, and one error-log entry of class PROTOCOL names the line of the first
-bad beat.
+bad beat. The entry carries the burst's key ID.
 
 Bypass
 ~~~~~~
@@ -393,29 +394,29 @@ tag under version 0, then clears the on-chip top and marks the region built.
 MAC lines and data lines are not written. Before its first write, the build
 lets running evictions and metadata writes finish, then invalidates the whole
 metadata cache and its write-back buffer without writing them back, because
-their contents belong to the previous build.
+their contents belong to the previous build. GCM mode cannot be committed
+before the build has finished.
 
-A build is refused unless the internal key has been committed since the last
-build and no key ID is in GCM mode. GCM mode cannot be committed before the
-build has finished.
-
-Software starts a build by writing 1 to ``SME_REGION_CTRL.BUILD``. The write
-is refused with PSLVERR, and nothing starts, unless ``ENABLE`` is 1 (already,
-or set by the same write), the internal key has been committed since the
-last build started, no key ID is in GCM mode and no build is running. The
-write also writes ``ENABLE``, so it must carry ``ENABLE`` = 1 (the value 3).
-An accepted build clears ``SME_STATUS.BUILT`` and sets ``BUILDING`` from the
-next cycle. When the last counter line and node have their DRAM B,
-``BUILDING`` clears and ``BUILT`` sets, unless a build write failed (see
-"Errors"). While a build runs
-or any key ID is in GCM mode, every write to ``SME_REGION_CTRL`` is refused
+Software starts a build by writing 3 (``BUILD`` and ``ENABLE``) to
+``SME_REGION_CTRL``. A BUILD write without ``ENABLE`` = 1 is refused with
+PSLVERR and changes nothing. A BUILD write is refused in the same way unless
+the internal key has been committed since the last build started, no key ID
+is in GCM mode, no build is running and no COMMIT_INTERNAL accepted before the
+write's setup cycle is still executing. An accepted build clears
+``SME_STATUS.BUILT`` and sets ``BUILDING`` from the next cycle. When the last
+counter line and node have their DRAM B, ``BUILDING`` clears and ``BUILT``
+sets, unless a build write failed (see "Errors"). While a build runs or any
+key ID is in GCM mode, every write to ``SME_REGION_CTRL`` is refused
 with PSLVERR, so the region cannot move under protected data. Clearing
 ``ENABLE`` clears ``BUILT``. A COMMIT_INTERNAL during a build answers
 IN_USE. A key command accepted in the clock of an accepted BUILD write counts
 as during the build: COMMIT_INTERNAL answers IN_USE and a COMMIT to GCM
-answers NOT_BUILT. A GCM commit that is still draining counts as a key ID in
-GCM mode, and an internal key whose COMMIT_INTERNAL has not yet responded is
-not yet committed.
+answers NOT_BUILT.
+
+A REGION_CTRL write is decided in its setup cycle. A GCM COMMIT accepted
+before that cycle counts as a key ID in GCM mode while it drains. A GCM
+COMMIT accepted in that cycle is not seen by the write, and answers
+NOT_BUILT, after its drain, if the write cleared ``ENABLE``.
 
 The counter lines and the tree levels form one contiguous range of the
 carve-out, and the build writes it from its first line up, at most one line
@@ -464,8 +465,10 @@ XTS and GCM key IDs keep the data key, XTS key IDs also the tweak key, and GCM
 key IDs also the GHASH powers of their data key. What a mode does not use is
 stored as zeros. LOAD_DATA and LOAD_TWEAK respond in the cycle after they are
 accepted. A COMMIT or ZEROIZE responds once its key ID has drained (see
-below) and its key is expanded: an XTS commit with nothing to drain takes
-about 17 cycles and a GCM commit about 120.
+below) and its key is expanded. With nothing to drain, a bypass COMMIT or a
+ZEROIZE responds within 6 cycles, an XTS COMMIT within 17 and a GCM COMMIT
+within 119. A COMMIT refused by its status responds within 2 cycles, without
+draining.
 
 COMMIT_INTERNAL replaces the key of the whole metadata tree. It is refused
 while any key ID is in GCM mode, and when it is accepted with the region
@@ -509,9 +512,9 @@ B responses with one AXI ID                      In acceptance order of their bu
 Reads against writes of one ID                   Order free (AXI), except same-line order above
 Key update against bursts of that key ID         As in "Keys under traffic"
 Key update against other key IDs                 No effect on them
-Write burst B                                    Sent once every line is written to the
-                                                 controller's queue or refused; a later read of
-                                                 the line still sees the write
+Write burst B                                    Sent once every line is in the engine's write
+                                                 queue towards the controller, or refused. A
+                                                 later read of the line still sees the write
 DRAM write error on a posted line                Logged (DRAM_WRERR); the burst's B may already
                                                  have been sent
 Minor overflow against other requests of the     Requests that have not taken a counter wait;
@@ -552,7 +555,8 @@ Controller error response on a region build write      the build still writes ev
 Data tag mismatch (GCM)                                SLVERR, poison 1, data zero, log DATA_TAG
 Counter or tree tag mismatch                           SLVERR, poison 1 on every waiting line, log
                                                        CTR_TAG or NODE_TAG
-Controller poison on a metadata line                   same, log META_POISON
+Controller poison on a metadata line's read            same, log META_POISON
+Controller error response on a metadata line's read    same, log DRAM_RDERR
 Controller poison or error response on a line that     rewritten like a line failing its check (below),
 re-encryption fetches                                  log DATA_POISON or DRAM_RDERR
 Controller error response on a re-encryption write     log DRAM_WRERR, the line then fails its check
@@ -569,8 +573,9 @@ A burst with failed lines still returns every beat, each with its own response.
 A failed counter line, node or MAC line is logged once, with the metadata
 line's address and key ID 0, however many requests were waiting on it. A
 metadata line belongs to no key ID, and one walk can serve requests of
-several. A MAC line that holds only some valid slots
-is written to DRAM with strobes on those slots' bytes only.
+several. A metadata line's fetch that returns both controller poison and an
+error response is logged once, as META_POISON. A MAC line that holds only
+some valid slots is written to DRAM with strobes on those slots' bytes only.
 After a failed write-back, DRAM still holds the older metadata line while its
 parent on chip has moved on, so the reads under that line fail their checks
 once it is fetched again (SLVERR, poison 1, logged as a tag mismatch). A page
@@ -583,10 +588,15 @@ burst's B, which is then OKAY, or before it, which makes it SLVERR.
 
 A line rewritten after a failed re-encryption keeps the key ID recorded in its
 MAC slot, or gets key ID 0 if its MAC line came back poisoned (that poison is
-logged once, as META_POISON). A reserved bit set in a slot fails the line with
-REKEY_TAG. A line whose key ID is no longer in GCM mode is logged REKEY_KEY
-whatever its fetch returned. The entries of one re-encryption reach the log in
-line order, and its DRAM_WRERR entries come last.
+logged once, as META_POISON, and the lines under that MAC line make no entries
+of their own, apart from DRAM_WRERR if their rewrite fails). The REKEY_TAG and
+REKEY_KEY entries of a re-encryption, and the DATA_POISON, DRAM_RDERR and
+DRAM_WRERR entries of its own fetches and writes, carry the key ID recorded in
+the line's MAC slot (0 if the MAC line came back poisoned). A reserved bit set
+in a slot fails the line with REKEY_TAG. A line whose key ID is no longer in
+GCM mode is logged REKEY_KEY whatever its fetch returned. The entries of one
+re-encryption reach the log in line order, and its DRAM_WRERR entries come
+last.
 
 Error log classes
 ~~~~~~~~~~~~~~~~~
@@ -605,7 +615,8 @@ Class  Name          Logged for
 9      REKEY_TAG     line that failed its check during re-encryption
 10     REKEY_KEY     line whose key ID is no longer in GCM mode at re-encryption
 11     EVICT_FAIL    dirty metadata line whose eviction failed twice (forces
-                     lockdown)
+                     lockdown). EVICT_FAIL names the dirty line, and the
+                     ancestor that failed makes no entry of its own.
 12     META_WRERR    controller error response on a metadata write-back
 =====  ============  ===========================================================
 
@@ -625,8 +636,9 @@ Offset      Name                 Access  Fields
 0x004       SME_CTRL             RW      bit 0 CFG_LOCK (write 1 sets it, only reset clears it),
                                          bit 1 LOCKDOWN_EN (a write that sets CFG_LOCK still
                                          writes it, later writes do not)
-0x008       SME_STATUS           RO      bit 0 RUN, bit 1 REGION_VALID, bit 2 BUILT, bit 3 LOCKDOWN,
-                                         bit 4 BUILDING
+0x008       SME_STATUS           RO      bit 0 RUN, bit 1 REGION_VALID (reads
+                                         SME_REGION_CTRL.ENABLE), bit 2 BUILT, bit 3
+                                         LOCKDOWN, bit 4 BUILDING
 0x010       SME_PROT_BASE_LO     RW      bits 31:30, address bits 31:30
 0x014       SME_PROT_BASE_HI     RW      bits 7:0, address bits 39:32
 0x018       SME_PROT_SIZE        RW      bits 2:0, region size 1 GiB << value, 0 to 4
@@ -707,9 +719,11 @@ that disagrees with WLAST to the end of the burst. A read-modify-write counts on
 line. SME_STAT_META_HIT and SME_STAT_META_MISS count the tracker's counter
 requests and MAC slot reads (not MAC slot writes), so their sum equals the
 number of those requests, while the split between them depends on timing.
-A GCM read line asks for its counter and its MAC slot together, a full-line
-GCM write asks for its counter once, and a partial GCM write asks for both in
-its read half and for its counter again once that half has passed.
+A GCM read line asks for its counter and its MAC slot together. A full-line
+GCM write asks for its counter once, and a write whose minor overflows asks
+again once its page is re-encrypted. A partial GCM write asks for both in its
+read half and for its counter again once that half has passed. For example,
+64 full writes to a line at minor 0 add 65 to the sum.
 SME_STAT_WALKS and SME_STAT_EVICTIONS also depend on timing and on the
 cache's size, and SME_STAT_WALKS includes the walks of prefetches. The three
 prefetch counters depend on timing too. A prefetch that finds its line on chip
@@ -743,3 +757,17 @@ GCM read latency, metadata hit                          at most 8 cycles over by
 Latency is counted from the AR handshake on the slave port to the R handshake
 of the line's beat, with ``s_axi_rready`` high, at the same fixed controller
 latency.
+
+The GCM stream figures are taken with a controller that answers every read
+after exactly 100 cycles and every write after 2, in order. A stream is one
+64-line INCR burst to each of 32 consecutive 4 KiB pages, with at most 24
+bursts issued and not yet completed. Its rate is the number of beats from the
+beat at one quarter of the stream to the beat at three quarters (R beats for
+reads, W beats for writes, in time order), divided by the cycles between
+those two beats. The figure is that rate over the rate of the same stream
+under a bypass key ID. A 2:1 mix writes every third page and reads the
+others. A cold read or mix stream runs on pages that a write stream has
+written once since the build, and a cold write stream on pages not written
+since the build. Before either, 2,048 single-line writes, one to each of
+2,048 other pages, push the stream's metadata out of the cache. A warm stream
+repeats the cold one on the same pages right after it.
