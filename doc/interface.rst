@@ -708,9 +708,7 @@ Statistics
 ~~~~~~~~~~
 
 Every statistics counter is 32 bits wide, starts at 0 after reset and wraps
-past its largest value. A write of 1 to bit 0 of SME_STAT_CTRL clears them
-all, and an event in the clock of that write is not counted. CFG_LOCK does not
-stop a clear.
+past its largest value.
 
 A line is counted in the read and write counters when it enters the tracker,
 under the mode its key ID had when its burst was accepted. Lines of refused
@@ -733,6 +731,42 @@ by beat for reads and once per B. A beat with both poison and SLVERR counts in
 both. SME_STAT_ERR_n counts every failure of log class n that reaches the log,
 including entries lost because the queue was full, so it equals the entries of
 class n that were queued plus those lost.
+
+A write of 1 to bit 0 of SME_STAT_CTRL clears every counter, and from then
+on the counters count the events that happen after the write's access cycle
+A (the cycle in which ``apb_psel``, ``apb_penable`` and ``apb_pready`` are
+high). CFG_LOCK does not stop a clear. Most events happen inside the engine,
+where the ports do not show their clock. The table therefore gives, for each
+counter, when an event is sure to be counted and when it is sure not to be,
+from the port handshakes of the line or burst behind it. Between the two,
+either can happen. For example, a read line whose AR handshake is in A − 5
+and whose R handshake is in A + 80 may or may not be counted.
+
+=================================  ======================================  ======================================
+Counters                           Counted when                            Not counted when
+=================================  ======================================  ======================================
+SME_STAT_RD_BYPASS, _RD_XTS,       the burst's AR handshake is in A − 3    the line's R handshake is in A or
+_RD_GCM (per line)                 or later                                earlier
+SME_STAT_WR_BYPASS, _WR_XTS,       the line's W handshake is in A − 1 or   the burst's B handshake is in A or
+_WR_GCM (per line)                 later                                   earlier
+SME_STAT_META_HIT, _META_MISS      the line's AR handshake is in A − 13    the line's R handshake, or its
+(per request of a line)            or later, or its W handshake in A − 11  burst's B handshake, is in A or
+                                   or later                                earlier
+SME_STAT_REKEYS                    the overflowing write's W handshake is  the overflowing write's B handshake
+                                   in A or later                           is in A or earlier
+SME_STAT_POISON, _SLVERR           the R or B handshake is in A or later   the R or B handshake is in A − 1 or
+                                                                           earlier
+SME_STAT_ERR_1 to _ERR_12          the controller's R or B handshake that  a slave-port response that reports
+                                   reveals the failure (for PROTOCOL, the  the failure, or the DRAM B of a write
+                                   first bad W beat) is in A or later      error, is in A − 16 or earlier while
+                                                                           no other failure waits for the log.
+                                                                           For the entries of a re-encryption,
+                                                                           the overflowing write's B is in A or
+                                                                           earlier.
+SME_STAT_WALKS, _EVICTIONS,        the event comes from a burst whose AR   no bound at the ports
+_PF_ISSUED, _PF_DROPPED,           or AW handshake is in A or later
+_PF_USED
+=================================  ======================================  ======================================
 
 The C header ``include/sme_regs.h`` gives these offsets and fields to
 software.
