@@ -409,14 +409,14 @@ sets, unless a build write failed (see "Errors"). While a build runs or any
 key ID is in GCM mode, every write to ``SME_REGION_CTRL`` is refused
 with PSLVERR, so the region cannot move under protected data. Clearing
 ``ENABLE`` clears ``BUILT``. A COMMIT_INTERNAL during a build answers
-IN_USE. A key command accepted in the clock of an accepted BUILD write counts
-as during the build: COMMIT_INTERNAL answers IN_USE and a COMMIT to GCM
-answers NOT_BUILT.
+IN_USE. A key command accepted in the setup or access cycle of an accepted
+BUILD write counts as during the build: COMMIT_INTERNAL answers IN_USE and a
+COMMIT to GCM answers NOT_BUILT.
 
 A REGION_CTRL write is decided in its setup cycle. A GCM COMMIT accepted
-before that cycle counts as a key ID in GCM mode while it drains. A GCM
-COMMIT accepted in that cycle is not seen by the write, and answers
-NOT_BUILT, after its drain, if the write cleared ``ENABLE``.
+before that cycle counts as a key ID in GCM mode until it responds. A GCM
+COMMIT accepted in that cycle is not seen by the write, and answers NOT_BUILT
+after its drain if the write cleared ``ENABLE``.
 
 The counter lines and the tree levels form one contiguous range of the
 carve-out, and the build writes it from its first line up, at most one line
