@@ -329,13 +329,15 @@ new page, so that every line is re-encrypted under one state of the keys.
    encrypts zeros). GHASH takes two passes per line: a check of the old
    ciphertext against its slot, and the tag of the new one.
 #. The head line is written to DRAM, its MAC slot is written through bank M,
-   and a failed line is logged. A failed line is written as 64 zero bytes
-   with a zero tag, and its slot keeps its key ID (key ID 0 if the slot was
-   lost to a poisoned MAC fill).
+   and a failed line is logged under the key ID of its slot. A failed line is
+   written as 64 zero bytes with a zero tag, and its slot keeps its key ID. A
+   line whose slot was lost to a poisoned MAC fill gets key ID 0 and no entry,
+   because the fill's META_POISON already stands for it.
 #. After the last line, the counter line rolls to major + 1 with every minor 0
    in one bank C pass. Once every line write has its B, any write error is
-   logged, the page leaves the queue, its counter line is unpinned and
-   ``page_done`` pulses for one clock.
+   logged with the key ID that the line's rewrite recorded, the page leaves
+   the queue, its counter line is unpinned and ``page_done`` pulses for one
+   clock.
 
 The new major (major + 1) is formed once per page, over the two clocks after
 the counter answer. The carry out of the low 29 bits is registered with the
