@@ -175,11 +175,11 @@ Reset and start-up
 
 One reset covers the whole engine. From the first rising edge of ``clk`` at
 which ``rst_n`` is low, and afterwards until the engine runs, no ready on any
-port is high and no valid is driven. After
-``rst_n`` rises the engine clears its key storage, one key ID per clock, and
-then starts to run. The first cycle in which any ready may be high comes at
-most 512 cycles after reset ends (``SME_STATUS.RUN`` reads 1 from then on). A
-request in that first cycle is handled normally.
+port is high and no valid is driven. After ``rst_n`` rises the engine clears
+its key storage, one key ID per clock, and then starts to run. The first
+cycle in which any ready may be high comes at most 512 cycles after reset ends
+(``SME_STATUS.RUN`` reads 1 from then on). A request in that first cycle is
+handled normally.
 
 A write burst whose B was sent before the reset may be lost if the
 controller had not yet accepted its lines, because writes are posted (see
