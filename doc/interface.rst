@@ -792,16 +792,16 @@ Latency is counted from the AR handshake on the slave port to the R handshake
 of the line's beat, with ``s_axi_rready`` high, at the same fixed controller
 latency.
 
-The GCM stream figures are taken with a controller that answers every read
-after exactly 100 cycles and every write after 2, in order. A stream is one
-64-line INCR burst to each of 32 consecutive 4 KiB pages, with at most 24
-bursts issued and not yet completed. Its rate is the number of beats from the
-beat at one quarter of the stream to the beat at three quarters (R beats for
-reads, W beats for writes, in time order), divided by the cycles between
-those two beats. The figure is that rate over the rate of the same stream
-under a bypass key ID. A 2:1 mix writes every third page and reads the
-others. A cold read or mix stream runs on pages that a write stream has
-written once since the build, and a cold write stream on pages not written
-since the build. Before either, 2,048 single-line writes, one to each of
-2,048 other pages, push the stream's metadata out of the cache. A warm stream
-repeats the cold one on the same pages right after it.
+The GCM stream figures are taken with a controller whose read latency is
+fixed at 100 cycles and whose write latency is 2, without reordering. A
+stream is one 64-line INCR burst to each of 32 consecutive 4 KiB pages, with
+at most 24 bursts issued and not yet completed. Its rate is the number of
+beats from the beat at one quarter of the stream to the beat at three
+quarters (R beats for reads, W beats for writes, in time order), divided by
+the cycles between those two beats. The figure is that rate over the rate of
+the same stream under a bypass key ID. A 2:1 mix writes every third page and
+reads the others. A cold read or mix stream runs on pages that a write stream
+has written once since the build, and a cold write stream on pages not
+written since the build. Before either, 2,048 single-line writes, one to each
+of 2,048 other pages, push the stream's metadata out of the cache. A warm
+stream repeats the cold one on the same pages right after it.
