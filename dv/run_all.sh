@@ -73,6 +73,25 @@ run_top() {
   dv/tb/run_tests.sh --config "$config" --build "$out" --jobs "$jobs_here" --timeout "${TEST_TIMEOUT:-2400}" "$@" >"$log" 2>&1
 }
 
+# A failed test is a known issue only when it failed on missed targets alone and every missed
+# figure still reaches the value held for it on a known-issue line "TEST:FIGURE VALUE reason".
+# Any other failure counts, whatever else the known issues name.
+missed_form='^seed=[0-9]+ cycles=[0-9]+ checks=[0-9]+: targets missed: (.+)$'
+misses_known() {
+  local test=$1 result=$2
+  local name value relation floor
+  [[ "$result" =~ $missed_form ]] || return 1
+  while read -r name value relation _; do
+    floor=$(awk -v key="$test:$name" '$1 == key {print $2; exit}' "$known" 2>/dev/null)
+    awk -v value="$value" -v relation="$relation" -v floor="$floor" 'BEGIN {
+      if (floor !~ /^[0-9]+(\.[0-9]+)?$/ || value !~ /^-?[0-9.e+-]+$/) exit 1
+      if (relation == ">=") exit !(value + 0 >= floor + 0)
+      if (relation == "<=") exit !(value + 0 <= floor + 0)
+      exit 1
+    }' || return 1
+  done < <(sed 's/, /\n/g' <<<"${BASH_REMATCH[1]}")
+}
+
 tally_top() {
   local config=$1 log=$2
   # min figures carry the same names, and the targets apply to the default build only
@@ -81,7 +100,7 @@ tally_top() {
     [ -n "$test" ] || continue
     if [ "$verdict" = PASS ]; then
       passed=$((passed + 1))
-    elif grep -q "^$test " "$known" 2>/dev/null; then
+    elif misses_known "$test" "$seed $rest"; then
       known_failed+=("$config $test $seed $rest")
     else
       failed=$((failed + 1))

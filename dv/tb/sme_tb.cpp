@@ -418,6 +418,23 @@ void Tb::measure(const std::string& name, double value) {
   fflush(stdout);
 }
 
+void Tb::target_at_least(const std::string& name, double value, double target) {
+  this->target(name, value, ">=", value >= target, target);
+}
+
+void Tb::target_at_most(const std::string& name, double value, double target) {
+  this->target(name, value, "<=", value <= target, target);
+}
+
+// Figures are compared with their known-issue floors as printed, so both use %.4g
+void Tb::target(const std::string& name, double value, const char* relation, bool met, double target) {
+  ++checks_;
+  std::string text = strf("%s %.4g %s %.4g", name.c_str(), value, relation, target);
+  printf("TARGET %s %s\n", text.c_str(), met ? "met" : "missed");
+  fflush(stdout);
+  if (!met) missed_targets_.push_back(text);
+}
+
 // Registry
 
 std::vector<TestInfo>& test_registry() {

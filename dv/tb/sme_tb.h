@@ -560,6 +560,11 @@ class Tb {
   uint64_t checks() const { return checks_; }
   void note(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
   void measure(const std::string& name, double value);
+  // A missed target does not stop the test. It fails the test once the body has ended, so the
+  // checks after it still run, and only a known-issue line for that figure can waive it.
+  void target_at_least(const std::string& name, double value, double target);
+  void target_at_most(const std::string& name, double value, double target);
+  const std::vector<std::string>& missed_targets() const { return missed_targets_; }
 
   CacheDriver cache;
   DramModel dram;
@@ -595,6 +600,7 @@ class Tb {
   uint64_t cycle_ = 0;
   uint64_t checks_ = 0;
   uint64_t protocol_errors_ = 0;
+  std::vector<std::string> missed_targets_;
   uint64_t watchdog_ = 2000000;
   uint64_t hang_limit_ = 20000;
   uint64_t last_activity_ = 0;
@@ -604,6 +610,8 @@ class Tb {
   int reset_edges_ = 0;
   bool running_ = false;
   std::string coverage_file_;
+
+  void target(const std::string& name, double value, const char* relation, bool met, double target);
 };
 
 // Test registry, selected by +test=NAME +seed=N

@@ -37,6 +37,16 @@ int run_test(Tb& tb, const std::string& name, uint64_t seed, const std::function
     return 1;
   }
   tb.write_coverage();
+
+  // run_all.sh reads this form of the line to match each miss against the known issues
+  if (!tb.missed_targets().empty()) {
+    std::string missed;
+    for (const std::string& text : tb.missed_targets()) missed += (missed.empty() ? "" : ", ") + text;
+    printf("FAIL %s seed=%llu cycles=%llu checks=%llu: targets missed: %s\n", name.c_str(),
+           (unsigned long long)seed, (unsigned long long)tb.cycle(), (unsigned long long)tb.checks(),
+           missed.c_str());
+    return 1;
+  }
   printf("PASS %s seed=%llu cycles=%llu checks=%llu\n", name.c_str(), (unsigned long long)seed,
          (unsigned long long)tb.cycle(), (unsigned long long)tb.checks());
   return 0;

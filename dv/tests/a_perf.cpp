@@ -104,9 +104,8 @@ void bypass_figures(Tb& tb, int latency) {
 
   // One line per clock; the window allows for a single bubble in a hundred
   if (!targets_apply(tb)) return;
-  tb.check(read_rate >= 0.99, "bypass read stream at %.3f lines per clock, target 1", read_rate);
-  tb.check(write_rate >= 0.99, "bypass write stream at %.3f lines per clock, target 1",
-           write_rate);
+  tb.target_at_least("bypass_read_lines_per_clock" + suffix, read_rate, 0.99);
+  tb.target_at_least("bypass_write_lines_per_clock" + suffix, write_rate, 0.99);
 }
 
 // A random 2:1 read:write mix of whole lines, the same sequence for both key IDs
@@ -166,7 +165,7 @@ void xts_mix(Tb& tb, int latency_min, int latency_max, const std::string& name) 
   tb.measure("xts_mix_lines_per_clock_" + name, xts);
   tb.measure("xts_mix_percent_of_bypass_" + name, percent);
   if (!targets_apply(tb)) return;
-  tb.check(percent >= 95.0, "XTS 2:1 mix at %.1f %% of bypass, target 95 %%", percent);
+  tb.target_at_least("xts_mix_percent_of_bypass_" + name, percent, 95.0);
 }
 
 }  // namespace
@@ -194,8 +193,7 @@ SME_TEST(a_perf_xts_latency, 1) {
     tb.measure("xts_read_latency" + suffix, xts);
     tb.measure("xts_added_latency" + suffix, xts - bypass);
     if (!targets_apply(tb)) continue;
-    tb.check(xts - bypass <= 18, "XTS read adds %.0f cycles over bypass at latency %d, target 18",
-             xts - bypass, latency);
+    tb.target_at_most("xts_added_latency" + suffix, xts - bypass, 18);
   }
   score.finish();
 }

@@ -418,8 +418,6 @@ SME_TEST(d_gcm_perf, 1) {
     return;
   }
   for (const Figure& figure : figures)
-    tb.check(figure.gcm >= 0.75 * figure.bypass, "GCM %s stream at %.1f %% of bypass, target 75 %%",
-             figure.name.c_str(), 100.0 * figure.gcm / figure.bypass);
-  tb.check(gcm_latency - bypass_latency <= 8, "GCM read with a metadata hit adds %.0f cycles over bypass, target 8",
-           gcm_latency - bypass_latency);
+    tb.target_at_least("gcm_" + figure.name + "_percent_of_bypass_lat100", 100.0 * figure.gcm / figure.bypass, 75.0);
+  tb.target_at_most("gcm_added_latency_hit_lat100", gcm_latency - bypass_latency, 8);
 }
