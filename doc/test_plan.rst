@@ -1610,10 +1610,16 @@ The table held 38 rows at that count: 34 killed, 2 proved equivalent (17
 and 29) and 2 waived (5 and 6). Rows 43 to 50 were then placed by hand to
 plant review faults E1 to E5, P1, P3 and P4, one line each. Their notes say
 so, and "Eviction walks that meet" gives their results: six killed, and rows
-48 and 49 survived and are inactive. Row 3 then left the table, because its
-line (the slave port's B ready) is gone once that ready comes from the register
-slice. In the clean-clone run on design ``bec1ce3`` the 44 rows then active
-gave 40 killed, 2 proved and 2 waived. Rows 37 to 42 were run one or two at a time
+48 and 49 survived and are inactive. In the clean-clone run on design
+``bec1ce3`` the 44 rows then active gave 40 killed, 2 proved and 2 waived.
+Row 3 (the slave port's B ready, ``&&`` to ``||`` on line 477 of
+``sme_axi_in.sv``) was run alone on the present design with
+``MUTANT_IDS=3 scripts/mutants.py run build/mutants`` and is killed by its
+first test, ``a_bypass_shapes`` seed 1. There an assertion of the slave port's
+checker (``sme_axi_in_chk``), which requires both response readies to stay
+low until the engine runs, fires in the first cycles after reset. The row
+therefore does not show whether a test would catch a B lost behind a full B
+path. Rows 37 to 42 were run one or two at a time
 (``MUTANT_IDS=37,38,39,40 MUTANT_JOBS=2 MUTANT_ROW_JOBS=1 scripts/mutants.py
 run build/mutants``, then rows 39, 41 and 42 again). The older rows were not
 run again for this count, so their results are the ones recorded above.
