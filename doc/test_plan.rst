@@ -258,12 +258,11 @@ last run of it. Every top-level run used ``--timeout 3000``.
    * - P3
      - ``e_evict_join_offsets`` (min build)
      - ``dv/tb/run_tests.sh --config min e_evict_join_offsets:1``
-     - fail before its first offset, listed in ``dv/known_issues.txt``
+     - pass, 707,124 cycles
    * - P4
      - ``d_gcm_prefetch_rebuild``
      - ``dv/tb/run_tests.sh d_gcm_prefetch_rebuild:1``
-     - fail, OKAY with zeros where SLVERR with poison was expected (cycle
-       684,359), listed in ``dv/known_issues.txt``
+     - pass, 685,413 cycles
    * - P5
      - ``d_gcm_perf``
      - ``dv/tb/run_tests.sh d_gcm_perf:1``
@@ -1248,14 +1247,14 @@ bench with its retry and stream cases. Here is how each row ended:
 * Row 49 wakes a refused join only on its holder's release at the last B. It
   survived the quick run and a run of the same build with 20,000 requests
   (``META_REQUESTS=20000``, 2,298,283 cycles). ``e_evict_join_offsets``, the
-  test of that window, fails on the unmodified design, so it cannot show the
-  kill either.
+  top-level test of that window, passes on the unmodified design, and the row
+  survives it too (``mutant_p3_survives`` in ``dv/known_issues.txt``).
 * Row 50 drops the pending build and commit from the prefetch gate
   (``pf_allow`` in ``sme_mcache``). ``a_pf_no_build`` in
   ``sme_mcache_pf_chk`` fired in the bench's stream case, with a prefetch
-  issued while the stop was pending. The port-level outcome of P4 belongs to
-  ``d_gcm_prefetch_rebuild``, which fails on the unmodified design (see
-  ``dv/known_issues.txt``), so the kill is shown by that checker only.
+  issued while the stop was pending. ``d_gcm_prefetch_rebuild`` checks the
+  port-level outcome of P4 and passes on the unmodified design, but it was
+  not run against the row, so the kill is shown by that checker only.
 
 Rows 48 and 49 stay in the table with active=no, and ``dv/known_issues.txt``
 lists them (``mutant_p1_survives``, ``mutant_p3_survives``). P2 (an install
