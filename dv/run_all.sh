@@ -79,14 +79,14 @@ run_top() {
 missed_form='^seed=[0-9]+ cycles=[0-9]+ checks=[0-9]+: targets missed: (.+)$'
 misses_known() {
   local test=$1 result=$2
-  local name value relation floor
+  local name value relation held
   [[ "$result" =~ $missed_form ]] || return 1
   while read -r name value relation _; do
-    floor=$(awk -v key="$test:$name" '$1 == key {print $2; exit}' "$known" 2>/dev/null)
-    awk -v value="$value" -v relation="$relation" -v floor="$floor" 'BEGIN {
-      if (floor !~ /^[0-9]+(\.[0-9]+)?$/ || value !~ /^-?[0-9.e+-]+$/) exit 1
-      if (relation == ">=") exit !(value + 0 >= floor + 0)
-      if (relation == "<=") exit !(value + 0 <= floor + 0)
+    held=$(awk -v key="$test:$name" '$1 == key {print $2; exit}' "$known" 2>/dev/null)
+    awk -v value="$value" -v relation="$relation" -v held="$held" 'BEGIN {
+      if (held !~ /^[0-9]+(\.[0-9]+)?$/ || value !~ /^-?[0-9.e+-]+$/) exit 1
+      if (relation == ">=") exit !(value + 0 >= held + 0)
+      if (relation == "<=") exit !(value + 0 <= held + 0)
       exit 1
     }' || return 1
   done < <(sed 's/, /\n/g' <<<"${BASH_REMATCH[1]}")

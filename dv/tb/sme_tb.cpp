@@ -426,7 +426,7 @@ void Tb::target_at_most(const std::string& name, double value, double target) {
   this->target(name, value, "<=", value <= target, target);
 }
 
-// Figures are compared with their known-issue floors as printed, so both use %.4g
+// run_all.sh compares the printed value with the one held in the known issues, so both are %.4g
 void Tb::target(const std::string& name, double value, const char* relation, bool met, double target) {
   ++checks_;
   std::string text = strf("%s %.4g %s %.4g", name.c_str(), value, relation, target);
