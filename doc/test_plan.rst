@@ -29,6 +29,19 @@ build's sizes (``SME_TB_NUM_KEYS`` and ``SME_TB_NUM_TRK``). For example,
 the min build, and ``e_key_hold`` waits for a quarter of the tracker's entries
 to read at DRAM.
 
+The performance tests check each target of the specification with
+``Tb::target_at_least`` or ``Tb::target_at_most``. A missed target prints a
+``TARGET`` line and fails the test only after its other checks have run, and
+the test's ``FAIL`` line then lists the missed figures. ``dv/run_all.sh``
+counts that failure as a known issue when every missed figure has a line in
+``dv/known_issues.txt`` named ``test:figure`` with the value we hold it to,
+and the figure still reaches that value. For example, the line
+``a_perf_bypass_lat100:bypass_read_lines_per_clock_lat100 0.949`` accepts a
+bypass read stream of 0.949 lines per clock or more, but a slower read
+stream, a missed write stream or any failing data check still fails ``make
+test``. Every other line of that file is a note. A test named there fails
+``make test`` like any other test.
+
 Top-level tests in place
 ------------------------
 
@@ -201,8 +214,9 @@ and ``e_node_evict_under_walk`` (seed 1, 1,161,110 cycles, with 10 write-backs
 of cached dirty nodes over a pending walk in its two rounds) on the default
 build. Seed 1 of each also passes on the min build, where one round of
 ``e_node_evict_under_walk`` gives 18 such write-backs. Neither is in the min
-list of ``make test``. ``d_gcm_perf`` misses its cold-stream targets
-and stands in ``dv/known_issues.txt``.
+list of ``make test``. ``d_gcm_perf`` misses its targets for cold writes and
+the cold 2:1 mix, and ``dv/known_issues.txt`` holds each of those two figures
+at its present value.
 
 Held failed fills and counter prefetch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -244,18 +258,18 @@ last run of it. Every top-level run used ``--timeout 3000``.
    * - P3
      - ``e_evict_join_offsets`` (min build)
      - ``dv/tb/run_tests.sh --config min e_evict_join_offsets:1``
-     - fail before its first offset, listed in ``dv/known_issues.txt``
+     - pass, 707,124 cycles
    * - P4
      - ``d_gcm_prefetch_rebuild``
      - ``dv/tb/run_tests.sh d_gcm_prefetch_rebuild:1``
-     - fail, OKAY with zeros where SLVERR with poison was expected (cycle
-       684,359), listed in ``dv/known_issues.txt``
+     - pass, 685,413 cycles
    * - P5
      - ``d_gcm_perf``
      - ``dv/tb/run_tests.sh d_gcm_perf:1``
-     - fail, cold reads at 76.75 %, writes at 74.91 % and the mix at
-       67.22 % of bypass against 75 %, with 82.3 bank C passes per page in
-       the cold writes, listed in ``dv/known_issues.txt``
+     - fail on two targets only (618,573 cycles), cold reads at 76.75 %,
+       writes at 74.91 % and the mix at 67.22 % of bypass against 75 %, with
+       82.3 bank C passes per page in the cold writes. The two missed figures
+       are held in ``dv/known_issues.txt``
 
 ``d_gcm_traffic`` prints how many DRAM reads counter prefetch added. On the
 default build prefetch issued 7 fetches against 3,699 metadata reads (0.19 %)
@@ -1233,14 +1247,14 @@ bench with its retry and stream cases. Here is how each row ended:
 * Row 49 wakes a refused join only on its holder's release at the last B. It
   survived the quick run and a run of the same build with 20,000 requests
   (``META_REQUESTS=20000``, 2,298,283 cycles). ``e_evict_join_offsets``, the
-  test of that window, fails on the unmodified design, so it cannot show the
-  kill either.
+  top-level test of that window, passes on the unmodified design, and the row
+  survives it too (``mutant_p3_survives`` in ``dv/known_issues.txt``).
 * Row 50 drops the pending build and commit from the prefetch gate
   (``pf_allow`` in ``sme_mcache``). ``a_pf_no_build`` in
   ``sme_mcache_pf_chk`` fired in the bench's stream case, with a prefetch
-  issued while the stop was pending. The port-level outcome of P4 belongs to
-  ``d_gcm_prefetch_rebuild``, which fails on the unmodified design (see
-  ``dv/known_issues.txt``), so the kill is shown by that checker only.
+  issued while the stop was pending. ``d_gcm_prefetch_rebuild`` checks the
+  port-level outcome of P4 and passes on the unmodified design, but it was
+  not run against the row, so the kill is shown by that checker only.
 
 Rows 48 and 49 stay in the table with active=no, and ``dv/known_issues.txt``
 lists them (``mutant_p1_survives``, ``mutant_p3_survives``). P2 (an install
@@ -1595,10 +1609,16 @@ The table held 38 rows at that count: 34 killed, 2 proved equivalent (17
 and 29) and 2 waived (5 and 6). Rows 43 to 50 were then placed by hand to
 plant review faults E1 to E5, P1, P3 and P4, one line each. Their notes say
 so, and "Eviction walks that meet" gives their results: six killed, and rows
-48 and 49 survived and are inactive. Row 3 then left the table, because its
-line (the slave port's B ready) is gone once that ready comes from the register
-slice. In the clean-clone run on design ``bec1ce3`` the 44 rows then active
-gave 40 killed, 2 proved and 2 waived. Rows 37 to 42 were run one or two at a time
+48 and 49 survived and are inactive. In the clean-clone run on design
+``bec1ce3`` the 44 rows then active gave 40 killed, 2 proved and 2 waived.
+Row 3 (the slave port's B ready, ``&&`` to ``||`` on line 477 of
+``sme_axi_in.sv``) was run alone on the present design with
+``MUTANT_IDS=3 scripts/mutants.py run build/mutants`` and is killed by its
+first test, ``a_bypass_shapes`` seed 1. There an assertion of the slave port's
+checker (``sme_axi_in_chk``), which requires both response readies to stay
+low until the engine runs, fires in the first cycles after reset. The row
+therefore does not show whether a test would catch a B lost behind a full B
+path. Rows 37 to 42 were run one or two at a time
 (``MUTANT_IDS=37,38,39,40 MUTANT_JOBS=2 MUTANT_ROW_JOBS=1 scripts/mutants.py
 run build/mutants``, then rows 39, 41 and 42 again). The older rows were not
 run again for this count, so their results are the ones recorded above.
