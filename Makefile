@@ -66,7 +66,7 @@ LONG_TESTS := d_gcm_build d_gcm_traffic d_gcm_poison d_gcm_rmw_fail d_gcm_key_up
   e_fill_mac_retry e_fill_mac_merge e_fill_mac_poison e_fill_cold_pages e_evict_stuck_wait \
   e_fill_retry_relookup e_fill_list_fairness d_gcm_ctr_forward d_gcm_rmw_meta_fail e_evict_dirty_at_lookup \
   e_evict_under_demand_walk e_evict_victim_forward e_mac_read_behind_write e_mac_wait_cold_slots e_mac_wait_merge \
-  f_rekey_meta_write_error f_rekey_taken_counter f_rekey_write_error d_gcm_drop_under_reads f_rekey_slot_reserved \
+  f_rekey_meta_write_error f_rekey_taken_counter f_rekey_rmw_read_out f_rekey_write_error d_gcm_drop_under_reads f_rekey_slot_reserved \
   d_gcm_retry_failed_counter d_gcm_retry_failed_mac d_gcm_prefetch_last_page d_gcm_prefetch_tamper_ahead d_gcm_prefetch_overflow \
   d_gcm_prefetch_rebuild d_gcm_prefetch_stats d_gcm_meta_write_error d_gcm_prefetch_reset
 # The 16 GiB case runs again on the min build, because the eviction deadlock case of the

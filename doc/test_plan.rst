@@ -1476,6 +1476,15 @@ Test                            What it checks
                                 with their W beats accepted in consecutive clocks (the test fails
                                 otherwise), both orders, and with the controller's write channels
                                 stalled, on two pages. No log entry, SME_STAT_REKEYS per overflow
+``f_rekey_rmw_read_out``        Eight pages 16 MiB apart, each with one line at minor 63 and its
+                                counter and MAC lines pushed out of the cache by cold writes of
+                                another key ID. Then back to back the overflowing writes and, per
+                                page, a 16-line read and a partial write of line 55 by its last
+                                writer, whose read half is out while the page is held (the test
+                                fails if no page shows that order on the master port). Every
+                                partial write answers OKAY, and line 55 reads back as the merge
+                                and opens with OpenSSL under major + 1. Seed 2 adds partial writes
+                                of the other key ID to its own lines in the same phase
 ``f_rekey_perf``                At 100 cycles of latency, write throughput of a hammer stream of
                                 ten overflows against a warm sequential stream, and the B gap at
                                 each overflow against the median gap, printed as ``MEASURE`` lines.
