@@ -81,6 +81,8 @@ module sme_trk_chk
     input logic                           log_wr_fail,
     input logic [              PWT_W-1:0] log_wr_fail_slot,
     input logic                           bq_open,
+    input logic [            NUM_TRK-1:0] g_again,
+    input logic [            NUM_TRK-1:0] g_again_go,
     input logic                           drop_valid,
     input logic                           drop_take,
     input logic                           drop_force,
@@ -123,10 +125,13 @@ module sme_trk_chk
   assign held_count    = $countones(log_rd_held);
 
   logic [NUM_TRK-1:0] held_waiting;
+  logic [NUM_TRK-1:0] rmw_read_out;
 
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
       held_waiting[i] = (e_state[i] == SME_TST_AR) || (e_state[i] == SME_TST_META);
+      rmw_read_out[i] = e_rmw[i] && ((e_state[i] == SME_TST_DRAM) ||
+          (e_state[i] == SME_TST_PARK) || (e_state[i] == SME_TST_DEC));
     end
   end
 
@@ -511,9 +516,13 @@ module sme_trk_chk
   a_gcm_iv_fresh :
   assert property (dram.w_valid && dram.w_ready && e_gcm[woq_head_idx] |-> chk_fresh_q[woq_head_idx]);
 
-  // A held line waits for its DRAM read or its counter until the release
+  // A held line has neither sent its DRAM read nor taken a counter. A read or a partial
+  // write's read is held before its DRAM read (AR), any other write before its counter
+  // (META). A partial write whose read is out sends a handed-back request again at once.
   a_held_waits :
   assert property ((hold_held & ~held_waiting) == '0);
+  a_rmw_read_again :
+  assert property ((g_again & rmw_read_out & ~g_again_go) == '0);
 
   // Key drain is never late
   a_busy_entries :
@@ -648,6 +657,8 @@ bind sme_trk sme_trk_chk #(
     .log_wr_fail(log_wr_valid),
     .log_wr_fail_slot(log_wr_slot),
     .bq_open(u_bq.open_q),
+    .g_again(g_again),
+    .g_again_go(g_again_go),
     .drop_valid(drop_valid),
     .drop_take(drop_take),
     .drop_force(u_rdp.drop_force),

@@ -187,12 +187,15 @@ module sme_trk_ent
 
   // Counter requests of GCM lines, in the cycle they may go and when a partial write's
   // read has passed. A counter request handed back by the cache goes again at once if
-  // it is a read, because its DRAM read is out and it must finish under the counter of
-  // that read. A write goes through the page hold again.
+  // it is a read, or a partial write's read from the pick of its DRAM read on, because
+  // that data must be checked under the counter it was written with. Any other write
+  // has not taken a counter and goes through the page hold again.
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
       logic may_go;
       logic rmw_pass;
+      logic rmw_read_out;
+      logic again_hold;
       may_go = ((state_q[i] == SME_TST_LINK) &&
                 ((link_rd_valid && (link_rd_idx == IDX_W'(i)) && !link_rd_wait && !e_reject[i]) ||
                  (link_wr_valid && (link_wr_idx == IDX_W'(i)) && !link_wr_wait))) ||
@@ -201,9 +204,12 @@ module sme_trk_ent
             (pwt_wake_valid && (pwt_wake_idx == IDX_W'(i)))));
       rmw_pass = (state_q[i] == SME_TST_DEC) && e_rmw[i] && rrb_valid &&
           (rrb_idx == IDX_W'(i)) && (rrb_kind != SME_RRB_ERR);
-      hold_go[i] = e_gcm[i] && (may_go || rmw_pass || (g_again[i] && e_wr[i]));
+      rmw_read_out = e_rmw[i] && (pick_ar[i] || (state_q[i] == SME_TST_DRAM) ||
+          (state_q[i] == SME_TST_PARK) || (state_q[i] == SME_TST_DEC));
+      again_hold = g_again[i] && e_wr[i] && !rmw_read_out;
+      hold_go[i] = e_gcm[i] && (may_go || rmw_pass || again_hold);
       g_start[i] = (e_gcm[i] && (may_go || rmw_pass) && !hold_block[i]) || hold_retry[i];
-      g_again_go[i] = g_again[i] && !(e_wr[i] && hold_block[i]);
+      g_again_go[i] = g_again[i] && !(again_hold && hold_block[i]);
       g_start_keep[i] = hold_retry[i] && hold_keep[i];
       if (hold_retry[i]) begin
         g_start_inc[i] = e_wr[i] && (state_q[i] == SME_TST_META);
