@@ -88,6 +88,15 @@ the DRAM B, with its own forward link for the next request to that line. The
 DRAM-side index of a read is its entry and that of a write is its
 posted-write slot, so responses are routed without a search.
 
+Each posted-write slot also keeps the B queue slot of its burst. An error on
+the DRAM B is passed to that slot a clock after the B reaches the tracker, by
+an indexed read of the posted-write slot, and makes the burst's B SLVERR if
+the B queue has not offered it yet. An error that meets an offered B is only
+logged, so the B does not change while it waits for its ready. A posted-write
+slot stops pointing at its burst once that B has been sent, because the B
+queue slot is then reused.
+
+
 Four 1R1W line buffers sit behind the RAM wrapper: write data, pads and
 tweaks, parked ciphertext and read returns. In XTS mode a read asks for its
 tweaks when it is issued, so they are parked long before the data returns. A returning line whose tweaks

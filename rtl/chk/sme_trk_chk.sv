@@ -5,6 +5,7 @@ module sme_trk_chk
 #(
     parameter int unsigned NUM_TRK = 128,
     parameter int unsigned NUM_PWT = 128,
+    parameter int unsigned NUM_BQ = 128,
     parameter int unsigned LQ_DEPTH = 32,
     parameter int unsigned WOQ_DEPTH = 32,
     // Longest wait of a dropped write for the read return buffer. It covers the wait
@@ -13,7 +14,8 @@ module sme_trk_chk
     parameter int unsigned DROP_BOUND = 512,
     parameter bit MAC_WRITE_ACK = 1'b0,
     localparam int unsigned IDX_W = $clog2(NUM_TRK),
-    localparam int unsigned PWT_W = $clog2(NUM_PWT)
+    localparam int unsigned PWT_W = $clog2(NUM_PWT),
+    localparam int unsigned BQ_W = $clog2(NUM_BQ)
 ) (
     input logic clk,
     input logic rst_n,
@@ -81,6 +83,11 @@ module sme_trk_chk
     input logic                           log_wr_fail,
     input logic [              PWT_W-1:0] log_wr_fail_slot,
     input logic                           bq_open,
+    input logic                           bq_open_new,
+    input logic [               BQ_W-1:0] bq_tail,
+    input logic [               BQ_W-1:0] bq_head,
+    input logic [               BQ_W-1:0] bq_post_slot,
+    input logic [              PWT_W-1:0] pwt_post_slot,
     input logic [            NUM_TRK-1:0] g_again,
     input logic [            NUM_TRK-1:0] g_again_go,
     input logic                           drop_valid,
@@ -352,6 +359,47 @@ module sme_trk_chk
     end
   end
 
+  // DRAM write errors owed to a B. Each B slot counts its bursts, and a posted line
+  // remembers its burst by slot and count. An error seen by the tracker (a clock after the
+  // DRAM port) before its burst's B is first offered must make that B SLVERR.
+  int unsigned                         bq_gen      [ NUM_BQ];
+  logic        [ NUM_BQ-1:0]           bq_offered;
+  logic        [ NUM_BQ-1:0]           bq_owed;
+  logic        [NUM_PWT-1:0][BQ_W-1:0] pw_bq;
+  int unsigned                         pw_gen      [NUM_PWT];
+  logic                                werr1_valid;
+  logic        [   BQ_W-1:0]           werr1_bq;
+  int unsigned                         werr1_gen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bq_offered  <= '0;
+      bq_owed     <= '0;
+      werr1_valid <= 1'b0;
+      for (int s = 0; s < NUM_BQ; s++) bq_gen[s] <= 0;
+    end else begin
+      werr1_valid <= dram.b_valid && (dram.b_resp != SME_RESP_OKAY);
+      werr1_bq    <= pw_bq[dram_b_slot];
+      werr1_gen   <= pw_gen[dram_b_slot];
+      if (werr1_valid && (bq_gen[werr1_bq] == werr1_gen) && !bq_offered[werr1_bq] &&
+          !(rsp.b_valid && (bq_head == werr1_bq))) begin
+        bq_owed[werr1_bq] <= 1'b1;
+      end
+      if (rsp.b_valid) begin
+        bq_offered[bq_head] <= 1'b1;
+      end
+      if (bq_open_new) begin
+        bq_gen[bq_tail]     <= bq_gen[bq_tail] + 1;
+        bq_offered[bq_tail] <= 1'b0;
+        bq_owed[bq_tail]    <= 1'b0;
+      end
+      if (post_valid) begin
+        pw_bq[pwt_post_slot]  <= bq_post_slot;
+        pw_gen[pwt_post_slot] <= bq_gen[bq_post_slot];
+      end
+    end
+  end
+
   // Cycles the head of the dropped writes has waited
   logic [$clog2(DROP_BOUND+2)-1:0] drop_wait_q;
 
@@ -409,6 +457,9 @@ module sme_trk_chk
   assert property (rd_req.ready |-> run.run);
   a_wr_ready_run :
   assert property (wr_req.ready |-> run.run);
+
+  a_b_dram_err :
+  assert property (rsp.b_valid && bq_owed[bq_head] |-> rsp.b_resp == SME_RESP_SLVERR);
 
   // Outputs hold until taken
   a_r_hold :
@@ -591,6 +642,7 @@ endmodule
 bind sme_trk sme_trk_chk #(
     .NUM_TRK(NUM_TRK),
     .NUM_PWT(NUM_PWT),
+    .NUM_BQ(NUM_BQ),
     .LQ_DEPTH(LQ_DEPTH),
     .WOQ_DEPTH(WOQ_DEPTH),
     .MAC_WRITE_ACK(MAC_WRITE_ACK)
@@ -657,6 +709,11 @@ bind sme_trk sme_trk_chk #(
     .log_wr_fail(log_wr_valid),
     .log_wr_fail_slot(log_wr_slot),
     .bq_open(u_bq.open_q),
+    .bq_open_new(u_bq.open_new),
+    .bq_tail(u_bq.tail_q),
+    .bq_head(u_bq.head_q),
+    .bq_post_slot(u_bq.post_slot),
+    .pwt_post_slot(u_pwt.slot_idx),
     .g_again(g_again),
     .g_again_go(g_again_go),
     .drop_valid(drop_valid),

@@ -106,6 +106,10 @@ module sme_trk
   logic [IDX_W-1:0] wr_idx;
   logic [BQ_W-1:0] wr_bq;
   logic bq_space;
+  logic bq_dram_err_valid;
+  logic [BQ_W-1:0] bq_dram_err_slot;
+  logic bq_sent_valid;
+  logic [BQ_W-1:0] bq_sent_slot;
 
   // Links
   logic link_rd_valid;
@@ -301,24 +305,28 @@ module sme_trk
       .NUM_TRK(NUM_TRK),
       .NUM_BQ (NUM_BQ)
   ) u_bq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .acc_valid (wr_acc),
-      .acc_first (wr_req.req.first),
-      .acc_last  (wr_req.req.last),
-      .acc_axi_id(wr_req.req.axi_id),
-      .acc_err   (wr_skip),
-      .acc_alloc (wr_alloc),
-      .acc_slot  (wr_bq),
-      .acc_space (bq_space),
-      .post_valid(post_valid),
-      .post_slot (e_bq[post_idx]),
-      .fail_valid(fail_valid),
-      .fail_slot (e_bq[fail_idx]),
-      .b_valid   (rsp.b_valid),
-      .b_ready   (rsp.b_ready),
-      .b_id      (rsp.b_id),
-      .b_resp    (rsp.b_resp)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .acc_valid     (wr_acc),
+      .acc_first     (wr_req.req.first),
+      .acc_last      (wr_req.req.last),
+      .acc_axi_id    (wr_req.req.axi_id),
+      .acc_err       (wr_skip),
+      .acc_alloc     (wr_alloc),
+      .acc_slot      (wr_bq),
+      .acc_space     (bq_space),
+      .post_valid    (post_valid),
+      .post_slot     (e_bq[post_idx]),
+      .fail_valid    (fail_valid),
+      .fail_slot     (e_bq[fail_idx]),
+      .dram_err_valid(bq_dram_err_valid),
+      .dram_err_slot (bq_dram_err_slot),
+      .b_valid       (rsp.b_valid),
+      .b_ready       (rsp.b_ready),
+      .b_id          (rsp.b_id),
+      .b_resp        (rsp.b_resp),
+      .sent_valid    (bq_sent_valid),
+      .sent_slot     (bq_sent_slot)
   );
 
   // Entries
@@ -537,7 +545,8 @@ module sme_trk
 
   sme_trk_pwt #(
       .NUM_TRK(NUM_TRK),
-      .NUM_PWT(NUM_PWT)
+      .NUM_PWT(NUM_PWT),
+      .NUM_BQ (NUM_BQ)
   ) u_pwt (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -548,6 +557,7 @@ module sme_trk
       .post_keyid     (e_keyid[post_idx]),
       .post_succ_valid(post_succ_valid),
       .post_succ      (post_succ),
+      .post_bq        (e_bq[post_idx]),
       .lpred_rd       (link_rd_ppred),
       .rd_idx         (link_rd_idx),
       .lpred_wr       (link_wr_ppred),
@@ -555,6 +565,8 @@ module sme_trk
       .b_valid        (dram.b_valid),
       .b_idx          (dram.b_idx),
       .b_resp         (dram.b_resp),
+      .sent_valid     (bq_sent_valid),
+      .sent_slot      (bq_sent_slot),
       .release_valid  (wr_release_valid),
       .release_slot   (wr_release_slot),
       .p_valid        (p_valid),
@@ -565,7 +577,9 @@ module sme_trk
       .wake_valid     (pwt_wake_valid),
       .wake_idx       (pwt_wake_idx),
       .fail_valid     (log_wr_valid),
-      .fail_slot      (log_wr_slot)
+      .fail_slot      (log_wr_slot),
+      .bq_err_valid   (bq_dram_err_valid),
+      .bq_err_slot    (bq_dram_err_slot)
   );
 
   // DRAM reads. Plain reads go in the order they became ready and partial writes by

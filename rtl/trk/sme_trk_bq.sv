@@ -1,5 +1,6 @@
 // Write bursts waiting for their B, in acceptance order. Each slot counts the lines
-// of its burst that are still in the tracker and collects their errors. The head
+// of its burst that are still in the tracker and collects their errors, including
+// DRAM write errors of posted lines that come back before the B is offered. The head
 // answers once its last line has arrived and the count is zero.
 module sme_trk_bq
   import sme_pkg::*;
@@ -27,11 +28,17 @@ module sme_trk_bq
     input logic            fail_valid,
     input logic [BQ_W-1:0] fail_slot,
 
+    // DRAM write error of a posted line
+    input logic            dram_err_valid,
+    input logic [BQ_W-1:0] dram_err_slot,
+
     // B towards the slave port
-    output logic        b_valid,
-    input  logic        b_ready,
-    output sme_axi_id_t b_id,
-    output sme_resp_e   b_resp
+    output logic                   b_valid,
+    input  logic                   b_ready,
+    output sme_axi_id_t            b_id,
+    output sme_resp_e              b_resp,
+    output logic                   sent_valid,
+    output logic        [BQ_W-1:0] sent_slot
 );
 
   localparam int unsigned LINES_W = $clog2(NUM_TRK + 1);
@@ -47,6 +54,7 @@ module sme_trk_bq
   logic open_q;
   logic open_new;
   logic pop;
+  logic dram_err_take;
 
   function automatic logic [BQ_W-1:0] next_slot(logic [BQ_W-1:0] slot);
     return (slot == BQ_W'(NUM_BQ - 1)) ? '0 : slot + 1'b1;
@@ -57,14 +65,20 @@ module sme_trk_bq
   endfunction
 
   // A burst's lines arrive back to back, so only the youngest burst can be open
-  assign acc_space = (count_q != CNT_W'(NUM_BQ)) || open_q;
-  assign open_new  = acc_valid && acc_first;
-  assign acc_slot  = open_new ? tail_q : prev_slot(tail_q);
+  assign acc_space     = (count_q != CNT_W'(NUM_BQ)) || open_q;
+  assign open_new      = acc_valid && acc_first;
+  assign acc_slot      = open_new ? tail_q : prev_slot(tail_q);
 
-  assign b_valid   = (count_q != '0) && closed_q[head_q] && (lines_q[head_q] == '0);
-  assign b_id      = id_q[head_q];
-  assign b_resp    = err_q[head_q] ? SME_RESP_SLVERR : SME_RESP_OKAY;
-  assign pop       = b_valid && b_ready;
+  assign b_valid       = (count_q != '0) && closed_q[head_q] && (lines_q[head_q] == '0);
+  assign b_id          = id_q[head_q];
+  assign b_resp        = err_q[head_q] ? SME_RESP_SLVERR : SME_RESP_OKAY;
+  assign pop           = b_valid && b_ready;
+
+  assign sent_valid    = pop;
+  assign sent_slot     = head_q;
+
+  // An error that comes while its B is offered is only logged, so the B holds still
+  assign dram_err_take = dram_err_valid && !(b_valid && (dram_err_slot == head_q));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -95,17 +109,19 @@ module sme_trk_bq
       for (int s = 0; s < NUM_BQ; s++) begin
         logic               here;
         logic [LINES_W-1:0] lines;
+        logic               failed;
         here  = acc_valid && (acc_slot == BQ_W'(s));
         lines = (open_new && here) ? '0 : lines_q[s];
         lines = lines + LINES_W'(here && acc_alloc);
         lines = lines - LINES_W'(post_valid && (post_slot == BQ_W'(s)));
         lines = lines - LINES_W'(fail_valid && (fail_slot == BQ_W'(s)));
         lines_q[s] <= lines;
+        failed = (fail_valid && (fail_slot == BQ_W'(s))) ||
+                 (dram_err_take && (dram_err_slot == BQ_W'(s)));
         if (here) begin
           closed_q[s] <= acc_last;
-          err_q[s]    <= (open_new ? 1'b0 : err_q[s]) || acc_err ||
-                         (fail_valid && (fail_slot == BQ_W'(s)));
-        end else if (fail_valid && (fail_slot == BQ_W'(s))) begin
+          err_q[s]    <= (open_new ? 1'b0 : err_q[s]) || acc_err || failed;
+        end else if (failed) begin
           err_q[s] <= 1'b1;
         end
       end
