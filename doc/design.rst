@@ -96,7 +96,6 @@ logged, so the B does not change while it waits for its ready. A posted-write
 slot stops pointing at its burst once that B has been sent, because the B
 queue slot is then reused.
 
-
 Four 1R1W line buffers sit behind the RAM wrapper: write data, pads and
 tweaks, parked ciphertext and read returns. In XTS mode a read asks for its
 tweaks when it is issued, so they are parked long before the data returns. A returning line whose tweaks
@@ -169,11 +168,15 @@ again:
 - A read's counter request goes again at once, even on a page that is held,
   because its DRAM read is already out and it must finish under the counter
   that its data was written with. The page's drain waits for it, as for any
-  read that has started.
-- A write's counter request goes back through the page hold. If its page is
-  queued for re-encryption, the write is held like one that never had a
-  counter, and its retry asks for a counter again. This is the case for the
-  writes left on a counter line's wait list behind an overflowing write.
+  read that has started. The read half of a partial write does the same from
+  the clock its DRAM read is picked (states ``DRAM``, ``PARK`` and ``DEC``).
+- Any other write's counter request goes back through the page hold, because
+  it has not taken a counter yet. If its page is queued for re-encryption, the
+  write is held, and its retry asks for a counter again. This is the case for
+  the writes left on a counter line's wait list behind an overflowing write.
+  A partial write whose read half went again is caught once its read has
+  passed, so its write half takes its counter after the re-encryption
+  (major + 1) and the merged line is written under it.
 - A slot read rejoins the slot read queue. It is not sent a second time
   while the first is out, so an entry is never on two wait lists.
 - A slot write is sent again with its tag, which the tracker keeps per entry
