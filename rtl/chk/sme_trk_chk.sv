@@ -458,6 +458,7 @@ module sme_trk_chk
   a_wr_ready_run :
   assert property (wr_req.ready |-> run.run);
 
+  // DRAM write errors owed to a B
   a_b_dram_err :
   assert property (rsp.b_valid && bq_owed[bq_head] |-> rsp.b_resp == SME_RESP_SLVERR);
 
