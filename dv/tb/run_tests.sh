@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Builds the top-level testbench and runs its tests
 #
-#   dv/tb/run_tests.sh [--config default|min] [--build DIR] [--jobs N]
+#   dv/tb/run_tests.sh [--config default|min|macro] [--build DIR] [--jobs N]
 #                      [--timeout SECONDS] [--rtl FILELIST] [--no-build] [--no-share]
 #                      [--plusarg +NAME=VALUE] [--stop-on-fail] [TEST[:SEED] ...]
 #
@@ -42,9 +42,12 @@ while [ $# -gt 0 ]; do
   esac
 done
 
+# macro is the default sizes with the RAM wrapper's macro branch and the macro models
+macro_args=()
 case "$config" in
   default) params=(); defines="" ;;
   min) params=(-GNUM_KEYS=16 -GNUM_TRK=32 -GMETA_KB=16); defines="-DSME_TB_NUM_KEYS=16 -DSME_TB_NUM_TRK=32" ;;
+  macro) params=(); defines=""; macro_args=(+define+SME_RAM_MACROS "$root"/dv/tb/macros/*.sv) ;;
   *) echo "unknown config $config"; exit 2 ;;
 esac
 if [ -z "$build" ]; then
@@ -102,7 +105,7 @@ if [ $rebuild -eq 1 ]; then
     -O2 -fno-dfg -Wno-fatal --top-module sme_top "${params[@]}" -Mdir "$build/obj" -o "$build/sme_tb" \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" \
     -CFLAGS "-std=c++17 -O2 -I$root/dv/tb -I$root/dv/ref $defines" -LDFLAGS -lcrypto \
-    "${cov_build[@]}" "$root/rtl/sme.vlt" "${rtl_args[@]}" "${sources[@]}") >"$build/build.log" 2>&1
+    "${cov_build[@]}" "$root/rtl/sme.vlt" "${macro_args[@]}" "${rtl_args[@]}" "${sources[@]}") >"$build/build.log" 2>&1
   if [ $? -ne 0 ] || [ ! -x "$build/sme_tb" ]; then
     tail -40 "$build/build.log"
     echo "FAIL build (log in $build/build.log)"

@@ -1,4 +1,10 @@
 // One read and one write port, synchronous read
+`ifdef SYNTHESIS
+`ifndef SME_RAM_MACROS
+`define SME_RAM_MACROS
+`endif
+`endif
+
 module sme_ram_1r1w #(
     parameter  int unsigned DEPTH  = 128,
     parameter  int unsigned WIDTH  = 64,
@@ -13,16 +19,28 @@ module sme_ram_1r1w #(
     output logic [ WIDTH-1:0] rd_data
 );
 
-  // Synthesis maps arrays over the flow's flop limit to the platform's
-  // 1R1W register file macros. Simulation always uses the array below.
-`ifdef SYNTHESIS
+  // Synthesis maps arrays over the flow's flop limit to the platform's 1R1W register file
+  // macros. Simulation does the same under SME_RAM_MACROS, with the models in dv/tb/macros.
+`ifdef SME_RAM_MACROS
   localparam int unsigned FLOP_BITS_MAX = 4096;
   localparam bit USE_MACRO = (DEPTH * WIDTH) > FLOP_BITS_MAX;
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
 
-  if (!USE_MACRO) begin : g_array
+`ifdef SYNTHESIS
+  localparam bit KEEP_ARRAY = !USE_MACRO;
+`else
+  localparam bit KEEP_ARRAY = 1'b1;
+`endif
+
+  logic [WIDTH-1:0] array_rd_data;
+  logic [WIDTH-1:0] macro_rd_data;
+
+  assign rd_data = USE_MACRO ? macro_rd_data : array_rd_data;
+
+  // Simulation keeps the array beside the macros, because bound checkers read its rows
+  if (KEEP_ARRAY) begin : g_array
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
@@ -34,11 +52,17 @@ module sme_ram_1r1w #(
     // A read of the address being written returns the old contents
     always_ff @(posedge clk) begin
       if (rd_en) begin
-        rd_data <= mem[rd_addr];
+        array_rd_data <= mem[rd_addr];
       end
     end
+  end else begin : g_no_array
+    assign array_rd_data = '0;
+  end
+
+  if (!USE_MACRO) begin : g_no_macro
+    assign macro_rd_data = '0;
   end else begin : g_macro
-`ifdef SYNTHESIS
+`ifdef SME_RAM_MACROS
     // Macro shape, then banks of depth and slices of width
     localparam int unsigned MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
     localparam int unsigned MACRO_WIDTH = (MACRO_DEPTH == 32) ? 46 : 64;
@@ -74,7 +98,7 @@ module sme_ram_1r1w #(
       end
     end
 
-    assign rd_data = WIDTH'(rd_data_bank[rd_bank_q]);
+    assign macro_rd_data = WIDTH'(rd_data_bank[rd_bank_q]);
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       logic bank_wr_en;
