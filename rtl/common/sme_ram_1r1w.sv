@@ -1,4 +1,7 @@
-// One read and one write port, synchronous read
+// RAM with one read and one write port and a synchronous read. rd_data changes only in the
+// clock after rd_en and holds otherwise, and a read of the address being written returns the
+// old contents. Arrays over the flow's flop limit are built from the platform's register file
+// macros, which synthesis always does and simulation does under SME_RAM_MACROS.
 `ifdef SYNTHESIS
 `ifndef SME_RAM_MACROS
 `define SME_RAM_MACROS
@@ -19,8 +22,6 @@ module sme_ram_1r1w #(
     output logic [ WIDTH-1:0] rd_data
 );
 
-  // Synthesis maps arrays over the flow's flop limit to the platform's 1R1W register file
-  // macros. Simulation does the same under SME_RAM_MACROS, with the models in dv/tb/macros.
 `ifdef SME_RAM_MACROS
   localparam int unsigned FLOP_BITS_MAX = 4096;
   localparam bit USE_MACRO = (DEPTH * WIDTH) > FLOP_BITS_MAX;
@@ -77,6 +78,9 @@ module sme_ram_1r1w #(
     logic [BANK_W-1:0] wr_bank;
     logic [BANK_W-1:0] rd_bank;
     logic [BANK_W-1:0] rd_bank_q;
+    logic rd_en_q;
+    logic [WIDTH-1:0] rd_fresh;
+    logic [WIDTH-1:0] rd_hold_q;
     logic [PAD_W-1:0] wr_data_pad;
     logic [PAD_W-1:0] rd_data_bank[BANKS];
 
@@ -98,7 +102,20 @@ module sme_ram_1r1w #(
       end
     end
 
-    assign macro_rd_data = WIDTH'(rd_data_bank[rd_bank_q]);
+    // The macro's read data is undefined after a clock without a read, while users of the
+    // array rely on rd_data holding. We keep the data of the last read in a register and
+    // select it in every clock that does not follow a read, which puts one 2:1 select
+    // behind the macro's clock-to-output.
+    assign rd_fresh = WIDTH'(rd_data_bank[rd_bank_q]);
+
+    always_ff @(posedge clk) begin
+      rd_en_q <= rd_en;
+      if (rd_en_q) begin
+        rd_hold_q <= rd_fresh;
+      end
+    end
+
+    assign macro_rd_data = rd_en_q ? rd_fresh : rd_hold_q;
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       logic bank_wr_en;
