@@ -24,19 +24,25 @@ CONFIGS := default min
 PARAMS_default :=
 PARAMS_min     := -GNUM_KEYS=16 -GNUM_TRK=32 -GMETA_KB=16
 
+# Lint also covers the RAM wrapper's macro branch, on the testbench's macro models
+LINT_CONFIGS := $(CONFIGS) macro
+MACRO_MODELS := $(sort $(wildcard dv/tb/macros/*.sv))
+VLINT_macro  := +define+SME_RAM_MACROS $(MACRO_MODELS)
+SLANG_macro  := -D SME_RAM_MACROS $(MACRO_MODELS)
+
 .PHONY: all lint format elab test coverage long unit model round synth synth_unit pnr gls mutants formal clean
 
 all: lint elab test
 
-lint: format $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(CONFIGS)))
+lint: format $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(LINT_CONFIGS)))
 
 format:
 	@for file in $$(find rtl -name '*.sv' | sort); do verible-verilog-format --verify $$file >/dev/null || { echo "not formatted: $$file"; exit 1; }; done
 
 $(BUILD)/lint/%.ok: $(RTL_F) $(CHK_F) FORCE
 	@mkdir -p $(dir $@)
-	$(VERILATOR) --lint-only -Wall -fno-dfg --top-module $(TOP) $(PARAMS_$*) rtl/sme.vlt -f $(RTL_F) -f $(CHK_F)
-	$(SLANG) --quiet --top $(TOP) $(subst -G,-G ,$(PARAMS_$*)) -f $(RTL_F) -f $(CHK_F)
+	$(VERILATOR) --lint-only -Wall -fno-dfg --top-module $(TOP) $(PARAMS_$*) rtl/sme.vlt $(VLINT_$*) -f $(RTL_F) -f $(CHK_F)
+	$(SLANG) --quiet --top $(TOP) $(subst -G,-G ,$(PARAMS_$*)) $(SLANG_$*) -f $(RTL_F) -f $(CHK_F)
 	@touch $@
 
 elab:
