@@ -1644,11 +1644,37 @@ is picked by depth (``fakeregfile_32x46``, ``64x64`` or ``128x64``) and the
 array is built from width slices and, above 128 words, depth banks. The
 128-entry line buffers take 8 or 9 macros each, a key RAM 4, the H-power RAM
 12, and the 32-deep tracker queues and 16-deep tweak delay lines 12 or 13.
-Simulation and ``make elab`` keep the behavioural array. The wrapper also
+Simulation and ``make elab`` keep the behavioural array unless
+``SME_RAM_MACROS`` is defined. The wrapper also
 places a buffer (``BUFx4f_ASAP7_75t_R``) on every address and enable pin of
 every macro. Yosys hands ABC the logic in front of the macros with the load of
 one pin per net, so without these buffers a single small gate drove the read
 address of all ten macros behind the tracker's pad buffer port.
+
+The macros do not hold their read data. After a clock without a read their
+output is undefined, while the behavioural array keeps ``rd_data`` until the
+next read, and several users depend on that: the tracker's line queues keep
+their head on the RAM output until it is popped, the read return buffer holds
+an R beat while RREADY is low, the write data buffer holds a bypass line that
+waits for the DRAM write queue, and the MAC write tag stays on its RAM output
+while the request waits. The macro branch therefore registers ``rd_en`` and,
+in the clock after a read, copies the macro's data into a hold register.
+``rd_data`` is the macro's output in the clock after a read and the hold
+register in every other clock, which puts one 2:1 select behind the macro's
+218 ps clock-to-output. Both branches return the old contents for a read of
+the row being written, as the macro model does.
+
+The testbench builds the macro branch with ``dv/tb/run_tests.sh --config
+macro``, which defines ``SME_RAM_MACROS`` and compiles our own models of the
+three macros and the buffer cell from ``dv/tb/macros``. They follow the
+platform's read behaviour, but Verilator has no X, so after a clock without a
+read a model drives its last read data with bit 0 and a moving pattern
+flipped. A user that expected the macro itself to hold its data will then see
+wrong data in every clock of the hold. In that build the behavioural array is
+kept beside the macros, because the metadata cache checker reads the tag rows
+from it. Note that the platform's Verilog for the 64x64 and 128x64 macros is
+a one-port model whose pins do not match their liberty files, so our models
+follow the liberty pins and the 32x46 model.
 
 OpenSTA times the joined netlist at 1667 ps. Both AXI partners, the key port
 and the APB host are assumed to launch from and capture into their own

@@ -94,6 +94,30 @@ testbenches of ``sme_aes`` and ``sme_ghash`` against OpenSSL and that of
 (``dv/unit/meta``) and the reference model's self-test against OpenSSL known
 answers.
 
+RAM macro branch
+----------------
+
+The RAM wrapper must read the same on its macro branch as on its behavioural
+array. Two suites in ``make test`` build the macro branch with the macro models
+of ``dv/tb/macros``, which drive wrong data after any clock without a read.
+
+==================================  ==============================================================
+Test                                What it checks
+==================================  ==============================================================
+``sme_trk_lineq`` unit testbench    The DRAM write queue's size (32 entries of 583 bits, 7 in
+                                    flops) on both branches, seeds 1 to 3 (``dv/unit/lineq``).
+                                    Two lines with the head held for five clocks, a full queue
+                                    held, then 20,000 clocks of random pushes and pops with pop
+                                    stalls of up to 20 clocks. Every clock the head must equal
+                                    the oldest line pushed and the count the lines in the
+                                    queue, and a head must show two clocks after its push.
+Macro build of the top level        ``a_bypass_random``, ``a_xts_random``, ``a_mixed_random``,
+                                    ``a_strobes``, ``b_xts_rmw`` and ``d_gcm_traffic`` on seed 1,
+                                    built with ``dv/tb/run_tests.sh --config macro`` (default
+                                    sizes), with RREADY, BREADY, AWREADY, WREADY and ARREADY
+                                    stalls and the bound checkers.
+==================================  ==============================================================
+
 Integrity-mode tests
 --------------------
 

@@ -61,6 +61,12 @@ for unit in aes ghash rekey meta; do
     echo $? >"$build/unit_$unit.status") &
 done
 
+# Line queue on the RAM wrapper's macro branch, under a stalled head and back-pressure
+side_names+=(unit_lineq)
+side_titles+=("sme_trk_lineq unit")
+(dv/unit/lineq/run.sh "$build/unit_lineq" >"$build/unit_lineq.log" 2>&1
+  echo $? >"$build/unit_lineq.status") &
+
 # Top level, default build and the smallest corner of the range. A run writes its log, and
 # tally_top reads its verdicts once it has ended, so that two runs can go side by side.
 run_top() {
@@ -129,6 +135,12 @@ run_top min "$min_jobs" e_evict_slots_full:1 e_evict_concurrent:1 e_evict_join_g
   e_evict_grandparent:1 e_evict_demand_meets:1 e_evict_siblings:1 d_gcm_traffic:1 d_gcm_hammer:1 e_evict_node_behind_b:1 \
   e_fill_cold_pages:1 a_smoke &
 min_pid=$!
+# The macro build (default sizes, RAM wrapper on the register file macro models) runs the
+# random traffic tests with back-pressure beside the others, and one GCM test for the pad,
+# mask and MAC tag queues
+run_top macro "$min_jobs" d_gcm_traffic:1 a_bypass_random:1 a_xts_random:1 a_mixed_random:1 a_strobes:1 \
+  b_xts_rmw:1 &
+macro_pid=$!
 # e_mac_partial_writeback runs 4 of its 24 rounds here (about 40 CPU minutes for all 24) and
 # every round in make long
 run_top default "$jobs" --no-build --plusarg +mac_rounds=4 "${default_list[@]}"
@@ -142,6 +154,8 @@ if [ -x "$build/top_min/sme_tb" ]; then
 fi
 wait "$min_pid"
 tally_top min "$build/top_min/run.log"
+wait "$macro_pid"
+tally_top macro "$build/top_macro/run.log"
 
 wait
 for k in "${!side_names[@]}"; do
