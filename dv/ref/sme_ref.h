@@ -22,6 +22,9 @@ constexpr unsigned kMaxKeys = 128;
 constexpr unsigned kPageLines = 64;
 constexpr unsigned kLogDepth = 16;
 constexpr uint64_t kGiB = uint64_t{1} << 30;
+constexpr uint64_t kNoCycle = ~uint64_t{0};
+// A DRAM write error back fewer cycles than this before the burst's B is offered may leave it OKAY
+constexpr uint64_t kWriteErrorMargin = 16;
 
 enum class Mode : uint8_t { Off = 0, Bypass = 1, Xts = 2, Gcm = 3 };
 enum class KeyCmd : uint8_t { Nop = 0, LoadData = 1, LoadTweak = 2, Commit = 3, CommitInternal = 4, Zeroize = 5 };
@@ -345,6 +348,9 @@ class GcmState {
 LogClass gcm_open(const RegionMap& region, uint64_t addr, unsigned keyid, const Key& key,
                   const GcmState::Counter& counter, const MacSlot& slot, const Line& cipher, Line& plain);
 
+// Log class of a failed metadata fetch. Poison wins when an error response comes with it.
+LogClass meta_fetch_class(bool poison, bool error);
+
 // (key, IV) uniqueness monitor
 class IvMonitor {
  public:
@@ -446,7 +452,12 @@ class Model {
 
   // Response checks: empty string when the beat matches
   std::string check_read_beat(uint16_t id, const Line& data, Resp resp, bool poison, bool last);
-  std::string check_b(uint16_t id, Resp resp);
+  // offer_cycle is the cycle in which BVALID of this B first rose. Without it, a burst with a DRAM
+  // write error may get either response.
+  std::string check_b(uint16_t id, Resp resp, uint64_t offer_cycle = kNoCycle);
+  // The controller's error response to a write of this data line came back at the master port
+  void write_error_back(uint64_t line_addr, uint64_t cycle);
+  void set_write_error_margin(uint64_t cycles) { write_error_margin_ = cycles; }
 
   // Anything still expected at the end of a test
   size_t reads_pending() const;
@@ -512,8 +523,9 @@ class Model {
   void expect_meta_failure(uint64_t line_addr, LogClass log_class, uint64_t meta_line_addr);
   // The same for a group of lines behind one failed fetch, which is logged once for the group
   void expect_meta_failure_once(uint64_t line_addr, LogClass log_class, uint64_t meta_line_addr);
-  // The next re-encryption that fetches this MAC line gets it poisoned
-  void expect_rekey_mac_poison(uint64_t mac_line_addr);
+  // The next re-encryption that fetches this MAC line gets it poisoned, or an error response, or both
+  void expect_rekey_mac_poison(uint64_t mac_line_addr) { expect_rekey_mac_fault(mac_line_addr, true, false); }
+  void expect_rekey_mac_fault(uint64_t mac_line_addr, bool poison, bool error);
   // The next re-encryption write of this line gets an error response, and DRAM keeps the old line
   void expect_rekey_write_error(uint64_t line_addr);
   // The controller answered a write-back of this counter or MAC line with an error response. What
@@ -558,6 +570,8 @@ class Model {
     bool failed = false;
     bool failed_unknown = false;
     bool write_fault = false;
+    std::vector<uint64_t> errors_owed;  // faulted lines whose error response has not come back
+    uint64_t error_back = kNoCycle;     // cycle of the first error response that came back
   };
   struct History {
     uint64_t base_seq = 0;
@@ -638,10 +652,12 @@ class Model {
   std::deque<std::shared_ptr<WriteBurst>> w_queue_;  // bursts still taking W beats, in AW order
   std::deque<EarlyBeat> early_beats_;
   std::map<uint16_t, std::deque<std::shared_ptr<WriteBurst>>> b_queue_;
+  std::deque<std::shared_ptr<WriteBurst>> write_errors_out_;  // in W beat order
+  uint64_t write_error_margin_ = kWriteErrorMargin;
   std::multiset<Registers::LogEntry> log_expected_;
   std::map<uint64_t, std::deque<DataWrite>> data_writes_;
   std::map<uint64_t, MetaFailure> meta_failures_;
-  std::set<uint64_t> rekey_mac_poison_;
+  std::map<uint64_t, LogClass> rekey_mac_faults_;
   std::set<uint64_t> rekey_write_errors_;
   std::set<uint64_t> meta_write_errors_;  // counter and MAC lines whose write-back failed
   std::set<uint64_t> open_lines_;         // data lines under them

@@ -47,7 +47,8 @@ void Model::reset() {
   data_writes_.clear();
   meta_failures_.clear();
   meta_logged_once_.clear();
-  rekey_mac_poison_.clear();
+  rekey_mac_faults_.clear();
+  write_errors_out_.clear();
   rekey_write_errors_.clear();
   meta_write_errors_.clear();
   open_lines_.clear();
@@ -207,8 +208,9 @@ void Model::expect_meta_failure(uint64_t line_addr, LogClass log_class, uint64_t
   meta_failures_[line_addr & ~uint64_t{63}] = MetaFailure{log_class, meta_line_addr & ~uint64_t{63}};
 }
 
-void Model::expect_rekey_mac_poison(uint64_t mac_line_addr) {
-  rekey_mac_poison_.insert(mac_line_addr & ~uint64_t{63});
+void Model::expect_rekey_mac_fault(uint64_t mac_line_addr, bool poison, bool error) {
+  LogClass log_class = meta_fetch_class(poison, error);
+  if (log_class != LogClass::None) rekey_mac_faults_[mac_line_addr & ~uint64_t{63}] = log_class;
 }
 
 void Model::expect_rekey_write_error(uint64_t line_addr) { rekey_write_errors_.insert(line_addr & ~uint64_t{63}); }
@@ -568,6 +570,8 @@ void Model::write_beat(const Line& data, Strobe strobes, bool last, bool poison)
     if (!refused) log(LogClass::Protocol, burst->lines[beat], burst->req.keyid);
   }
   if (!refused && !burst->wlast_bad) apply_write_line(*burst, beat, data, strobes, poison);
+  if (!burst->errors_owed.empty() && (write_errors_out_.empty() || write_errors_out_.back() != burst))
+    write_errors_out_.push_back(burst);
 
   if (burst->beats == unsigned{burst->req.len} + 1) w_queue_.pop_front();
 }
@@ -666,6 +670,7 @@ void Model::apply_write_line(WriteBurst& burst, unsigned beat, const Line& data,
 
   if (write_faults_.count(line_addr)) {
     burst.write_fault = true;
+    burst.errors_owed.push_back(line_addr);
     log(LogClass::DramWrErr, line_addr, keyid);
     if (write_fault_keeps_old_) return;
   }
@@ -703,7 +708,7 @@ void Model::rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, 
   // have taken their counters before the hand-over or be held until the release.
   uint64_t old_major = gcm_.counter(page_base).major;
   uint64_t new_major = old_major + 1;
-  std::set<uint64_t> poisoned_macs;
+  std::set<uint64_t> failed_macs;
   for (unsigned i = 0; i < kPageLines; i++) {
     uint64_t addr = page_base + i * kLineBytes;
     if (addr == line_addr) continue;
@@ -738,10 +743,11 @@ void Model::rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, 
     // the base content, opened under the key ID in its slot
     GcmState::Counter counter{line.base.major, line.base.minor};
     uint64_t mac_line = region.mac_line_addr(addr);
-    if (rekey_mac_poison_.count(mac_line)) {
+    // META_POISON marks a line under a failed MAC fetch of either class, which gets no entry of its own
+    if (rekey_mac_faults_.count(mac_line)) {
       line.base_fail = LogClass::MetaPoison;
       line.base_keyid = 0;
-      poisoned_macs.insert(mac_line);
+      failed_macs.insert(mac_line);
     } else if (!line.base.gcm || counter.zero()) {
       line.base_keyid = keyid;
       line.base_key = key.data;
@@ -763,10 +769,10 @@ void Model::rekey_page(uint64_t line_addr, unsigned keyid, const KeyEntry& key, 
     floating_[addr] = line;
   }
 
-  // A poisoned MAC line is logged once, and its lines take key ID 0 with no entry of their own
-  for (uint64_t mac_line : poisoned_macs) {
-    log(LogClass::MetaPoison, mac_line, 0);
-    rekey_mac_poison_.erase(mac_line);
+  // A failed MAC line is logged once, and its lines take key ID 0 with no entry of their own
+  for (uint64_t mac_line : failed_macs) {
+    log(rekey_mac_faults_[mac_line], mac_line, 0);
+    rekey_mac_faults_.erase(mac_line);
   }
 
   // the overflowing write asks for its counter again after the release, without an increment
@@ -866,6 +872,12 @@ std::string Model::explain_float_write(uint64_t line_addr, const Line& cipher) c
             text += " [" + name + format(" under key %llu at major %llu minor %llu]", uint64_t{k}, major, uint64_t{minor});
       }
   return text;
+}
+
+LogClass meta_fetch_class(bool poison, bool error) {
+  if (poison) return LogClass::MetaPoison;
+  if (error) return LogClass::DramRdErr;
+  return LogClass::None;
 }
 
 // A poisoned or failed fetch is logged with the class a read would get, not REKEY_TAG
@@ -970,7 +982,22 @@ void Model::settle_line(uint64_t line_addr, size_t ahead) {
   store(line_addr, last);
 }
 
-std::string Model::check_b(uint16_t id, Resp resp) {
+// Writes of one line reach the controller in W beat order and each waits for the B of the one
+// before, so the error responses of a line come back in that order too
+void Model::write_error_back(uint64_t line_addr, uint64_t cycle) {
+  uint64_t line = line_addr & ~uint64_t{63};
+  for (auto burst = write_errors_out_.begin(); burst != write_errors_out_.end(); ++burst) {
+    std::vector<uint64_t>& owed = (*burst)->errors_owed;
+    auto found = std::find(owed.begin(), owed.end(), line);
+    if (found == owed.end()) continue;
+    owed.erase(found);
+    (*burst)->error_back = std::min((*burst)->error_back, cycle);
+    if (owed.empty()) write_errors_out_.erase(burst);
+    return;
+  }
+}
+
+std::string Model::check_b(uint16_t id, Resp resp, uint64_t offer_cycle) {
   auto found = b_queue_.find(id);
   if (found == b_queue_.end() || found->second.empty()) return format("B on ID 0x%04llx with no write pending", id);
   std::shared_ptr<WriteBurst> burst = found->second.front();
@@ -1004,14 +1031,26 @@ std::string Model::check_b(uint16_t id, Resp resp) {
     return where + format(": B after %llu of %llu W beats", burst->beats, burst->req.len + 1ull);
 
   bool error = burst->state.refusal != Refusal::None || burst->wlast_bad || burst->failed;
-  if (burst->write_fault && !error) return "";  // B may go before the controller's error
   if (burst->failed_unknown) return "";
-  Resp want = error ? Resp::SlvErr : Resp::Okay;
+
+  // A DRAM write error back before the B is offered makes it SLVERR, one back later leaves it OKAY
+  bool write_error = false;
+  if (burst->write_fault && !error) {
+    if (offer_cycle == kNoCycle) return "";
+    bool back = burst->error_back != kNoCycle && burst->error_back < offer_cycle;
+    if (back && burst->error_back + write_error_margin_ > offer_cycle) return "";
+    write_error = back;
+  }
+
+  Resp want = error || write_error ? Resp::SlvErr : Resp::Okay;
   if (resp != want) {
     std::string why = burst->state.refusal != Refusal::None ? std::string(" (refused: ") + name(burst->state.refusal) + ")"
                       : burst->wlast_bad                      ? std::string(" (WLAST mismatch)")
                       : burst->failed                         ? std::string(" (read-modify-write read failed)")
-                                                              : std::string();
+                      : write_error ? format(" (DRAM write error back at cycle %llu, B offered at cycle %llu)",
+                                             burst->error_back, offer_cycle)
+                      : burst->write_fault ? format(" (B offered at cycle %llu, no DRAM write error back yet)", offer_cycle)
+                                           : std::string();
     return where + ": seen " + resp_name(resp) + ", expected " + resp_name(want) + why;
   }
   return "";

@@ -1317,6 +1317,108 @@ void test_stats(std::mt19937_64& rng) {
          "GCM line counts exact, metadata counters not");
 }
 
+// A DRAM write error makes the B SLVERR only when it came back before the B was offered
+void test_model_write_error_timing(std::mt19937_64& rng) {
+  Model model;
+  commit(model, 1, Mode::Bypass, 1);
+  commit(model, 2, Mode::Xts, 2);
+  const uint64_t faulted = 0x9040;
+  model.set_write_fault(faulted, true);
+
+  auto write_burst = [&](uint16_t id, uint64_t addr, unsigned keyid) {
+    AxReq write;
+    write.id = id;
+    write.addr = addr;
+    write.len = 3;
+    write.keyid = static_cast<uint8_t>(keyid);
+    model.accept_write(write);
+    for (int beat = 0; beat < 4; beat++) model.write_beat(random_line(rng), kAllStrobes, beat == 3, false);
+  };
+
+  // error back well before the offer
+  write_burst(1, 0x9000, 1);
+  model.write_error_back(faulted, 100);
+  expect(!model.check_b(1, Resp::Okay, 200).empty(), "OKAY after an early write error is caught");
+  write_burst(1, 0x9000, 2);
+  model.write_error_back(faulted, 300);
+  expect(model.check_b(1, Resp::SlvErr, 400).empty(), "XTS burst with an early write error gets SLVERR");
+
+  // error back inside the margin, or with no offer cycle given
+  write_burst(1, 0x9000, 1);
+  model.write_error_back(faulted, 500);
+  expect(model.check_b(1, Resp::Okay, 500 + kWriteErrorMargin - 1).empty(), "OKAY inside the margin");
+  write_burst(1, 0x9000, 1);
+  model.write_error_back(faulted, 600);
+  expect(model.check_b(1, Resp::SlvErr, 600 + kWriteErrorMargin - 1).empty(), "SLVERR inside the margin");
+  write_burst(1, 0x9000, 1);
+  expect(model.check_b(1, Resp::Okay).empty(), "either response without an offer cycle");
+  model.write_error_back(faulted, 650);
+
+  // error back in the offer's cycle or later, and the next burst of the line waits for its own
+  write_burst(3, 0x9000, 1);
+  model.write_error_back(faulted, 700);
+  expect(!model.check_b(3, Resp::SlvErr, 700).empty(), "SLVERR before the error came back is caught");
+  write_burst(3, 0x9000, 1);
+  expect(model.check_b(3, Resp::Okay, 800).empty(), "B offered before its write error stays OKAY");
+  write_burst(3, 0x9000, 2);
+  model.write_error_back(faulted, 820);
+  expect(model.check_b(3, Resp::Okay, 900).empty(), "a late error is not taken for the next burst of the line");
+  model.write_error_back(faulted, 950);
+
+  // a burst without a faulted line is unaffected
+  write_burst(4, 0xA000, 1);
+  expect(!model.check_b(4, Resp::SlvErr, 1000).empty() && model.writes_pending() == 0,
+         "a burst without a write error keeps OKAY");
+
+  unsigned entries = 0;
+  for (auto& entry : model.log_expected())
+    if (entry.log_class == LogClass::DramWrErr && entry.addr == faulted) entries++;
+  expect(entries == 8, "one DRAM_WRERR per faulted write");
+}
+
+// Metadata fetches: an error response alone is DRAM_RDERR, poison with or without it META_POISON
+void test_model_meta_fetch(std::mt19937_64& rng) {
+  expect(meta_fetch_class(false, true) == LogClass::DramRdErr && meta_fetch_class(true, false) == LogClass::MetaPoison &&
+             meta_fetch_class(true, true) == LogClass::MetaPoison && meta_fetch_class(false, false) == LogClass::None,
+         "metadata fetch classes");
+
+  {
+    Model model = built_model({9});
+    const RegionMap region = model.regs().region();
+    uint64_t line = region.prot_base + 1234 * 4096;
+    uint64_t counter_line = region.counter_line_addr(line);
+    model.expect_meta_failure(line, meta_fetch_class(false, true), counter_line);
+    expect(read_line(model, line, 9, Line{}, Resp::SlvErr, true).empty(), "read under a counter fetch error fails");
+    std::vector<Registers::LogEntry> log = model.log_expected();
+    expect(log.size() == 1 && logged(model, LogClass::DramRdErr, counter_line, 0),
+           "counter fetch error logged DRAM_RDERR at the counter line with key ID 0");
+  }
+
+  for (int both = 0; both < 2; both++) {
+    Model model = built_model({8});
+    const RegionMap region = model.regs().region();
+    uint64_t line = region.prot_base + 0xC000;
+    uint64_t mac_line = region.mac_line_addr(line + 64 * 8);
+    Model::DataWrite owed;
+    for (int i = 8; i < 16; i++) {
+      write_line(model, line + 64 * i, 8, random_line(rng));
+      while (model.take_data_write(line + 64 * i, owed)) {
+      }
+    }
+    model.expect_rekey_mac_fault(mac_line, both != 0, true);
+    for (int k = 0; k < 64; k++) write_line(model, line, 8, random_line(rng));
+    model.dram_quiet();
+    LogClass want = both ? LogClass::MetaPoison : LogClass::DramRdErr;
+    std::vector<Registers::LogEntry> log = model.log_expected();
+    expect(log.size() == 1 && log[0].log_class == want && log[0].addr == mac_line && log[0].keyid == 0,
+           both ? "a MAC fetch with poison and an error is one META_POISON entry"
+                : "a MAC fetch error at re-encryption is one DRAM_RDERR entry with key ID 0");
+    Model::DramLine failed = model.dram_line(line + 64 * 9);
+    expect(failed.data == Line{} && failed.slot.tag == 0 && failed.slot.keyid == 0,
+           "lines under the failed MAC line are rewritten as zeros under key ID 0");
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -1336,6 +1438,8 @@ int main() {
   test_model_rekey_write_error(rng);
   test_model_build(rng);
   test_stats(rng);
+  test_model_write_error_timing(rng);
+  test_model_meta_fetch(rng);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }

@@ -129,6 +129,7 @@ struct Burst {
   std::vector<ReadBeat> beats;
   uint8_t bresp = 0;
   uint64_t b_cycle = 0;
+  uint64_t b_offer_cycle = 0;  // BVALID first high for this B
   bool accepted = false;
   bool done = false;
 
@@ -200,6 +201,8 @@ class CacheDriver {
   bool w_valid_ = false;
   bool r_ready_ = true;
   bool b_ready_ = true;
+  bool b_offered_ = false;
+  uint64_t b_offer_cycle_ = 0;
 };
 
 
@@ -345,6 +348,8 @@ class DramModel {
                      bool poison, uint8_t resp)>
       on_write;
   std::function<void(uint64_t addr, uint16_t id, uint8_t resp, bool poison)> on_read;
+  // Every B handshake, with the line it answers
+  std::function<void(uint64_t addr, uint16_t id, uint8_t resp, uint64_t cycle)> on_b;
 
   const DramStats& stats() const { return stats_; }
   void reset_stats() { stats_ = DramStats{}; }

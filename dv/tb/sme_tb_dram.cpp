@@ -215,6 +215,7 @@ void DramModel::edge(const Snapshot& snap) {
 
   if (m.b.fire() && b_busy_) {
     b_busy_ = false;
+    if (on_b) on_b(b_cur_.addr, b_cur_.id, b_cur_.resp, snap.cycle);
     auto it = writes_to_line_.find(b_cur_.addr);
     if (it != writes_to_line_.end() && --it->second == 0) writes_to_line_.erase(it);
   }

@@ -103,6 +103,7 @@ void CacheDriver::drop_all() {
   reads_out_.clear();
   writes_out_.clear();
   ar_valid_ = aw_valid_ = w_valid_ = false;
+  b_offered_ = false;
 }
 
 // Moves the head of an address queue to the bursts outstanding on its ID
@@ -146,7 +147,12 @@ void CacheDriver::edge(const Snapshot& snap) {
     }
   }
 
+  if (s.b.valid && !b_offered_) {
+    b_offered_ = true;
+    b_offer_cycle_ = snap.cycle;
+  }
   if (s.b.fire()) {
+    b_offered_ = false;
     auto it = writes_out_.find(s.b.id);
     if (it != writes_out_.end() && !it->second.empty()) {
       BurstPtr b = it->second.front();
@@ -154,6 +160,7 @@ void CacheDriver::edge(const Snapshot& snap) {
       if (it->second.empty()) writes_out_.erase(it);
       b->bresp = s.b.resp;
       b->b_cycle = snap.cycle;
+      b->b_offer_cycle = b_offer_cycle_;
       b->done = true;
       ++completed_;
       if (FunctionalCoverage* coverage = functional_coverage()) coverage->write_done(*b);

@@ -28,10 +28,14 @@ Scoreboard::Scoreboard(Tb& tb, sme_ref::Model& model) : tb_(tb), model_(model) {
     if (b.done) ++bursts_;
   };
   cache.on_b = [this](Burst& b) {
-    std::string error = model_.check_b(b.id, Resp(b.bresp));
+    std::string error = model_.check_b(b.id, Resp(b.bresp), b.b_offer_cycle);
     ++bursts_;
     tb_.check(error.empty(), "write ID 0x%04x addr 0x%010llx len %u key %u: B %s", b.id,
               (unsigned long long)b.addr, b.len, b.keyid, error.c_str());
+  };
+
+  tb.dram.on_b = [this](uint64_t addr, uint16_t, uint8_t resp, uint64_t cycle) {
+    if (resp != RESP_OKAY) model_.write_error_back(addr, cycle);
   };
 
   if (FunctionalCoverage* coverage = functional_coverage()) {
@@ -70,6 +74,7 @@ Scoreboard::Scoreboard(Tb& tb, sme_ref::Model& model) : tb_(tb), model_(model) {
 }
 
 Scoreboard::~Scoreboard() {
+  tb_.dram.on_b = nullptr;
   if (FunctionalCoverage* coverage = functional_coverage()) coverage->classify = nullptr;
 }
 
