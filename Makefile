@@ -68,7 +68,8 @@ LONG_TESTS := d_gcm_build d_gcm_traffic d_gcm_poison d_gcm_rmw_fail d_gcm_key_up
   e_evict_under_demand_walk e_evict_victim_forward e_mac_read_behind_write e_mac_wait_cold_slots e_mac_wait_merge \
   f_rekey_meta_write_error f_rekey_taken_counter f_rekey_write_error d_gcm_drop_under_reads f_rekey_slot_reserved \
   d_gcm_retry_failed_counter d_gcm_retry_failed_mac d_gcm_prefetch_last_page d_gcm_prefetch_tamper_ahead d_gcm_prefetch_overflow \
-  d_gcm_prefetch_rebuild d_gcm_prefetch_stats d_gcm_meta_write_error d_gcm_prefetch_reset
+  d_gcm_prefetch_rebuild d_gcm_prefetch_stats d_gcm_meta_write_error d_gcm_prefetch_reset \
+  d_gcm_meta_rderr d_gcm_meta_rderr_node d_gcm_meta_rderr_rekey
 # The 16 GiB case runs again on the min build, because the eviction deadlock case of the
 # design review (row 1) is to be run with the smallest cache. The eviction tests run only there,
 # and d_gcm_perf runs there a second time for the 16 KiB cache's figures.

@@ -44,6 +44,17 @@ Refusals and their precedence  ``a_refusals``, ``b_refuse_shapes``, ``b_refuse_p
 WLAST errors                   ``a_wlast``, ``b_wlast``, ``b_wlast_refused``
 Controller faults              ``a_dram_read_faults``, ``a_dram_write_errors``,
                                ``a_write_poison``, ``a_faults_random``, ``a_log_flood``
+Write error against the B      ``a_dram_wrerr_before_b``: bypass key ID 1. An error on line 4
+                               of an 8-line burst that comes back 200 cycles after its write
+                               leaves the B OKAY, because the B was offered first. Then a
+                               32-line burst at 0x0005000000 whose line 0 is answered SLVERR
+                               one cycle after its W, while the controller takes the other W
+                               beats in about 30 % of cycles, must get SLVERR (the error is
+                               back at least 50 cycles before BVALID rises). Each error gives
+                               one DRAM_WRERR with the burst's key ID, and two bursts beside
+                               it end OKAY
+Write error against the B,     ``a_dram_wrerr_before_b_xts``: the same with XTS key ID 2
+XTS
 Key port                       ``a_key_commands``, ``b_key_status``, ``b_key_precedence``,
                                ``b_key_random``, ``b_key_unprogrammed``, ``b_key_storm``,
                                ``c_key_staging_zeroize``
@@ -178,6 +189,17 @@ Test                            What it checks
                                 beneath the node is outstanding. Writes within 2,000 cycles of a
                                 fetch of the node are an eviction walk's write-through, and the
                                 test fails unless it sees at least one of the others
+``d_gcm_meta_rderr``            The first fetch of the counter line of page 1234 is answered
+                                SLVERR without poison: the read of line 0 gets SLVERR with poison
+                                and one DRAM_RDERR names the counter line with key ID 0. Before
+                                it, a counter line fetch answered with poison and SLVERR together
+                                gives one META_POISON. Each line reads as zeros afterwards
+``d_gcm_meta_rderr_node``       The same for the level-1 node of a fresh page: one DRAM_RDERR at
+                                the node with key ID 0
+``d_gcm_meta_rderr_rekey``      A re-encryption fetches the MAC line of lines 16 to 23 of its page
+                                and gets SLVERR without poison: one DRAM_RDERR at the MAC line with
+                                key ID 0, those lines rewritten as zeros with a zero tag under key
+                                ID 0, and their reads fail with no entry of their own
 ``d_gcm_hammer``                130 writes to one line: two re-encryptions of its page, neighbours
                                 of another key ID keep their data
 ``r_reenc_owners``              One page with lines of three key IDs, one of them zeroized and one
