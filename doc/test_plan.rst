@@ -44,7 +44,7 @@ Refusals and their precedence  ``a_refusals``, ``b_refuse_shapes``, ``b_refuse_p
 WLAST errors                   ``a_wlast``, ``b_wlast``, ``b_wlast_refused``
 Controller faults              ``a_dram_read_faults``, ``a_dram_write_errors``,
                                ``a_write_poison``, ``a_faults_random``, ``a_log_flood``
-Write error against the B      ``a_dram_wrerr_before_b``: bypass key ID 1. An error on line 4
+Write error and the B          ``a_dram_wrerr_before_b``: bypass key ID 1. An error on line 4
                                of an 8-line burst that comes back 200 cycles after its write
                                leaves the B OKAY, because the B was offered first. Then a
                                32-line burst at 0x0005000000 whose line 0 is answered SLVERR
@@ -53,8 +53,7 @@ Write error against the B      ``a_dram_wrerr_before_b``: bypass key ID 1. An er
                                back at least 50 cycles before BVALID rises). Each error gives
                                one DRAM_WRERR with the burst's key ID, and two bursts beside
                                it end OKAY
-Write error against the B,     ``a_dram_wrerr_before_b_xts``: the same with XTS key ID 2
-XTS
+Write error and the B, XTS     ``a_dram_wrerr_before_b_xts``: the same with XTS key ID 2
 Key port                       ``a_key_commands``, ``b_key_status``, ``b_key_precedence``,
                                ``b_key_random``, ``b_key_unprogrammed``, ``b_key_storm``,
                                ``c_key_staging_zeroize``
