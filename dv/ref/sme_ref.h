@@ -23,8 +23,9 @@ constexpr unsigned kPageLines = 64;
 constexpr unsigned kLogDepth = 16;
 constexpr uint64_t kGiB = uint64_t{1} << 30;
 constexpr uint64_t kNoCycle = ~uint64_t{0};
-// A DRAM write error back fewer cycles than this before the burst's B is offered may leave it OKAY
-constexpr uint64_t kWriteErrorMargin = 16;
+// The interface gives no cycle count for a DRAM write error to reach its burst's B, so an error
+// back fewer cycles than this before the B is offered may leave it OKAY
+constexpr uint64_t kWriteErrorMargin = 50;
 
 enum class Mode : uint8_t { Off = 0, Bypass = 1, Xts = 2, Gcm = 3 };
 enum class KeyCmd : uint8_t { Nop = 0, LoadData = 1, LoadTweak = 2, Commit = 3, CommitInternal = 4, Zeroize = 5 };

@@ -8,8 +8,6 @@ namespace {
 
 constexpr uint64_t kBurstBase = 0x0005000000;
 constexpr uint64_t kOtherBase = 0x0005010000;
-// The error must be back well before the B can be offered, so the boundary is not in play
-constexpr uint64_t kEarlyBy = 50;
 
 struct ErrorBack {
   uint64_t line = 0;
@@ -86,9 +84,10 @@ void write_error_timing(Tb& tb, uint8_t keyid, uint8_t mode) {
   uint64_t early_error = error_cycle(tb, *errors, kBurstBase);
   tb.note("write error back at cycle %llu, B offered at cycle %llu with %s", (unsigned long long)early_error,
           (unsigned long long)early->b_offer_cycle, early->bresp == RESP_OKAY ? "OKAY" : "SLVERR");
-  tb.check(early_error + kEarlyBy <= early->b_offer_cycle,
+  tb.check(early_error + sme_ref::kWriteErrorMargin <= early->b_offer_cycle,
            "stimulus: write error back at cycle %llu, B offered at cycle %llu, less than %llu cycles later",
-           (unsigned long long)early_error, (unsigned long long)early->b_offer_cycle, (unsigned long long)kEarlyBy);
+           (unsigned long long)early_error, (unsigned long long)early->b_offer_cycle,
+           (unsigned long long)sme_ref::kWriteErrorMargin);
   tb.check(early->bresp == RESP_SLVERR, "burst at 0x%010llx: write error back at cycle %llu, B offered at cycle %llu "
            "with %u, expected SLVERR",
            (unsigned long long)early->addr, (unsigned long long)early_error, (unsigned long long)early->b_offer_cycle,
