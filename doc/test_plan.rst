@@ -50,8 +50,8 @@ Write error and the B          ``a_dram_wrerr_before_b``: bypass key ID 1. An er
                                32-line burst at 0x0005000000 whose line 0 is answered SLVERR
                                one cycle after its W, while the controller takes the other W
                                beats in about 30 % of cycles, must get SLVERR. The error must
-                               be back at least 50 cycles before BVALID rises, the margin the
-                               model leaves open. Each error gives one DRAM_WRERR with the
+                               be back well over the interface's 4 cycles before BVALID
+                               rises. Each error gives one DRAM_WRERR with the
                                burst's key ID, and two bursts beside it end OKAY
 Write error and the B, XTS     ``a_dram_wrerr_before_b_xts``: the same with XTS key ID 2
 Key port                       ``a_key_commands``, ``b_key_status``, ``b_key_precedence``,

@@ -23,9 +23,9 @@ constexpr unsigned kPageLines = 64;
 constexpr unsigned kLogDepth = 16;
 constexpr uint64_t kGiB = uint64_t{1} << 30;
 constexpr uint64_t kNoCycle = ~uint64_t{0};
-// The interface gives no cycle count for a DRAM write error to reach its burst's B, so an error
-// back fewer cycles than this before the B is offered may leave it OKAY
-constexpr uint64_t kWriteErrorMargin = 50;
+// A DRAM write error back at least this many cycles before its burst's B is first offered makes
+// that B SLVERR, unless an earlier B waited for BREADY in between
+constexpr uint64_t kWriteErrorMargin = 4;
 
 enum class Mode : uint8_t { Off = 0, Bypass = 1, Xts = 2, Gcm = 3 };
 enum class KeyCmd : uint8_t { Nop = 0, LoadData = 1, LoadTweak = 2, Commit = 3, CommitInternal = 4, Zeroize = 5 };
@@ -455,7 +455,7 @@ class Model {
   std::string check_read_beat(uint16_t id, const Line& data, Resp resp, bool poison, bool last);
   // offer_cycle is the cycle in which BVALID of this B first rose. Without it, a burst with a DRAM
   // write error may get either response.
-  std::string check_b(uint16_t id, Resp resp, uint64_t offer_cycle = kNoCycle);
+  std::string check_b(uint16_t id, Resp resp, uint64_t offer_cycle = kNoCycle, uint64_t stall_cycle = kNoCycle);
   // The controller's error response to a write of this data line came back at the master port
   void write_error_back(uint64_t line_addr, uint64_t cycle);
   void set_write_error_margin(uint64_t cycles) { write_error_margin_ = cycles; }

@@ -997,7 +997,7 @@ void Model::write_error_back(uint64_t line_addr, uint64_t cycle) {
   }
 }
 
-std::string Model::check_b(uint16_t id, Resp resp, uint64_t offer_cycle) {
+std::string Model::check_b(uint16_t id, Resp resp, uint64_t offer_cycle, uint64_t stall_cycle) {
   auto found = b_queue_.find(id);
   if (found == b_queue_.end() || found->second.empty()) return format("B on ID 0x%04llx with no write pending", id);
   std::shared_ptr<WriteBurst> burst = found->second.front();
@@ -1039,6 +1039,7 @@ std::string Model::check_b(uint16_t id, Resp resp, uint64_t offer_cycle) {
     if (offer_cycle == kNoCycle) return "";
     bool back = burst->error_back != kNoCycle && burst->error_back < offer_cycle;
     if (back && burst->error_back + write_error_margin_ > offer_cycle) return "";
+    if (back && stall_cycle != kNoCycle && stall_cycle >= burst->error_back) return "";
     write_error = back;
   }
 

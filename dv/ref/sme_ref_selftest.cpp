@@ -1365,6 +1365,17 @@ void test_model_write_error_timing(std::mt19937_64& rng) {
   expect(model.check_b(3, Resp::Okay, 900).empty(), "a late error is not taken for the next burst of the line");
   model.write_error_back(faulted, 950);
 
+  // an earlier B waiting for BREADY after the error leaves either response, one before it does not
+  write_burst(5, 0x9000, 1);
+  model.write_error_back(faulted, 1000);
+  expect(model.check_b(5, Resp::Okay, 1100, 1050).empty(), "OKAY after an earlier B waited past the error");
+  write_burst(5, 0x9000, 1);
+  model.write_error_back(faulted, 1200);
+  expect(!model.check_b(5, Resp::Okay, 1300, 1150).empty(), "OKAY with the earlier wait before the error is caught");
+  write_burst(5, 0x9000, 1);
+  model.write_error_back(faulted, 1400);
+  expect(model.check_b(5, Resp::SlvErr, 1500, 1150).empty(), "SLVERR with the earlier wait before the error");
+
   // a burst without a faulted line is unaffected
   write_burst(4, 0xA000, 1);
   expect(!model.check_b(4, Resp::SlvErr, 1000).empty() && model.writes_pending() == 0,
@@ -1373,7 +1384,7 @@ void test_model_write_error_timing(std::mt19937_64& rng) {
   unsigned entries = 0;
   for (auto& entry : model.log_expected())
     if (entry.log_class == LogClass::DramWrErr && entry.addr == faulted) entries++;
-  expect(entries == 8, "one DRAM_WRERR per faulted write");
+  expect(entries == 11, "one DRAM_WRERR per faulted write");
 }
 
 // Metadata fetches: an error response alone is DRAM_RDERR, poison with or without it META_POISON

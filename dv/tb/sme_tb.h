@@ -130,6 +130,7 @@ struct Burst {
   uint8_t bresp = 0;
   uint64_t b_cycle = 0;
   uint64_t b_offer_cycle = 0;  // BVALID first high for this B
+  uint64_t b_prior_stall = ~uint64_t{0};  // last cycle an earlier B waited for BREADY
   bool accepted = false;
   bool done = false;
 
@@ -203,6 +204,8 @@ class CacheDriver {
   bool b_ready_ = true;
   bool b_offered_ = false;
   uint64_t b_offer_cycle_ = 0;
+  uint64_t b_stall_cycle_ = ~uint64_t{0};
+  uint64_t b_prior_stall_ = ~uint64_t{0};
 };
 
 

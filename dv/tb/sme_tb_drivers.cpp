@@ -150,7 +150,9 @@ void CacheDriver::edge(const Snapshot& snap) {
   if (s.b.valid && !b_offered_) {
     b_offered_ = true;
     b_offer_cycle_ = snap.cycle;
+    b_prior_stall_ = b_stall_cycle_;
   }
+  if (s.b.valid && !s.b.ready) b_stall_cycle_ = snap.cycle;
   if (s.b.fire()) {
     b_offered_ = false;
     auto it = writes_out_.find(s.b.id);
@@ -161,6 +163,7 @@ void CacheDriver::edge(const Snapshot& snap) {
       b->bresp = s.b.resp;
       b->b_cycle = snap.cycle;
       b->b_offer_cycle = b_offer_cycle_;
+      b->b_prior_stall = b_prior_stall_;
       b->done = true;
       ++completed_;
       if (FunctionalCoverage* coverage = functional_coverage()) coverage->write_done(*b);

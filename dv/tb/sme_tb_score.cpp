@@ -28,7 +28,7 @@ Scoreboard::Scoreboard(Tb& tb, sme_ref::Model& model) : tb_(tb), model_(model) {
     if (b.done) ++bursts_;
   };
   cache.on_b = [this](Burst& b) {
-    std::string error = model_.check_b(b.id, Resp(b.bresp), b.b_offer_cycle);
+    std::string error = model_.check_b(b.id, Resp(b.bresp), b.b_offer_cycle, b.b_prior_stall);
     ++bursts_;
     tb_.check(error.empty(), "write ID 0x%04x addr 0x%010llx len %u key %u: B %s", b.id,
               (unsigned long long)b.addr, b.len, b.keyid, error.c_str());
