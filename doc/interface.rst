@@ -585,9 +585,10 @@ counter line when a read of the page next fetches it.
 A data line's read that returns both controller poison and an error response
 is logged once, as DATA_POISON. A DRAM write error may come back after the
 burst's B, which is then OKAY, or before it, which makes it SLVERR.
-With no earlier B waiting for BREADY, an error that comes back on the master
-port at least 4 cycles before the burst's BVALID rises makes it SLVERR, and
-one in the last 3 cycles leaves it OKAY.
+An error that comes back on the master port at least 4 cycles before the
+burst's B is first offered makes it SLVERR, and one in the last 3 cycles
+leaves it OKAY. If an earlier B waited for BREADY after the error came back,
+either response can be given.
 
 A line rewritten after a failed re-encryption keeps the key ID recorded in its
 MAC slot, or gets key ID 0 if its MAC line came back poisoned (that poison is
