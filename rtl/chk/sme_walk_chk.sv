@@ -53,6 +53,10 @@ module sme_walk_chk
   a_install_verified :
   assert property (walk.install_valid |-> walk.mshr_verified[walk.install_mshr]);
 
+  // An error response without poison is marked on a failed fill only
+  a_read_error_failed :
+  assert property ((walk.mshr_read_error & ~walk.mshr_poison) == '0);
+
   // Eviction walk: requests only while it runs, DRAM requests stable until taken
   a_bump_busy :
   assert property (walk.bump_valid |-> ev_busy);
@@ -80,7 +84,7 @@ module sme_walk_chk
   // Log entries name a metadata class
   a_log_class :
   assert property (log.valid |-> log.log_class inside {SME_LOG_CTR_TAG, SME_LOG_NODE_TAG,
-      SME_LOG_META_POISON, SME_LOG_EVICT_FAIL, SME_LOG_META_WRERR});
+      SME_LOG_META_POISON, SME_LOG_DRAM_RDERR, SME_LOG_EVICT_FAIL, SME_LOG_META_WRERR});
   a_log_known :
   assert property (!$isunknown(log.valid));
 

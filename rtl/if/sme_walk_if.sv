@@ -19,6 +19,7 @@ interface sme_walk_if;
   // MSHR status and two data read ports
   logic           [      SME_MSHRS-1:0] mshr_arrived;
   logic           [      SME_MSHRS-1:0] mshr_poison;
+  logic           [      SME_MSHRS-1:0] mshr_read_error;
   logic           [      SME_MSHRS-1:0] mshr_verified;
   logic           [      SME_MSHRS-1:0] mshr_failed;
   // Prefetched lines not yet met by a request, and lines that another walk is anchored on
@@ -79,10 +80,11 @@ interface sme_walk_if;
   logic                                 wb_b_valid;
   sme_wb_idx_t                          wb_b_idx;
 
-  // MAC line poison and failed write-backs to the log, invalidation of the on-chip top,
-  // walker busy
+  // Failed MAC fills and write-backs to the log, invalidation of the on-chip top, walker
+  // busy
   logic                                 log_valid;
   sme_line_t                            log_line;
+  logic                                 log_read_error;
   logic                                 wrerr_valid;
   logic                                 wrerr_ready;
   sme_line_t                            wrerr_line;
@@ -104,6 +106,7 @@ interface sme_walk_if;
       input walk_done,
       output mshr_arrived,
       output mshr_poison,
+      output mshr_read_error,
       output mshr_verified,
       output mshr_failed,
       output mshr_unused,
@@ -152,6 +155,7 @@ interface sme_walk_if;
       output wb_b_idx,
       output log_valid,
       output log_line,
+      output log_read_error,
       output wrerr_valid,
       input wrerr_ready,
       output wrerr_line,
@@ -172,6 +176,7 @@ interface sme_walk_if;
       output walk_done,
       input mshr_arrived,
       input mshr_poison,
+      input mshr_read_error,
       input mshr_verified,
       input mshr_failed,
       input mshr_unused,
@@ -220,6 +225,7 @@ interface sme_walk_if;
       input wb_b_idx,
       input log_valid,
       input log_line,
+      input log_read_error,
       input wrerr_valid,
       output wrerr_ready,
       input wrerr_line,

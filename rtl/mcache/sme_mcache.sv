@@ -55,6 +55,7 @@ module sme_mcache
   logic            [     SME_MSHRS-1:0]                 m_dirty;
   logic            [     SME_MSHRS-1:0]                 m_unused;
   logic            [     SME_MSHRS-1:0]                 m_poison;
+  logic            [     SME_MSHRS-1:0]                 m_read_error;
   logic            [    SME_DEPS_W-1:0]                 m_deps             [SME_MSHRS];
   logic            [     SME_MSHRS-1:0]                 m_free;
   logic            [     SME_MSHRS-1:0]                 m_failed;
@@ -175,6 +176,7 @@ module sme_mcache
   sme_mshr_idx_t                                        r_mshr;
   sme_data_t                                            r_data;
   logic                                                 r_bad;
+  logic                                                 r_error;
   logic                                                 send_take;
   logic                                                 b_valid;
   sme_wb_idx_t                                          b_wb;
@@ -455,6 +457,7 @@ module sme_mcache
       .r_idx           (r_mshr),
       .r_data          (r_data),
       .r_bad           (r_bad),
+      .r_error         (r_error),
       .verify          (walk.mshr_verify),
       .fail            (walk.mshr_fail),
       .release_valid   (walk.release_valid),
@@ -468,6 +471,7 @@ module sme_mcache
       .dirty           (m_dirty),
       .unused          (m_unused),
       .poison          (m_poison),
+      .read_error      (m_read_error),
       .deps            (m_deps),
       .free            (m_free),
       .failed          (m_failed),
@@ -570,6 +574,7 @@ module sme_mcache
       .r_idx     (r_mshr),
       .r_data    (r_data),
       .r_bad     (r_bad),
+      .r_error   (r_error),
       .send_valid(w_send_valid),
       .send_pick (w_send_pick),
       .wb_line   (w_line),
@@ -589,6 +594,7 @@ module sme_mcache
     assign walk.mshr_arrived[x]  = (m_state[x] == SME_MSHR_ARRIVED) ||
         (m_state[x] == SME_MSHR_VERIFIED) || (m_state[x] == SME_MSHR_FAILED);
     assign walk.mshr_poison[x] = m_poison[x];
+    assign walk.mshr_read_error[x] = m_read_error[x];
     assign walk.mshr_verified[x] = (m_state[x] == SME_MSHR_VERIFIED);
     assign walk.mshr_failed[x] = m_failed[x];
   end
@@ -608,8 +614,17 @@ module sme_mcache
     end
   end
 
-  assign walk.log_valid = r_valid && m_mac[r_mshr] && r_bad;
-  assign walk.log_line = m_line[r_mshr];
+  // Failed MAC fill to the log
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk.log_valid <= 1'b0;
+    end else begin
+      walk.log_valid <= r_valid && m_mac[r_mshr] && r_bad;
+    end
+    walk.log_line <= m_line[r_mshr];
+    walk.log_read_error <= r_error;
+  end
+
   assign walk.wrerr_valid = w_error_valid;
   assign walk.wrerr_line = w_line[w_error_pick];
   assign walk.wb_b_valid = b_valid && (b_wb < sme_wb_idx_t'(SME_WB_BANK));

@@ -19,6 +19,7 @@ module sme_mcache_dram
     output sme_mshr_idx_t                 r_idx,
     output sme_data_t                     r_data,
     output logic                          r_bad,
+    output logic                          r_error,
 
     // Write-backs
     input  logic              send_valid,
@@ -103,6 +104,11 @@ module sme_mcache_dram
   assign r_idx = sme_mshr_idx_t'(dram.r_idx);
   assign r_data = dram.r_data;
   assign r_bad = dram.r_poison || (dram.r_resp != SME_RESP_OKAY);
+
+  // An error response is logged DRAM_RDERR only without poison. With both, it stays one
+  // META_POISON entry.
+  assign r_error = !dram.r_poison && (dram.r_resp != SME_RESP_OKAY);
+
   assign b_valid = dram.b_valid;
   assign b_idx = sme_wb_idx_t'(dram.b_idx);
   assign b_error = (dram.b_resp != SME_RESP_OKAY);

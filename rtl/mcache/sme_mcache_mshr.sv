@@ -80,22 +80,26 @@ module sme_mcache_mshr
     input sme_mshr_idx_t                 r_idx,
     input sme_data_t                     r_data,
     input logic                          r_bad,
+    input logic                          r_error,
     input logic          [SME_MSHRS-1:0] verify,
     input logic          [SME_MSHRS-1:0] fail,
     input logic                          release_valid,
     input sme_mshr_idx_t                 release_idx,
 
     // State
-    output sme_mshr_state_e                  state   [SME_MSHRS],
-    output sme_line_t                        line    [SME_MSHRS],
+    output sme_mshr_state_e                  state     [SME_MSHRS],
+    output sme_line_t                        line      [SME_MSHRS],
     output logic            [ SME_MSHRS-1:0] mac,
-    output sme_level_t                       level   [SME_MSHRS],
-    output sme_data_t                        data    [SME_MSHRS],
-    output logic            [           7:0] mask    [SME_MSHRS],
+    output sme_level_t                       level     [SME_MSHRS],
+    output sme_data_t                        data      [SME_MSHRS],
+    output logic            [           7:0] mask      [SME_MSHRS],
     output logic            [ SME_MSHRS-1:0] dirty,
     output logic            [ SME_MSHRS-1:0] unused,
+    // A failed fill sets poison, and read_error as well when the fill was an error
+    // response without poison
     output logic            [ SME_MSHRS-1:0] poison,
-    output logic            [SME_DEPS_W-1:0] deps    [SME_MSHRS],
+    output logic            [ SME_MSHRS-1:0] read_error,
+    output logic            [SME_DEPS_W-1:0] deps      [SME_MSHRS],
     output logic            [ SME_MSHRS-1:0] free,
     output logic            [ SME_MSHRS-1:0] failed,
     output logic                             all_free,
@@ -239,6 +243,7 @@ module sme_mcache_mshr
       dirty <= '0;
       unused <= '0;
       poison <= '0;
+      read_error <= '0;
     end else begin
       for (int unsigned x = 0; x < SME_MSHRS; x++) begin
         if (drop[x]) state[x] <= SME_MSHR_FREE;
@@ -246,7 +251,8 @@ module sme_mcache_mshr
         if (fail[x]) state[x] <= SME_MSHR_FAILED;
         if (r_valid && r_idx == SME_MSHR_W'(x)) begin
           poison[x] <= r_bad;
-          state[x]  <= (mac[x] && r_bad) ? SME_MSHR_FAILED : SME_MSHR_ARRIVED;
+          read_error[x] <= r_error;
+          state[x] <= (mac[x] && r_bad) ? SME_MSHR_FAILED : SME_MSHR_ARRIVED;
         end
         if (ar_taken && ar_idx == SME_MSHR_W'(x)) state[x] <= SME_MSHR_FETCH;
         if (m_move && m_move_idx == SME_MSHR_W'(x)) state[x] <= SME_MSHR_ALLOC;
@@ -266,6 +272,7 @@ module sme_mcache_mshr
             mac[c_alloc_idx[j]]    <= 1'b0;
             dirty[c_alloc_idx[j]]  <= 1'b0;
             poison[c_alloc_idx[j]] <= 1'b0;
+            read_error[c_alloc_idx[j]] <= 1'b0;
             deps[c_alloc_idx[j]]   <= '0;
             unused[c_alloc_idx[j]] <= c_alloc_prefetch && j == 0;
           end
@@ -281,6 +288,7 @@ module sme_mcache_mshr
         mac[m_alloc_idx]    <= 1'b1;
         dirty[m_alloc_idx]  <= m_alloc_dirty;
         poison[m_alloc_idx] <= 1'b0;
+        read_error[m_alloc_idx] <= 1'b0;
         deps[m_alloc_idx]   <= '0;
         unused[m_alloc_idx] <= 1'b0;
       end

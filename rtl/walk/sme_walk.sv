@@ -273,6 +273,7 @@ module sme_walk
       .start_version    (walk.start_version),
       .mshr_arrived     (walk.mshr_arrived),
       .mshr_poison      (walk.mshr_poison),
+      .mshr_read_error  (walk.mshr_read_error),
       .mshr_verified    (walk.mshr_verified),
       .mshr_failed      (walk.mshr_failed),
       .mshr_unused      (walk.mshr_unused),
@@ -632,21 +633,22 @@ module sme_walk
   end
 
   sme_walk_log u_log (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .walk_valid (dw_log_valid),
-      .walk_ready (dw_log_ready),
-      .walk_class (dw_log_class),
-      .walk_line  (dw_log_line),
-      .mac_valid  (walk.log_valid),
-      .mac_line   (walk.log_line),
-      .evict_valid(ev_log_valid),
-      .evict_ready(ev_log_ready),
-      .evict_line (ev_log_line),
-      .wrerr_valid(walk.wrerr_valid),
-      .wrerr_ready(walk.wrerr_ready),
-      .wrerr_line (walk.wrerr_line),
-      .log        (log)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .walk_valid    (dw_log_valid),
+      .walk_ready    (dw_log_ready),
+      .walk_class    (dw_log_class),
+      .walk_line     (dw_log_line),
+      .mac_valid     (walk.log_valid),
+      .mac_line      (walk.log_line),
+      .mac_read_error(walk.log_read_error),
+      .evict_valid   (ev_log_valid),
+      .evict_ready   (ev_log_ready),
+      .evict_line    (ev_log_line),
+      .wrerr_valid   (walk.wrerr_valid),
+      .wrerr_ready   (walk.wrerr_ready),
+      .wrerr_line    (walk.wrerr_line),
+      .log           (log)
   );
 
 endmodule

@@ -22,6 +22,7 @@ module sme_walk_demand
     input sme_version_t                                   start_version,
     input logic          [ SME_MSHRS-1:0]                 mshr_arrived,
     input logic          [ SME_MSHRS-1:0]                 mshr_poison,
+    input logic          [ SME_MSHRS-1:0]                 mshr_read_error,
     input logic          [ SME_MSHRS-1:0]                 mshr_verified,
     input logic          [ SME_MSHRS-1:0]                 mshr_failed,
     input logic          [ SME_MSHRS-1:0]                 mshr_unused,
@@ -89,34 +90,37 @@ module sme_walk_demand
   // ---------------------------------------------------------------------------------
   // Walk state
 
-  dw_state_e                                     dw_state    [SME_WALKS];
-  sme_page_t                                     dw_page     [SME_WALKS];
-  sme_level_t                                    dw_levels   [SME_WALKS];
-  logic          [SME_CHAIN-1:0][SME_MSHR_W-1:0] dw_mshr     [SME_WALKS];
-  sme_anchor_e                                   dw_anchor   [SME_WALKS];
-  sme_mshr_idx_t                                 dw_amshr    [SME_WALKS];
-  sme_version_t                                  dw_version  [SME_WALKS];
-  sme_level_t                                    dw_ptr      [SME_WALKS];
-  sme_level_t                                    dw_done     [SME_WALKS];
-  sme_level_t                                    dw_floor    [SME_WALKS];
-  logic          [SME_CHAIN-1:0]                 dw_pass     [SME_WALKS];
-  logic          [SME_CHAIN-1:0]                 dw_resbad   [SME_WALKS];
-  logic          [SME_CHAIN-1:0]                 dw_poison   [SME_WALKS];
+  dw_state_e                                     dw_state     [SME_WALKS];
+  sme_page_t                                     dw_page      [SME_WALKS];
+  sme_level_t                                    dw_levels    [SME_WALKS];
+  logic          [SME_CHAIN-1:0][SME_MSHR_W-1:0] dw_mshr      [SME_WALKS];
+  sme_anchor_e                                   dw_anchor    [SME_WALKS];
+  sme_mshr_idx_t                                 dw_amshr     [SME_WALKS];
+  sme_version_t                                  dw_version   [SME_WALKS];
+  sme_level_t                                    dw_ptr       [SME_WALKS];
+  sme_level_t                                    dw_done      [SME_WALKS];
+  sme_level_t                                    dw_floor     [SME_WALKS];
+  logic          [SME_CHAIN-1:0]                 dw_pass      [SME_WALKS];
+  logic          [SME_CHAIN-1:0]                 dw_resbad    [SME_WALKS];
+  logic          [SME_CHAIN-1:0]                 dw_poison    [SME_WALKS];
+  logic          [SME_CHAIN-1:0]                 dw_read_error[SME_WALKS];
 
-  logic          [SME_MSHRS-1:0]                 dw_mshr_vec [SME_WALKS];
+  logic          [SME_MSHRS-1:0]                 dw_mshr_vec  [SME_WALKS];
   logic          [SME_WALKS-1:0]                 dw_fetched;
   logic          [SME_WALKS-1:0]                 dw_resolved;
 
   always_comb begin
     for (int unsigned w = 0; w < SME_WALKS; w++) begin
       dw_mshr_vec[w] = '0;
-      dw_fetched[w]  = 1'b1;
-      dw_poison[w]   = '0;
+      dw_fetched[w] = 1'b1;
+      dw_poison[w] = '0;
+      dw_read_error[w] = '0;
       for (int unsigned k = 0; k < SME_CHAIN; k++) begin
         if (sme_level_t'(k) < dw_levels[w]) begin
           dw_mshr_vec[w][dw_mshr[w][k]] = 1'b1;
           if (!mshr_arrived[dw_mshr[w][k]]) dw_fetched[w] = 1'b0;
           dw_poison[w][k] = mshr_poison[dw_mshr[w][k]];
+          dw_read_error[w][k] = mshr_read_error[dw_mshr[w][k]];
         end
       end
       if (dw_anchor[w] == SME_ANCHOR_MSHR && !mshr_arrived[dw_amshr[w]]) begin
@@ -289,11 +293,13 @@ module sme_walk_demand
   end
 
   always_ff @(posedge clk) begin
-    fail_class <= dw_poison[dc_walk][dc_log_level] ? SME_LOG_META_POISON :
-        (dc_log_level == '0) ? SME_LOG_CTR_TAG : SME_LOG_NODE_TAG;
+    if (dw_read_error[dc_walk][dc_log_level]) fail_class <= SME_LOG_DRAM_RDERR;
+    else if (dw_poison[dc_walk][dc_log_level]) fail_class <= SME_LOG_META_POISON;
+    else if (dc_log_level == '0) fail_class <= SME_LOG_CTR_TAG;
+    else fail_class <= SME_LOG_NODE_TAG;
     fail_level <= dc_log_level;
-    fail_page <= dw_page[dc_walk];
-    fail_mshr <= dw_mshr[dc_walk];
+    fail_page  <= dw_page[dc_walk];
+    fail_mshr  <= dw_mshr[dc_walk];
     for (int unsigned k = 0; k < SME_CHAIN; k++) begin
       fail_bad[k] <= sme_level_t'(k) < dw_levels[dc_walk] && sme_level_t'(k) < dc_floor;
     end

@@ -1,4 +1,4 @@
-// Error log of the walker: poisoned MAC fills, eviction walks that failed twice, failing
+// Error log of the walker: failed MAC fills, eviction walks that failed twice, failing
 // demand walks and failed metadata write-backs, one entry per clock in that order
 module sme_walk_log
   import sme_pkg::*;
@@ -13,6 +13,7 @@ module sme_walk_log
     input  sme_line_t      walk_line,
     input  logic           mac_valid,
     input  sme_line_t      mac_line,
+    input  logic           mac_read_error,
     input  logic           evict_valid,
     output logic           evict_ready,
     input  sme_line_t      evict_line,
@@ -35,7 +36,7 @@ module sme_walk_log
   logic             lq_mac_pop;
   logic             lq_ev_pop;
 
-  // A poisoned MAC fill comes straight from the DRAM response and cannot wait. Its queue
+  // A failed MAC fill comes a clock after its DRAM response and cannot wait. Its queue
   // is served first, so it never holds more than one entry. The walks wait for room.
   /* verilator lint_off PINCONNECTEMPTY */
   sme_fifo #(
@@ -46,7 +47,7 @@ module sme_walk_log
       .rst_n    (rst_n),
       .in_valid (mac_valid),
       .in_ready (),
-      .in_data  ({SME_LOG_META_POISON, mac_line}),
+      .in_data  ({mac_read_error ? SME_LOG_DRAM_RDERR : SME_LOG_META_POISON, mac_line}),
       .out_valid(lq_mac_valid),
       .out_ready(lq_mac_pop),
       .out_data (lq_mac_data),
