@@ -850,6 +850,11 @@ replayed counter line must not fail its sibling page, whose chain is
 intact. The failing line is logged by the walk that fetched it, never by a
 walk that anchored on its MSHR.
 
+A fill that comes back with controller poison or an error response sets its
+MSHR's poison flag, which fails the line. An error response without poison
+also sets the MSHR's read-error flag, and the walk then logs the line as
+DRAM_RDERR instead of META_POISON. A fill with both is one META_POISON entry.
+
 The walker is split the same way. ``sme_walk_demand`` holds the demand
 walks, each ``sme_walk_evict`` one eviction walk, ``sme_walk_top`` the on-chip
 top and ``sme_walk_log`` the log queues. ``sme_walk`` drives every output of
@@ -897,8 +902,9 @@ A wake that arrives while their bump is in bank C sends it straight back.
 
 ``sme_walk_log`` hands one entry per clock to the metadata source of the
 registers and drops none, so the register queue's lost count is the only
-place where a walker failure can go missing. A poisoned MAC fill comes
-straight from a DRAM response and cannot wait, so its queue is served first.
+place where a walker failure can go missing. A failed MAC fill reaches it
+from flops in the cache a clock after its DRAM response, with its class
+picked the same way as a walk's, and cannot wait, so its queue is served first.
 It takes at most one entry per clock and is emptied every clock, so it never
 holds more than one. Eviction failures come next and demand walk failures
 after them, and both wait for room. A demand decision is held while the walk
