@@ -157,6 +157,7 @@ class Bench {
   void run() {
     reset();
     directed_faults();
+    error_responses();
     install_race();
     rekey_lost_slots();
     mac_fill_wait();
@@ -262,6 +263,7 @@ class Bench {
     top_->r_valid = 0;
     top_->b_valid = 0;
     top_->r_poison = 0;
+    top_->r_error = 0;
     top_->seed_valid = 0;
     for (int port = 0; port < 2; port++) {
       int pick = due_index(reads_[port]);
@@ -271,9 +273,11 @@ class Bench {
         top_->r_valid |= 1u << port;
         set_field(reinterpret_cast<uint32_t*>(&top_->r_idx), 7 * port, 7, ev.idx);
         bool poison = poison_.count(ev.addr) != 0;
+        bool error = errors_.count(ev.addr) != 0;
         if (poison) top_->r_poison |= 1u << port;
+        if (error) top_->r_error |= 1u << port;
         Line data = dram(ev.addr);
-        if (poison) {
+        if (poison || error) {
           for (auto& b : data) b = static_cast<uint8_t>(rng_());
         }
         set_line(&top_->r_data[0], 512 * port, data);
@@ -902,6 +906,48 @@ class Bench {
     one_request(page_e, Op::MacRead, false, line_e + 64);
   }
 
+  // SLVERR on cold counter line, node and MAC line fetches. Without poison the line is
+  // logged DRAM_RDERR (class 7), and with poison as well it stays META_POISON (class 6).
+  void error_responses() {
+    uint64_t base = region_.pages() / 2;
+
+    // Counter line
+    uint64_t page_g = base + 12000;
+    errors_.insert(ctr_addr(page_g));
+    failed_pages_.insert(page_g);
+    expected_logs_.insert({7, ctr_addr(page_g)});
+    one_request(page_g, Op::CtrRead, true);
+    errors_.erase(ctr_addr(page_g));
+
+    // Level-1 node, every page below it fails
+    uint64_t page_h = base + 14000;
+    uint64_t node = node_addr(1, page_h);
+    errors_.insert(node);
+    for (uint64_t p = page_h & ~uint64_t{7}; p < (page_h & ~uint64_t{7}) + 8; p++) failed_pages_.insert(p);
+    expected_logs_.insert({7, node});
+    one_request(page_h, Op::CtrInc, true);
+    errors_.erase(node);
+
+    // MAC line, then a read of another slot once DRAM answers OKAY again
+    uint64_t line_i = region_.prot_base + (base + 16000) * 4096;
+    uint64_t mac_i = region_.mac_line_addr(line_i);
+    errors_.insert(mac_i);
+    expected_logs_.insert({7, mac_i});
+    one_request(base + 16000, Op::MacRead, true, line_i);
+    errors_.erase(mac_i);
+    one_request(base + 16000, Op::MacRead, false, line_i + 64);
+
+    // Counter line with both poison and SLVERR
+    uint64_t page_j = base + 18000;
+    poison_.insert(ctr_addr(page_j));
+    errors_.insert(ctr_addr(page_j));
+    failed_pages_.insert(page_j);
+    expected_logs_.insert({6, ctr_addr(page_j)});
+    one_request(page_j, Op::CtrRead, true);
+    poison_.erase(ctr_addr(page_j));
+    errors_.erase(ctr_addr(page_j));
+  }
+
   // Re-encryption reads (entries with the top bit set) of two MAC lines of one page, whose
   // fills both come back poisoned. DRAM is clean again before the other slots of both lines
   // are read, and those reads must still fail without a second fetch (rule 10 of the
@@ -1175,6 +1221,7 @@ class Bench {
     minors_.clear();
     failed_pages_.clear();
     poison_.clear();
+    errors_.clear();
   }
 
   void check_logs() {
@@ -1233,6 +1280,7 @@ class Bench {
   std::map<uint64_t, uint64_t> last_version_;
   std::set<uint64_t> engine_written_;
   std::set<uint64_t> poison_;
+  std::set<uint64_t> errors_;
   std::vector<Event> reads_[2];
   std::vector<Event> bresp_[2];
   std::set<unsigned> read_idx_[2];

@@ -72,6 +72,7 @@ module sme_meta_tb
     input  logic [1:0][SME_DRAM_IDX_W-1:0] r_idx,
     input  logic [1:0][    SME_DATA_W-1:0] r_data,
     input  logic [1:0]                     r_poison,
+    input  logic [1:0]                     r_error,
     input  logic [1:0]                     b_valid,
     input  logic [1:0][SME_DRAM_IDX_W-1:0] b_idx,
 
@@ -192,7 +193,7 @@ module sme_meta_tb
     assign dram_bus[p].r_valid = r_valid[p];
     assign dram_bus[p].r_idx = r_idx[p];
     assign dram_bus[p].r_data = r_data[p];
-    assign dram_bus[p].r_resp = SME_RESP_OKAY;
+    assign dram_bus[p].r_resp = r_error[p] ? SME_RESP_SLVERR : SME_RESP_OKAY;
     assign dram_bus[p].r_poison = r_poison[p];
     assign dram_bus[p].b_valid = b_valid[p];
     assign dram_bus[p].b_idx = b_idx[p];
