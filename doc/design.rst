@@ -940,9 +940,9 @@ as the log is busy and none of them is lost before it reaches the log queue.
 The unit testbench (``dv/unit/meta``) runs both units with the real
 ``sme_ghash``, whose other three clients are kept busy in spells, against
 OpenSSL tags and a model of the counters and MAC slots. It injects tampered,
-poisoned and replayed lines and checks every response, every metadata write
-(a new version and the modelled contents) and that each faulty line is logged
-exactly once. A burst case runs six rounds of seven failing walks and 24
+poisoned and replayed lines and SLVERR responses, and checks every response,
+every metadata write (a new version and the modelled contents) and that each
+faulty line is logged exactly once with its class. A burst case runs six rounds of seven failing walks and 24
 poisoned MAC fills. DRAM holds the reads of a round and then returns the
 counter lines, and from a lag later the MAC lines one per clock, so that the
 MAC fills arrive while the walks decide. It requires one log entry per
