@@ -89,6 +89,8 @@ Working and tested at the top level:
   drained and dropped.
 - Line tracker with 128 entries: same-line ordering, per-ID response order,
   posted writes, controller poison and errors turned into SLVERR with poison.
+  A DRAM write error that comes back at least 4 cycles before its burst's B
+  is offered makes that B SLVERR.
   Four 1R1W line buffers (write data, pads and tweaks, parked ciphertext and
   read returns), so no line takes one buffer port twice.
   Every failed line ends in the error log or in its lost count.
@@ -101,10 +103,18 @@ Working and tested at the top level:
   `include/sme_regs.h`.
 - Two shipped builds, the default and `min` (16 key IDs, 32 tracker entries,
   16 KiB metadata cache), both linted and run by `make test`.
+- RAMs over 4,096 bits are built from the platform's register-file macros,
+  and the RAM wrapper keeps the last read data in a register of its own, so
+  read data holds between reads as in the behavioural array. A third test
+  build, `macro` (`dv/tb/run_tests.sh --config macro`), runs the default
+  sizes on that branch with our own models of the ASAP7 macros, which drive
+  wrong data after a clock without a read. `make lint` lints it, and `make
+  test` runs six tests with back-pressure on it and the `sme_trk_lineq` unit
+  testbench on both wrapper branches.
 - Checks beside the scoreboard: bound checkers of every unit, a checker of
   trusted metadata (every verified or installed counter line and node equals
   the engine's last DRAM write of it, checked against a trusted parent),
-  eleven SymbiYosys proofs (`make formal`) and 45 mutant rows, 43 of them
+  eleven SymbiYosys proofs (`make formal`) and 46 mutant rows, 44 of them
   active (`make mutants`), all run in CI.
 
 Top-level integrity tests use 1 GiB regions, and 16 GiB regions run in the
@@ -339,7 +349,7 @@ install read, both answer engines and bank M's read already take their data
 a clock after the index, but the walker's two MSHR reads, its write-back
 read and its two bump reads would have to give their index a clock earlier.
 
-The mutant table (`dv/mutants.tsv`) has 45 rows, and `make mutants` runs
+The mutant table (`dv/mutants.tsv`) has 46 rows, and `make mutants` runs
 each active row against its test or its proof. Rows 37 to 42 were drawn
 across the units and from the wait-list table. Rows 17 and 29 are loop
 bounds that run one pass past the end of an array, and eqy proves each
@@ -350,9 +360,12 @@ of the eviction walks' join rules. Rows 43 to 50 are deliberate test bugs
 that undo the fixes of the design review's faults E1 to E5, P1, P3 and P4
 on one line each, and run on the metadata unit testbench. Rows 48 (P1) and
 49 (P3) survive their tests, the top-level ones included, so they are
-inactive and listed as known issues. Row 3 left the table because its line
-is gone (the slave port's B ready moved into its register slice). The test
-plan describes how rows are settled.
+inactive and listed as known issues. Row 3 (the slave port's B ready) is
+killed by its first test, `a_bypass_shapes`, because the slave port's
+checker requires the response readies to stay low until the engine runs
+(`MUTANT_IDS=3 scripts/mutants.py run build/mutants`, 1.9 minutes). No test
+shows that a B lost behind a full B path would be caught. The test plan
+describes how rows are settled.
 
 CI runs lint, elaboration and the proofs beside `make test`, and the
 mutants beside it too once both top-level testbenches are built, at a lower
@@ -505,8 +518,12 @@ above. That table gives the full-size cells and slack.
 
 ## Known issues
 
-The list with one line per item is `dv/known_issues.txt`. Tests named there
-still run in `make test`, and their failures are reported but do not fail it.
+The list with one line per item is `dv/known_issues.txt`. A missed target
+is listed there as `test:figure` with the value we hold it to. `make test`
+reports that test as a known issue only while every figure it misses is
+listed and still reaches its held value, and every other check of the test
+passes. The other lines are notes, and a failing test fails `make test`
+whether or not it is named there.
 
 - `a_perf_bypass_lat100`: a read holds its slot for 101 cycles (100 from
   AR to R in the controller model, and the slot is taken again by the AR in
@@ -626,7 +643,7 @@ still run in `make test`, and their failures are reported but do not fail it.
 ## Using it
 
 ```
-make lint      # Verilator -Wall and slang on the default and min builds, Verible format check
+make lint      # Verilator -Wall and slang on the default and min builds and on the RAM macro branch, Verible format check
 make elab      # Yosys reads the whole design: no latch, loop, undriven or multiply driven net
 make test      # model self-test, unit testbenches, top-level suites (prints their checks, then "N passed, N failed" over tests)
 make coverage  # make test with coverage counters, then line, branch and toggle figures per unit and the functional bins (COVERAGE_TOGGLE_WIDTH=0 leaves toggles out)
