@@ -969,7 +969,7 @@ Test                                  Checks
                                       minor 1, with its MAC slot.
 ``e_evict_node_behind_b``             Counter lines and their node evicted dirty with the write
                                       latency swept from 2 to 150 cycles (counterexample 6).
-``e_meta_write_error``               A dirty counter line's write-back answered with SLVERR by the
+``e_meta_write_error``                A dirty counter line's write-back answered with SLVERR by the
                                       controller: exactly one META_WRERR entry at the counter line
                                       with key ID 0 and SME_STAT_ERR_12 at 1, then the next read of
                                       the page returns SLVERR with poison and logs exactly one
