@@ -491,7 +491,7 @@ them to the search table (``sme_mcache_bankc_search``) and the wait lists
 The tags and levels of a set sit in one row of a ``sme_ram_1r1w`` (a 64x248
 array at 64 KiB, which the wrapper maps to register file macros), and the
 bits that need a reset stay in flops. There is one set read per clock, and no
-array leaves the bank. The macros have no write mask, so an install writes the
+array leaves the bank. The RAM wrapper has no write mask, so an install writes the
 whole row from the set that D holds. The row of a pass misses an install made
 in the clock of its read, and T patches that one in. The set read in T takes every tag write made while the pass travels to
 D (installs and dirty bits at D, clean-again overflows and pins at M, unpins),

@@ -342,7 +342,7 @@ The 20,480 bits of MSHR and write-back line data stay in flops, which is
 most of the excess in cells. A line has five writers (the DRAM fill, bank M's
 move, the MAC slot write, the node bump and the minor write), and three of
 them write a field while up to four land on different MSHRs in one clock.
-The register-file macros have no write mask, so register files would need
+The RAM wrapper has no write mask and one write port, so register files would need
 one array per writer with a table of which holds the live copy, or every
 field write turned into a read-modify-write with forwarding. Bank C's
 install read, both answer engines and bank M's read already take their data
