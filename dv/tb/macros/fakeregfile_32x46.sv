@@ -11,28 +11,19 @@ module fakeregfile_32x46 (
     input  logic [45:0] wmask_in
 );
 
-  logic [45:0] mem[32];
-  logic [45:0] last_read;
-  logic [45:0] noise;
-
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
-    end
-  end
-
-  // The macro's read data is unknown after a clock without a read. Verilator has no X, so we
-  // drive the last read data with bit 0 and a moving pattern flipped, and a user that relies
-  // on a hold sees wrong data in every clock of it. A read of the row being written returns
-  // the old contents.
-  always_ff @(posedge rclk) begin
-    noise <= {noise[44:0], noise[45] ^ noise[44] ^ noise[0]};
-    if (ren_in) begin
-      last_read <= mem[raddr_in];
-      rdata_out <= mem[raddr_in];
-    end else begin
-      rdata_out <= last_read ^ {noise[45:1], 1'b1};
-    end
-  end
+  sme_tb_regfile #(
+      .DEPTH(32),
+      .WIDTH(46)
+  ) u_model (
+      .rclk     (rclk),
+      .wclk     (wclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
 
 endmodule
