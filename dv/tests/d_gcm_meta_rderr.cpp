@@ -80,38 +80,7 @@ SME_SHARED_TEST(d_gcm_meta_rderr_node, BuiltRekeyBench, bench, 1, 2) {
 SME_SHARED_TEST(d_gcm_meta_rderr_rekey, BuiltRekeyBench, bench, 1, 2) {
   tb.set_watchdog(bench.start_cycle + 6000000);
   commit_gcm(bench, kKeyId, 900 + tb.seed());
-  const sme_ref::RegionMap& region = bench.monitor.region();
-
-  uint64_t page_index = 1600 + tb.seed();
-  uint64_t page = page_addr(page_index);
-  uint64_t hammered = page + 3 * 64;
-  fill_lines(tb, page, 24, kKeyId);
-  hammer(tb, hammered, kKeyId, 62);
-  tb.drain();
-  uint64_t mac_line = region.mac_line_addr(page + 16 * 64);
-  sweep(bench, kKeyId);
-
-  // the 64th write of the hammered line overflows its minor
-  uint64_t start = tb.cycle();
-  tb.dram.error_next_read(mac_line);
-  bench.model.expect_rekey_mac_fault(mac_line, false, true);
-  write_line(tb, 1, hammered, kKeyId);
-  tb.drain();
-  tb.check(tb.dram.last_read(mac_line) > start, "stimulus: MAC line 0x%010llx was not fetched by the re-encryption",
-           (unsigned long long)mac_line);
-  uint32_t rekeys = read_rekeys(bench);
-  tb.check(rekeys == 1, "SME_STAT_REKEYS %u after the overflow, expected 1", rekeys);
-  bench.score.check_log();
-
-  std::map<uint64_t, uint8_t> lines;
-  for (unsigned i = 0; i < 24; ++i) lines[page + i * 64] = kKeyId;
-  read_lines(tb, lines);
-  bench.score.check_log();
-  check_page_metadata(bench, kKeyId, page_index);
-  sme_ref::MacSlot stored = sme_ref::get_mac_slot(tb.dram.peek(mac_line), region.mac_slot(page + 17 * 64));
-  tb.check(stored.tag == 0 && stored.keyid == 0, "slot of a line under the failed MAC line: tag 0x%014llx key ID %u",
-           (unsigned long long)stored.tag, stored.keyid);
-
+  rekey_mac_fault(bench, kKeyId, 1600 + tb.seed(), false, true);
   check_stats(bench);
   finish(bench);
 }

@@ -127,6 +127,43 @@ inline void check_page_metadata(RekeyBench& bench, uint8_t keyid, uint64_t page_
   }
 }
 
+// Overflows a page whose MAC line of lines 16 to 23 is out of the cache and comes back to the
+// re-encryption's fetch with poison or an error response, then reads the page's first 24 lines
+// back and checks that a line under that MAC line was rewritten with a zero tag under key ID 0
+inline void rekey_mac_fault(RekeyBench& bench, uint8_t keyid, uint64_t page_index, bool poison, bool error) {
+  Tb& tb = bench.tb;
+  const sme_ref::RegionMap& region = bench.monitor.region();
+  uint64_t page = page_addr(page_index);
+  uint64_t hammered = page + 3 * 64;
+  fill_lines(tb, page, 24, keyid);
+  hammer(tb, hammered, keyid, 62);
+  tb.drain();
+  uint64_t mac_line = region.mac_line_addr(page + 16 * 64);
+  sweep(bench, keyid);
+
+  // the 64th write of the hammered line overflows its minor
+  uint64_t start = tb.cycle();
+  if (poison) tb.dram.poison_next_read(mac_line);
+  if (error) tb.dram.error_next_read(mac_line);
+  bench.model.expect_rekey_mac_fault(mac_line, poison, error);
+  write_line(tb, 1, hammered, keyid);
+  tb.drain();
+  tb.check(tb.dram.last_read(mac_line) > start, "stimulus: MAC line 0x%010llx was not fetched by the re-encryption",
+           (unsigned long long)mac_line);
+  uint32_t rekeys = read_rekeys(bench);
+  tb.check(rekeys == 1, "SME_STAT_REKEYS %u after the overflow, expected 1", rekeys);
+  bench.score.check_log();
+
+  std::map<uint64_t, uint8_t> lines;
+  for (unsigned i = 0; i < 24; ++i) lines[page + i * 64] = keyid;
+  read_lines(tb, lines);
+  bench.score.check_log();
+  check_page_metadata(bench, keyid, page_index);
+  sme_ref::MacSlot stored = sme_ref::get_mac_slot(tb.dram.peek(mac_line), region.mac_slot(page + 17 * 64));
+  tb.check(stored.tag == 0 && stored.keyid == 0, "slot of a line under the failed MAC line: tag 0x%014llx key ID %u",
+           (unsigned long long)stored.tag, stored.keyid);
+}
+
 inline void lockdown_enable(GcmBench& bench, bool enable) {
   bench.score.write_reg(REG_CTRL, enable ? 2u : 0u);
 }

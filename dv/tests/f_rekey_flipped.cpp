@@ -100,36 +100,9 @@ SME_SHARED_TEST(f_rekey_mac_poison, BuiltRekeyBench, bench, 1, 2) {
   tb.set_watchdog(bench.start_cycle + 6000000);
   const uint8_t key = 51;
   commit_gcm(bench, key, 510 + tb.seed());
-  const sme_ref::RegionMap& region = bench.monitor.region();
-
   uint64_t page_index = 1200 + tb.seed();
   uint64_t page = page_addr(page_index);
-  uint64_t hammered = page + 3 * 64;
-  fill_lines(tb, page, 24, key);
-  hammer(tb, hammered, key, 62);
-  tb.drain();
-  uint64_t mac_line = region.mac_line_addr(page + 16 * 64);
-  sweep(bench, key);
-
-  uint64_t start = tb.cycle();
-  tb.dram.poison_next_read(mac_line);
-  bench.model.expect_rekey_mac_poison(mac_line);
-  write_line(tb, 1, hammered, key);
-  tb.drain();
-  tb.check(tb.dram.last_read(mac_line) > start, "the MAC line 0x%010llx was not fetched by the re-encryption",
-           (unsigned long long)mac_line);
-  uint32_t rekeys = read_rekeys(bench);
-  tb.check(rekeys == 1, "SME_STAT_REKEYS %u after the overflow", rekeys);
-  bench.score.check_log();
-
-  std::map<uint64_t, uint8_t> lines;
-  for (unsigned i = 0; i < 24; ++i) lines[page + i * 64] = key;
-  read_lines(tb, lines);
-  bench.score.check_log();
-  check_page_metadata(bench, key, page_index);
-  sme_ref::MacSlot stored = sme_ref::get_mac_slot(tb.dram.peek(mac_line), region.mac_slot(page + 17 * 64));
-  tb.check(stored.tag == 0 && stored.keyid == 0, "slot of a line under the poisoned MAC line: tag 0x%014llx key ID %u",
-           (unsigned long long)stored.tag, stored.keyid);
+  rekey_mac_fault(bench, key, page_index, true, false);
 
   // a full write restores a line
   write_line(tb, 1, page + 17 * 64, key);
