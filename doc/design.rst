@@ -80,8 +80,8 @@ every posted write (in flops), and the read ID against every read. The match
 that is still the tail of its chain gets a forward link to the new entry. When
 an entry finishes, it wakes its successor by index. The same mechanism keeps
 per-ID R order, and a separate queue of write bursts collects each burst's
-lines and answers its B in order once the last line is in the DRAM write
-queue.
+lines and answers its B in order once the last line has left the DRAM write
+queue for the master port's queue.
 
 Writes are posted. A write line leaves its entry as soon as its data is
 handed to the master port, and the posted-write table keeps its line until
@@ -267,7 +267,7 @@ one per clock, before the engine starts to run (128 cycles at 128 key IDs).
 For region builds the key table tells the registers whether the internal key
 is fresh (committed and expanded since the last build started, with no
 COMMIT_INTERNAL executing) and whether any key ID is in GCM mode, counting a
-GCM commit that is still draining. It also
+GCM commit from the clock after its acceptance until it responds. It also
 pulses when a COMMIT_INTERNAL takes effect, which clears ``BUILT``. These
 flags, the key port ready and the hold flags are flops loaded from the next
 state of the command, so they keep their timing.
@@ -343,8 +343,9 @@ new page, so that every line is re-encrypted under one state of the keys.
 #. The head line is written to DRAM, its MAC slot is written through bank M,
    and a failed line is logged under the key ID of its slot. A failed line is
    written as 64 zero bytes with a zero tag, and its slot keeps its key ID. A
-   line whose slot was lost to a poisoned MAC fill gets key ID 0 and no entry,
-   because the fill's META_POISON already stands for it.
+   line whose slot was lost to a failed MAC fill gets key ID 0 and no entry,
+   because the fill's own entry (META_POISON or DRAM_RDERR) already stands
+   for it.
 #. After the last line, the counter line rolls to major + 1 with every minor 0
    in one bank C pass. Once every line write has its B, any write error is
    logged with the key ID that the line's rewrite recorded, the page leaves

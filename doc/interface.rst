@@ -400,9 +400,8 @@ before the build has finished.
 Software starts a build by writing 3 (``BUILD`` and ``ENABLE``) to
 ``SME_REGION_CTRL``. A BUILD write without ``ENABLE`` = 1 is refused with
 PSLVERR and changes nothing. A BUILD write is refused in the same way unless
-the internal key has been committed since the last build started, no key ID
-is in GCM mode, no build is running and no COMMIT_INTERNAL accepted before the
-write's setup cycle is still executing. An accepted build clears
+the internal key has been committed since the last build started and no
+COMMIT_INTERNAL accepted before the write's setup cycle is still executing. An accepted build clears
 ``SME_STATUS.BUILT`` and sets ``BUILDING`` from the next cycle. When the last
 counter line and node have their DRAM B, ``BUILDING`` clears and ``BUILT``
 sets, unless a build write failed (see "Errors"). While a build runs or any
@@ -415,8 +414,9 @@ COMMIT to GCM answers NOT_BUILT.
 
 A REGION_CTRL write is decided in its setup cycle. A GCM COMMIT accepted
 before that cycle counts as a key ID in GCM mode until it responds. A GCM
-COMMIT accepted in that cycle is not seen by the write, and answers NOT_BUILT
-after its drain if the write cleared ``ENABLE``.
+COMMIT accepted in that cycle or in the write's access cycle is not seen by
+the write, and answers NOT_BUILT after its drain if the write cleared
+``ENABLE``.
 
 The counter lines and the tree levels form one contiguous range of the
 carve-out, and the build writes it from its first line up, at most one line
@@ -467,8 +467,12 @@ stored as zeros. LOAD_DATA and LOAD_TWEAK respond in the cycle after they are
 accepted. A COMMIT or ZEROIZE responds once its key ID has drained (see
 below) and its key is expanded. With nothing to drain, a bypass COMMIT or a
 ZEROIZE responds within 6 cycles, an XTS COMMIT within 17 and a GCM COMMIT
-within 119. A COMMIT refused by its status responds within 2 cycles, without
-draining.
+within 119 while no other key ID has traffic. A GCM COMMIT computes its hash key
+on the AES mask lane, where other requests go first until it has waited 48
+cycles. A COMMIT refused when it is accepted responds within 2 cycles,
+without draining, and never counts as a key ID in GCM mode. Only the refusals
+of a command that meets a region write (see "Region build") come after its
+drain.
 
 COMMIT_INTERNAL replaces the key of the whole metadata tree. It is refused
 while any key ID is in GCM mode, and when it is accepted with the region
@@ -591,12 +595,13 @@ leaves it OKAY. If an earlier B waited for BREADY after the error came back,
 either response can be given.
 
 A line rewritten after a failed re-encryption keeps the key ID recorded in its
-MAC slot, or gets key ID 0 if its MAC line came back poisoned (that poison is
-logged once, as META_POISON, and the lines under that MAC line make no entries
-of their own, apart from DRAM_WRERR if their rewrite fails). The REKEY_TAG and
-REKEY_KEY entries of a re-encryption, and the DATA_POISON, DRAM_RDERR and
-DRAM_WRERR entries of its own fetches and writes, carry the key ID recorded in
-the line's MAC slot (0 if the MAC line came back poisoned). A reserved bit set
+MAC slot. If the re-encryption's fetch of a MAC line fails, that fetch is
+logged once (META_POISON, or DRAM_RDERR for an error response without
+poison), every written line under the MAC line gets key ID 0, and those lines
+make no entries of their own, apart from DRAM_WRERR if their rewrite fails.
+The REKEY_TAG and REKEY_KEY entries of a re-encryption, and the DATA_POISON,
+DRAM_RDERR and DRAM_WRERR entries of its own fetches and writes, carry the key
+ID that the rewrite records in the line's MAC slot. A reserved bit set
 in a slot fails the line with REKEY_TAG. A line whose key ID is no longer in
 GCM mode is logged REKEY_KEY whatever its fetch returned. The entries of one
 re-encryption reach the log in line order, and its DRAM_WRERR entries come
@@ -729,7 +734,8 @@ read half and for its counter again once that half has passed. For example,
 SME_STAT_WALKS and SME_STAT_EVICTIONS also depend on timing and on the
 cache's size, and SME_STAT_WALKS includes the walks of prefetches. The three
 prefetch counters depend on timing too. A prefetch that finds its line on chip
-counts in none of them, and SME_STAT_PF_USED never exceeds SME_STAT_PF_ISSUED. SME_STAT_REKEYS counts pages, one per minor overflow.
+counts in none of them, and SME_STAT_PF_USED never exceeds SME_STAT_PF_ISSUED.
+SME_STAT_REKEYS counts re-encrypted pages (see "Integrity (GCM)").
 SME_STAT_POISON and SME_STAT_SLVERR count responses at the slave port, beat
 by beat for reads and once per B. A beat with both poison and SLVERR counts in
 both. SME_STAT_ERR_n counts every failure of log class n that reaches the log,
@@ -807,5 +813,7 @@ the same stream under a bypass key ID. A 2:1 mix writes every third page and
 reads the others. A cold read or mix stream runs on pages that a write stream
 has written once since the build, and a cold write stream on pages not
 written since the build. Before either, 2,048 single-line writes, one to each
-of 2,048 other pages, push the stream's metadata out of the cache. A warm
+of 2,048 other pages, push the stream's metadata out of the cache. Write n of
+this sweep goes to line n mod 64 of its page, with at most 32 outstanding, and
+it and burst n of a stream use AXI ID n mod 16. A warm
 stream repeats the cold one on the same pages right after it.

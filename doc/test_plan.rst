@@ -1361,10 +1361,10 @@ Bad input, statistics and region sizes
 These tests check the statistics counters against the reference model at the
 end of each run. The line counts per mode, POISON, SLVERR, REKEYS and every
 SME_STAT_ERR_n must match it exactly. Of the metadata counters, META_HIT plus
-META_MISS must equal the lookups the model expects (one counter request per GCM
-read line and full GCM write line, a MAC slot read for a read whose counter is
-not zero, and for a partial GCM write the lookups of its read half plus the
-request that takes its minor). WALKS may not exceed META_MISS, and WALKS,
+META_MISS must equal the lookups the model expects (a counter request and a MAC slot
+read per GCM read line, one counter request per full GCM write line and one
+more when its minor overflows, and for a partial GCM write the two lookups of
+its read half plus the request that takes its minor). WALKS may not exceed META_MISS, and WALKS,
 META_MISS and EVICTIONS must be nonzero where the test forced fetches or
 evictions and zero while no GCM line has run. Every ``g_noisy_*`` test builds a
 1 GiB region at 1 GiB with its carve-out at 2 GiB and runs bypass, XTS and GCM

@@ -42,7 +42,7 @@ module sme_aes
     $error("sme_aes data group requesters carry a line, mask lane requesters one block");
   end
 
-  // Data group requesters, highest priority first
+  // Data group requesters, lowest priority first
   logic         [DATA_REQUESTERS-1:0]             data_req_valid;
   sme_keyid_t   [DATA_REQUESTERS-1:0]             data_req_keyid;
   logic         [DATA_REQUESTERS-1:0]             data_req_internal;
@@ -82,7 +82,7 @@ module sme_aes
     gcm_wr.req_ready, xts_wr.req_ready, rekey.req_ready, gcm_rd.req_ready, xts_rd.req_ready
   } = data_req_ready;
 
-  // Mask lane requesters, highest priority first
+  // Mask lane requesters, lowest priority first
   logic         [MASK_REQUESTERS-1:0]             mask_req_valid;
   sme_keyid_t   [MASK_REQUESTERS-1:0]             mask_req_keyid;
   logic         [MASK_REQUESTERS-1:0]             mask_req_internal;

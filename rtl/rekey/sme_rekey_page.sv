@@ -706,7 +706,7 @@ module sme_rekey_page
   assign wr_valid = ring_hashed[write_ptr_q] && (occupancy_q != '0);
 
   // A fresh line belongs to the overflowing write's key ID. A line whose slot was lost
-  // to a poisoned MAC fill has no key ID left to keep.
+  // to a failed MAC fill has no key ID left to keep.
   assign wr_key = (ring_kind[write_ptr_q] == LINE_FRESH) ? ovf_keyid_q :
       (ring_kind[write_ptr_q] == LINE_NO_SLOT) ? '0 : ring_slot_key[write_ptr_q];
   assign wr_ok = (ring_kind[write_ptr_q] == LINE_FRESH) ||
