@@ -659,8 +659,8 @@ overflow from the copy flips, so an entry whose bit differs from its list's
 was appended before the overflow. The drain must not last until the list
 runs empty, because the tracker sends a handed-back read again at once. A
 page's reads that meet the MSHR then circle through the list for good, the
-list never empties, the install is never acked and the page never goes quiet
-(``d_gcm_prefetch_overflow`` hung this way). ``sme_mcache_bankc_ans_chk``
+list never empties, the install is never acked and the page never goes quiet.
+``sme_mcache_bankc_ans_chk``
 asserts that an overflow hands back exactly the requests behind it. If pins are on,
 the MSHR remembers the overflow and its install pins the new way, exactly as a
 way hit pins its way at M. An unpin that finds the line still in its MSHR
@@ -1684,7 +1684,9 @@ while the request waits. The macro branch therefore registers ``rd_en`` and,
 in the clock after a read, copies the macro's data into a hold register.
 ``rd_data`` is the macro's output in the clock after a read and the hold
 register in every other clock, which puts one 2:1 select behind the macro's
-218 ps clock-to-output. Both branches return the old contents for a read of
+218 ps clock-to-output. The hold is in the wrapper, so every array built
+from macros reads the same on both branches, whether or not its user relies
+on the hold. Both branches return the old contents for a read of
 the row being written, as the macro model does.
 
 The testbench builds the macro branch with ``dv/tb/run_tests.sh --config

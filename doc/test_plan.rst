@@ -62,8 +62,8 @@ Write error and the B          ``a_dram_wrerr_before_b``: bypass key ID 1. An er
                                leaves the B OKAY, because the B was offered first. Then a
                                32-line burst at 0x0005000000 whose line 0 is answered SLVERR
                                one cycle after its W, while the controller takes the other W
-                               beats in about 30 % of cycles, must get SLVERR. The error must
-                               be back well over the interface's 4 cycles before BVALID
+                               beats in about 30 % of cycles, must get SLVERR. The test fails
+                               unless the error is back at least 4 cycles before BVALID
                                rises. Each error gives one DRAM_WRERR with the
                                burst's key ID, and two bursts beside it end OKAY
 Write error and the B, XTS     ``a_dram_wrerr_before_b_xts``: the same with XTS key ID 2
@@ -113,9 +113,9 @@ time, so a loss points at the units that logged together.
 
 The min build runs all of these on every seed. ``make unit`` runs the unit
 testbenches of ``sme_aes`` and ``sme_ghash`` against OpenSSL and that of
-``sme_rekey``, and ``make test`` runs those three, the metadata unit testbench
-(``dv/unit/meta``) and the reference model's self-test against OpenSSL known
-answers.
+``sme_rekey``, and ``make test`` runs those three, the metadata and
+``sme_trk_lineq`` unit testbenches (``dv/unit/meta``, ``dv/unit/lineq``) and
+the reference model's self-test against OpenSSL known answers.
 
 RAM macro branch
 ----------------
@@ -1551,8 +1551,7 @@ Test                            What it checks
 ==============================  ==================================================================
 
 Each test runs on the seeds it lists (``dv/tb/run_tests.sh f_rekey_inflight``
-runs all three). The ones that fail stand in ``dv/known_issues.txt`` with
-the seed, cycle and symptom.
+runs all three).
 
 Mutants
 -------
@@ -1659,20 +1658,15 @@ of one MAC line into bank M while it is fetched. With the mutant that test
 stops at cycle 300,449 on ``a_one_copy_mshr`` in ``sme_mcache_chk`` (two busy
 MSHRs hold one line), and the unmodified design passes it.
 
-The table held 38 rows at that count: 34 killed, 2 proved equivalent (17
-and 29) and 2 waived (5 and 6). Rows 43 to 50 were then placed by hand to
-plant review faults E1 to E5, P1, P3 and P4, one line each. Their notes say
-so, and "Eviction walks that meet" gives their results: six killed, and rows
-48 and 49 survived and are inactive. In the clean-clone run on design
-``bec1ce3`` the 44 rows then active gave 40 killed, 2 proved and 2 waived.
-Row 3 (the slave port's B ready, ``&&`` to ``||`` on line 477 of
-``sme_axi_in.sv``) was run alone on the present design with
-``MUTANT_IDS=3 scripts/mutants.py run build/mutants`` and is killed by its
-first test, ``a_bypass_shapes`` seed 1. There an assertion of the slave port's
-checker (``sme_axi_in_chk``), which requires both response readies to stay
-low until the engine runs, fires in the first cycles after reset. The row
-therefore does not show whether a test would catch a B lost behind a full B
-path. Rows 37 to 42 were run one or two at a time
+Rows 43 to 50 plant review faults E1 to E5, P1, P3 and P4, one line each,
+and "Eviction walks that meet" gives their results: six killed, and rows 48
+and 49 survive and are inactive. Row 3 (the slave port's B ready, ``&&`` to
+``||`` on line 477 of ``sme_axi_in.sv``) is killed by its first test,
+``a_bypass_shapes`` seed 1 (``MUTANT_IDS=3 scripts/mutants.py run
+build/mutants``). There an assertion of the slave port's checker
+(``sme_axi_in_chk``), which requires both response readies to stay low until
+the engine runs, fires in the first cycles after reset, so the row does not
+show whether a test would catch a B lost behind a full B path. Rows 37 to 42 were run one or two at a time
 (``MUTANT_IDS=37,38,39,40 MUTANT_JOBS=2 MUTANT_ROW_JOBS=1 scripts/mutants.py
 run build/mutants``, then rows 39, 41 and 42 again). The older rows were not
 run again for this count, so their results are the ones recorded above.

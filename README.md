@@ -72,9 +72,10 @@ Working and tested at the top level:
   looked up by passes of their own, fetched and checked like a demand miss
   when an MSHR chain and a walk slot are to spare, and dropped otherwise. A
   failed prefetch that no request waited for leaves no log entry.
-- One log entry per failed metadata fetch: a failed MSHR is held until the
-  requests on the retry list have met it, and a poisoned MAC fill goes on
-  merging MAC writes while held.
+- One log entry per failed metadata fetch on the default build: a failed
+  MSHR is held until the requests on the retry list have met it, and a
+  poisoned MAC fill goes on merging MAC writes while held. The min build
+  still logs one failed counter line twice (see Known issues).
 - Page re-encryption on minor overflow: the page's requests that have not
   taken a counter are held, every other line is checked and re-encrypted
   under major + 1 with the key ID in its slot, failed lines are rewritten as
@@ -89,8 +90,8 @@ Working and tested at the top level:
   drained and dropped.
 - Line tracker with 128 entries: same-line ordering, per-ID response order,
   posted writes, controller poison and errors turned into SLVERR with poison.
-  A DRAM write error that comes back at least 4 cycles before its burst's B
-  is offered makes that B SLVERR.
+  A DRAM write error that comes back before its burst's B makes that B
+  SLVERR (the interface specification gives the window).
   Four 1R1W line buffers (write data, pads and tweaks, parked ciphertext and
   read returns), so no line takes one buffer port twice.
   Every failed line ends in the error log or in its lost count.
@@ -119,11 +120,9 @@ Working and tested at the top level:
 
 Top-level integrity tests use 1 GiB regions, and 16 GiB regions run in the
 metadata unit testbench and in `make long` (`g_size_region`, on the default
-and the min build). Before the wait lists, its 2, 4 and 16 GiB cases passed
-on the default build and its 16 GiB case on the min build, with the 16 KiB
-cache under the test's cycle watchdog (5,632,910 and 5,680,903 cycles for the
-16 GiB runs). With the wait lists and the park buffer, the min build's
-16 GiB case passes too (see Timing below).
+and the min build). The min build's 16 GiB case, with the 16 KiB cache,
+passed in 5,227,471 cycles on design `5062f3a`, the last run of it recorded
+(`meta_evict_walks` in `dv/known_issues.txt`).
 
 ## Release 1.0
 
@@ -146,10 +145,6 @@ the known issues give the breakdown that limits each one:
 | `sme_xts` layout | routed clean | stops at clock tree synthesis on hold (-49.2 ps) | `make pnr PNR_UNITS=sme_xts` |
 | CI time on a clean clone, 8 cores | about half an hour | 50.8 minutes (46.2 on an earlier, smaller design) | `.ci/run` |
 | Coverage in CI | `make coverage` in CI | not run in CI, 99 minutes alone | `make coverage` |
-
-The double log of a failed counter line from bank C's retry
-list no longer shows on seed 7 of `dv/unit/meta/run.sh --stress`, now that a
-failed MSHR is held until the retry list has met it.
 
 ## Measured results
 
@@ -445,6 +440,10 @@ Because `rst_n` reaches every flop as one unbuffered net until placement,
 the floorplan step removes the synthesis buffers (`REMOVE_ABC_BUFFERS`)
 instead of repairing timing on that net. Placement buffers it.
 
+`sme_mcache_port` has no clock and no register, since the wait-list answer
+channels pass through it. The SDC times such a block port to port against a
+virtual clock with the same port budgets.
+
 ### Results
 
 Figures from `make pnr` runs that finished, on two cores of the shared
@@ -488,8 +487,8 @@ detailed routing of that run was killed for lack of memory (9.3 GB, with
 other jobs on the machine) at the start of its second optimization pass, so
 no routed figure exists yet for this design.
 
-`sme_mcache_port` is 350 cells after synthesis behind 2,446 port bits, so
-its die is sized by the pins on its edge (3 % utilisation asked for). The
+`sme_mcache_port` is 356 cells after synthesis behind 4,431 pins, so its
+die is sized by the pins on its edge (1.2 % utilisation asked for). The
 same holds less strongly for `sme_xts`, `sme_axi_in` and `sme_axi_out`,
 which get 15 % and pins one track apart. The other blocks in the list of
 `make pnr` have no passing run yet. Their cell counts come from its
@@ -518,12 +517,9 @@ above. That table gives the full-size cells and slack.
 
 ## Known issues
 
-The list with one line per item is `dv/known_issues.txt`. A missed target
-is listed there as `test:figure` with the value we hold it to. `make test`
-reports that test as a known issue only while every figure it misses is
-listed and still reaches its held value, and every other check of the test
-passes. The other lines are notes, and a failing test fails `make test`
-whether or not it is named there.
+`dv/known_issues.txt` has one line per item. A missed target is listed
+there as `test:figure` with the value we hold it to (the test plan gives the
+rule), and every other line is a note.
 
 - `a_perf_bypass_lat100`: a read holds its slot for 101 cycles (100 from
   AR to R in the controller model, and the slot is taken again by the AR in
@@ -558,16 +554,14 @@ whether or not it is named there.
   `sme_rekey` alone missed by 13.0 ps in that run and now meets the clock
   alone (+471.7 ps). `sme_walk` meets the clock alone (+51.0 ps) but not in
   `sme_top` (-327.6 ps).
-- Bank C is now split into its lookup stages (`sme_mcache_bankc_lookup`,
+- Bank C is split into its lookup stages (`sme_mcache_bankc_lookup`,
   311 lines of logic), its stage D decision (`sme_mcache_bankc_decide`, 403)
-  and the bank module that joins them (578), with the logic moved as it
-  was. The metadata unit testbench's quick and default runs, the wait-list
-  proof, lint, elaboration and the min build's eviction and fill tests pass
-  on it, but its eqy proof against the unsplit bank did not finish (one SAT
-  problem of 14 million variables, stopped after 40 minutes), so the two
-  are equal by those runs and by reading, not by proof. An earlier split
-  came together with installs held in bank C and failed the default run,
-  and was taken out.
+  and the bank module that joins them (578). The metadata unit testbench's
+  quick and default runs, the wait-list proof, lint, elaboration and the min
+  build's eviction and fill tests pass on it, but its eqy proof against the
+  unsplit bank did not finish (one SAT problem of 14 million variables,
+  stopped after 40 minutes), so the two are equal by those runs and by
+  reading, not by proof.
 - Wait lists: each bank's answer engine picks the ready list of lowest
   index, so no wait bound is proved. `e_fill_list_fairness` measures the
   wait at the ports and passes seeds 1 to 3 of both builds (bank C 211 to
@@ -577,12 +571,12 @@ whether or not it is named there.
   stages R, M and W, more than one MSHR, write-back entry or way, and the
   re-encryption after an overflow, and `make model` does not pass whole.
 - A failed MSHR is held until bank C's retry list has been sent again up
-  to its tail, and bank M holds a poisoned MAC fill the same way, so a
-  failed line is logged once however many requests waited
+  to its tail, and bank M holds a poisoned MAC fill the same way
   (`d_gcm_retry_failed_counter`, `d_gcm_retry_failed_mac`, and seed 7 of
-  the metadata unit's stress run, which logged it twice before). The whole
-  stress run (`dv/unit/meta/run.sh --stress`) has not been repeated on this
-  design. The planted faults of this rule (P1, mutant row 48) and of the
+  the metadata unit's stress run pass on the default build). On the min
+  build `d_gcm_retry_failed_counter` seed 1 still logs its counter line
+  twice (`retry_counter_min_double_log`), and the whole stress run
+  (`dv/unit/meta/run.sh --stress`) has not been repeated on this design. The planted faults of this rule (P1, mutant row 48) and of the
   refused join's level wake (P3, row 49) survive every test run against
   them, so those rows are inactive and the tests do not yet reach the case.
 - Four eviction walks run beside four demand walks. The eviction model
