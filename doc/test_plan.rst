@@ -135,8 +135,8 @@ Test                                What it checks
                                     the oldest line pushed and the count the lines in the
                                     queue, and a head must show two clocks after its push.
 Macro build of the top level        ``a_bypass_random``, ``a_xts_random``, ``a_mixed_random``,
-                                    ``a_strobes``, ``b_xts_rmw`` and ``d_gcm_traffic`` on seed 1,
-                                    built with ``dv/tb/run_tests.sh --config macro`` (default
+                                    ``a_strobes``, ``b_xts_rmw``, ``d_gcm_traffic`` and
+                                    ``d_gcm_hammer`` (two re-encryptions) on seed 1, built with ``dv/tb/run_tests.sh --config macro`` (default
                                     sizes), with RREADY, BREADY, AWREADY, WREADY and ARREADY
                                     stalls and the bound checkers.
 ==================================  ==============================================================

@@ -155,10 +155,10 @@ run_top min "$min_jobs" e_evict_slots_full:1 e_evict_concurrent:1 e_evict_join_g
   e_fill_cold_pages:1 a_smoke &
 min_pid=$!
 # The macro build (default sizes, RAM wrapper on the register file macro models) runs the
-# random traffic tests with back-pressure beside the others, and one GCM test for the pad,
-# mask and MAC tag queues
-run_top macro "$min_jobs" d_gcm_traffic:1 a_bypass_random:1 a_xts_random:1 a_mixed_random:1 a_strobes:1 \
-  b_xts_rmw:1 &
+# random traffic tests with back-pressure beside the others, one GCM test for the pad, mask
+# and MAC tag queues, and one with two re-encryptions on the same region build
+run_top macro "$min_jobs" d_gcm_traffic:1 d_gcm_hammer:1 a_bypass_random:1 a_xts_random:1 a_mixed_random:1 \
+  a_strobes:1 b_xts_rmw:1 &
 macro_pid=$!
 # e_mac_partial_writeback runs 4 of its 24 rounds here (about 40 CPU minutes for all 24) and
 # every round in make long

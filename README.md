@@ -110,7 +110,7 @@ Working and tested at the top level:
   build, `macro` (`dv/tb/run_tests.sh --config macro`), runs the default
   sizes on that branch with our own models of the ASAP7 macros, which drive
   wrong data after a clock without a read. `make lint` lints it, and `make
-  test` runs six tests with back-pressure on it and the `sme_trk_lineq` unit
+  test` runs seven tests with back-pressure on it and the `sme_trk_lineq` unit
   testbench on both wrapper branches.
 - Checks beside the scoreboard: bound checkers of every unit, a checker of
   trusted metadata (every verified or installed counter line and node equals
