@@ -68,7 +68,7 @@ module sme_csr_gls_tb;
   logic [          1:0] stat_lines;
   logic [   MODE_W-1:0] stat_rd_mode;
   logic [   MODE_W-1:0] stat_wr_mode;
-  logic [         10:0] stat_events;
+  logic [         12:0] stat_events;
 
   logic                 events_on;
   logic                 tracing;
@@ -113,6 +113,9 @@ module sme_csr_gls_tb;
       .\stat.walk_start        (stat_events[7]),
       .\stat.writeback         (stat_events[8]),
       .\stat.rekey_done        (stat_events[9]),
+      .\stat.pf_issued         (stat_events[10]),
+      .\stat.pf_dropped        (stat_events[11]),
+      .\stat.pf_used           (stat_events[12]),
       .\keyst.internal_fresh   (keyst_internal_fresh),
       .\keyst.gcm_any          (keyst_gcm_any),
       .\keyst.internal_commit  (keyst_internal_commit),
@@ -178,6 +181,9 @@ module sme_csr_gls_tb;
   assign stat_bus.walk_start = stat_events[7];
   assign stat_bus.writeback = stat_events[8];
   assign stat_bus.rekey_done = stat_events[9];
+  assign stat_bus.pf_issued = stat_events[10];
+  assign stat_bus.pf_dropped = stat_events[11];
+  assign stat_bus.pf_used = stat_events[12];
 
   sme_csr u_dut (
       .clk        (clk),
@@ -235,7 +241,7 @@ module sme_csr_gls_tb;
       stat_lines = lfsr[1:0];
       stat_rd_mode = lfsr[3:2];
       stat_wr_mode = lfsr[5:4];
-      stat_events = lfsr[16:6];
+      stat_events = lfsr[18:6];
       for (int source = 0; source < 3; source++) begin
         lfsr = lfsr_next(lfsr);
         log_valid[source] = (lfsr[4:0] == 5'd0);
