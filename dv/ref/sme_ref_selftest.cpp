@@ -790,6 +790,33 @@ std::vector<std::pair<uint64_t, unsigned>> owed_counters(Model& model, uint64_t 
   return counters;
 }
 
+// A MAC line that a re-encryption fetches comes back with poison, an error response or both.
+// It is logged once, as META_POISON unless only the error came, and its lines are rewritten
+// as zeros under key ID 0.
+void check_rekey_mac_fault(std::mt19937_64& rng, bool poison, bool error) {
+  Model model = built_model({8});
+  const RegionMap region = model.regs().region();
+  uint64_t line = region.prot_base + 0xC000;
+  uint64_t mac_line = region.mac_line_addr(line + 64 * 8);
+  Model::DataWrite owed;
+  for (int i = 8; i < 16; i++) {
+    write_line(model, line + 64 * i, 8, random_line(rng));
+    while (model.take_data_write(line + 64 * i, owed)) {
+    }
+  }
+  model.expect_rekey_mac_fault(mac_line, poison, error);
+  for (int k = 0; k < 64; k++) write_line(model, line, 8, random_line(rng));
+  model.dram_quiet();
+  LogClass want = poison ? LogClass::MetaPoison : LogClass::DramRdErr;
+  std::vector<Registers::LogEntry> log = model.log_expected();
+  expect(log.size() == 1 && log[0].log_class == want && log[0].addr == mac_line && log[0].keyid == 0,
+         "a failed MAC fetch at re-encryption is one entry with key ID 0");
+  Model::DramLine failed = model.dram_line(line + 64 * 9);
+  expect(failed.data == Line{} && failed.slot.tag == 0 && failed.slot.keyid == 0,
+         "lines under the failed MAC line are rewritten as zeros under key ID 0");
+  expect(model.dram_line(line + 64 * 16).slot.keyid == 8, "lines of other MAC lines keep the writer's key ID");
+}
+
 void test_model_rekey(std::mt19937_64& rng) {
   using Counters = std::vector<std::pair<uint64_t, unsigned>>;
   const Key key8 = key_bytes(8);
@@ -948,28 +975,7 @@ void test_model_rekey(std::mt19937_64& rng) {
   }
 
   // a poisoned MAC line during re-encryption
-  {
-    Model model = built_model({8});
-    const RegionMap region = model.regs().region();
-    uint64_t line = region.prot_base + 0xC000;
-    uint64_t mac_line = region.mac_line_addr(line + 64 * 8);
-    Model::DataWrite owed;
-    for (int i = 8; i < 16; i++) {
-      write_line(model, line + 64 * i, 8, random_line(rng));
-      while (model.take_data_write(line + 64 * i, owed)) {
-      }
-    }
-    model.expect_rekey_mac_poison(mac_line);
-    for (int k = 0; k < 64; k++) write_line(model, line, 8, random_line(rng));
-    model.dram_quiet();
-    std::vector<Registers::LogEntry> log = model.log_expected();
-    expect(log.size() == 1 && log[0].log_class == LogClass::MetaPoison && log[0].addr == mac_line && log[0].keyid == 0,
-           "a poisoned MAC line is logged once, as META_POISON with key ID 0");
-    Model::DramLine failed = model.dram_line(line + 64 * 9);
-    expect(failed.data == Line{} && failed.slot.tag == 0 && failed.slot.keyid == 0,
-           "its lines are rewritten as zeros with a zero tag under key ID 0");
-    expect(model.dram_line(line + 64 * 16).slot.keyid == 8, "lines of other MAC lines keep the writer's key ID");
-  }
+  check_rekey_mac_fault(rng, true, false);
 }
 
 // One single-line read of a line, checked against the given beat
@@ -1405,29 +1411,8 @@ void test_model_meta_fetch(std::mt19937_64& rng) {
            "counter fetch error logged DRAM_RDERR at the counter line with key ID 0");
   }
 
-  for (int both = 0; both < 2; both++) {
-    Model model = built_model({8});
-    const RegionMap region = model.regs().region();
-    uint64_t line = region.prot_base + 0xC000;
-    uint64_t mac_line = region.mac_line_addr(line + 64 * 8);
-    Model::DataWrite owed;
-    for (int i = 8; i < 16; i++) {
-      write_line(model, line + 64 * i, 8, random_line(rng));
-      while (model.take_data_write(line + 64 * i, owed)) {
-      }
-    }
-    model.expect_rekey_mac_fault(mac_line, both != 0, true);
-    for (int k = 0; k < 64; k++) write_line(model, line, 8, random_line(rng));
-    model.dram_quiet();
-    LogClass want = both ? LogClass::MetaPoison : LogClass::DramRdErr;
-    std::vector<Registers::LogEntry> log = model.log_expected();
-    expect(log.size() == 1 && log[0].log_class == want && log[0].addr == mac_line && log[0].keyid == 0,
-           both ? "a MAC fetch with poison and an error is one META_POISON entry"
-                : "a MAC fetch error at re-encryption is one DRAM_RDERR entry with key ID 0");
-    Model::DramLine failed = model.dram_line(line + 64 * 9);
-    expect(failed.data == Line{} && failed.slot.tag == 0 && failed.slot.keyid == 0,
-           "lines under the failed MAC line are rewritten as zeros under key ID 0");
-  }
+  check_rekey_mac_fault(rng, false, true);
+  check_rekey_mac_fault(rng, true, true);
 }
 
 }  // namespace
