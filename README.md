@@ -140,10 +140,10 @@ the known issues give the breakdown that limits each one:
 | GCM sequential writes and 2:1 mix, cold metadata | at least 75 % of bypass | 74.91 %, 67.22 % | `d_gcm_perf` |
 | Whole design at 1667 ps, slow corner | no negative slack | -549.8 ps | `make synth` |
 | `sme_mcache` alone at 64 KiB | no negative slack, at most 200,000 cells | -339.7 ps, 365,709 cells | `make synth_unit UNIT=sme_mcache` |
-| `sme_walk` and `sme_trk` inside `sme_top` | no negative slack | -327.6 ps and -131.8 ps (both meet alone) | `make synth` |
+| `sme_walk` and `sme_trk` inside `sme_top` | no negative slack | -327.6 ps and -131.8 ps (both met alone, `sme_trk` not since the RAM wrapper's read hold) | `make synth` |
 | AES round stage layout, slow corner | no negative slack | -1.3 ps routed with one select, -7.45 ps at global routing with one select copy per byte (not routed) | `make pnr PNR_UNITS=sme_aes_round` |
 | `sme_xts` layout | routed clean | stops at clock tree synthesis on hold (-49.2 ps) | `make pnr PNR_UNITS=sme_xts` |
-| CI time on a clean clone, 8 cores | about half an hour | 50.8 minutes (46.2 on an earlier, smaller design) | `.ci/run` |
+| CI time on a clean clone, 8 cores | about half an hour | 50.8 minutes on `bec1ce3`, not measured on an idle machine since | `.ci/run` |
 | Coverage in CI | `make coverage` in CI | not run in CI, 99 minutes alone | `make coverage` |
 
 ## Measured results
@@ -269,7 +269,13 @@ grant, and `make synth_unit UNIT=sme_rekey` gives +471.7 ps alone with
 buffer (a fourth 128-line array) came after that run as well, and
 `make synth_unit UNIT=sme_trk` on the park-buffer design before the tweak
 hand-off fix gives +31.5 ps alone with 476,250 cells and 74 macros, in 16:17
-of Yosys.
+of Yosys, and on `2ea37c8` +8.6 ps with 478,658 cells, in 45:52. The RAM
+wrapper's read hold, which puts a 2:1 select behind the read data of every
+macro, and the tracker's write error and read-modify-write changes came after
+that. `make synth_unit UNIT=sme_trk` with them was stopped for lack of
+memory, so the tracker's slack with the hold is not known. The same holds
+for `sme_mcache`, whose metadata fetch error flag and registered MAC fill
+log came after its last run.
 
 Each unit's timing run also lists every output bit that does not leave from
 one of the unit's flops (design document, Outputs not from a flop), and
@@ -368,15 +374,23 @@ priority. A mutant row's test list stops at its first failing test, and
 rows that build a region run first. Each row's copy is elaborated by slang
 before its build, in about a second, where a Verilator lint took minutes.
 On a clean clone with an empty HOME (design `bec1ce3`, the idle 8-core
-machine) `.ci/run` took 50.8 minutes of wall time: lint, elaboration, 362
-tests passed and 0 failed (known issues `d_gcm_perf` and
-`a_perf_bypass_lat100`), 57,172,970 unit and self-test checks passed and 0
-failed, and the 44 mutant rows then active gave 40 killed, 2 proved, 2
-waived and 0 failed. `make formal` failed on the register slice proof,
-whose harness lacked the slice's new run enable, and passes whole with it
-(`make formal`, 11 proofs). The default suite ended 41 minutes in, the
-mutants 35 minutes in, and the last 5 minutes were the min build's
-integrity list on its two jobs. The top-level runs took 157 CPU minutes.
+machine) `.ci/run` took 50.8 minutes of wall time. The default suite ended
+41 minutes in, the mutants 35 minutes in, and the last 5 minutes were the
+min build's integrity list on its two jobs. The top-level runs took 157 CPU
+minutes.
+
+The last clean-clone run (design `3e67d4a`, empty HOME) shared the machine
+with two layout runs and other builds for its first 40 minutes and took 96.6
+minutes, so it is no measure of CI time. Lint, elaboration and `make formal`
+(11 proofs) passed, the 44 active mutant rows gave 40 killed, 2 proved, 2
+waived and 0 failed, and 57,153,073 unit and self-test checks passed. Of the
+top-level runs 380 passed, `d_gcm_perf` and `a_perf_bypass_lat100` failed
+on their listed figures alone, and two were stopped by the 2400 s wall-clock
+limit of that design: `e_attack_campaign` seed 1 after 610 CPU seconds and
+the min build's `e_evict_concurrent` seed 1 after 418. Alone,
+`e_attack_campaign` seed 1 passes in 658 s and `e_evict_concurrent` seed 1
+in 315 s. The limit is now 3600 s, and no
+whole `.ci/run` has been made with it.
 
 | Rows run | Result | Time per row | Command |
 |---|---|---|---|
@@ -446,17 +460,30 @@ virtual clock with the same port budgets.
 
 ### Results
 
-Figures from `make pnr` runs that finished, on two cores of the shared
-machine. Cells are standard cells after the flow, clock and hold buffers
-included. The flow time runs from floorplan to the final report.
+Figures from `make pnr` runs that finished, on two cores of a machine shared
+with other runs, so the flow times are long by an unknown amount. Cells are
+standard cells after the flow, clock and hold buffers included. The flow
+time runs from floorplan to the final report. The design column gives the
+commit whose RTL was laid out.
 
-| Block | Size | Cells | Area | Utilisation | WC setup | WC hold | BC setup | BC hold | DRC | Antenna | Flow time | Result |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `sme_csr` | no size parameter | 12,874 | 1,641.3 um² | 43.6 % | +254.6 ps | +59.2 ps | +763.4 ps | +25.3 ps | 0 | 0 | 57 min | pass |
-| `sme_mcache_port` | no size parameter | 1,102 | 72.4 um² | 6.8 % | +570.6 ps | +42.5 ps | +787.6 ps | +36.0 ps | 0 | 0 | 10 min | pass |
-| `sme_axi_out` | no size parameter | 16,226 | 1,912.2 um² | 20.2 % | +376.1 ps | +67.2 ps | +743.2 ps | +29.4 ps | 0 | 0 | 93 min | pass |
-| `sme_axi_in` | no size parameter | 16,594 | 2,274.3 um² | 17.7 % | +389.5 ps | +53.4 ps | +712.3 ps | +17.8 ps | 0 | 0 | 31 min | pass |
-| `sme_aes_round` | round 1, four blocks | 40,208 | 4,563.0 um² | 47.4 % | -1.3 ps | +42.8 ps | +802.9 ps | +19.4 ps | 0 | 0 | 106 min | fail (WC setup) |
+| Block | Design | Size | Cells | Area | Utilisation | WC setup | WC hold | BC setup | BC hold | DRC | Antenna | Flow time | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `sme_csr` | `aefb75b` | no size parameter | 12,026 | 1,642.2 um² | 41.4 % | +242.1 ps | +43.4 ps | +818.2 ps | +26.9 ps | 0 | 0 | 108 min | pass |
+| `sme_mcache_port` | `123d59e` | no size parameter | 1,393 | 81.5 um² | 3.0 % | +581.6 ps | +42.4 ps | +788.4 ps | +36.0 ps | 0 | 0 | 18 min | pass |
+| `sme_axi_out` | `aefb75b` | no size parameter | 16,226 | 1,912.2 um² | 20.2 % | +376.1 ps | +67.2 ps | +743.2 ps | +29.4 ps | 0 | 0 | 208 min | pass |
+| `sme_axi_in` | `2ea37c8` | no size parameter | 16,204 | 2,250.9 um² | 17.3 % | +419.8 ps | +52.9 ps | +854.1 ps | +13.8 ps | 0 | 0 | 113 min | pass |
+| `sme_aes_round` | `0cf0c50` | round 1, four blocks | 40,208 | 4,563.0 um² | 47.4 % | -1.3 ps | +42.8 ps | +802.9 ps | +19.4 ps | 0 | 0 | 106 min | fail (WC setup) |
+
+None of the four units that pass contains the RAM wrapper. Their netlists
+after synthesis (`make pnr PNR_SYNTH_ONLY=1`) are the same, byte for byte,
+on `2ea37c8` and on `aefb75b`, which holds the wrapper's read hold, and
+their RTL has not changed since, so each row is also the layout of main.
+The `sme_axi_out` run gave the same figures, to the cell and the
+picosecond, as its layout on `c51e8c3`, since its RTL has not changed since
+`fd81980`.
+No layout has been changed by an ECO or a metal change, so the tree holds no
+such script. `make gls GLS_UNITS=sme_csr` passes on the routed netlist of the
+`sme_csr` row (1,314 cycles against the RTL, no unknown output after reset).
 
 The round stage's inputs are driven by the previous stage's output flops in
 its lane, so its layout times them from such a flop (its clock-to-output
@@ -496,7 +523,7 @@ synthesis step (`make pnr PNR_SYNTH_ONLY=1`).
 
 | Block | Cells after synthesis | Run |
 |---|---|---|
-| `sme_xts` | 3,748, of them 24 `fakeregfile_32x46` macros | stopped at clock tree synthesis: hold at the macros' write data pins stays at -49.2 ps while repair adds buffers, until the flow's buffer limit (second attempt; the first was stopped in macro placement). A third attempt, with the macros' write enable, address and data from flops inside the unit, failed hold at the same pins (-70.1 ps) with rising-edge flops; with falling-edge flops it passed clock tree synthesis (+184.5 ps setup, +20.3 ps hold) and global routing at 10 % utilisation, but detailed routing needed more memory than this machine has, and the change was not kept |
+| `sme_xts` | 3,748 on `aefb75b`, of them 24 `fakeregfile_32x46` macros (they are read in every clock, so synthesis drops the wrapper's read hold) | stopped at clock tree synthesis: hold at the macros' write data pins stays at -49.2 ps while repair adds buffers, until the flow's buffer limit (second attempt; the first was stopped in macro placement). A third attempt, with the macros' write enable, address and data from flops inside the unit, failed hold at the same pins (-70.1 ps) with rising-edge flops; with falling-edge flops it passed clock tree synthesis (+184.5 ps setup, +20.3 ps hold) and global routing at 10 % utilisation, but detailed routing needed more memory than this machine has, and the change was not kept. These attempts ran before the wrapper's read hold and have not been repeated since. `make gls GLS_UNITS=sme_xts` passes on the `aefb75b` netlist (2,640 cycles) |
 
 ### Blocks not laid out here
 
@@ -587,20 +614,18 @@ rule), and every other line is a note.
   (about 300,000 cycles and 95 CPU seconds). `make long` runs every seed.
   `make model` (the Murphi models of the metadata protocol) is not part of
   CI either.
-- CI aims at half an hour. Its last clean-clone run took 50.8 minutes on
-  the idle 8-core machine, with `make test` ending 50 minutes in and the
-  mutants 35 minutes in. That run failed `make formal` on the register
-  slice proof, whose harness had not been given the slice's new run enable.
-  With the harness fixed, `make formal` passes whole, but no whole `.ci/run`
-  has been made since.
+- CI aims at half an hour. Its last clean-clone run on the idle 8-core
+  machine took 50.8 minutes (design `bec1ce3`), and the design has more
+  tests since. A later run on a shared machine is given under Timing.
 - Unit outputs: `sme_csr` has every output from a flop. `sme_keys`
   (`hpow.hpow`), `sme_ghash` (four client readies and the H-power request),
   `sme_axi_in` (`s_axi_wready`), `sme_xts` (20 ports) and `sme_axi_out` (26
   ports) still have outputs that `make synth_unit` lists, and `sme_mcache`
   has not been rebuilt to the timing structure.
-- `make pnr` has passed on `sme_csr`, `sme_mcache_port`, `sme_axi_out` and
-  `sme_axi_in`. `sme_xts` stops at clock tree synthesis on hold at its
-  macros' write data pins (-49.2 ps, two attempts). A third attempt with
+- `make pnr` passes on `sme_csr`, `sme_mcache_port`, `sme_axi_out` and
+  `sme_axi_in` of the current design. `sme_xts` stops at clock tree
+  synthesis on hold at its macros' write data pins (-49.2 ps, two attempts,
+  before the RAM wrapper's read hold and not repeated since). A third attempt with
   flops in front of the macros also failed hold there (-70.1 ps), and one
   with falling-edge flops got past clock tree synthesis but ran out of
   memory in detailed routing, so neither change was kept. The AES round
