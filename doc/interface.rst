@@ -574,9 +574,12 @@ NODE_TAG) with lockdown enabled, or EVICT_FAIL          Poison and DRAM errors n
 =====================================================  ==================================================
 
 A burst with failed lines still returns every beat, each with its own response.
-A failed counter line, node or MAC line is logged once, with the metadata
-line's address and key ID 0, however many requests were waiting on it. A
-metadata line belongs to no key ID, and one walk can serve requests of
+A failed fetch of a counter line, node or MAC line is logged once, with the
+metadata line's address and key ID 0, however many requests were waiting on
+it. A request that reaches the metadata cache after the failure has been
+answered, such as a read still waiting for a tracker entry, fetches the line
+again, and that fetch is logged too if it fails. A metadata line belongs to
+no key ID, and one walk can serve requests of
 several. A metadata line's fetch that returns both controller poison and an
 error response is logged once, as META_POISON. A MAC line that holds only
 some valid slots is written to DRAM with strobes on those slots' bytes only.

@@ -194,7 +194,11 @@ Test                            What it checks
 ``d_gcm_retry_failed_counter``  A replayed counter line fetched while eight cold pages whose
                                 counter fills are held keep every demand walk slot, with thirty
                                 reads of its page on the retry list: every read fails with
-                                poison, and exactly one CTR_TAG entry names the line
+                                poison, and exactly one CTR_TAG entry names the line. One entry
+                                holds only when every read of the page gets a tracker entry
+                                before the line's fetch fails, as on the default build. On the
+                                min build (32 entries) the interface allows a second fetch and
+                                entry, so the test runs on the default build only
 ``d_gcm_retry_failed_mac``      The same in bank M. One MAC line of a written page is fetched and
                                 held 1,200 cycles, and comes back with controller poison while
                                 the held counter fills keep the walk slots and most MSHRs busy

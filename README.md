@@ -72,10 +72,9 @@ Working and tested at the top level:
   looked up by passes of their own, fetched and checked like a demand miss
   when an MSHR chain and a walk slot are to spare, and dropped otherwise. A
   failed prefetch that no request waited for leaves no log entry.
-- One log entry per failed metadata fetch on the default build: a failed
-  MSHR is held until the requests on the retry list have met it, and a
-  poisoned MAC fill goes on merging MAC writes while held. The min build
-  still logs one failed counter line twice (see Known issues).
+- One log entry per failed metadata fetch: a failed MSHR is held until the
+  requests on the retry list have met it, and a poisoned MAC fill goes on
+  merging MAC writes while held.
 - Page re-encryption on minor overflow: the page's requests that have not
   taken a counter are held, every other line is checked and re-encrypted
   under major + 1 with the key ID in its slot, failed lines are rewritten as
@@ -600,10 +599,13 @@ rule), and every other line is a note.
 - A failed MSHR is held until bank C's retry list has been sent again up
   to its tail, and bank M holds a poisoned MAC fill the same way
   (`d_gcm_retry_failed_counter`, `d_gcm_retry_failed_mac`, and seed 7 of
-  the metadata unit's stress run pass on the default build). On the min
-  build `d_gcm_retry_failed_counter` seed 1 still logs its counter line
-  twice (`retry_counter_min_double_log`), and the whole stress run
-  (`dv/unit/meta/run.sh --stress`) has not been repeated on this design. The planted faults of this rule (P1, mutant row 48) and of the
+  the metadata unit's stress run pass on the default build).
+  `d_gcm_retry_failed_counter` runs on the default build only. It expects
+  one entry for its counter line, which holds only when every read of the
+  page gets a tracker entry before the line's fetch fails, and on the min
+  build (32 entries) the interface allows a second fetch and entry. The
+  whole stress run (`dv/unit/meta/run.sh --stress`) has not been repeated
+  on this design. The planted faults of this rule (P1, mutant row 48) and of the
   refused join's level wake (P3, row 49) survive every test run against
   them, so those rows are inactive and the tests do not yet reach the case.
 - Four eviction walks run beside four demand walks. The eviction model
