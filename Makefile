@@ -62,7 +62,7 @@ coverage:
 # Every seed of the integrity tests, the fault campaign's 20,000 faults included;
 # make test runs the first seed of each, the campaign included
 LONG_TESTS := d_gcm_build d_gcm_traffic d_gcm_poison d_gcm_rmw_fail d_gcm_key_update d_gcm_hammer \
-  d_gcm_perf e_attack_campaign e_node_poison e_mac_partial_writeback e_evict_parent_poison_once \
+  d_gcm_perf d_gcm_perf_placed e_attack_campaign e_node_poison e_mac_partial_writeback e_evict_parent_poison_once \
   e_evict_parent_tamper_once e_evict_parent_fail_twice e_rebuild_write_back_in_flight \
   e_rebuild_dirty_cache e_evict_node_behind_b e_reset_mid_walk e_reset_mid_build g_noisy_refusals \
   g_noisy_poison g_noisy_hammer g_noisy_reset_walk g_noisy_reset_rekey g_stat_rekey g_stat_zero g_size_region f_rekey_hammer_count \

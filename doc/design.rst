@@ -998,93 +998,76 @@ figures below assume one allocation per clock and no queueing. The measured
 ones are averages from a trace of every tracker entry's state, counter and
 slot flags and both ports' handshakes, taken over a cold read stream of the
 ``d_gcm_perf`` pattern (32 pages of 4 KiB under 16 IDs, metadata swept out
-first, 100 cycles of DRAM latency, seed 1, default build). It was taken twice,
-with parked lines kept in the read return buffer, as the tracker first did,
-and with the park buffer.
+first, 100 cycles of DRAM latency, seed 1, default build). The trace was taken
+before counter-line prefetch was added, so every page in it waits for a whole
+counter fetch and check.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 18 18 18
+   :widths: 60 20 20
 
    * - Stage of a cold read line
      - Predicted (clocks)
-     - Parked in read return buffer
-     - Park buffer
+     - Measured (clocks)
    * - Accepted to counter request picked
      - 3
-     - 5.8
      - 9.7
    * - Picked for DRAM to AR handshake
      - 2
-     - 2.1
      - 2.2
    * - First line of the page to the counter line's AR (bank C P to D,
        MSHR, AR queue)
      - 10
-     - 11.3
      - 16.6
    * - Counter line fetch, AR to R
      - 100
-     - 100.5
      - 102.0
    * - Walk verification, counter line R to the list's first answer (mask
        lane 16, GHASH 4, install pass)
      - 30
-     - 35.6 (median 32)
      - 36.1 (median 33)
    * - Answers from the list (median)
      - 64 in 63 clocks
      - 64 in 63 clocks
-     - 64 in 63 clocks
    * - Slot request to slot answer (MAC line fetch, list)
      - 100 to 110
-     - 110.1
      - 114.6
    * - Counter answer to pads and tag mask
      - 19
      - 19.0
-     - 19.0
    * - Data fetch, AR to R
      - 100
-     - 101.2
      - 103.2
    * - Data R to parking
      - 1
-     - 29.1
      - 4.0
    * - Parked to second pass
      - 1
-     - 17.8
      - 54.2
    * - GHASH and tag check
      - 6
      - 6.0
-     - 6.0
    * - Checked to R beat (in-order return)
      - 1
-     - 108
      - 24.8
    * - Whole entry, allocation to free
      - about 170
-     - 269.5
      - 203.9
 
 The counter of line j is known at about a + 11 + 100 + 32 + j, and its pads
 19 clocks later, while its data lands at about a + j + 108. A cold line
 therefore always arrives before its entry is settled, and it parks, whatever
-the sizes of the cache. In the two traces 2,006 and 2,045 of the 2,048 lines
-parked. Kept in the read return buffer, a parked line used each of that 1R1W
-buffer's ports twice: the ciphertext was written on landing and read for the
-check, and the plaintext was written by the check and read for the R beat.
-That capped a cold read stream at 0.5 lines per clock, and over the middle
-half of the stream the trace showed 0.95 writes and 0.96 reads per clock on
-the buffer at 0.483 lines per clock. The long landing and return waits in the
-first trace are the queues at those two ports. With the park buffer each
-buffer sees one write and one read per parked line, and the time an entry
-spends parked is now its wait for the counter.
+the sizes of the cache. In the trace 2,045 of the 2,048 lines parked. A parked
+line kept in the 1R1W read return buffer would use each of its ports twice
+(the ciphertext written on landing and read for the check, the plaintext
+written by the check and read for the R beat), which caps a cold read stream
+at 0.5 lines per clock. With the park buffer each buffer sees one write and
+one read per parked line, and the time an entry spends parked is its wait for
+the counter.
 
-A cold page costs the following passes and DRAM transfers (read stream, first
-trace).
+A cold page of the read stream costs the following passes and DRAM transfers.
+The measured figures are from ``dv/tb/run_tests.sh d_gcm_perf:1`` (default
+build).
 
 .. list-table::
    :header-rows: 1
@@ -1093,26 +1076,26 @@ trace).
    * - Per page of 64 lines
      - Predicted
      - Measured
-   * - Bank C passes (lookups, installs, bumps, searches)
+   * - Bank C passes (lookups, installs, bumps, searches, prefetches)
      - 66
-     - 77.2 (64.8, 9.9, 1.2, 1.3)
+     - 80.0 (65.8, 9.6, 1.3, 1.3, 1.9)
    * - Bank M passes
      - 72
-     - 72.8
+     - 73.3
    * - DRAM reads (data, MAC, counter, node)
      - 64, 8, 1, under 1
-     - 64, 8, 1, 0.28
+     - 64, 8, 1.03, 0.31
    * - DRAM writes (MAC, counter write-backs)
      - 0
-     - 8, 1.22
+     - 8, 1.34
 
 The write-backs belong to the test, not to the stream. Before the cold phase
 the test writes one line in each of 2,048 other pages to push the stream's
 metadata out, and that leaves every set of both banks full of dirty lines
 (partly valid MAC lines with one slot, and counter lines). Each of the
 stream's eight MAC installs per page evicts one of them, and so do most of
-its 1.3 bank C installs. In the trace every one of the 256 MAC lines written
-back belongs to the swept pages, and none to the pages read.
+its 1.3 bank C installs. In the trace above every one of the 256 MAC lines
+written back belongs to the swept pages, and none to the pages read.
 
 Each resource caps the stream at its capacity over its use per line:
 
@@ -1123,27 +1106,25 @@ Each resource caps the stream at its capacity over its use per line:
    * - Resource (read stream)
      - Use per line
      - Cap (lines per clock)
-   * - Read return buffer with parked lines, each port
-     - 2
-     - 0.50
    * - Read return buffer and park buffer, each port
      - 1
      - 1.0
    * - DRAM channel, one transfer per clock
-     - 82.5 / 64
-     - 0.78
+     - 82.7 / 64
+     - 0.77
    * - Tracker, 128 entries (see below)
      - about 170 clocks
      - 0.79
-   * - Read slots, 88 for data over 103 clocks
+   * - Read slots, 88 for data (8 of the 96 are kept for metadata while a key
+       ID is in GCM mode) over 103 clocks
      - 1
      - 0.85
    * - Bank C
-     - 77.2 / 64
-     - 0.83
+     - 80.0 / 64
+     - 0.80
    * - Bank M
-     - 72.8 / 64
-     - 0.88
+     - 73.3 / 64
+     - 0.87
 
 The tracker's cap depends on the rate r itself. The list answers line j at a
 fixed offset from the page's first line, while line j is allocated j / r
@@ -1153,278 +1134,76 @@ r = 0.79 for reads. A posted write keeps its entry for 2 clocks of pick and
 21 of hash, MAC write and DRAM queue after its pads (both measured in a trace
 of the cold write stream), so L is about 185 and r = 0.74.
 
-The rates of ``d_gcm_perf`` (seed 1, default build) are these, as a share of
-the bypass stream of the same kind (0.859, 1.0 and 0.932 lines per clock):
+With these caps a cold read stream could reach 0.77 lines per clock, set by
+the DRAM channel, and a cold write stream 0.74, set by the tracker.
+``dv/tb/run_tests.sh d_gcm_perf:1`` measures 0.659 lines per clock for cold
+reads, 0.749 for cold writes and 0.626 for the cold 2:1 mix. "Limits of the
+cold streams" below gives them against their bypass baseline, together with
+the warm streams.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 25 25 25
-
-   * - Cold stream
-     - Parked in read return buffer
-     - Park buffer
-     - Predicted from the caps
-   * - Read
-     - 0.483 (56.2 %)
-     - 0.612 (71.3 %)
-     - 0.78 (91 %)
-   * - Write
-     - 0.629 (62.9 %)
-     - 0.623 (62.3 %)
-     - 0.56 (56 %)
-   * - 2:1 mix
-     - 0.560 (60.1 %)
-     - 0.637 (68.4 %)
-     - 0.77 (83 %)
-
-The warm streams stay at 100 %, 100 % and 97.7 %, and a read with a metadata
-hit adds 4 cycles over bypass.
-
-Cold reads now fall short of the caps because an entry lives 204 clocks, not
-170. Most of it (150 clocks from allocation) is the wait for the counter, and
-that is longer than the budget for two reasons. The counter requests reach
+Cold reads fall short of the caps because an entry lives 202 clocks, not 170,
+and 121 of them are the wait for the counter (same command). About two pages
+in three get no counter prefetch and wait for a whole fetch and check, for the
+reasons given in "Limits of the cold streams". The counter requests also reach
 bank C in the order of the tracker's counter pick, which goes round the entry
 indices and not by age, so the list answers a page's lines out of order, and
-a line answered early waits for the older lines of its burst (25 clocks from
-check to R beat). The pick itself waits 7.7 clocks on average, because bank C
-also takes installs, searches and handed-back requests, 80.7 passes per page
-in all. An age-ordered counter pick should bring the entry life toward the
-170 clocks of the budget and reads toward 0.78 lines per clock.
+a line answered early waits for the older lines of its burst.
 
-Writes do not touch either buffer. Their counter requests queue in bank C
-(141 clocks from request to answer and 192 clocks of entry life at 0.661 lines
-per clock in an earlier trace of the cold write stream). Without the repeated
-bank C passes the tracker's 0.74 would be their limit, just under the target.
-The mix gains less than reads, since a third of its lines are writes held by
-bank C.
+The ``waiting on order`` count of the performance monitor is this return queue
+seen from the AXI side. A 64-line burst must leave in order, so a line that
+has been checked waits while older lines of its own burst wait for their
+counter answer. It averages 17.0 entries in the cold read phase and 6.3 in the
+cold mix (same command). The test's ID pattern adds nothing, because 128
+entries hold two bursts and consecutive bursts have different IDs.
+
+Writes do not touch either buffer. A cold write entry lives 175 clocks, 120 of
+them waiting for the counter (same command), so cold writes run at about the
+tracker's limit, just under the target.
 
 Repeated passes of cold writes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-We traced the cold write phase of ``dv/tb/run_tests.sh d_gcm_perf:1`` (default
-build, 32 pages) with a bound monitor, kept out of the tree, that printed every
-bank C decision, bump answer, join and eviction walk state. From about 1,200
-clocks into the phase bank C takes a pass in almost every clock (399 of every
-400), and one pass in four is a bump and one in eight an install. Per page the
-passes are these:
+A cold write stream makes bank C repeat passes for two reasons, and both come
+from the sweep that makes the pages cold. The sweep leaves every set of bank C
+full of dirty counter lines, so nearly every install of the stream evicts one,
+and the eviction walks of neighbouring victims share a level-1 node. In
+``dv/tb/run_tests.sh d_gcm_perf:1`` (default build) the cold write phase makes
+0.72 eviction-walk reads per page, and its eviction walks live 161 clocks
+against 40 in the cold read phase.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 52 16 32
+Sibling walks meet at their shared nodes. The first walk of a group claims the
+off-chip levels, fetches and checks them, and every sibling's bump then meets
+that level in its buffer. If the holder took joins only in the clock or two
+between the end of its checks and its tag request, a sibling that bumps again
+every few clocks would mostly miss that window, and after the holder lets go
+it would fetch and check the same nodes once more. The holder therefore takes
+a join from its own bump answer to its tag request, and a refused walk waits
+in the walker until the holder lets go (see the eviction walks above). In the
+same run the cold writes take 2.1 bump passes per page, with 0.53 joins taken
+and 0.13 refused per page.
 
-   * - Bank C passes per page (cold writes)
-     - Measured
-     - Of which do nothing
-   * - Tracker lookups
-     - 75.0
-     - 10.5 handed back from the retry list, 0.5 stale
-   * - Bumps
-     - 23.8
-     - 17.3 refused joins
-   * - Installs
-     - 14.5
-     - 13.3 nacked
-   * - Searches
-     - 1.3
-     -
-   * - All
-     - 114.7
-     - 41.6
-
-At one pass per clock and 114.7 passes per page, bank C carries 64 / 114.7 =
-0.56 lines per clock. The test's 0.623 is taken over the middle half of the W
-beats, and the slave port takes beats ahead of their lookups while tracker
-entries are free. Without the 41.6 passes that do nothing a page needs 73.1
-passes, and bank C would carry 0.88 lines per clock, above the tracker's 0.74.
-
-The refused joins come from the sweep that makes the pages cold. Its dirty
-counter lines are the victims of the stream's installs, neighbouring victims
-share a level-1 node, and in this phase 21 of the 39 eviction walks found levels
-1 and 2 off chip. The first walk of such a group claims both levels, fetches
-and checks them, and every sibling's bump then meets level 1 in its buffer. The
-holder takes a join only from the end of its checks until it asks the tag of
-that level. It asks its tags top down, one per clock, so for a holder anchored
-at level 3 the window is one clock at level 2 and two clocks at level 1. A
-refused walk goes back to bump at once if a wake came since its bump was taken.
-A wake follows any freed MSHR, B, verified MSHR, install ack or release, and in
-a cold stream one has nearly always come, so 546 of the 554 refusals were sent
-again straight away. A bump
-takes 6.1 clocks from its request to its answer, and two joiners take turns, so
-each of them looks at the holder about every eight clocks and mostly misses
-its window.
-
-Here is one group from the trace. Walk 3 evicts the counter line of page
-0x19cda, claims levels 1 and 2 and anchors at level 3 (cycle 556,952). The two
-nodes arrive 103 clocks later, the checks pass at cycle 557,084, and the tags of
-levels 2, 1 and 0 are asked in cycles 557,084 to 557,086. Walks 0 and 1 evict
-the counter lines of pages 0x19cdc and 0x19cdd, under the same level-1 node, and
-from cycle 556,956 their bumps are refused in turn every four clocks. The
-answer of walk 0 at cycle 557,084 falls in the window and joins. Walk 1 comes
-back at cycle 557,088, after the level-1 tag, and is refused until walk 3 lets
-its buffer go at cycle 557,118. By then walk 2 (page 0x19cde) has claimed both
-levels again for a second fetch, and walk 1 is refused by walk 2 until cycle
-557,303. At cycle 557,314 walk 1 claims them for a third fetch. The same two
-nodes are thus fetched at cycles 556,953, 557,133 and 557,315, and each time
-checked and written back, while walk 1 alone sends 49 bumps.
-
-Over the phase there were 27 such runs of refusals, with 1 to 59 refusals
-each. 9 ended in a join and 18 in the walk's own fetch of both levels. 434
-refusals came while the holder was still fetching or checking, and 120 after it
-had asked the tag.
-
-The installs repeat for a reason that follows from this. A walk that fetches
-nodes lives 414.6 clocks on average (187.3 for a walk anchored at level 1), and
-it keeps its victim's write-back entry all that time. Bank C has four entries,
-and all four were taken in 2,252 of the phase's 4,463 clocks. An install whose
-victim is dirty is nacked while no entry is free, and the demand walk offers it
-again eight clocks later. Of the 426 nacks, 270 were for write-back room, 147
-for a wait list still being answered and 87 for an MSHR that another walk is
-anchored on (a nack can have more than one cause). The 39 lines installed in
-the phase took 11.9 passes each. For example, MSHR 2 held counter line
-0x52007d4 early in the phase. It was verified at cycle 555,937, its install was
-nacked eight times while its list of 64 answers drained, and it was acked at
-cycle 556,005. Later the same MSHR held counter line 0x52007ec, verified at
-cycle 558,523. Its install was nacked 22 times, every time for write-back room,
-and was acked at cycle 558,741, when an entry came free. While an install
-waits, its demand walk slot stays busy, so the first miss of the next page
-finds no free slot and goes on the retry list, which gives the 10.5
-handed-back lookups per page.
-
-Four changes were tried on this finding and none was kept. Each was measured
-with ``dv/tb/run_tests.sh d_gcm_perf:1`` on the default build. The design and
-the two join window columns come from the traced copy, which gives the design
-exactly the figures of the plain build. Warm reads and writes stayed at 100 %
-in all five runs.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 14 14 14 14 14
-
-   * - Cold stream, % of bypass
-     - Design
-     - Install held at P
-     - Join wake only
-     - Join window
-     - Join window, install held
-   * - Read
-     - 71.3
-     - 71.4
-     - 70.8
-     - 72.0
-     - 70.7
-   * - Write
-     - 62.3
-     - 61.1
-     - 61.7
-     - 64.8
-     - 64.6
-   * - 2:1 mix
-     - 68.4
-     - 67.3
-     - 68.1
-     - 66.2
-     - 65.0
-   * - Warm mix
-     - 97.7
-     - 95.6
-     - 97.6
-     - 95.4
-     - 98.0
-   * - Bank C passes per page, cold writes
-     - 114.7
-     - 119.7
-     - 107.1
-     - 82.9
-     - 79.0
-
-An install held at P until its MSHR's list is done (column 3) cuts install
-passes from 9.8 to 5.2 per page in cold reads and from 14.5 to 11.4 in cold
-writes, but cold writes still wait for write-back room and fell. The join wake
-only (column 4, which also held installs at P) sends a refused walk back to
-bank C on its holder's check, release or wait answer alone. It cut bumps from
-23.8 to 9.7 per page, but a walk woken by the check needs more than the bump's
-6.1 clocks to be answered and misses the two-clock window, so more walks
-fetched their nodes again (1.72 eviction reads per page against 1.28) and
-writes fell.
-
-The join window (column 5) adds to the join wake a wait of 16 clocks before a
-holder's first tag once it has refused a join. Then 20 of 21 groups joined,
-bumps fell to 3.0 per page, bank C passes to 82.9, eviction reads to 0.59 and
-retry-list lookups to 3.3, and cold writes rose to 64.8 %. Bank C then took a
-pass in 0.87 of the clocks in the middle of the write phase, so it no longer
-holds cold writes by itself. The cold and warm mix fell by 2.2 and 2.3 points,
-so this change was not kept either. In both runs the mix phases had no join
-(and the warm one no bump), their bank C passes differ by 0.4 % (cold) and not
-at all (warm), and their lengths by 7 and 2 clocks (3,304 and 3,311 cold,
-2,322 and 2,324 warm). The mix figures therefore seem to move with where the
-quarter points of the beats fall, not with the joins. A second seed does not
-help to judge this, because ``d_gcm_perf:2`` gives the design exactly the
-figures of seed 1. With the join window, ``d_gcm_traffic:1``,
-``e_fill_cold_pages:1`` and ``e_evict_stuck_wait:1`` passed on the default
-build and ``e_evict_wb_bump:1`` and ``e_evict_concurrent:1`` on the min build
-(``dv/tb/run_tests.sh``), but the metadata unit testbench was not run on it. Holding installs at P as well (column 6) cut install passes
-of cold writes from 10.8 to 7.0 per page, but cold reads and the cold mix fell
-further.
-
-The design now opens the join from the holder's bump answer to its tag
-request and keeps a refused walk in the walker until its holder lets go (see
-the eviction walk above). Measured with ``dv/tb/run_tests.sh d_gcm_perf:1`` on
-the default build, against the same command on the design before it:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 52 24 24
-
-   * - Cold write phase
-     - Before
-     - With the open join
-   * - Bank C passes per page
-     - 114.7
-     - 81.7
-   * - Tracker lookups per page (retry list)
-     - 75.0 (10.5)
-     - 68.0 (3.3)
-   * - Bumps per page
-     - 23.8
-     - 1.8
-   * - Installs per page
-     - 14.5
-     - 10.8
-   * - Searches per page
-     - 1.3
-     - 1.2
-   * - Eviction walk reads per page
-     - 1.28
-     - 0.59
-   * - Cold reads, writes, mix (% of bypass)
-     - 71.29, 62.33, 68.35
-     - 71.25, 64.77, 67.51
-   * - Warm mix (% of bypass)
-     - 97.69
-     - 98.12
-
-Bumps are now close to the one pass per dirty victim that the budget gives.
-Cold writes are held next by installs nacked for write-back room, which the
-posted metadata writes address. The cold mix fell by 0.8 points with the same
-1.4 bump passes per page in its phase (77.0 bank C passes per page against
-76.9), and we have not traced why.
-
-The ``waiting on order`` count of the performance monitor is the return queue
-seen from the AXI side. A 64-line burst must leave in order, so a line that
-has been checked waits while older lines of its own burst wait, first for the
-buffer's read port and now for their counter answer. It fell from 46.6 to
-14.4 entries with the park buffer. The test's ID pattern adds nothing, because
-128 entries hold two bursts and consecutive bursts have different IDs.
+An install is nacked while its MSHR's wait list is still being answered, while
+another walk is anchored on that MSHR, or, if its victim is dirty, while none
+of bank C's four write-back entries is free. The demand walk offers it again
+eight clocks later, and its walk slot stays busy meanwhile, so the first miss
+of the next page can find no free slot and go on the retry list. The cold
+writes take 9.6 install passes per page, 8.4 of them nacked, and put 3.3
+lookups per page on the retry list for lack of a walk slot. "Limits of the
+cold streams" gives what this costs in walk slots.
 
 Limits of the cold streams
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``d_gcm_perf`` now prints, for every phase, the passes of each bank by kind
-with those that did nothing, the write-back entries in use, the lives of
-eviction walks and tracker entries, and the prefetch outcomes with the reason
-of each drop (the test plan lists the counts). Seeds 1 and 2 give exactly
-the same figures. Here are the cold phases of
-``dv/tb/run_tests.sh --timeout 3000 d_gcm_perf:1`` on the default build:
+``d_gcm_perf`` prints, for every phase, the passes of each bank by kind with
+those that did nothing, the write-back entries in use, the lives of eviction
+walks and tracker entries, and the prefetch outcomes with the reason of each
+drop (the test plan lists the counts). Its percentages are of the bypass
+stream of the same kind, taken while no key ID is in GCM mode, so that data
+reads may use all 96 read slots. That baseline is 0.949 lines per clock for
+reads, 1.000 for writes and 0.968 for the 2:1 mix. While a key ID is in GCM
+mode data reads keep 8 of the 96 slots for metadata, and the bypass read
+stream runs at 0.859 and the mix at 0.932. Here are the cold phases of
+``dv/tb/run_tests.sh d_gcm_perf:1`` on the default build:
 
 .. list-table::
    :header-rows: 1
@@ -1435,9 +1214,9 @@ the same figures. Here are the cold phases of
      - Write
      - Mix
    * - Percent of bypass (lines per clock)
-     - 76.75 (0.659)
+     - 69.48 (0.659)
      - 74.91 (0.749)
-     - 67.22 (0.626)
+     - 64.71 (0.626)
    * - Bank C passes (of which do nothing)
      - 80.0 (11.6)
      - 82.3 (13.4)
@@ -1484,19 +1263,23 @@ the same figures. Here are the cold phases of
      - 195, 132
 
 No prefetch was dropped for the gate or a stale MSHR pick, and bumps, searches
-and unpins did nothing in at most 0.13 passes per page. In the warm phases a
-write entry lives 47 clocks and waits 9 for its counter.
+and unpins did nothing in at most 0.13 passes per page. The warm streams reach
+90.52 %, 100 % and 92.81 % of bypass (0.859, 1.000 and 0.898 lines per
+clock), and a read with a metadata hit takes 4 cycles more than in bypass (120
+against 116). In the warm phases a write entry lives 47 clocks and waits 9 for
+its counter.
 
 The tracker sets the limit. An entry is held from its allocation to its end,
 so the rate is the entries in use over their life, and 111.6 / 174.6 = 0.639
 lines per clock is exactly the write phase's 2,048 lines in 3,204 clocks. In
 the middle of a stream all 128 entries are taken, so r = 128 / L. The write
-target of 0.75 lines per clock needs L of at most 171 clocks, and the mix
-target (0.75 x 0.932 = 0.699) needs at most 183. The cold writes spend 120
-of their 175 clocks waiting for the counter, against 9 when warm, and the mix
-132 of 195. Each page whose counter line was not prefetched waits for a whole
-fetch and check, and in the write phase that was 37.5 % of the pages (0.63
-prefetches issued per page), in the mix 91 %.
+target of 0.75 lines per clock needs L of at most 171 clocks, the read target
+(0.75 x 0.949 = 0.712) at most 180 and the mix target (0.75 x 0.968 = 0.726)
+at most 176. The cold reads spend 121 of their 202 clocks waiting for the
+counter, the cold writes 120 of 175 (against 9 when warm) and the mix 132 of
+195. Each page whose counter line was not prefetched waits for a whole fetch
+and check. That was 66 % of the pages in the read phase (0.34 prefetches
+issued per page), 37.5 % in the write phase (0.63) and 91 % in the mix (0.09).
 
 The prefetches are dropped for lack of a demand walk slot. A prefetch must
 leave one of the four slots free, so at most two may be busy. A demand miss
@@ -1520,44 +1303,96 @@ cause). The write phase's entries are
 busy longer because 0.72 eviction reads per page make its walks fetch nodes
 (161 clocks against 40 for reads).
 
-We tried one change on this: a prefetch pass is offered to P only while the
-registered room flag holds, so that a stream short of walk slots or MSHRs
-waits for room in ``sme_mcache_bankc_pf`` instead of spending its pass on a
-drop in D. Measured with the same command on seeds 1 and 2 (both alike):
+A prefetch that finds no room is dropped rather than held. Holding the
+prefetch pass at P until the registered room flag holds, so that it waits in
+``sme_mcache_bankc_pf``, nearly removes the drops and shortens the counter
+wait, but it lowers the cold read and write figures of ``d_gcm_perf``. While a
+demand miss holds its slot through its list, the walk slots stay short
+whatever the prefetch room test allows.
+
+The cold figures also depend on where the stream and its sweep lie in the
+region and on the traffic that the region saw before the sweep. The read
+stream of ``d_gcm_perf`` (from page 1,000, its sweep from page 100,000)
+reaches 0.659 lines per clock in ``dv/tb/run_tests.sh d_gcm_perf:1``, and the
+same placement after one cold write phase at pages 200,000 and 210,000
+reaches 0.5785 (``dv/tb/run_tests.sh d_gcm_perf_placed:1``). We found no
+geometric rule that predicts the figure, whether a stream straddling a tree
+boundary, a sweep before, after or far from its stream, a stream and sweep in
+one level-4 subtree or the set alignment. The metadata fetches per page hardly
+change between histories of one placement, so what changes is their timing.
+
+In reads and writes, a page that misses its counter prefetch makes a demand
+walk, which holds its walk slot for about 200 clocks (the fetch, the check and
+the install nacked while the 64 answers of its list drain). The prefetches of
+the next pages are then dropped for lack of a walk slot, so the demand misses
+come in runs, and the figure depends on where those runs fall against the
+measuring window, the middle half of the beats. The worst read placements put
+more lookups on the retry list for lack of a walk slot and wait longer for
+the counter (2.0 to 4.9 lookups per page and 128 to 142 clocks in the read rows
+1, 4, 5 and 6 of ``d_gcm_perf_placed``, against 1.5 and 121 in
+``d_gcm_perf:1``). In the mix nearly every page is a demand counter miss
+whatever the placement (at most 0.125 prefetches issued per page), so the
+counter wait is much the same everywhere (126 to 132 clocks in
+``d_gcm_perf:1`` and the mix rows of ``d_gcm_perf_placed``). The worst mixes
+lose tracker time to entries that wait for response order instead.
+
+``d_gcm_perf_placed`` runs the lowest placements found, one row of its table
+per seed, each after the phases that the row lists in the same region (the
+test plan describes it). Rows 1 to 3 are the lowest cold read, write and mix
+found. They are the lowest found, not a bound for every placement. The table
+gives the measured phases of rows 1 to 3 from
+``dv/tb/run_tests.sh d_gcm_perf_placed:1 d_gcm_perf_placed:2
+d_gcm_perf_placed:3`` (default build), with the same kind of stream in
+``d_gcm_perf:1`` in parentheses where it has one.
 
 .. list-table::
    :header-rows: 1
-   :widths: 52 24 24
+   :widths: 40 20 20 20
 
    * - Cold phase
-     - Design
-     - Prefetch held for room
-   * - Reads, writes, mix (% of bypass)
-     - 76.75, 74.91, 67.22
-     - 71.85, 71.96, 68.09
-   * - Warm mix (% of bypass)
-     - 96.4
-     - 97.43
-   * - Prefetches issued per page (read, write, mix)
-     - 0.34, 0.63, 0.09
-     - 0.53, 0.84, 0.25
-   * - Prefetches dropped per page (read, write, mix)
-     - 1.47, 1.19, 0.31
-     - 0.31, 0.03, 0.03
-   * - Counter wait per entry (read, write, mix)
-     - 121, 120, 132
-     - 112, 112, 126
-   * - Write phase: clocks, tracker entries in use, installs nacked per page
-     - 3,204, 111.6, 8.4
-     - 3,323, 104.3, 9.0
-
-The drops nearly vanished and the counter wait fell, but cold reads and writes
-fell by 4.90 and 2.95 points, so the change was not kept. In the write phase the
-entries lived 169 clocks instead of 175, but only 104.3 were in use, so the
-stream was held before the tracker. We have not traced where. The arithmetic
-above points at the demand walk's slot life: while a demand miss holds its
-slot through its list, the walk slots stay short whatever the prefetch room
-test allows.
+     - Read, seed 1
+     - Write, seed 2
+     - Mix, seed 3
+   * - Stream's first page, sweep's first page
+     - 1,000, 100,000
+     - 28,672, 163,840
+     - 79,534, 37,170, writing bursts n mod 3 = 1
+   * - Phases before it
+     - one write phase
+     - one write phase
+     - seven mix phases
+   * - Bypass baseline, lines per clock
+     - 0.949 (0.949)
+     - 1.000 (1.000)
+     - 0.9725 (0.968)
+   * - Lines per clock
+     - 0.5785 (0.6594)
+     - 0.6755 (0.7491)
+     - 0.5657 (0.6263)
+   * - Percent of bypass
+     - 60.96 (69.48)
+     - 67.55 (74.91)
+     - 58.18 (64.71)
+   * - Tracker entry life, of it waiting for the counter (clocks)
+     - 208, 133 (202, 121)
+     - 176, 123 (175, 120)
+     - 207, 130 (195, 132)
+   * - Prefetches issued per page
+     - 0.25 (0.34)
+     - 0.47 (0.63)
+     - 0.13 (0.09)
+   * - Lookups on the retry list for no walk slot, per page
+     - 4.06 (1.50)
+     - 1.50 (3.31)
+     - 0 (0)
+   * - Entries waiting on response order
+     - 17.8 (17.0)
+     - 0 (0)
+     - 9.6 (6.3)
+   * - Warm, percent of bypass
+     - 90.52 (90.52)
+     - 100 (100)
+     - 92.37 (92.81)
 
 Master port (``sme_axi_out``)
 -----------------------------

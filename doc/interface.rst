@@ -812,11 +812,15 @@ at most 24 bursts issued and not yet completed. Its rate is the number of
 beats from the beat at one quarter of the stream to the beat at three
 quarters (R beats for reads, W beats for writes, in time order), divided by
 the cycles between those two beats. The figure is that rate over the rate of
-the same stream under a bypass key ID. A 2:1 mix writes every third page and
-reads the others. A cold read or mix stream runs on pages that a write stream
-has written once since the build, and a cold write stream on pages not
-written since the build. Before either, 2,048 single-line writes, one to each
-of 2,048 other pages, push the stream's metadata out of the cache. Write n of
-this sweep goes to line n mod 64 of its page, with at most 32 outstanding, and
-it and burst n of a stream use AXI ID n mod 16. A warm
-stream repeats the cold one on the same pages right after it.
+the same stream under a bypass key ID, taken while no key ID is in GCM mode
+and no region build or re-encryption runs, so that data reads may use all 96
+read slots. A 2:1 mix writes every third page and reads the others. A cold read
+or mix stream runs on pages that a write stream has written once since the
+build, and a cold write stream on pages not written since the build. Before
+either, 2,048 single-line writes, one to each of 2,048 other pages, push the
+stream's metadata out of the cache. Write n of this sweep goes to line n mod
+64 of its page, with at most 32 outstanding, and it and burst n of a stream
+use AXI ID n mod 16. A warm stream repeats the cold one on the same pages
+right after it. The stream and its sweep may lie anywhere in the region, the
+mix may write any of the three thirds, and the traffic before the sweep is
+free, so a target holds only if it holds for all of them.

@@ -246,9 +246,16 @@ Test                            What it checks
                                 line tampered, overflowed while reads of the page run: REKEY_TAG
                                 and REKEY_KEY logged, every line reads back as the model predicts
 ``d_gcm_perf``                  Sequential 4 KiB reads, writes and a 2:1 mix at 100 cycles of
-                                latency, cold and warm, against 75 % of bypass; read latency with
+                                latency, cold and warm, against 75 % of the same stream under a
+                                bypass key ID while no key ID is in GCM mode; read latency with
                                 a metadata hit against 8 cycles over bypass; a breakdown of each
                                 stream's cycles from the ports (see "Cold stream breakdown")
+``d_gcm_perf_placed``           The same 75 % targets for one cold stream and its warm repeat at
+                                the placement of row n of the test's table (seed n), after the
+                                phases that the row runs before it in the same region. Rows 1
+                                to 3 are the lowest cold read, write and mix found and run in
+                                ``make test``, and ``make long`` runs all 12 (see "Placed cold
+                                streams")
 ==============================  ==================================================================
 
 A metadata failure in a directed test is predicted by the test, not the
@@ -263,9 +270,11 @@ and ``e_node_evict_under_walk`` (seed 1, 1,161,110 cycles, with 10 write-backs
 of cached dirty nodes over a pending walk in its two rounds) on the default
 build. Seed 1 of each also passes on the min build, where one round of
 ``e_node_evict_under_walk`` gives 18 such write-backs. Neither is in the min
-list of ``make test``. ``d_gcm_perf`` misses its targets for cold writes and
-the cold 2:1 mix, and ``dv/known_issues.txt`` holds each of those two figures
-at its present value.
+list of ``make test``. ``d_gcm_perf`` misses its targets for the cold reads,
+writes and 2:1 mix (69.48 %, 74.91 % and 64.71 % of bypass in
+``dv/tb/run_tests.sh d_gcm_perf:1``), and ``d_gcm_perf_placed`` misses the
+target of its cold stream on rows 1 to 3 (see "Placed cold streams").
+``dv/known_issues.txt`` holds the missed figures.
 
 Held failed fills and counter prefetch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -315,9 +324,9 @@ last run of it. Every top-level run used ``--timeout 3000``.
    * - P5
      - ``d_gcm_perf``
      - ``dv/tb/run_tests.sh d_gcm_perf:1``
-     - fail on two targets only (618,573 cycles), cold reads at 76.75 %,
-       writes at 74.91 % and the mix at 67.22 % of bypass against 75 %, with
-       82.3 bank C passes per page in the cold writes. The two missed figures
+     - fail on three targets only (625,476 cycles), cold reads at 69.48 %,
+       writes at 74.91 % and the mix at 64.71 % of bypass against 75 %, with
+       82.3 bank C passes per page in the cold writes. The missed figures
        are held in ``dv/known_issues.txt``
 
 ``d_gcm_traffic`` prints how many DRAM reads counter prefetch added. On the
@@ -352,10 +361,18 @@ not yet answered), on a MAC slot read and on response order (ready to answer
 behind an older read of the same ID), and whether each metadata bank took a
 pass (a request, install, search or bump entering its pipeline). The test
 prints the passes of bank C and bank M per page and the average number of
-entries in each waiting state over the phase. Every cold and warm throughput is
-also printed as a percentage of the bypass read stream
-(``gcm_<stream>_<phase>_percent_of_bypass_read_lat100``), beside the one
-against the bypass stream of the same kind, which the targets use.
+entries in each waiting state over the phase.
+
+The targets use the share of the bypass stream of the same kind, run while
+no key ID is in GCM mode so that data reads may use all 96 read slots
+(``gcm_<stream>_<phase>_percent_of_bypass_lat100``, with the bypass rate in
+``bypass_<stream>_lines_per_clock_lat100``). The test runs these baselines at
+its end, after committing the GCM key ID to bypass, so the GCM streams see
+the same history whatever baselines it needs. While a key ID is in GCM mode
+data reads keep 8 of the 96 slots for metadata, so every throughput is also
+printed against the bypass stream run just before its phase with the GCM key
+ID committed (``gcm_<stream>_<phase>_percent_of_bypass_gcm_on_lat100`` and
+``bypass_<stream>_gcm_on_lines_per_clock_lat100``).
 
 The monitor also counts, from the banks' own decision signals, the requests
 that are handed back or put on a retry list, by cause, and bank C's passes by
@@ -406,50 +423,42 @@ are the clocks per tracker entry spent waiting on a counter and on a MAC slot.
 The test fails if the prefetches issued or dropped at the probe differ from the
 statistics registers over the phase.
 
-The table gives the cold phases of seed 1 on the default build, from
-``dv/tb/run_tests.sh d_gcm_perf:1`` (221 CPU seconds and 337 wall seconds on
-the shared machine). The min build's run of the park-buffer design before its
-tweak hand-off fix (``dv/tb/run_tests.sh --config min d_gcm_perf:1``, 290 CPU
-seconds, on commit ``71fb853``, which is not in the history) passed, since the
-targets apply to the default build, and gave the figures below, with a
-metadata hit adding 4 cycles.
-
-============================  =======  =======  =======
-Min build, percent of bypass  Read     Write    Mix
-============================  =======  =======  =======
-Cold                          74.6     27.4     64.3
-Warm                          90.4     64.0     77.3
-============================  =======  =======  =======
+The table gives the cold phases of seed 1 on the default build as the test
+prints them, from ``dv/tb/run_tests.sh d_gcm_perf:1`` (326 CPU seconds and 327
+wall seconds on the shared machine). ``make long`` also runs
+``d_gcm_perf:1`` on the min build, where the targets are not checked, and its
+figures for the current design are not given here.
 
 =========================================  =======  =======  =======
 Cold phase, default build                  Read     Write    Mix
 =========================================  =======  =======  =======
-Lines per clock                            0.612    0.623    0.637
-Percent of bypass                          71.3     62.3     68.4
-Cycles                                     3,511    4,463    3,304
-Counter line reads per page                1.00     1.00     1.00
-Node reads per page                        0.28     1.50     0.38
-MAC line reads per page                    8.00     0        5.50
-Counter line writes per page               1.22     1.19     1.25
-Node writes per page                       0        1.31     0.13
-MAC line writes per page                   8.00     8.00     8.00
-Eviction-walk reads per page               0        1.28     0.13
-Eviction-walk writes per page              0        1.28     0.13
-DRAM reads outstanding (of 96)             68.9     1.80     51.1
-Host read latency, average (cycles)        424               482
-Host read latency, maximum (cycles)        584               794
-Cycles with reads pending and no R beat    1,397             1,832
-Cycles with writes pending and no W beat            1,794    1,472
-Bank C passes per page                     80.7     114.7    76.9
-Bank M passes per page                     74.6     64.1     69.7
-Bank C lookups per page                    68.3     75.0     64.5
-Bank C hand-backs at D per page            0.66     0.47     0.50
-Bank C retry list appends per page         3.69     10.5     0
-Bank M retry list appends per page         2.63     0.13     0.22
-Entries waiting on DRAM (average)          63.8     0        46.8
-Entries waiting on a counter (average)     86.2     81.6     80.7
-Entries waiting on a MAC slot (average)    66.9     0        50.8
-Entries waiting on order (average)         14.4     0        7.2
+Lines per clock                            0.6594   0.7491   0.6263
+Percent of bypass                          69.48    74.91    64.71
+Percent of bypass with GCM on              76.75    74.91    67.22
+Cycles                                     3,522    3,204    3,488
+Counter line reads per page                1.031    1        1.031
+Node reads per page                        0.3125   0.9375   0.4688
+MAC line reads per page                    8        0        5.5
+Counter line writes per page               1.344    1.094    1.312
+Node writes per page                       0        0.7812   0.1875
+MAC line writes per page                   8        8        8
+Eviction-walk reads per page               0        0.7188   0.1875
+Eviction-walk writes per page              0        0.7188   0.1875
+DRAM reads outstanding (of 96)             69.26    1.937    48.36
+Host read latency, average (cycles)        398.6             490.3
+Host read latency, maximum (cycles)        599               742
+Cycles with reads pending and no R beat    1,410             1,882
+Cycles with writes pending and no W beat            926      1,487
+Bank C passes per page                     79.97    82.34    77.81
+Bank M passes per page                     73.28    64       69.69
+Bank C lookups per page                    65.81    67.5     64.5
+Bank C hand-backs at D per page            0.3125   0.1875   0.5
+Bank C retry list appends per page         1.5      3.312    0
+Bank M retry list appends per page         1.281    0        0.1875
+Entries waiting on DRAM (average)          64.05    0        44.22
+Entries waiting on a counter (average)     70.27    76.44    77.39
+Entries waiting on a MAC slot (average)    66.19    0        46.75
+Entries waiting on order (average)         16.96    0        6.316
 =========================================  =======  =======  =======
 
 Bank C's passes per page split by kind as follows:
@@ -457,55 +466,171 @@ Bank C's passes per page split by kind as follows:
 ==============  =======  =======  =======
 Pass kind       Read     Write    Mix
 ==============  =======  =======  =======
-Tracker         68.3     75.0     64.5
-Install         9.84     14.5     9.66
-Bump            1.22     23.8     1.38
-Search          1.25     1.34     1.34
+Tracker         65.81    67.5     64.5
+Prefetch        1.938    1.938    0.75
+Install         9.562    9.625    9.656
+Bump            1.344    2.062    1.5
+Search          1.312    1.219    1.406
 Unpin           0        0        0
 ==============  =======  =======  =======
 
-Read the figures this way. Requests handed back are few. Cold writes put 10.5
+Read the figures this way. Requests handed back are few. Cold writes put 3.3
 counter requests per page on the retry list (every demand walk slot busy) and
-hand back 0.5 at D, so bank C decides 75.0 lookups per page. The other 40
-passes are bumps (23.8 per page, where about two eviction bumps were
-expected) and installs (14.5 per page for about 2.5 lines fetched). Reads and
-the mix also take about 10 install passes per page for 1.3 to 1.4 lines
-fetched. An install is nacked while its MSHR's list still holds requests, and
-the walker then sends it again, which fits these repeats, although the nacks
-are not counted. The pass counts are averages over the whole phase. For the
-write stream that is 3,670 passes in 4,463 cycles, or 0.82 per clock. At the
-middle-half rate of 0.623 lines per clock the same 114.7 passes per 64 lines
-would need 1.12 passes per clock, which bank C cannot take, so the passes
-bunch outside the middle half, and these figures alone do not show that bank
-C is what holds cold writes there.
+hand back 0.19 at D, so bank C decides 67.5 lookups per page. Most of the
+other passes are installs, about 9.6 per page in every stream for 1.2 to 1.3
+lines installed. An install is nacked while its MSHR's list still holds
+requests, and the walker then sends it again, which gives the 8.2 to 8.4
+nacked installs per page (``bankc_idle_install``). The pass counts are
+averages over the whole phase. For the write stream that is 2,635 passes in
+3,204 cycles, or 0.82 per clock. At the middle-half rate of 0.749 lines per
+clock the same 82.34 passes per 64 lines need 0.96 passes per clock, so bank C
+is busy in nearly every clock there, and the tracker is what holds the cold
+writes (design document, "Limits of the cold streams").
 
-Cold reads were held by the read return buffer. A cold line's data lands
-before its counter and pads are in, so it parks, and a parked line kept in
-that 1R1W buffer took each of its ports twice (ciphertext in and out for the
-check, plaintext in and out for the R beat). That capped a cold read stream
-at 0.5 lines per clock: a trace of every tracker entry over a cold read
-stream of the same pattern found 2,006 of 2,048 lines parked and the
-buffer's ports busy in 0.95 (write) and 0.96 (read) of the clocks of the
-middle half, at 0.483 lines per clock (56.2 % of bypass). Parked ciphertext
-now goes to a park buffer of its own, which lifted cold reads to 0.612 lines
-per clock and the mix from 60.1 % to 68.4 %. What holds cold reads now is the
-entry life of 204 clocks, 150 of them waiting for the counter, whose requests
-reach bank C in the order of the tracker's index pick rather than by age. The
-stage-by-stage budget, both traces and the caps of the other resources are in
-the design document ("Cold page budget").
+A cold read line's data lands before its counter and pads are in, so it
+parks, and its ciphertext waits in the tracker's park buffer. What holds cold
+reads is the entry life of 202 clocks, 121 of them waiting for the counter
+(``trk_life_avg`` and ``trk_counter_wait_avg``), because only 0.34 counter
+prefetches per page are issued and the other pages wait for a whole fetch and
+check. The stage-by-stage budget and the caps of the other resources are in
+the design document ("Cold page budget"), and why the prefetches are dropped
+is in "Limits of the cold streams" there.
 
 The waits on order are within one burst. A 64-line burst must leave in
 order, so a line that has been checked waits while older lines of its burst
-wait, first for the read return buffer's port (108 clocks from check to R
-beat in the first trace) and now for their counter answers (25 clocks). The
-test gives burst n the ID n mod 16 and keeps 24 bursts in flight, but a
-64-line burst takes half of the 128 tracker entries, so two bursts of one ID
-are never in the tracker together, and the ID pattern adds nothing.
+wait for their counter answers (16.96 entries on average in the cold read
+phase). The test gives burst n the ID n mod 16 and keeps 24 bursts in flight,
+but a 64-line burst takes half of the 128 tracker entries, so two bursts of
+one ID are never in the tracker together, and the ID pattern adds nothing.
 
-The 8 MAC line writes and about 1.2 counter line writes per page of the read
+The 8 MAC line writes and about 1.3 counter line writes per page of the read
 stream are write-backs of the lines that the sweep before the cold phase left
-dirty. Each MAC install of the stream evicts one of them. In the trace all
-256 MAC lines written back belong to the swept pages.
+dirty. Each MAC install of the stream evicts one of them. In a trace of the
+read stream (design document, "Cold page budget") all 256 MAC lines written
+back belong to the swept pages.
+
+Placed cold streams
+~~~~~~~~~~~~~~~~~~~
+
+The cold figures move by several points with the placement of the stream and
+its sweep and with the traffic that the region saw before the sweep, and no
+geometric rule predicts them (design document, "Limits of the cold
+streams"). ``d_gcm_perf_placed`` therefore runs the lowest placements found,
+one row of the table ``placements()`` in ``dv/tests/d_gcm_perf.cpp`` per seed.
+Each row starts from its own region build and runs the phases listed for it,
+each with its bypass stream, the writes that make its pages written once, its
+sweep and its cold and warm streams, and then the measured phase. Only the
+measured phase's targets are checked, and the test prints the figures of
+every phase, those before it named ``gcm_before<n>_<stream>_<phase>_...``.
+Rows 1 to 3 are the lowest cold read, write and mix found and run in
+``make test``, and ``make long`` runs all 12. They are the lowest found, not a
+bound for every placement.
+
+The table gives every row from ``dv/tb/run_tests.sh d_gcm_perf_placed:<n>``
+on the default build, with pages as page numbers of the region. Every row
+fails on its cold target only. A mix that writes the first or second third of
+its bursts has a bypass baseline of 0.9725 lines per clock, against 0.968 for
+the last third.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 14 12 10 10 10
+
+   * - Seed
+     - Measured stream (first page, sweep's first page)
+     - Phases before it
+     - Cold, lines per clock
+     - Cold, % of bypass
+     - Warm, % of bypass
+     - CPU seconds
+   * - 1
+     - read 1,000, 100,000
+     - 1 write
+     - 0.5785
+     - 60.96
+     - 90.52
+     - 266
+   * - 2
+     - write 28,672, 163,840
+     - 1 write
+     - 0.6755
+     - 67.55
+     - 100
+     - 291
+   * - 3
+     - mix 79,534, 37,170, writes n mod 3 = 1
+     - 7 mixes
+     - 0.5657
+     - 58.18
+     - 92.37
+     - 617
+   * - 4
+     - read 23,768, 141,215
+     - 8 reads
+     - 0.5916
+     - 62.33
+     - 90.52
+     - 661
+   * - 5
+     - read 61,472, 180,312
+     - 2 reads
+     - 0.5926
+     - 62.44
+     - 90.52
+     - 370
+   * - 6
+     - read 84,890, 248,477
+     - none
+     - 0.5943
+     - 62.62
+     - 90.52
+     - 237
+   * - 7
+     - write 20,480, 155,648
+     - 2 writes
+     - 0.6809
+     - 68.09
+     - 100
+     - 338
+   * - 8
+     - write 28,672, 163,840
+     - 2 writes
+     - 0.6764
+     - 67.64
+     - 100
+     - 331
+   * - 9
+     - mix 36,864, 172,032, writes n mod 3 = 0
+     - 1 write
+     - 0.5947
+     - 61.15
+     - 92.37
+     - 278
+   * - 10
+     - mix 69,632, 69,664, writes n mod 3 = 0
+     - 5 mixes
+     - 0.5858
+     - 60.24
+     - 92.05
+     - 477
+   * - 11
+     - mix 118,588, 226,949, writes n mod 3 = 0
+     - none
+     - 0.5895
+     - 60.62
+     - 92.78
+     - 213
+   * - 12
+     - mix 12,288, 73,728, writes n mod 3 = 1
+     - none
+     - 0.5947
+     - 61.15
+     - 90.62
+     - 211
+
+Rows 2 and 8 measure the same write placement after different writes and give
+67.55 % and 67.64 %, and row 1 is the read placement of ``d_gcm_perf``, which
+gives 69.48 % there.
 
 Trusted metadata checker
 ------------------------

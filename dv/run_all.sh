@@ -140,6 +140,9 @@ while read -r test seed; do
   [[ "$test" =~ $min_only ]] && continue
   if [ "$test" = e_attack_campaign ]; then
     [ "$seed" -le "$campaign_seeds" ] && heavy_list+=("$test:$seed")
+  elif [ "$test" = d_gcm_perf_placed ]; then
+    # the lowest cold read, write and mix placements; the other rows run in make long
+    [ "$seed" -le 3 ] && heavy_list+=("$test:$seed")
   elif [[ "$test" =~ $heavy ]]; then
     [ "$seed" -le "$heavy_seeds" ] && heavy_list+=("$test:$seed")
   else

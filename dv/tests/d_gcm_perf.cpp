@@ -1,8 +1,10 @@
-// Integrity-mode throughput and latency against bypass, measured in one simulation
+// Integrity-mode throughput and latency against bypass
 #include <algorithm>
 #include <array>
 #include <deque>
+#include <map>
 #include <memory>
+#include <utility>
 
 #include "d_gcm_common.h"
 #include "sme_tb_perf.h"
@@ -279,12 +281,13 @@ struct PhaseMeter {
 // Sequential 4 KiB bursts over consecutive pages; a mix reads two pages for every one it writes
 enum class Stream { Read, Write, Mix };
 
-bool is_write(Stream stream, int burst) {
-  return stream == Stream::Write || (stream == Stream::Mix && burst % 3 == 2);
+bool is_write(Stream stream, int burst, int mix_phase) {
+  return stream == Stream::Write || (stream == Stream::Mix && burst % 3 == mix_phase);
 }
 
 // Lines per clock between the first and last quarter of the beats
-double stream_rate(Tb& tb, Stream stream, uint8_t keyid, uint64_t base, int pages, PhaseMeter* meter = nullptr) {
+double stream_rate(Tb& tb, Stream stream, uint8_t keyid, uint64_t base, int pages, PhaseMeter* meter = nullptr,
+                   int mix_phase = 2) {
   tb.drain();
   if (meter) meter->start(tb);
   std::vector<uint64_t> cycles;
@@ -303,7 +306,7 @@ double stream_rate(Tb& tb, Stream stream, uint8_t keyid, uint64_t base, int page
   while (issued < pages) {
     while (issued < pages && tb.cache.pending() < 24) {
       uint64_t addr = base + uint64_t(issued) * kPageBytes;
-      if (is_write(stream, issued))
+      if (is_write(stream, issued, mix_phase))
         tb.cache.write(uint16_t(issued % 16), addr, 63, keyid, random_lines(tb, 64));
       else
         tb.cache.read(uint16_t(issued % 16), addr, 63, keyid);
@@ -336,88 +339,225 @@ double read_latency(Tb& tb, uint8_t keyid, const std::vector<uint64_t>& lines) {
   return double(samples[samples.size() / 2]);
 }
 
+// One cold stream and its warm repeat: its kind, its first page and the first page of its sweep,
+// as page numbers of the region, and for a mix the bursts n with n mod 3 equal to write_third
+// are the writes
+struct Phase {
+  Stream kind;
+  uint64_t stream;
+  uint64_t sweep;
+  int write_third;
+};
+
+// Rates in lines per clock: the GCM stream, the bypass stream while no key ID is in GCM mode (the
+// baseline of the targets) and the bypass stream with the GCM key ID committed
+struct Figure {
+  std::string name;
+  double gcm;
+  double bypass;
+  double bypass_gcm_on;
+  Stream kind;
+  int write_third;
+  bool checked;
+};
+
+struct Breakdown {
+  std::string name;
+  PhaseMeter meter;
+  Stream stream;
+};
+
+const char* kind_name(Stream kind) {
+  return kind == Stream::Read ? "read" : kind == Stream::Write ? "write" : "mix";
+}
+
+uint64_t plain_base(Stream kind) { return kPlainBase + uint64_t(kind) * 0x100000; }
+
+// Region built, bypass key ID 1, GCM key ID 2 and the controller at fixed latency
+struct PerfBench {
+  Tb& tb;
+  GcmBench bench;
+  PhaseMeter meter;
+  std::vector<Figure> figures;
+  std::vector<Breakdown> breakdowns;
+
+  explicit PerfBench(Tb& bench_tb) : tb(bench_tb), bench(bench_tb), meter(bench.monitor.region()) {
+    tb.program_key(1, MODE_BYPASS, make_key(1));
+    build_region(bench, tb.seed());
+    commit_gcm(bench, 2, 20);
+    fixed_dram(tb);
+    tb.on_cycle.push_back([this](const Snapshot& snap) { meter.cycle(snap, tb.cache); });
+  }
+
+  // Bypass with key ID 2 committed, then cold on pages written once and swept out, then warm. A
+  // phase with a prefix sets up the history of a later one, and its targets are not checked.
+  void run(const Phase& phase, const std::string& prefix = "") {
+    const uint8_t key = 2;
+    uint64_t protect = page_addr(phase.stream);
+    double bypass_gcm_on =
+        stream_rate(tb, phase.kind, 1, plain_base(phase.kind), kStreamPages, nullptr, phase.write_third);
+
+    if (phase.kind != Stream::Write) stream_rate(tb, Stream::Write, key, protect, kStreamPages);
+    sweep_metadata(bench, key, phase.sweep, 2048);
+    double cold = stream_rate(tb, phase.kind, key, protect, kStreamPages, &meter, phase.write_third);
+    PhaseMeter cold_meter = meter;
+    double warm = stream_rate(tb, phase.kind, key, protect, kStreamPages, &meter, phase.write_third);
+
+    std::string name = prefix + kind_name(phase.kind);
+    breakdowns.push_back({name + "_cold", cold_meter, phase.kind});
+    breakdowns.push_back({name + "_warm", meter, phase.kind});
+    bool checked = prefix.empty();
+    figures.push_back({name + "_cold", cold, 0.0, bypass_gcm_on, phase.kind, phase.write_third, checked});
+    figures.push_back({name + "_warm", warm, 0.0, bypass_gcm_on, phase.kind, phase.write_third, checked});
+  }
+
+  // The baseline: each kind's bypass stream once key ID 2 has left GCM mode, since read slots are
+  // kept for metadata only while a key ID is in GCM mode. It comes last, so that the GCM streams
+  // see the same history whatever baselines a test needs.
+  void measure_baseline() {
+    expect_key_status(bench, KCMD_LOAD_DATA, 0, 0, make_key(21), KSTAT_OK, "LOAD_DATA");
+    expect_key_status(bench, KCMD_COMMIT, 2, MODE_BYPASS, {}, KSTAT_OK, "COMMIT of key ID 2 to bypass");
+    tb.drain();
+    std::map<std::pair<int, int>, double> rates;
+    for (Figure& figure : figures) {
+      int third = figure.kind == Stream::Mix ? figure.write_third : 2;
+      auto key = std::make_pair(int(figure.kind), third);
+      if (!rates.count(key))
+        rates[key] = stream_rate(tb, figure.kind, 1, plain_base(figure.kind), kStreamPages, nullptr, third);
+      figure.bypass = rates[key];
+    }
+  }
+
+  void report() {
+    for (const Figure& figure : figures) {
+      if (figure.name.find("_cold") != std::string::npos) {
+        std::string kind = figure.name.substr(0, figure.name.rfind('_'));
+        tb.measure("bypass_" + kind + "_lines_per_clock_lat100", figure.bypass);
+        tb.measure("bypass_" + kind + "_gcm_on_lines_per_clock_lat100", figure.bypass_gcm_on);
+      }
+      tb.measure("gcm_" + figure.name + "_lines_per_clock_lat100", figure.gcm);
+      tb.measure("gcm_" + figure.name + "_percent_of_bypass_lat100", 100.0 * figure.gcm / figure.bypass);
+      tb.measure("gcm_" + figure.name + "_percent_of_bypass_gcm_on_lat100",
+                 100.0 * figure.gcm / figure.bypass_gcm_on);
+    }
+    for (const Breakdown& breakdown : breakdowns)
+      breakdown.meter.print(tb, breakdown.name, kStreamPages, breakdown.stream != Stream::Write,
+                            breakdown.stream != Stream::Read);
+  }
+
+  void check_targets() {
+    if (tb.num_trk() < 128) {
+      tb.note("NUM_TRK %d: figures printed, targets not checked", tb.num_trk());
+      return;
+    }
+    for (const Figure& figure : figures)
+      if (figure.checked)
+        tb.target_at_least("gcm_" + figure.name + "_percent_of_bypass_lat100", 100.0 * figure.gcm / figure.bypass,
+                           75.0);
+  }
+};
+
+// Placements at which the cold figures were lowest, the first three for reads, writes and the mix.
+// Each row starts from its own region build. Its last phase is the measured one, and the phases
+// before it are the traffic that ran ahead of it when it was found.
+struct Row {
+  std::vector<Phase> before;
+  Phase measured;
+};
+
+const std::vector<Row>& placements() {
+  static const std::vector<Row> rows = {
+      {{{Stream::Write, 200000, 210000, 2}},
+       {Stream::Read, 1000, 100000, 2}},
+      {{{Stream::Write, 28704, 200000, 2}},
+       {Stream::Write, 28672, 163840, 2}},
+      {{{Stream::Mix, 118588, 226949, 0},
+        {Stream::Mix, 146740, 224621, 1},
+        {Stream::Mix, 242276, 204791, 0},
+        {Stream::Mix, 153979, 49781, 1},
+        {Stream::Mix, 48407, 210737, 0},
+        {Stream::Mix, 134193, 124718, 1},
+        {Stream::Mix, 165119, 160945, 0}},
+       {Stream::Mix, 79534, 37170, 1}},
+      {{{Stream::Read, 118588, 226949, 2},
+        {Stream::Read, 146740, 224621, 2},
+        {Stream::Read, 242276, 204791, 2},
+        {Stream::Read, 153979, 49781, 2},
+        {Stream::Read, 48407, 210737, 2},
+        {Stream::Read, 134193, 124718, 2},
+        {Stream::Read, 165119, 160945, 2},
+        {Stream::Read, 79534, 37170, 2}},
+       {Stream::Read, 23768, 141215, 2}},
+      {{{Stream::Read, 53256, 163904, 2},
+        {Stream::Read, 57360, 172104, 2}},
+       {Stream::Read, 61472, 180312, 2}},
+      {{}, {Stream::Read, 84890, 248477, 2}},
+      {{{Stream::Write, 4096, 139264, 2},
+        {Stream::Write, 12288, 147456, 2}},
+       {Stream::Write, 20480, 155648, 2}},
+      {{{Stream::Write, 4096, 69632, 2},
+        {Stream::Write, 16384, 16416, 2}},
+       {Stream::Write, 28672, 163840, 2}},
+      {{{Stream::Write, 36896, 200000, 2}},
+       {Stream::Mix, 36864, 172032, 0}},
+      {{{Stream::Mix, 40960, 40992, 1},
+        {Stream::Mix, 49120, 49152, 1},
+        {Stream::Mix, 55296, 53248, 1},
+        {Stream::Mix, 61440, 200704, 1},
+        {Stream::Mix, 65520, 65552, 1}},
+       {Stream::Mix, 69632, 69664, 0}},
+      {{}, {Stream::Mix, 118588, 226949, 0}},
+      {{}, {Stream::Mix, 12288, 73728, 1}},
+  };
+  return rows;
+}
+
 }  // namespace
 
 // Sequential 4 KiB streams at 100 cycles of DRAM latency: reads, writes and a 2:1 mix, each with
 // cold and warm metadata, against the same streams in bypass; then read latency with a metadata hit
 SME_TEST(d_gcm_perf, 1) {
-  GcmBench bench(tb);
   tb.set_watchdog(tb.cycle() + 6000000);
-  const uint8_t bypass = 1, key = 2;
-  tb.program_key(bypass, MODE_BYPASS, make_key(1));
-  build_region(bench, tb.seed());
-  commit_gcm(bench, key, 20);
-  fixed_dram(tb);
-  auto meter = std::make_shared<PhaseMeter>(bench.monitor.region());
-  tb.on_cycle.push_back([meter, &tb](const Snapshot& snap) { meter->cycle(snap, tb.cache); });
-
-  struct Figure {
-    std::string name;
-    double gcm;
-    double bypass;
-  };
-  std::vector<Figure> figures;
-  double bypass_read_rate = 0.0;
-  const Stream kinds[] = {Stream::Read, Stream::Write, Stream::Mix};
-  const char* names[] = {"read", "write", "mix"};
-  struct Breakdown {
-    std::string name;
-    PhaseMeter meter;
-    Stream stream;
-  };
-  std::vector<Breakdown> breakdowns;
-
-  for (int k = 0; k < 3; ++k) {
-    uint64_t plain = kPlainBase + uint64_t(k) * 0x100000;
-    uint64_t protect = page_addr(1000 + uint64_t(k) * 1000);
-    double bypass_rate = stream_rate(tb, kinds[k], bypass, plain, kStreamPages);
-    if (kinds[k] == Stream::Read) bypass_read_rate = bypass_rate;
-
-    // cold: pages written once long ago, metadata pushed out since
-    if (kinds[k] != Stream::Write) stream_rate(tb, Stream::Write, key, protect, kStreamPages);
-    sweep_metadata(bench, key, 100000 + uint64_t(k) * 4096, 2048);
-    double cold = stream_rate(tb, kinds[k], key, protect, kStreamPages, meter.get());
-    PhaseMeter cold_meter = *meter;
-
-    // warm: the same pages again, their metadata now in the cache
-    double warm = stream_rate(tb, kinds[k], key, protect, kStreamPages, meter.get());
-    breakdowns.push_back({std::string(names[k]) + "_cold", cold_meter, kinds[k]});
-    breakdowns.push_back({std::string(names[k]) + "_warm", *meter, kinds[k]});
-    figures.push_back({std::string(names[k]) + "_cold", cold, bypass_rate});
-    figures.push_back({std::string(names[k]) + "_warm", warm, bypass_rate});
-  }
+  PerfBench perf(tb);
+  perf.run({Stream::Read, 1000, 100000, 2});
+  perf.run({Stream::Write, 2000, 104096, 2});
+  perf.run({Stream::Mix, 3000, 108192, 2});
 
   // latency of lines just written, so their counter and MAC lines are cached
   std::vector<uint64_t> plain_lines, gcm_lines;
   for (uint64_t n = 0; n < 16; ++n) {
     plain_lines.push_back(kPlainBase + 0x800000 + n * 0x1040);
     gcm_lines.push_back(page_addr(9000 + n) + n * 64);
-    tb.cache.write(uint16_t(n), gcm_lines.back(), 0, key, random_lines(tb, 1));
+    tb.cache.write(uint16_t(n), gcm_lines.back(), 0, 2, random_lines(tb, 1));
   }
   tb.drain();
-  double bypass_latency = read_latency(tb, bypass, plain_lines);
-  double gcm_latency = read_latency(tb, key, gcm_lines);
-  finish(bench, 1000000);
+  double bypass_latency = read_latency(tb, 1, plain_lines);
+  double gcm_latency = read_latency(tb, 2, gcm_lines);
+  perf.measure_baseline();
+  finish(perf.bench, 1000000);
 
   // every figure printed before any target is checked
-  for (const Figure& figure : figures) {
-    tb.measure("bypass_" + figure.name.substr(0, figure.name.find('_')) + "_lines_per_clock_lat100", figure.bypass);
-    tb.measure("gcm_" + figure.name + "_lines_per_clock_lat100", figure.gcm);
-    tb.measure("gcm_" + figure.name + "_percent_of_bypass_lat100", 100.0 * figure.gcm / figure.bypass);
-    tb.measure("gcm_" + figure.name + "_percent_of_bypass_read_lat100", 100.0 * figure.gcm / bypass_read_rate);
-  }
+  perf.report();
   tb.measure("bypass_read_latency_lat100", bypass_latency);
   tb.measure("gcm_read_latency_hit_lat100", gcm_latency);
   tb.measure("gcm_added_latency_hit_lat100", gcm_latency - bypass_latency);
-  for (const Breakdown& breakdown : breakdowns)
-    breakdown.meter.print(tb, breakdown.name, kStreamPages, breakdown.stream != Stream::Write,
-                          breakdown.stream != Stream::Read);
+  perf.check_targets();
+  if (tb.num_trk() >= 128) tb.target_at_most("gcm_added_latency_hit_lat100", gcm_latency - bypass_latency, 8);
+}
 
-  if (tb.num_trk() < 128) {
-    tb.note("NUM_TRK %d: figures printed, targets not checked", tb.num_trk());
-    return;
-  }
-  for (const Figure& figure : figures)
-    tb.target_at_least("gcm_" + figure.name + "_percent_of_bypass_lat100", 100.0 * figure.gcm / figure.bypass, 75.0);
-  tb.target_at_most("gcm_added_latency_hit_lat100", gcm_latency - bypass_latency, 8);
+// Seed n runs row n of the placement table: the cold stream of one kind where its figure was
+// lowest, with its warm repeat. make test runs the first three rows, make long every row.
+SME_TEST(d_gcm_perf_placed, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12) {
+  const std::vector<Row>& rows = placements();
+  tb.check(tb.seed() >= 1 && tb.seed() <= rows.size(), "seed %llu names no row of the %zu placements",
+           (unsigned long long)tb.seed(), rows.size());
+  const Row& row = rows[tb.seed() - 1];
+  tb.set_watchdog(tb.cycle() + 3000000 + 1500000 * row.before.size());
+  PerfBench perf(tb);
+  for (size_t n = 0; n < row.before.size(); ++n) perf.run(row.before[n], "before" + std::to_string(n) + "_");
+  perf.run(row.measured);
+  perf.measure_baseline();
+  finish(perf.bench, 1000000);
+  perf.report();
+  perf.check_targets();
 }

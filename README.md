@@ -136,7 +136,7 @@ the known issues give the breakdown that limits each one:
 | Target | Required | Best figure | Measured by |
 |---|---|---|---|
 | Bypass read stream, 100 cycles latency | 1 line per clock | 0.949 | `a_perf_bypass_lat100` |
-| GCM sequential writes and 2:1 mix, cold metadata | at least 75 % of bypass | 74.91 %, 67.22 % | `d_gcm_perf` |
+| GCM sequential 4 KiB streams, cold metadata, lowest placement found | at least 75 % of bypass | reads 60.96 %, writes 67.55 %, 2:1 mix 58.18 % | `d_gcm_perf_placed` seeds 1 to 3 |
 | Whole design at 1667 ps, slow corner | no negative slack | -549.8 ps | `make synth` |
 | `sme_mcache` alone at 64 KiB | no negative slack, at most 200,000 cells | -339.7 ps, 365,709 cells | `make synth_unit UNIT=sme_mcache` |
 | `sme_walk` and `sme_trk` inside `sme_top` | no negative slack | -327.6 ps and -131.8 ps (both met alone, `sme_trk` not since the RAM wrapper's read hold) | `make synth` |
@@ -160,12 +160,13 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | Same, random latency 60 to 100 with reordering | at least 95 % | 96.6 % | `a_perf_xts_mix_lat60_100` |
 | XTS read latency over bypass | at most 18 cycles | 16 | `a_perf_xts_latency` |
 | GCM read latency over bypass, metadata hit, latency 100 | at most 8 cycles | 4 | `d_gcm_perf` |
-| GCM sequential 4 KiB reads, warm metadata, latency 100 | at least 75 % of bypass | 100 % | `d_gcm_perf` |
+| GCM sequential 4 KiB reads, warm metadata, latency 100 | at least 75 % of bypass | 90.52 % | `d_gcm_perf` |
 | GCM sequential 4 KiB writes, warm | at least 75 % | 100 % | `d_gcm_perf` |
-| GCM sequential 2:1 mix, warm | at least 75 % | 96.4 % | `d_gcm_perf` |
-| GCM sequential reads, cold metadata | at least 75 % | 76.75 % | `d_gcm_perf` |
-| GCM sequential writes, cold | at least 75 % | 74.91 % (missed) | `d_gcm_perf` |
-| GCM sequential 2:1 mix, cold | at least 75 % | 67.22 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, warm | at least 75 % | 92.81 % | `d_gcm_perf` |
+| GCM sequential reads, cold metadata, lowest placement found | at least 75 % | 60.96 % (missed) | `d_gcm_perf_placed:1` |
+| GCM sequential writes, cold, lowest placement found | at least 75 % | 67.55 % (missed) | `d_gcm_perf_placed:2` |
+| GCM sequential 2:1 mix, cold, lowest placement found | at least 75 % | 58.18 % (missed) | `d_gcm_perf_placed:3` |
+| GCM cold reads, writes and mix at the placement of `d_gcm_perf` | at least 75 % | 69.48 %, 74.91 %, 64.71 % (missed) | `d_gcm_perf` |
 | Fault campaign, seeds 1 to 20 (20,000 faults in six classes) | at least 99.99 % of 20,000 detected | 100 % (0 missed) | `e_attack_campaign` (`make long` for all seeds) |
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
@@ -174,43 +175,52 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | Every unit of the integrated design, alone and in `sme_top`, slow corner, 1667 ps | no negative slack | see the unit table below | `make synth` |
 | Re-encryption: hammer stream of writes to one line against a sequential write stream, latency 100 | none given | 0.020 against 0.674 lines per clock (3.0 %), 434 cycles of B gap at each overflow against 44 | `f_rekey_perf` |
 
-The cold and warm GCM figures are from `dv/tb/run_tests.sh --timeout 3000
-d_gcm_perf:1 d_gcm_perf:2` on the default build, and both seeds give the same
-figures. The test's breakdown shows the tracker holding the cold writes and
-the mix: their entries live 175 and 195 clocks, 120 and 132 of them waiting
-for the counter, against the 171 and 183 that the targets allow with 128
-entries, because most counter-line prefetches are dropped for lack of a
-demand walk slot. Holding a prefetch at P until it has room cut the drops
-but gave 71.85 %, 71.96 % and 68.09 % cold, so it is not in the design (see
-"Limits of the cold streams" in the design document).
+Bypass, for the GCM figures, is the same stream under a bypass key ID while
+no key ID is in GCM mode: 0.949, 1.000 and 0.968 lines per clock for reads,
+writes and the mix (0.9725 for a mix that writes another third of its
+pages). While a key ID is in GCM mode, data reads leave 8 of the 96 read
+slots to metadata, the bypass read stream runs at 0.859 and the mix at
+0.932, and the tests print every GCM figure against those rates as well
+(`gcm_<kind>_<phase>_percent_of_bypass_gcm_on_lat100`). The GCM figures are
+from `dv/tb/run_tests.sh d_gcm_perf:1 d_gcm_perf_placed:1
+d_gcm_perf_placed:2 d_gcm_perf_placed:3` on the default build, and a run
+gives exactly the same figures each time.
 
-The min build (32 tracker entries, 16 KiB cache) gives 74.6 %, 27.4 % and
-64.3 % cold and 90.4 %, 64.0 % and 77.3 % warm for reads, writes and the mix,
-with a metadata hit adding 4 cycles (`dv/tb/run_tests.sh --config min
-d_gcm_perf:1`); the targets apply to the default build.
+The cold figures depend on where the stream and its sweep lie and on the
+traffic before the sweep, which the method in the interface specification
+leaves free. The same cold read stream (pages 1000 to 1031, sweep at page
+100000) gives 0.6594 lines per clock in `d_gcm_perf`, where it runs first,
+and 0.5785 in `d_gcm_perf_placed:1`, after one write stream elsewhere in the
+region. Between the two, the DRAM reads per page move little (1.03 and 1.00
+counter lines, 0.31 and 0.53 nodes, 8 MAC lines), while the counter
+lookups handed back for lack of a demand walk slot rise from 1.5 to 4.1 per
+page and the counter wait from 121 to 133 clocks. Once a page misses its
+counter prefetch, its demand walk holds a walk slot for about 200 clocks,
+the next prefetches are dropped for lack of a slot, and where such a run of
+misses falls in the measured middle half of the stream sets the figure. In
+the cold mix nearly every page is a demand miss, and its worst cases add
+entries held for response order.
+`d_gcm_perf_placed` holds twelve placements, each with the streams that ran
+before it: the first three are the lowest cold read, write and mix figures
+found, and `make test` runs them, while `make long` runs all twelve (reads
+60.96 % to 62.62 %, writes 67.55 % to 68.09 %, mix 58.18 % to 61.15 %). They
+are the lowest found in a search of placements and histories, not a bound
+that holds for every placement, and a different history may give less.
 
-The XTS mix figures were measured after the tracker change that keeps the AES
-and GHASH grants off its picks, and the one with random latency again after
-read slots were counted from the AR handshake (it was 96.5 % before). The
-GCM figures are from the current design, in which requests that wait on a
-metadata fill sit in wait lists and are answered from the fill's copy, and
-early ciphertext waits in the tracker's park buffer. With the wait lists
-alone they were 56.2 %, 62.9 % and 60.1 % cold and 98.0 % for the warm mix.
-With 32-entry pending tables and a second bank pass per waiting request they
-were 43.6 %, 30.5 % and 45.4 % cold and 94.8 % for the warm mix (four
-eviction walks), and 41.5 %, 31.1 % and 47.0 % with one eviction walk.
+The min build (32 tracker entries, 16 KiB cache) gives 90.27 %, 56.14 % and
+68.21 % cold and 90.36 %, 64 % and 77.27 % warm for reads, writes and the
+mix, against its own bypass streams of 0.2745, 1.000 and 0.4121 lines per
+clock, which its 32 entries hold, with a metadata hit adding 4 cycles
+(`dv/tb/run_tests.sh --config min d_gcm_perf:1`). The targets apply to the
+default build.
+
 `d_gcm_perf` prints a breakdown of every phase (bank passes per page by kind,
 hand-backs by cause, entries waiting on DRAM, a counter, a slot and response
-order), and the test plan's "Cold stream breakdown" gives it. A read sends
-its counter and MAC slot requests together, and the cold phase's metadata
-sweep writes every line offset of its pages. The earlier
-sweep wrote one offset per page, so it reached one bank M set in eight and
-left most MAC lines cached, and under it the cold figures were 39.5 %, 32.5 %
-and 46.8 % (44.6 % for reads with the MAC slot request sent once the counter
-was known). Seeds 2 to 20 of the fault campaign (19,000 faults) detected
-every fault on design `14f1ca3`, the wait-list design before the park
-buffer (`dv/tb/run_tests.sh e_attack_campaign:<seed>`, 7.6 to 10 CPU
-minutes per seed), and `make test` runs seed 1 on the current design.
+order), and the test plan's "Cold stream breakdown" gives it. The fault
+campaign's seeds 2 to 20 (19,000 faults) detected every fault on design
+`14f1ca3`, before the tracker's park buffer
+(`dv/tb/run_tests.sh e_attack_campaign:<seed>`, 7.6 to 10 CPU minutes per
+seed), and `make test` runs seed 1 on the current design.
 
 ### Timing
 
@@ -557,21 +567,20 @@ rule), and every other line is a note.
   for the 88 that data may hold, so a data stream then gets 88 slots over
   102 cycles (0.863). `d_gcm_perf` measures its bypass read stream at 0.859
   lines per clock.
-- Cold GCM writes and the 2:1 mix miss 75 %. Seed 1 gives 76.75 % (reads),
-  74.91 % (writes) and 67.22 % (mix) of bypass cold, and 100 %, 100 % and
-  96.4 % warm (`d_gcm_perf`, seeds 1 and 2 alike). In the middle of a stream
-  all 128 tracker entries are taken, so the rate is 128 over the entry
-  life. Cold write entries live 175 clocks, 120 of them waiting for their
-  counter, against the 171 that 0.75 lines per clock allows, and mix
-  entries 195 against 183. The counter waits are whole fetches because most
-  prefetches are dropped for lack of a demand walk slot (1.19 dropped
-  against 0.63 issued per page in the write phase). The attempts were
-  counter prefetch (which lifted the figures from 71.3, 62.3 and 68.4 %),
-  the tracker's oldest-first counter order (71.6, 71.4 and 69.8 %, not
-  kept) and holding a prefetch at P until its room holds (71.85, 71.96 and
-  68.09 %, not kept). Posted metadata writes and the install's reserved
-  write-back entry are not built. The design document, "Limits of the cold
-  streams", gives the breakdown that `d_gcm_perf` prints.
+- Cold GCM streams miss 75 % of bypass. The lowest figures found are
+  60.96 % for reads, 67.55 % for writes and 58.18 % for the 2:1 mix
+  (`d_gcm_perf_placed` seeds 1 to 3), and `d_gcm_perf`'s own placement gives
+  69.48 %, 74.91 % and 64.71 %. Warm streams reach 90.52 %, 100 % and
+  92.81 %. In the middle of a stream all 128 tracker entries are taken, so
+  the rate is 128 over the entry life, and a cold entry waits 120 to 142
+  clocks for its counter line because most counter-line prefetches are
+  dropped for lack of a demand walk slot. The figures move by several points
+  with placement and with the traffic before the sweep, and the lowest are
+  the lowest found, not a bound. Counter prefetch, the tracker's
+  oldest-first counter order and a prefetch held at P until it has room were
+  tried, and only the prefetch is in the design. Posted metadata writes and
+  the install's reserved write-back entry are not built. The design
+  document, "Limits of the cold streams", gives the breakdown.
 - Timing: the whole design misses 1667 ps by 549.8 ps (one `make synth`
   from scratch, design `14f1ca3`), mostly on paths into and out of
   `sme_mcache` and the walker. `sme_mcache` alone misses by 339.7 ps at best
