@@ -70,7 +70,7 @@ side_titles+=("sme_trk_lineq unit")
 # Top level, default build and the smallest corner of the range. A run writes its log, and
 # tally_top reads its verdicts once it has ended, so that two runs can go side by side.
 # The first heavy tests share the cores with the mutants, so the wall-clock limit of a test
-# is over five times the CPU time of the longest (e_attack_campaign, about 660 s).
+# is over six times the CPU time of the longest (e_attack_campaign, about 800 s when shared).
 run_top() {
   local config=$1 jobs_here=$2
   shift 2
@@ -78,7 +78,7 @@ run_top() {
   local log=$out/run.log
   mkdir -p "$out"
   [ "${1:-}" = --no-build ] && log=$out/run_rest.log
-  dv/tb/run_tests.sh --config "$config" --build "$out" --jobs "$jobs_here" --timeout "${TEST_TIMEOUT:-3600}" "$@" >"$log" 2>&1
+  dv/tb/run_tests.sh --config "$config" --build "$out" --jobs "$jobs_here" --timeout "${TEST_TIMEOUT:-5400}" "$@" >"$log" 2>&1
 }
 
 # A failed test is a known issue only when it failed on missed targets alone and every missed

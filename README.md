@@ -142,7 +142,7 @@ the known issues give the breakdown that limits each one:
 | `sme_walk` and `sme_trk` inside `sme_top` | no negative slack | -327.6 ps and -131.8 ps (both met alone, `sme_trk` not since the RAM wrapper's read hold) | `make synth` |
 | AES round stage layout, slow corner | no negative slack | -1.3 ps routed with one select, -7.45 ps at global routing with one select copy per byte (not routed) | `make pnr PNR_UNITS=sme_aes_round` |
 | `sme_xts` layout | routed clean | stops at clock tree synthesis on hold (-49.2 ps) | `make pnr PNR_UNITS=sme_xts` |
-| CI time on a clean clone, 8 cores | about half an hour | 50.8 minutes on `bec1ce3`, not measured on an idle machine since | `.ci/run` |
+| CI time on a clean clone, 8 cores | about half an hour | 50.8 minutes on `bec1ce3` (idle machine), 66 minutes in the CI run of `b416f29`, 97.7 minutes on `be21251` | `.ci/run` |
 | Coverage in CI | `make coverage` in CI | not run in CI, 99 minutes alone | `make coverage` |
 
 ## Measured results
@@ -388,18 +388,16 @@ machine) `.ci/run` took 50.8 minutes of wall time. The default suite ended
 min build's integrity list on its two jobs. The top-level runs took 157 CPU
 minutes.
 
-The last clean-clone run (design `3e67d4a`, empty HOME) shared the machine
-with two layout runs and other builds for its first 40 minutes and took 96.6
-minutes, so it is no measure of CI time. Lint, elaboration and `make formal`
-(11 proofs) passed, the 44 active mutant rows gave 40 killed, 2 proved, 2
-waived and 0 failed, and 57,153,073 unit and self-test checks passed. Of the
-top-level runs 380 passed, `d_gcm_perf` and `a_perf_bypass_lat100` failed
-on their listed figures alone, and two were stopped by the 2400 s wall-clock
-limit of that design: `e_attack_campaign` seed 1 after 610 CPU seconds and
-the min build's `e_evict_concurrent` seed 1 after 418. Alone,
-`e_attack_campaign` seed 1 passes in 658 s and `e_evict_concurrent` seed 1
-in 315 s. The limit is now 3600 s, and no
-whole `.ci/run` has been made with it.
+The CI run of design `b416f29` passed in 66 minutes. A clean-clone run of
+`be21251` with an empty HOME on this 8-core machine took 97.7 minutes
+(579 CPU minutes). Lint, elaboration and `make formal` (11 proofs) passed,
+the 44 active mutant rows gave 40 killed, 2 proved, 2 waived and 0 failed,
+and 57,153,075 unit and self-test checks passed. Of the top-level runs 381
+passed, `d_gcm_perf`, `d_gcm_perf_placed` seeds 1 to 3 and
+`a_perf_bypass_lat100` failed on their listed figures alone, and
+`e_attack_campaign` seed 1 was stopped by the 3600 s wall-clock limit after
+791 CPU seconds, while it shared the cores with the mutants. The limit is
+now 5400 s, and no whole `.ci/run` has been made with it.
 
 | Rows run | Result | Time per row | Command |
 |---|---|---|---|
@@ -625,9 +623,10 @@ rule), and every other line is a note.
   (about 300,000 cycles and 95 CPU seconds). `make long` runs every seed.
   `make model` (the Murphi models of the metadata protocol) is not part of
   CI either.
-- CI aims at half an hour. Its last clean-clone run on the idle 8-core
-  machine took 50.8 minutes (design `bec1ce3`), and the design has more
-  tests since. A later run on a shared machine is given under Timing.
+- CI aims at half an hour. Its clean-clone run on the idle 8-core machine
+  took 50.8 minutes (design `bec1ce3`), the CI run of `b416f29` 66 minutes,
+  and a clean-clone run of `be21251`, with the placed cold streams, 97.7
+  minutes (see Timing).
 - Unit outputs: `sme_csr` has every output from a flop. `sme_keys`
   (`hpow.hpow`), `sme_ghash` (four client readies and the H-power request),
   `sme_axi_in` (`s_axi_wready`), `sme_xts` (20 ports) and `sme_axi_out` (26
