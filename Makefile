@@ -59,8 +59,8 @@ coverage:
 	scripts/coverage.py $(BUILD) || status=1; \
 	exit $$status
 
-# Every seed of the integrity tests, the fault campaign's 20,000 faults included;
-# make test runs the first seed of each, the campaign included
+# Every seed of the integrity tests, the fault campaign's 20,000 faults included, and every
+# g_size_region case, which make test leaves out (dv/run_all.sh gives what make test runs)
 LONG_TESTS := d_gcm_build d_gcm_traffic d_gcm_poison d_gcm_rmw_fail d_gcm_key_update d_gcm_hammer \
   d_gcm_perf d_gcm_perf_placed e_attack_campaign e_node_poison e_mac_partial_writeback e_evict_parent_poison_once \
   e_evict_parent_tamper_once e_evict_parent_fail_twice e_rebuild_write_back_in_flight \

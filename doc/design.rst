@@ -985,7 +985,8 @@ and the run must reach four.
 The default run, which ``make test`` uses, takes three 16 GiB seeds with a
 16 KiB cache and one 1 GiB seed with a 64 KiB cache. ``run.sh --stress``
 runs twice as many requests on six 16 GiB seeds and the 1 GiB seed for use
-outside CI. The test plan gives the figures of both.
+outside CI. The test plan gives the default run's figures and the state of
+the stress run.
 
 Cold page budget
 ~~~~~~~~~~~~~~~~
@@ -999,8 +1000,9 @@ ones are averages from a trace of every tracker entry's state, counter and
 slot flags and both ports' handshakes, taken over a cold read stream of the
 ``d_gcm_perf`` pattern (32 pages of 4 KiB under 16 IDs, metadata swept out
 first, 100 cycles of DRAM latency, seed 1, default build). The trace was taken
-before counter-line prefetch was added, so every page in it waits for a whole
-counter fetch and check.
+on design ``5062f3a``, before counter-line prefetch was added, so every page
+in it waits for a whole counter fetch and check, and no make target
+reproduces it.
 
 .. list-table::
    :header-rows: 1
@@ -1330,7 +1332,8 @@ measuring window, the middle half of the beats. The worst read placements put
 more lookups on the retry list for lack of a walk slot and wait longer for
 the counter (2.0 to 4.9 lookups per page and 128 to 142 clocks in the read rows
 1, 4, 5 and 6 of ``d_gcm_perf_placed``, against 1.5 and 121 in
-``d_gcm_perf:1``). In the mix nearly every page is a demand counter miss
+``d_gcm_perf:1``, from ``dv/tb/run_tests.sh d_gcm_perf_placed:<n>
+d_gcm_perf:1``). In the mix nearly every page is a demand counter miss
 whatever the placement (at most 0.125 prefetches issued per page), so the
 counter wait is much the same everywhere (126 to 132 clocks in
 ``d_gcm_perf:1`` and the mix rows of ``d_gcm_perf_placed``). The worst mixes

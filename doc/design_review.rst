@@ -1,9 +1,8 @@
 Design review
 =============
 
-The plan was reviewed before design work by readers who had only the
-requirements and the plan, and who worked concrete cases through it. A later
-second reading added cases R1 to R6. Each row below gives the failing case,
+The architecture was reviewed before design work by working concrete cases
+through it, and a second reading added cases R1 to R6. Each row below gives the failing case,
 its severity, the fix now in the specification, and the test or run that
 covers it. A top-level test named in a row runs seed 1 in ``make test``, on
 the default build except for the eviction tests of rows E1 to E5, which run
@@ -56,14 +55,11 @@ metadata protocol", are named in the W rows that they belong to.
        for 200 to 300 cycles, and the test fails unless at least one of them
        sees the read taken before the B and the MAC line fetched after it.
        ``make test`` runs 4 of its 24 rounds and ``make long`` all of them.
-       With 4 rounds it passes on seed 1 (1,110,299 cycles,
-       ``dv/tb/run_tests.sh --plusarg +mac_rounds=4 e_mac_partial_writeback:1``).
-       In both odd rounds the read was taken one cycle after the AW, the B
-       came 232 and 233 cycles after the AW, and the MAC line was fetched 12
-       cycles after the B. All 24 rounds pass on seed 1 (4,372,949 cycles,
-       ``dv/tb/run_tests.sh e_mac_partial_writeback:1``), and each of the 12
-       odd rounds met the write in flight, with the MAC line fetched 12 to 78
-       cycles after the B.
+       With 4 rounds it passes on seed 1 in ``make test`` (1,088,499
+       cycles). In both odd rounds the read was taken one cycle after the
+       AW, the B came 262 and 287 cycles after the AW, and the MAC line was
+       fetched 13 cycles after the B. The 24 rounds of ``make long`` have
+       not been run on the current design.
    * - 3
      - A key ID changes mode while one of its bursts is half split, so the
        burst runs under two states.
@@ -129,9 +125,10 @@ metadata protocol", are named in the W rows that they belong to.
        and every line takes each port of the read return buffer once.
      - ``a_perf_xts_mix_lat60`` and ``a_perf_xts_mix_lat60_100`` require
        95 % of bypass for an XTS 2:1 mix. ``d_gcm_perf`` requires 75 % of
-       bypass for cold and warm GCM streams, and its cold reads went from
-       56.2 % to 71.3 % with the park buffer, so it still fails (known issue
-       ``d_gcm_perf``).
+       bypass for cold and warm GCM streams. Its cold reads reach 69.48 %
+       in ``make test`` and the lowest placement found gives 60.96 %
+       (``d_gcm_perf_placed:1``), so both fail (known issues ``d_gcm_perf``
+       and ``d_gcm_perf_placed``).
    * - 9
      - Cold integrity writes hold entries for a walk and a DRAM round trip,
        about 170 entries at 75 % against 128.
@@ -142,8 +139,10 @@ metadata protocol", are named in the W rows that they belong to.
      - The testbench's DRAM model fails a test whenever the engine sends a
        write or a read of a line whose earlier write has no B yet, so every
        write test checks the posted-write order. ``d_gcm_perf`` measures cold
-       GCM write streams against 75 % of bypass and fails at 62.3 % (known
-       issue ``d_gcm_perf``).
+       GCM write streams against 75 % of bypass and fails at 74.91 %, and
+       the lowest placement found gives 67.55 % (``d_gcm_perf_placed:2``,
+       both in ``make test``, known issues ``d_gcm_perf`` and
+       ``d_gcm_perf_placed``).
    * - 10
      - A round stage that selects encrypt or decrypt, with its key step, may
        not fit 1.67 ns at the slow corner.
@@ -166,7 +165,8 @@ metadata protocol", are named in the W rows that they belong to.
        the size-range tests.
      - Each integrity test builds one 1 GiB region (about 300,000 cycles),
        and tests of one fixture and seed share that build. ``make test`` runs
-       the first seed of each and ``make long`` all seeds. The size-range
+       seed 1 of most of them and ``make long`` all seeds (the test plan
+       gives exactly which). The size-range
        test ``g_size_region`` builds 2, 4 and 16 GiB on seeds 1 to 3 and runs
        only in ``make long``, with seed 3 on the min build as well.
    * - R1
@@ -198,8 +198,7 @@ metadata protocol", are named in the W rows that they belong to.
      - ``f_rekey_taken_counter`` accepts the W beats of a full write and of an
        overflowing write of one page in consecutive clocks, in both orders and
        with the controller's write channels stalled, and fails if the two beats
-       are not consecutive. Passes on seeds 1 and 2 of the default build and
-       seed 1 of the min build.
+       are not consecutive. Passes on seed 1 in ``make test``.
    * - R4
      - A dirty counter line is evicted while a demand walk for a sibling holds
        their parent in an MSHR, not yet verified. A second fetch of the
@@ -211,14 +210,15 @@ metadata protocol", are named in the W rows that they belong to.
      - Metadata protocol model (``make model``). ``e_evict_under_demand_walk``
        holds the demand walk's fetch of the parent for 3,000 cycles while
        writes in the victim's set force it out, then reads the victim's page
-       back and replays its old counter line (CTR_TAG). Passes on seeds 1 and 2
-       of the default build and seed 1 of the min build.
+       back and replays its old counter line (CTR_TAG). Passes on seed 1 in
+       ``make test``.
        The trust checker (``sme_meta_trust_chk``) requires that a bump
        lands only in a verified MSHR copy and that the copy is installed
-       with exactly its verified content plus its bumps, dirty. It saw 20
-       and 16 such bumps in ``d_gcm_traffic`` and ``e_node_evict_under_walk``
-       (seed 1, pass). Whether any of them followed a wait for the check is
-       not recorded.
+       with exactly its verified content plus its bumps, dirty. In ``make
+       test`` (seed 1, pass) it saw 0 and 4 such bumps in ``d_gcm_traffic``
+       and ``e_node_evict_under_walk`` on the default build and 11 in
+       ``d_gcm_traffic`` on the min build. Whether any of them followed a
+       wait for the check is not recorded.
    * - R5
      - A second region build left trusted lines of the old tree in the
        metadata cache.
@@ -249,8 +249,7 @@ metadata protocol", are named in the W rows that they belong to.
        failing metadata line is logged once (CTR_TAG or NODE_TAG, key ID 0).
      - ``d_gcm_rmw_meta_fail`` flips the counter line and then the level-1
        node, on a cold page and on a written page whose metadata went back to
-       DRAM, under a partial write. Passes on seeds 1 and 2 of the default
-       build and seed 1 of the min build.
+       DRAM, under a partial write. Passes on seed 1 in ``make test``.
    * - C7
      - An increment that looks up while a fill of its line is written takes
        its column from the RAM's old contents, because only the write stage
@@ -261,8 +260,7 @@ metadata protocol", are named in the W rows that they belong to.
      - ``d_gcm_ctr_forward`` sweeps three writes of a cold page (two in the
        counter line's second column, one in its first, W beats in consecutive
        clocks) across the counter line's return, and checks the counter line in
-       DRAM. Passes on seeds 1 and 2 of the default build and seed 1 of the min
-       build.
+       DRAM. Passes on seed 1 in ``make test``.
    * - C8
      - With the dirty bit set at write, a fill right behind an increment
        finds its victim clean and drops the increment.
@@ -276,9 +274,9 @@ metadata protocol", are named in the W rows that they belong to.
        increment in DRAM. The ports show neither the clock of the increment
        nor that of the fill's lookup, so a hit on the two-clock window is
        inferred from the change of outcome. On seed 1 of the default build
-       A was written back in 56 of 101 rounds, in all of them up to 51
-       clocks, in some from 52 to 57 and in none later
-       (``dv/tb/run_tests.sh e_evict_dirty_at_lookup:1``, 566,175 cycles).
+       in ``make test`` (566,182 cycles) A was written back in 56 of 101
+       rounds, in all of them up to 51 clocks, at 53, 54, 56 and 57 clocks,
+       and in none later.
    * - C9
      - A fill takes its victim copy before an increment of the victim is
        written, so the write-back loses the increment.
@@ -287,8 +285,7 @@ metadata protocol", are named in the W rows that they belong to.
        increment.
      - ``e_evict_victim_forward`` sweeps a write of the oldest line of a full
        set across a fill into that set, and checks every increment in DRAM.
-       Passes on seeds 1 and 2 of the default build and seed 1 of the min
-       build.
+       Passes on seed 1 in ``make test``.
    * - W1
      - Random reads with every counter line on chip: no walk runs, bank M's
        MAC misses take the 25 MSHRs that walks do not keep, and the 26th
@@ -305,9 +302,8 @@ metadata protocol", are named in the W rows that they belong to.
        the metadata unit testbench's 48 cold MAC lines read at once, and
        the wait-list model (counterexamples 19 and 20).
        ``e_fill_retry_relookup`` at the top level for counterexample 20,
-       which passes seeds 1 to 3 of the default build and seed 1 of the
-       min build with the write's MAC write ahead of B's re-lookup in 14
-       of its 24 steps on each.
+       which passes seed 1 in ``make test`` with the write's MAC write
+       ahead of B's re-lookup in 14 of its 24 steps.
    * - W2
      - A line installs in the clock in which a lookup of it reads the tags
        and misses. The lookup then finds neither the way nor the freed MSHR
@@ -362,8 +358,8 @@ metadata protocol", are named in the W rows that they belong to.
        from its measured passes per page.
      - ``d_gcm_perf`` prints the passes of each bank per page for every
        phase, and its 75 % target covers the throughput. Cold writes take
-       114.7 bank C passes per page, above the budget (known issue
-       ``d_gcm_perf``).
+       82.34 bank C passes per page in ``make test``, above the budget
+       (known issue ``d_gcm_perf``).
    * - E1
      - A victim joins an eviction walk after the walk has hashed and sent the
        shared node, so DRAM keeps the joiner's old version and the node's IV

@@ -567,13 +567,13 @@ The full model is too large for 5 minutes, so it runs as seven configurations.
      - One region build, no attack, no overflow
      - Build drain and invalidation. New requests stop after the build.
 
-The configurations were cut to fit 5 minutes on one thread. The old tree
-configuration, with the overflow, took 346 s for 3,244,250 states, and the
-update and build configurations had about 2.8 million states each. A hold
-configuration with a cold tree and three ways still took 248 s, and the MAC
-configuration with three trackers had 1,964,990 states, so it now has two. So no pass run
-has an overflow together with a walk, an eviction or an attack, and no key
-update meets a walk. The rejected hold rules still run with the defaults
+The configurations are cut to fit 5 minutes on one thread. A tree
+configuration with the overflow took 346 s for 3,244,250 states, update and
+build configurations with more traffic had about 2.8 million states each, a
+hold configuration with a cold tree and three ways took 248 s, and the MAC
+configuration with three trackers had 1,964,990 states, so it has two. So no
+pass run has an overflow together with a walk, an eviction or an attack, and
+no key update meets a walk. The rejected hold rules still run with the defaults
 (cold tree, overflow, one attack) and stop on their errors well inside the
 limit.
 
@@ -942,10 +942,11 @@ thread. The whole script took 30 minutes on a machine shared with other jobs
 205 s. A rejected rule passes when the model stops on the expected error. Its
 state count is where the search stopped.
 
-The table below is from that run, before the wait-list model gained the
-registered append, posted writes, held failed fills, prefetch and builds.
-The changed model has not yet had a whole ``make model`` run. Its runs so
-far, on one thread at a load average of 12 to 18 on 8 cores, are these:
+The second table below is from that run, before the wait-list model gained
+the registered append, posted writes, held failed fills, prefetch and
+builds. The current model has had one whole ``make model`` run, on one
+thread at a load average of 12 to 18 on 8 cores, and it did not pass. Its
+wait-list runs gave these:
 
 .. list-table::
    :header-rows: 1

@@ -6,23 +6,42 @@ B, each key-port status, each register read, the error log and the final DRAM
 image against the reference model in ``dv/ref``. The model was written from
 the interface specification and calls OpenSSL for the cipher modes. Tests run
 on fixed seeds from random initial state, with assertions on and a cycle
-watchdog, so a hang fails the test. ``make test`` runs every test, but of the
-integrity tests (``d_gcm_*``, ``f_rekey_*``, ``g_noisy_*``, ``g_stat_*`` and
-the ``e_*`` tests that build a region) only the first seed, and of the fault
-campaign only seed 1, because each builds a 1 GiB region first (about
-300,000 cycles and 95 CPU seconds). ``make long`` runs every seed of the
-integrity tests, the campaign's 20,000 faults included. Integrity tests that start with the same bench
-and build share one region build per seed and build directory, and each of
-them goes on in a forked copy of that simulation (see "Shared region builds"
-in the top-level testbench document). ``d_gcm_poison`` and ``d_gcm_build``
-still build the region for themselves.
-In ``make test`` the min build (16 key IDs, 32 tracker entries, 16 KiB
-metadata cache) runs every test outside the integrity set on all its seeds,
-and seed 1 of ``d_gcm_traffic``, ``d_gcm_hammer``, ``e_evict_node_behind_b`` and
-``e_fill_cold_pages``.
-The seven tests of "Eviction walks that meet" run on the min build only, seed 1
-in ``make test`` and every seed in ``make long``, which also runs
-``d_gcm_perf`` and every seed of ``e_fill_cold_pages`` on the min build.
+watchdog, so a hang fails the test.
+
+``make test`` (``dv/run_all.sh``) runs every registered top-level test on
+each of its seeds, on the default build and on the min build (16 key IDs,
+32 tracker entries, 16 KiB metadata cache), with these exceptions. The
+integrity tests, whose names start with ``d_gcm_``, ``f_rekey_``,
+``g_noisy_``, ``g_stat_``, ``e_node_``, ``e_mac_``, ``e_fill_``,
+``e_evict_``, ``e_rebuild_`` or ``e_reset_mid_`` or are
+``e_attack_campaign``, each build a 1 GiB region of about 300,000 cycles
+first. They run on the default build only, and on seed 1 only:
+
+* ``d_gcm_perf_placed`` runs its seeds 1 to 3, the lowest cold read, write
+  and mix placements found.
+* ``e_attack_campaign`` runs seed 1, 1,000 of its 20,000 faults.
+* ``e_mac_partial_writeback`` runs 4 of its 24 rounds (``+mac_rounds=4``).
+* The eight tests of "Eviction walks that meet" run seed 1 on the min build
+  instead.
+* ``g_size_region`` does not run.
+
+The min build also runs seed 1 of ``d_gcm_traffic``, ``d_gcm_hammer``,
+``e_evict_node_behind_b`` and ``e_fill_cold_pages``, and the macro build
+seven tests (see "RAM macro branch"). Tests that build a region without one
+of those names, such as ``r_reenc_owners`` and ``e_meta_write_error``, run
+on every seed of both builds. Beside the top-level suites ``make test`` runs
+the reference model's self-test and five unit testbenches (see below).
+
+``make long`` runs every seed of every integrity test of the default build,
+with all 24 rounds of ``e_mac_partial_writeback`` and all three seeds of
+``g_size_region``, and on the min build ``g_size_region:3``,
+``d_gcm_perf:1`` and every seed of the eight eviction walk tests and of
+``e_fill_cold_pages``. Integrity tests that start with the same bench and
+build share one region build per seed and build directory, and each of
+them goes on in a forked copy of that simulation. "Shared region builds" in
+the top-level testbench document lists the tests that build the region for
+themselves.
+
 Tests that name key IDs or wait for tracker occupancy take them from the
 build's sizes (``SME_TB_NUM_KEYS`` and ``SME_TB_NUM_TRK``). For example,
 ``r_reenc_owners`` uses key IDs 21 to 23 on the default build and 5 to 7 on
@@ -263,18 +282,15 @@ model, because only the test knows that the line cannot be cached yet (the
 page or subtree was not touched since the build). The error log entry of a
 metadata failure names the metadata line, with key ID 0.
 
-These tests run on the engine. ``d_gcm_build``, ``d_gcm_traffic``,
-``d_gcm_poison``, ``d_gcm_rmw_fail``, ``d_gcm_key_update``, ``d_gcm_hammer``
-and ``r_reenc_owners`` pass, and so do ``d_gcm_mode_switch`` (seeds 1 and 2)
-and ``e_node_evict_under_walk`` (seed 1, 1,161,110 cycles, with 10 write-backs
-of cached dirty nodes over a pending walk in its two rounds) on the default
-build. Seed 1 of each also passes on the min build, where one round of
-``e_node_evict_under_walk`` gives 18 such write-backs. Neither is in the min
-list of ``make test``. ``d_gcm_perf`` misses its targets for the cold reads,
-writes and 2:1 mix (69.48 %, 74.91 % and 64.71 % of bypass in
-``dv/tb/run_tests.sh d_gcm_perf:1``), and ``d_gcm_perf_placed`` misses the
-target of its cold stream on rows 1 to 3 (see "Placed cold streams").
-``dv/known_issues.txt`` holds the missed figures.
+In ``make test`` every test of the table passes on seed 1 of the default
+build apart from the performance targets below, ``e_node_evict_under_walk``
+in 465,117 cycles with 10 write-backs of cached dirty nodes over a pending
+walk. ``d_gcm_traffic``, ``d_gcm_hammer`` and ``r_reenc_owners`` also pass
+on the min build, and ``d_gcm_traffic`` and ``d_gcm_hammer`` on the macro
+build. ``d_gcm_perf`` misses its targets for the cold reads, writes and 2:1
+mix (69.48 %, 74.91 % and 64.71 % of bypass), and ``d_gcm_perf_placed``
+misses the target of its cold stream on rows 1 to 3 (see "Placed cold
+streams"). ``dv/known_issues.txt`` holds the missed figures.
 
 Held failed fills and counter prefetch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -285,8 +301,8 @@ appends still on their way to a list when an install frees its MSHR (P2), a
 refused join whose answer reaches the walker after the holder's B (P3), a
 prefetch fill that returns after a rebuild (P4) and installs refused for
 write-back room in cold streams (P5). The table gives each case's test, the
-command that runs it from the top of the tree, and what seed 1 gave in our
-last run of it. Every top-level run used ``--timeout 3000``.
+command that runs it from the top of the tree, and what seed 1 gives in
+``make test`` on the current design.
 
 .. list-table::
    :header-rows: 1
@@ -304,15 +320,14 @@ last run of it. Every top-level run used ``--timeout 3000``.
      - ``d_gcm_retry_failed_mac``
      - ``dv/tb/run_tests.sh d_gcm_retry_failed_mac:1``
      - pass, 389,281 cycles, with 83 bank M read misses put on the retry
-       list and two of the four writes answered (B) 16 and 45 cycles after
-       the poisoned fill. Seed 2 passes too (389,459 cycles), and so does seed 1
-       of the min build (``--config min``, 403,216 cycles)
+       list. Of the four writes one had its B 408 cycles before the poisoned
+       fill and three 16, 45 and 65 cycles after it
    * - P2
      - none at the top level. The metadata protocol model finds the freed
        list (counterexample 22), and no unit testbench case sweeps the
        appends around an install yet
      - ``make model``
-     - not run with this table
+     - not run by ``make test``
    * - P3
      - ``e_evict_join_offsets`` (min build)
      - ``dv/tb/run_tests.sh --config min e_evict_join_offsets:1``
@@ -329,11 +344,10 @@ last run of it. Every top-level run used ``--timeout 3000``.
        82.3 bank C passes per page in the cold writes. The missed figures
        are held in ``dv/known_issues.txt``
 
-``d_gcm_traffic`` prints how many DRAM reads counter prefetch added. On the
-default build prefetch issued 7 fetches against 3,699 metadata reads (0.19 %)
-on seed 1 and 2 against 3,783 (0.05 %) on seed 2 (``dv/tb/run_tests.sh
-d_gcm_traffic:1 d_gcm_traffic:2``), and on seed 1 of the min build 6 against
-4,844 (0.12 %). Its pages lie up to 600 pages apart,
+``d_gcm_traffic`` prints how many DRAM reads counter prefetch added. In
+``make test`` prefetch issued 7 fetches against 3,699 metadata reads
+(0.19 %) on seed 1 of the default build, and 6 against 4,844 (0.12 %) on
+seed 1 of the min build. Its pages lie up to 600 pages apart,
 so few lookups follow one of the page before, which is what starts a
 prefetch.
 
@@ -424,10 +438,9 @@ The test fails if the prefetches issued or dropped at the probe differ from the
 statistics registers over the phase.
 
 The table gives the cold phases of seed 1 on the default build as the test
-prints them, from ``dv/tb/run_tests.sh d_gcm_perf:1`` (326 CPU seconds and 327
-wall seconds on the shared machine). ``make long`` also runs
-``d_gcm_perf:1`` on the min build, where the targets are not checked, and its
-figures for the current design are not given here.
+prints them in ``make test``. ``make long`` also runs ``d_gcm_perf:1`` on
+the min build, where the targets are not checked, and the README gives its
+figures.
 
 =========================================  =======  =======  =======
 Cold phase, default build                  Read     Write    Mix
@@ -527,14 +540,15 @@ Rows 1 to 3 are the lowest cold read, write and mix found and run in
 bound for every placement.
 
 The table gives every row from ``dv/tb/run_tests.sh d_gcm_perf_placed:<n>``
-on the default build, with pages as page numbers of the region. Every row
+on the default build of the current design, with pages as page numbers of
+the region. ``make test`` gives the same figures for rows 1 to 3. Every row
 fails on its cold target only. A mix that writes the first or second third of
 its bursts has a bypass baseline of 0.9725 lines per clock, against 0.968 for
 the last third.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 34 14 12 10 10 10
+   :widths: 6 38 16 14 12 12
 
    * - Seed
      - Measured stream (first page, sweep's first page)
@@ -542,91 +556,78 @@ the last third.
      - Cold, lines per clock
      - Cold, % of bypass
      - Warm, % of bypass
-     - CPU seconds
    * - 1
      - read 1,000, 100,000
      - 1 write
      - 0.5785
      - 60.96
      - 90.52
-     - 266
    * - 2
      - write 28,672, 163,840
      - 1 write
      - 0.6755
      - 67.55
      - 100
-     - 291
    * - 3
      - mix 79,534, 37,170, writes n mod 3 = 1
      - 7 mixes
      - 0.5657
      - 58.18
      - 92.37
-     - 617
    * - 4
      - read 23,768, 141,215
      - 8 reads
      - 0.5916
      - 62.33
      - 90.52
-     - 661
    * - 5
      - read 61,472, 180,312
      - 2 reads
      - 0.5926
      - 62.44
      - 90.52
-     - 370
    * - 6
      - read 84,890, 248,477
      - none
      - 0.5943
      - 62.62
      - 90.52
-     - 237
    * - 7
      - write 20,480, 155,648
      - 2 writes
      - 0.6809
      - 68.09
      - 100
-     - 338
    * - 8
      - write 28,672, 163,840
      - 2 writes
      - 0.6764
      - 67.64
      - 100
-     - 331
    * - 9
      - mix 36,864, 172,032, writes n mod 3 = 0
      - 1 write
      - 0.5947
      - 61.15
      - 92.37
-     - 278
    * - 10
      - mix 69,632, 69,664, writes n mod 3 = 0
      - 5 mixes
      - 0.5858
      - 60.24
      - 92.05
-     - 477
    * - 11
      - mix 118,588, 226,949, writes n mod 3 = 0
      - none
      - 0.5895
      - 60.62
      - 92.78
-     - 213
    * - 12
      - mix 12,288, 73,728, writes n mod 3 = 1
      - none
      - 0.5947
      - 61.15
      - 90.62
-     - 211
 
 Rows 2 and 8 measure the same write placement after different writes and give
 67.55 % and 67.64 %, and row 1 is the read placement of ``d_gcm_perf``, which
@@ -713,67 +714,52 @@ against OpenSSL.
 Each run prints one ``META_TRUST`` line with its event counts, so a run that
 gave the checker nothing to do shows up.
 
-The runs below were made with ``dv/tb/run_tests.sh`` (``--config min`` for
-the min build) on seed 1, on a machine shared with other runs. Image writes
-count the build's 299,584 lines and every later counter line and node write.
-In every run each verified line was also installed. The campaign ran its
-1,000 faults with the bus attacker and detected all of them.
+The runs below are seed 1 in ``make test``. Image writes count the build's
+299,584 lines and every later counter line and node write. In every run
+each verified line was also installed.
 
 ==============================  =======  ======  =======  ========  ================  =====  ========================
 Test                            Build    Result  Image    Verified  Installs (dirty)  Bumps  Anchors (way, MSHR, top)
                                                  writes   lines                       into
                                                                                       MSHRs
 ==============================  =======  ======  =======  ========  ================  =====  ========================
-``d_gcm_traffic``               default  pass    303,239  2,491     2,491 (4)         20     1,408, 670, 13
-``e_node_evict_under_walk``     default  pass    311,767  7,513     7,513 (9)         16     4,069, 1,573, 156
-``f_rekey_inflight``            default  pass    299,584  8         8 (0)             0      1, 0, 1
-``d_gcm_hammer``                default  pass    299,584  5         5 (0)             0      0, 0, 1
-``e_attack_campaign``           default  pass    321,014  116,471   116,471 (145)     180    24,911, 4,126, 4,681
-``e_evict_parent_poison_once``  default  pass    312,392  8,744     8,744 (0)         0      2,319, 1,105, 40
-``d_gcm_traffic``               min      pass    305,432  2,628     2,628 (16)        56     1,461, 639, 32
+``d_gcm_traffic``               default  pass    302,377  2,482     2,482 (2,058)     0      1,725, 352, 12
+``e_node_evict_under_walk``     default  pass    304,245  3,679     3,679 (2,307)     4      2,425, 333, 80
+``f_rekey_inflight``            default  pass    299,584  8         8 (2)             0      1, 0, 1
+``d_gcm_hammer``                default  pass    299,584  5         5 (1)             0      0, 0, 1
+``e_evict_parent_poison_once``  default  pass    311,402  8,401     8,401 (3,073)     0      2,792, 485, 37
+``d_gcm_traffic``               min      pass    303,547  2,604     2,604 (2,082)     11     1,755, 335, 30
 ==============================  =======  ======  =======  ========  ================  =====  ========================
 
-``dv/unit/meta/run.sh`` ran its three earlier default cases with the checker
-(3,000 requests on each 16 GiB seed and 6,000 on the 1 GiB seed). Each
-fails when its ``META_TRUST`` line shows no verified line or no install. Its
-DRAM model replays 20 counter lines in each case and tampers with counter
-lines and nodes in its directed faults, so lines that differ from the image
-were fetched and had to fail. Its image writes include the build images the
-bench supplies.
+The metadata unit testbench's default run (``dv/unit/meta/run.sh``, part of
+``make test``) has four cases: 16 GiB seeds 1, 2 and 4 with a 16 KiB cache
+and 30,000 requests each (20,000, then 10,000 after an invalidate and a
+rebuild), and the 1 GiB seed 3 with a 64 KiB cache and 60,000. Two cases
+run at a time (``META_JOBS``). Each case fails when its ``META_TRUST`` line
+shows no verified line or no install. Its DRAM model replays 20 counter
+lines in each case and tampers with counter lines and nodes in its directed
+faults, so lines that differ from the image were fetched and had to fail.
+Its image writes include the build images the bench supplies. In ``make
+test`` the four cases give:
 
 =============================  ======  ========  ========  ================  =====  =======================
 Case                           Result  Image     Verified  Installs (dirty)  Bumps  Anchors (way, MSHR, top)
                                        writes    lines                       into
                                                                              MSHRs
 =============================  ======  ========  ========  ================  =====  =======================
-16 GiB, 16 KiB cache, seed 1   pass    19,818    14,072    14,072 (119)      174    1,479, 399, 767
-16 GiB, 16 KiB cache, seed 2   pass    19,848    13,992    13,992 (131)      182    1,460, 405, 769
-1 GiB, 64 KiB cache, seed 3    pass    18,554    14,292    14,292 (64)       71     2,782, 98, 1,055
+16 GiB, 16 KiB cache, seed 1   pass    108,326   118,594   118,594 (15,226)  1,194  12,184, 1,313, 7,249
+16 GiB, 16 KiB cache, seed 2   pass    106,988   118,558   118,558 (15,108)  1,135  12,137, 1,300, 7,310
+16 GiB, 16 KiB cache, seed 4   pass    109,360   120,819   120,819 (15,250)  1,229  12,207, 1,207, 7,437
+1 GiB, 64 KiB cache, seed 3    pass    112,516   117,233   117,233 (21,032)  387    21,455, 417, 8,695
 =============================  ======  ========  ========  ================  =====  =======================
 
-The default run now has four cases: 16 GiB seeds 1, 2 and 4 with a 16 KiB
-cache and 30,000 requests each (20,000, then 10,000 after an invalidate and a
-rebuild), and the 1 GiB seed 3 with a 64 KiB cache and 60,000. That is
-150,000 requests against 12,000 before. Two cases run at a time
-(``META_JOBS``), and each prints its wall and CPU seconds. In ``make test``
-the four cases took 202, 205, 199 and 232 CPU seconds, 838 in all. The
-three earlier cases had taken 174 s of wall time, and their CPU time was not
-recorded. Seed 1 took 7,581,360 cycles, and its
-checker saw 125,009 image writes, 144,390 verified
-lines and as many installs (1,557 dirty), 1,919 bumps into MSHRs and anchors
-of 15,384 ways, 2,277 MSHRs and 8,635 tops. The bench used to enter a MAC
-write into its slot model when it presented the write, so a write-back of
-the line while the write waited for ready failed its check. It now counts
-the write from its handshake. A write that meets its line in bank M's
-write-back buffer then waits for that write-back's B (rule 2 of the metadata
-protocol), so the line may go out once more with the slot's old value a few
-clocks after the write was taken. The bench accepts the old value only while
-the new one has been seen neither in a write-back nor in a read of the slot,
-so a lost write still fails the next read or write-back of its slot. Before
-this, seed 1 failed the check once and the 1 GiB seed 3 three times, each two
-to five cycles after the write was taken. With it, all four runs pass on the
-design before the MSHR data rework (31,891,216, 31,740,956, 31,624,759 and
-39,435,455 checks, 0 failed).
+The bench enters a MAC write into its slot model at its handshake. A write
+that meets its line in bank M's write-back buffer waits for that
+write-back's B (rule 2 of the metadata protocol), so the line may go out
+once more with the slot's old value a few clocks after the write was taken.
+The bench accepts the old value only while the new one has been seen
+neither in a write-back nor in a read of the slot, so a lost write still
+fails the next read or write-back of its slot.
 
 Metadata cache write checks
 ---------------------------
@@ -850,12 +836,11 @@ read must be answered. The bench models the tracker's side of the MAC
 channels: it keeps a write's entry until the write is answered, takes answers
 from ``mac_rsp`` and ``mac_ans`` in one clock, and sends a request handed back
 with again once more with its own fields. A run fails if no MAC read was
-answered from a list. With ``dv/unit/meta/run.sh`` on the wait-list design,
-the three 16 GiB seeds (16 KiB cache) answered 53,246, 51,112 and 52,324 MAC
-reads from lists and handed back 51,054, 48,798 and 50,112 requests, and the
-1 GiB seed 3 (64 KiB cache) answered 7,690 and handed back 2,474. All four
-passed (12,289,237, 12,180,188, 12,345,098 and 15,008,037 checks, 0 failed).
-In the cold phase, 30 requests were handed back.
+answered from a list. In the default run of ``make test`` the three 16 GiB
+seeds (16 KiB cache) answered 38,514, 39,425 and 45,434 MAC reads from
+lists and handed back 36,166, 37,040 and 43,100 MAC requests, and the 1 GiB
+seed 3 (64 KiB cache) answered 7,884 and handed back 2,783. In the cold
+phase 30 or 31 requests were handed back.
 
 Each assertion was shown to fire with a one-line fault in a copy of the RTL.
 Each fault was selected by a plusarg in the copy only, one per run, and run
@@ -882,68 +867,38 @@ Fault  Change in the copy                                                     Fi
        lines, which is the one-line record the design had before
 =====  =====================================================================  ==========================
 
-Three earlier choices for faults 1 and 7 did not reach their assertion. A move
-that landed in the MSHR of the DRAM response in every clock was caught first
-by ``a_one_copy_mshr``, and the same move only in the clock of a fill never
-met a fill in the run and passed. A bank C fill that also raised the tag valid
-was caught first by the testbench's check of metadata writes.
-
-With fault 10 in a copy, ``f_rekey_mac_poison`` passes on seeds 1 and 2 in
-exactly as many cycles as without it. So that test never sends a
+With fault 10 in a copy, ``f_rekey_mac_poison`` passed on seeds 1 and 2 in
+exactly as many cycles as without it (design ``fe37f16``). So that test never sends a
 re-encryption read to a lost slot. ``f_rekey_mac_poison_twice`` does: on the
 one-line record it failed on seeds 1 to 4, each time with a lost MAC line
 fetched again and a line under it rewritten with ciphertext, and with the
 page-wide record it passes seeds 1 and 2 (``dv/tb/run_tests.sh
 f_rekey_mac_poison_twice:<seed>``).
 
-The design passed these runs with the new checkers. The metadata unit runs
-are the default run of ``dv/unit/meta/run.sh``, and the others were run with
-``dv/tb/run_tests.sh``. The 16 KiB cache binary of the unit run was built
-before the re-encryption phase was added, so of the four unit cases only the
-1 GiB case ran it.
+The checkers are in every build of ``make test``, and these runs of it
+pass with them:
 
 =========================================  =======  ============  ==========  ============
 Run                                        Build    Result        Cycles      Checks
 =========================================  =======  ============  ==========  ============
-Unit, 16 GiB, 16 KiB cache, seed 1         unit     pass          7,260,807   30,558,032
-Unit, 16 GiB, 16 KiB cache, seed 2         unit     pass          7,451,445   31,347,605
-Unit, 16 GiB, 16 KiB cache, seed 4         unit     pass          7,394,513   31,112,245
-Unit, 1 GiB, 64 KiB cache, seed 3          unit     pass          9,329,380   39,191,109
-``d_gcm_traffic``, seed 1                  default  pass          489,781     1,784,550
-``d_gcm_rmw_meta_fail``, seed 1            default  pass          308,117     1,500,538
-``f_rekey_mac_poison``, seed 1             default  pass          466,589     1,753,245
-``f_rekey_mac_poison``, seed 2             default  pass          480,822     1,755,325
-``e_evict_siblings``, seed 1               min      pass          334,474     1,508,904
-``g_size_region``, seed 3 (16 GiB)         min      pass          5,706,392   24,621,919
+Unit, 16 GiB, 16 KiB cache, seed 1         unit     pass          2,341,262   11,221,761
+Unit, 16 GiB, 16 KiB cache, seed 2         unit     pass          2,300,284   11,049,535
+Unit, 16 GiB, 16 KiB cache, seed 4         unit     pass          2,346,899   11,272,929
+Unit, 1 GiB, 64 KiB cache, seed 3          unit     pass          2,890,529   13,791,747
+``d_gcm_traffic``, seed 1                  default  pass          395,851     1,775,050
+``d_gcm_rmw_meta_fail``, seed 1            default  pass          308,823     1,500,418
+``f_rekey_mac_poison``, seed 1             default  pass          384,528     1,746,197
+``e_evict_siblings``, seed 1               min      pass          342,358     1,508,443
 =========================================  =======  ============  ==========  ============
 
 The stress run (``dv/unit/meta/run.sh --stress``) takes the same cases twice
 as deep and adds three 16 GiB seeds: seeds 1, 2 and 4 to 7 with 60,000
 requests each (40,000, then 20,000 after the rebuild) and the 1 GiB seed 3
-with 120,000, 480,000 requests in all. It ran to the end once on design
-``9cb8d20`` with ``META_JOBS=1``, one case at a time at ``nice -n 10`` on the
-shared machine, whose load average was between 9 and 32. Every case passed
-with no failed check, and in each the trust checker installed every line it
-verified.
-
-=============================  ======  ==========  ==========  ================  =====  =======  =======
-Case                           Result  Cycles      Checks      Verified lines    Bumps  Wall     CPU
-                                                               (dirty installs)  into   time     time
-                                                                                 MSHRs
-=============================  ======  ==========  ==========  ================  =====  =======  =======
-16 GiB, 16 KiB cache, seed 1   pass    14,664,315  61,725,772  280,199 (3,079)   3,704  697 s    583 s
-16 GiB, 16 KiB cache, seed 2   pass    14,899,349  62,704,058  283,678 (2,975)   3,691  668 s    511 s
-16 GiB, 16 KiB cache, seed 4   pass    14,844,971  62,478,929  283,682 (3,046)   3,769  827 s    525 s
-16 GiB, 16 KiB cache, seed 5   pass    15,031,992  63,262,080  288,676 (3,102)   3,882  621 s    520 s
-16 GiB, 16 KiB cache, seed 6   pass    15,094,976  63,512,058  286,803 (3,141)   3,888  616 s    558 s
-16 GiB, 16 KiB cache, seed 7   pass    14,820,583  62,380,723  283,334 (3,049)   3,808  626 s    611 s
-1 GiB, 64 KiB cache, seed 3    pass    18,242,376  76,739,968  278,877 (1,325)   1,664  727 s    656 s
-=============================  ======  ==========  ==========  ================  =====  =======  =======
-
-The seven cases took 80 minutes of wall time and 3,964 CPU seconds, and the
-two builds took 10 minutes before them. That is almost five times the default
-run, so the stress run stays out of ``make test`` and is run by hand.
-The stress run has not been run on the wait-list design (``14f1ca3``).
+with 120,000, 480,000 requests in all. Its seven cases take almost five
+times the default run, so it stays out of ``make test`` and is run by hand.
+It has not been run on the current design, and its last whole run (design
+``5062f3a``) failed seed 7 on a faulty line logged twice
+(``meta_unit_stress`` in ``dv/known_issues.txt``).
 
 
 Integrity tests with the bus attacker
@@ -1069,10 +1024,10 @@ Test                                  Checks
                                       must end OKAY with the model's data. The performance monitor must
                                       count two answers from the retry list in some step, and in some
                                       step the write's DRAM write must go out before the MAC line's
-                                      fetch, which puts its MAC write ahead of B's re-lookup. On seeds
-                                      1 to 3 of the default build and seed 1 of the min build this
-                                      held in 14 of the 24 steps, 1 to 3 cycles ahead at the closest,
-                                      and B' returned at most 144 cycles after the first fill's R.
+                                      fetch, which puts its MAC write ahead of B's re-lookup. On seed
+                                      1 of the default build in ``make test`` this held in 14 of the
+                                      24 steps, 3 cycles ahead at the closest, and B' returned at most
+                                      141 cycles after the first fill's R.
 ``e_fill_list_fairness``              A waiting list against a streaming one. In bank C four reads of
                                       page W wait on its counter line's MSHR while the counter line of
                                       page S, on a lower MSHR, returns four clocks earlier and 3,072
@@ -1083,13 +1038,12 @@ Test                                  Checks
                                       for the check, one answer per tracker entry, four for its own
                                       list and 48 for the answer and R beat, all counted from its own
                                       fill's R (308 cycles on the default build, 212 on the min build).
-                                      On seeds 1 to 3 of the default build the reads waiting in bank C
-                                      returned 295, 234 and 191 cycles after their fill, behind 119,
-                                      65 and 31 beats of the stream, and on seed 1 of the min build
-                                      after 91 cycles. In bank M they returned 62 to 67 cycles after
-                                      their fill on every run, but the 1,600 reads there took about
-                                      18,400 cycles, so at most one beat of that stream came between,
-                                      and bank M's lists are barely put against each other.
+                                      On seed 1 of the default build in ``make test`` the reads
+                                      waiting in bank C returned 236 cycles after their fill, behind
+                                      65 beats of the stream. In bank M they returned 43 cycles after
+                                      their fill, but the 1,600 reads there took about 18,400 cycles,
+                                      so no beat of that stream came between, and bank M's lists are
+                                      barely put against each other.
 ``e_rebuild_write_back_in_flight``    A second build while an eviction write-back is stalled in
                                       the controller (counterexample 3).
 ``e_rebuild_dirty_cache``             A second build over a dirty counter line (counterexample 4).
@@ -1131,71 +1085,44 @@ Test                                  Checks
 Campaign runs
 ~~~~~~~~~~~~~
 
-Seeds 1 to 9 of ``e_attack_campaign`` were run on design ``9cb8d20`` with
-``dv/tb/run_tests.sh --build build/long --timeout 7200``, the script and
-options behind ``make long``, at ``nice -n 10`` on a machine shared with other
-runs. They ran one at a time beside the metadata stress run and two at a time
-after it. Every seed detected all of its 1,000 faults with SLVERR and a
-matching log entry, printed no ``MISS`` line, and passed its final read-back,
-leak and lost-log checks.
+The campaign has no result on the current design. ``make test`` runs seed
+1. In the clean-clone run of ``.ci/run`` on ``be21251``, whose RTL and
+tests are those of the current design, seed 1 was stopped by the 3600 s
+wall-clock limit that ``make test`` then gave each test, with an empty log,
+and no finished run of it on the current design is recorded. Seeds 2 to 20
+run in ``make long``, which has not been run on the current design. Seed 1
+last passed in ``make test`` on design ``bec1ce3``.
 
-====  ======  ========  =========  =======  =========  =========
-Seed  Result  Detected  Cycles     Checks   Wall time  CPU time
-====  ======  ========  =========  =======  =========  =========
-1     pass    1,000     2,126,200  135,980  11.9 min   10.2 min
-2     pass    1,000     2,317,402  156,032  15.2 min   12.1 min
-3     pass    1,000     2,287,504  171,764  17.9 min   11.8 min
-4     pass    1,000     2,320,540  159,232  13.3 min   11.4 min
-5     pass    1,000     2,330,896  158,549  13.0 min   12.2 min
-6     pass    1,000     2,318,116  151,011  13.7 min   12.8 min
-7     pass    1,000     2,147,884  125,770  11.8 min   11.2 min
-8     pass    1,000     2,322,589  158,144  12.0 min   11.9 min
-9     pass    1,000     2,325,574  152,482  10.6 min   10.5 min
-====  ======  ========  =========  =======  =========  =========
+The last results of seeds 2 to 20 are from design ``14f1ca3``, before the
+tracker's park buffer, run with ``dv/tb/run_tests.sh --build build/long
+--timeout 7200``, the script and options behind ``make long``. Every seed
+detected all of its 1,000 faults (166 or 167 in each class) with SLVERR and
+a matching log entry, printed no ``MISS`` line, and passed its final
+read-back, leak and lost-log checks.
 
-Seed 9 ran beside seed 8 from a copy of the same testbench binary in its own
-folder (``build/long_b``), so that the two runs kept separate logs. The nine
-seeds took 104 CPU minutes, 10 to 13 for each.
-
-On the wait-list design (``14f1ca3``), seed 1 runs in ``make test``, and
-seeds 2 to 20 were run with ``dv/tb/run_tests.sh --build build/long --timeout
-7200``, at most three at a time at ``nice -n 5``. Seeds 2 to 16 ran in one
-call with ``--jobs 3``, and seeds 17 to 20 in three more calls with
-``--no-build`` on the same build. The script keeps each seed's log and times
-apart (``logs/<test>_<seed>.log`` and ``.time``), so one build served every
-seed. The machine was shared with other simulations, syntheses and a layout,
-at a load average of 2 to 29 on 8 cores. The early seeds got about a third
-of a core each and took almost three times their CPU time, and the last ones
-ran at nearly a whole core. Every seed detected all of its 1,000 faults (166
-or 167 in each class) with SLVERR and a matching log entry, printed no
-``MISS`` line, and passed its final read-back, leak and lost-log checks.
-
-====  ======  ========  =========  =======  =========  =========
-Seed  Result  Detected  Cycles     Checks   Wall time  CPU time
-====  ======  ========  =========  =======  =========  =========
-2     pass    1,000     1,870,300  164,834  24.8 min   8.7 min
-3     pass    1,000     1,866,169  178,012  24.4 min   8.6 min
-4     pass    1,000     1,875,016  162,369  28.1 min   10.0 min
-5     pass    1,000     1,874,962  163,044  22.8 min   9.2 min
-6     pass    1,000     1,868,842  161,832  23.1 min   9.4 min
-7     pass    1,000     1,621,435  133,195  19.7 min   8.2 min
-8     pass    1,000     1,623,910  133,343  12.8 min   7.6 min
-9     pass    1,000     1,873,195  160,394  16.6 min   9.3 min
-10    pass    1,000     1,875,961  161,488  15.6 min   8.9 min
-11    pass    1,000     1,785,856  160,071  18.2 min   9.7 min
-12    pass    1,000     1,872,016  161,722  18.1 min   10.0 min
-13    pass    1,000     1,784,716  150,826  17.1 min   9.5 min
-14    pass    1,000     1,790,029  159,883  11.0 min   8.9 min
-15    pass    1,000     1,786,351  152,517  9.5 min    8.7 min
-16    pass    1,000     1,618,369  134,956  8.5 min    7.8 min
-17    pass    1,000     1,870,123  164,049  9.4 min    9.1 min
-18    pass    1,000     1,782,469  154,563  9.0 min    8.7 min
-19    pass    1,000     1,867,321  164,136  9.3 min    9.1 min
-20    pass    1,000     1,870,666  160,189  9.4 min    9.4 min
-====  ======  ========  =========  =======  =========  =========
-
-The 19 seeds took 171 CPU minutes, 7.6 to 10.0 for each, and 1.6 to 1.9 million
-cycles against 2.1 to 2.3 million on ``9cb8d20``.
+====  ======  ========  =========  =======
+Seed  Result  Detected  Cycles     Checks
+====  ======  ========  =========  =======
+2     pass    1,000     1,870,300  164,834
+3     pass    1,000     1,866,169  178,012
+4     pass    1,000     1,875,016  162,369
+5     pass    1,000     1,874,962  163,044
+6     pass    1,000     1,868,842  161,832
+7     pass    1,000     1,621,435  133,195
+8     pass    1,000     1,623,910  133,343
+9     pass    1,000     1,873,195  160,394
+10    pass    1,000     1,875,961  161,488
+11    pass    1,000     1,785,856  160,071
+12    pass    1,000     1,872,016  161,722
+13    pass    1,000     1,784,716  150,826
+14    pass    1,000     1,790,029  159,883
+15    pass    1,000     1,786,351  152,517
+16    pass    1,000     1,618,369  134,956
+17    pass    1,000     1,870,123  164,049
+18    pass    1,000     1,782,469  154,563
+19    pass    1,000     1,867,321  164,136
+20    pass    1,000     1,870,666  160,189
+====  ======  ========  =========  =======
 
 Bank C placement
 ----------------
@@ -1218,34 +1145,32 @@ line or node, and check the outcome: every response, every metadata write
 through the integrity monitor, and each counter line in DRAM after a push. The
 tests accept a victim's write-back in any ID class.
 
-The runs below were made with ``dv/tb/run_tests.sh``, three at a time, on a
-machine shared with other runs. Each run builds its region first (299,730
-cycles).
+The runs below are seed 1 of the default build in ``make test``. Each
+builds its region first (299,730 cycles). The other seeds run in ``make
+long``.
 
-=============================  =================  =================  =================
-Test                           Default, seed 1    Default, seed 2    Min, seed 1
-=============================  =================  =================  =================
-``e_evict_under_demand_walk``  pass, 314,667      pass, 314,866      pass, 321,812
-``d_gcm_rmw_meta_fail``        pass, 307,875      pass, 308,038      pass, 307,733
-``f_rekey_taken_counter``      pass, 325,701      pass, 325,621      pass, 325,584
-``d_gcm_ctr_forward``          pass, 337,159      pass, 337,789      pass, 343,240
-``e_evict_dirty_at_lookup``    pass, 545,433      pass, 542,912      pass, 560,379
-``e_evict_victim_forward``     pass, 364,390      pass, 364,219      pass, 369,194
-=============================  =================  =================  =================
+=============================  ========  ==========
+Test                           Result    Cycles
+=============================  ========  ==========
+``e_evict_under_demand_walk``  pass      313,619
+``d_gcm_rmw_meta_fail``        pass      308,823
+``f_rekey_taken_counter``      pass      329,148
+``d_gcm_ctr_forward``          pass      344,172
+``e_evict_dirty_at_lookup``    pass      566,182
+``e_evict_victim_forward``     pass      375,289
+=============================  ========  ==========
 
-In every run of ``e_evict_under_demand_walk`` both counted rounds had 17 or 18
-of the 24 fills for the victim's set back while the parent was held, and the
-victim was written back 62 to 80 cycles after the parent returned, with no
-second fetch of the parent. Only 5 to 10 of the 24 writes got their B during
-the hold, so installs in the victim's set waited for the parent's check too.
+In both counted rounds of ``e_evict_under_demand_walk`` all 24 writes in the
+victim's set had their B, and all 24 of their counter lines were back,
+while the parent was held, and the victim was written back 71 cycles after
+the parent returned, with no second fetch of the parent.
 ``e_evict_victim_forward`` saw line A written back in all 29 of its rounds.
-In its first form ``e_evict_dirty_at_lookup`` installed A by a write right
-before B's fill and saw A written back in none of its rounds, so B's fill never
-took A's way. It now buries a clean A the same way. A was written back in
-every round up to a gap of 44 clocks (46 on seed 2, 56 on the min build) and
-in none past 60 (61 on the min build). The rounds in between were mixed, so
-there the write's increment and B's fill came close enough for either to go
-first. The ports do not show either clock, so we infer from this change of
+``e_evict_dirty_at_lookup`` installs a clean A by a read, because A
+installed by a write right before B's fill was never evicted by it. A was
+written back in 56 of its 101 rounds: in every round up to a gap of 51
+clocks, at 53, 54, 56 and 57 clocks, and in none later. The rounds from 52
+to 57 were mixed, so there the write's increment and B's fill came close
+enough for either to go first. The ports do not show either clock, so we infer from this change of
 outcome that some rounds hit the two-clock window of counterexample 8, but it
 has not been seen directly. ``d_gcm_ctr_forward`` had its three W beats in consecutive
 clocks in all 31 rounds.
@@ -1416,8 +1341,9 @@ bench with its retry and stream cases. Here is how each row ended:
 * Row 48 ends the retry list's flush at its first pop instead of the
   recorded tail. It survived the bench's retry case, which fetched and logged
   each failed line once with it, so that case does not show reads still on
-  the retry list when the line fails. ``d_gcm_retry_failed_counter`` was not
-  run against it.
+  the retry list when the line fails. It also survives
+  ``d_gcm_retry_failed_counter:1`` and ``d_gcm_retry_failed_mac:1`` as its
+  tests (``mutant_p1_survives`` in ``dv/known_issues.txt``).
 * Row 49 wakes a refused join only on its holder's release at the last B. It
   survived the quick run and a run of the same build with 20,000 requests
   (``META_REQUESTS=20000``, 2,298,283 cycles). ``e_evict_join_offsets``, the
@@ -1437,42 +1363,39 @@ metadata writes) are fixes that are not built yet, so no row can undo them.
 Their tests are the ones the review names, and ``meta_posted_writes`` in
 ``dv/known_issues.txt`` gives what is missing for P5.
 
-With the retry and stream cases and the fetch limit, the bench's default run
-(``dv/unit/meta/run.sh``) passed on the unmodified design: seeds 1, 2 and 4
-at 16 GiB with the 16 KiB cache and seed 3 at 1 GiB with the 64 KiB cache,
-each with at most four counter-line fetches out at once, in 27:56 of wall
-time and 18:06 of user time beside other jobs.
-The runs below are seed 1 of each test on the min build with four eviction
-walks, from a ``make test`` run on the shared machine, beside the rest of the
-suite (``.ci/run`` on a clean clone). Each run builds its region first
-(299,730 cycles). CPU time is user time.
+The bench's default run (``dv/unit/meta/run.sh``), with the retry and
+stream cases and the fetch limit, passes in ``make test``, each case with at
+most four counter-line fetches out at once.
 
-========================  =================  ============
-Test                      Cycles             CPU seconds
-========================  =================  ============
-``e_evict_siblings``      pass, 342,758      123.0
-``e_evict_join_gap``      pass, 428,802      149.1
-``e_evict_wb_bump``       pass, 486,125      161.1
-``e_evict_grandparent``   pass, 426,047      139.8
-``e_evict_demand_meets``  pass, 427,745      149.7
-``e_evict_concurrent``    pass, 632,513      221.3
-``e_evict_slots_full``    pass, 385,497      144.7
-========================  =================  ============
+The runs below are seed 1 of each test on the min build in ``make test``.
+Each run builds its region first (299,730 cycles).
+
+========================  ======  ==========
+Test                      Result  Cycles
+========================  ======  ==========
+``e_evict_siblings``      pass    342,358
+``e_evict_concurrent``    pass    619,325
+``e_evict_join_gap``      pass    424,146
+``e_evict_join_offsets``  pass    707,124
+``e_evict_wb_bump``       pass    481,197
+``e_evict_grandparent``   pass    421,273
+``e_evict_demand_meets``  pass    425,147
+``e_evict_slots_full``    pass    382,407
+========================  ======  ==========
 
 Here is what the runs showed on the master port. In ``e_evict_concurrent``
 all six rounds had the parent fetches of all four victims out at DRAM at
-once, and 35 of the 48 join rounds served two or more siblings with one
-fetch and one write of their node (two or three fetches in the others). In
-``e_evict_join_gap`` the shared node was fetched once in 12 of the 26 rounds
-and in ``e_evict_grandparent`` the shared level-2 node once in 2 of 16. In
-``e_evict_siblings`` the eight siblings took five or six fetches of their
-node. In ``e_evict_slots_full`` every round reached four demand-walk
-counter-line fetches out at once and none more, and an eviction-walk fetch
-was out in 904 clocks while four were. With one eviction walk (design
-``9cb8d20``) the same tests showed one parent fetch at a time, one fetch of
-the shared node per victim, and five to eight demand-walk fetches at once, so
-``e_evict_concurrent`` and ``e_evict_slots_full`` failed their last checks
-there while every data and DRAM check passed.
+once, and all 48 join rounds served two or more siblings with one fetch and
+one write of their node. In ``e_evict_join_gap`` the shared node was
+fetched once in 23 of the 26 rounds (twice at gaps of 130 clocks and more),
+and in ``e_evict_grandparent`` the shared level-2 node once in 13 of 16. In
+``e_evict_siblings`` the eight siblings took 4, 7, 5 and 5 fetches of their
+node in the four rounds. In ``e_evict_slots_full`` every round reached four
+demand-walk counter-line fetches out at once and none more, and an
+eviction-walk fetch was out in 879 clocks while four were. With the single
+eviction walk of design ``9cb8d20``, ``e_evict_concurrent`` and
+``e_evict_slots_full`` failed these last checks while every data and DRAM
+check passed, so the checks can fail.
 
 The ports show neither when a walk hashes a line nor when a victim takes a
 write-back entry, so which gaps fall inside each fault's window is not known.
@@ -1556,26 +1479,26 @@ watchdog (twice the build's line count plus 3 million cycles) turns a deadlock
 into a failure. No region size runs in ``make test``, because a 16 GiB build
 alone is about 4.8 million cycles.
 
-The ``g_size_region`` runs below were made with ``dv/tb/run_tests.sh``, the
-script behind ``make long``, one at a time on a machine shared with other
-runs. Write-backs are the counter lines and nodes that the integrity monitor
-saw written to DRAM.
+No ``g_size_region`` case has been run on the current design. The table
+gives the last run of each, made with ``dv/tb/run_tests.sh``, the script
+behind ``make long``, on designs before the wait lists: seeds 1 and 2 and
+the min build's seed 3 as recorded with commit ``e5d13c6``, and the default
+build's seed 3 with commit ``7a0c1c5``. Write-backs are the counter lines
+and nodes that the integrity monitor saw written to DRAM.
 
-====  =======  ======  ============  =========  ==========================  =========
-Seed  Build    Region  Result        Cycles     Write-backs                 Wall time
-====  =======  ======  ============  =========  ==========================  =========
-1     default  2 GiB   pass          1,325,416  2,781 counter, 11,726 node  15 min
-2     default  4 GiB   pass          1,972,260  2,809 counter, 12,452 node  21 min
-3     min      16 GiB  pass          5,680,903  2,797 counter, 14,753 node  62 min
-3     default  16 GiB  pass          5,632,910  2,804 counter, 14,780 node  59 min
-====  =======  ======  ============  =========  ==========================  =========
+====  =======  ======  ======  =========  ==========================
+Seed  Build    Region  Result  Cycles     Write-backs
+====  =======  ======  ======  =========  ==========================
+1     default  2 GiB   pass    1,325,416  2,781 counter, 11,726 node
+2     default  4 GiB   pass    1,972,260  2,809 counter, 12,452 node
+3     min      16 GiB  pass    5,680,903  2,797 counter, 14,753 node
+3     default  16 GiB  pass    5,632,910  2,804 counter, 14,780 node
+====  =======  ======  ======  =========  ==========================
 
-These runs were made before the wait lists came in. On the wait-list design
-with the tracker's park buffer (commit ``71fb853``, before the tweak hand-off
-fix, not in the history), the min build's 16 GiB case
-(``dv/tb/run_tests.sh --config min g_size_region:3``, nice 10 beside other
-runs) passed in 5,227,471 cycles with 24,624,265 checks, 29 CPU minutes and
-89 minutes of wall time.
+The min build's 16 GiB case (``dv/tb/run_tests.sh --config min
+g_size_region:3``) also passed, in 5,227,471 cycles with 24,624,265 checks,
+on a version of commit ``5062f3a`` (the tracker's park buffer) without that
+commit's tweak hand-off fix.
 
 Re-encryption tests
 -------------------
@@ -1797,8 +1720,7 @@ build/mutants``). There an assertion of the slave port's checker
 the engine runs, fires in the first cycles after reset, so the row does not
 show whether a test would catch a B lost behind a full B path. Rows 37 to 42 were run one or two at a time
 (``MUTANT_IDS=37,38,39,40 MUTANT_JOBS=2 MUTANT_ROW_JOBS=1 scripts/mutants.py
-run build/mutants``, then rows 39, 41 and 42 again). The older rows were not
-run again for this count, so their results are the ones recorded above.
+run build/mutants``, then rows 39, 41 and 42 again).
 
 Formal proofs
 -------------
@@ -1934,11 +1856,11 @@ checked against the queues: a list's head is its first entry, its tail its
 last, and the link of every entry but the last names the entry behind it.
 Together with the rule that an entry sits in at most one place of all the
 queues, this is the induction invariant, and it also means that no chain of
-links reaches an entry of another list. We first wrote the shadow as a rank
-per entry, but then the invariant needs a counting argument (distinct ranks
-below the count fill every place), and at 8 entries and 3 lists neither
-yices nor abc pdr finished in 300 s. With the queues the proof closes at
-4 entries and 3 lists in about 20 s, while 8 entries still timed out. Four
+links reaches an entry of another list. A shadow rank per entry instead
+would need a counting argument in the invariant (distinct ranks below the
+count fill every place), and at 8 entries and 3 lists neither yices nor abc
+pdr finishes that in 300 s. With the queues the proof closes at 4 entries
+and 3 lists, while 8 entries still time out. Four
 entries already cover lists of every length from one to full, a pop and an
 append of one list in the same clock at each length and the re-append of an
 entry that leaves, and nothing in the table depends on the entry count but
@@ -2271,30 +2193,27 @@ fails the line as it enters (``sme_rekey_page.sv`` line 542).
 The reference model learns of the attack through ``tamper_slot``, which
 changes the slot that it keeps with the stored line.
 
-The coverage runs below were made on a coverage testbench of this branch
-(``COVERAGE=1 COVERAGE_TOGGLE_WIDTH=0 dv/tb/run_tests.sh --build build/cov_tb
---jobs 2 TEST:SEED``) and read with ``scripts/coverage.py build --suites
-cov_tb``, which gives the bin counts. The others were made on the plain
-builds (``dv/tb/run_tests.sh [--config min] TEST:SEED``).
+The coverage runs below were made on a coverage testbench of design
+``07ed449`` (``COVERAGE=1 COVERAGE_TOGGLE_WIDTH=0 dv/tb/run_tests.sh --build
+build/cov_tb --jobs 2 TEST:SEED``) and read with ``scripts/coverage.py build
+--suites cov_tb``, which gives the bin counts. The plain runs on that
+design had the same cycle and check counts. The last rows are the current
+design in ``make test``, without counters.
 
 =================================  ========  ======  =======  =========  =========
 Run                                Build     Result  Cycles   Checks     Bin count
 =================================  ========  ======  =======  =========  =========
 ``d_gcm_drop_under_reads:1``       coverage  pass    313,396  1,509,731  26
 ``f_rekey_slot_reserved:1``        coverage  pass    403,281  1,749,384  1
-``d_gcm_drop_under_reads:1``       default   pass    313,396  1,509,731
-``d_gcm_drop_under_reads:2``       default   pass    313,406  1,509,791
-``f_rekey_slot_reserved:1``        default   pass    403,281  1,749,384
-``f_rekey_slot_reserved:2``        default   pass    411,625  1,751,574
-``d_gcm_drop_under_reads:1``       min       pass    327,790  1,509,731
-``f_rekey_slot_reserved:1``        min       pass    488,781  1,813,226
+``d_gcm_drop_under_reads:1``       default   pass    313,403  1,509,731
+``f_rekey_slot_reserved:1``        default   pass    387,873  1,747,006
 =================================  ========  ======  =======  =========  =========
 
-``d_gcm_drop_under_reads:1`` dropped 44 lines, 23 in its bypass rounds and
-21 in its XTS rounds, and 26 of them were forced. In the bypass rounds each B
-came 153 to 228 cycles after its counter line returned, and in the XTS rounds
-95 to 106 cycles after, as the test's notes give them. The default build's
-plain runs had the same cycle and check counts as the coverage runs.
+In ``make test`` ``d_gcm_drop_under_reads:1`` dropped 44 lines, 23 in its
+bypass rounds and 21 in its XTS rounds. In the bypass rounds each B came
+153 to 228 cycles after its counter line returned, and in the XTS rounds
+95 to 106 cycles after, as the test's notes give them. In the coverage run
+26 of the dropped lines were forced.
 
 We also read copies of the whole run's data files together with those of
 the two coverage runs (``scripts/coverage.py`` with ``--suites`` naming the
@@ -2330,48 +2249,38 @@ Bin                                           Reason
 Results
 ~~~~~~~
 
-The table below is from the run before the wait lists, when two proofs of
-the pending table (``sme_mcache_pend_bank_c`` and ``sme_mcache_pend_bank_m``,
-18.7 s and 14.9 s) stood where ``sme_mcache_wait`` stands now. ``make
-formal`` with two jobs on the shared machine took 41 s of wall time then,
-and every proof passed. The ten proofs of the current set have passed in
-``make formal`` since (the README gives the last run), but their times per
-proof have not been recorded.
+``make formal`` on the current design, with two jobs on a loaded machine,
+gives the table below. Every proof finished well inside its 300 s limit.
 
-=========================  ==============  ===========  ======  =======
-Proof                      Engine          Depth        Result  Time
-=========================  ==============  ===========  ======  =======
-``sme_axi_in_skid``        abc pdr         unbounded    PASS    0.7 s
-``sme_axi_in_split``       smtbmc yices    16           PASS    4.5 s
-``sme_csr_log``            smtbmc yices    8            PASS    8.0 s
-``sme_fifo_d2``            abc pdr         unbounded    PASS    1.0 s
-``sme_fifo_d3``            abc pdr         unbounded    PASS    10.7 s
-``sme_fifo_d4``            abc pdr         unbounded    PASS    1.6 s
-``sme_fifo_d32``           smtbmc yices    4            PASS    1.5 s
-``sme_grant_aes``          abc pdr         unbounded    PASS    12.6 s
-``sme_grant_ghash``        abc pdr         unbounded    PASS    3.1 s
-=========================  ==============  ===========  ======  =======
+=========================  ==============  ===========  ======
+Proof                      Engine          Depth        Result
+=========================  ==============  ===========  ======
+``sme_axi_in_skid``        abc pdr         unbounded    PASS
+``sme_axi_in_split``       smtbmc yices    k = 16       PASS
+``sme_csr_log``            smtbmc yices    k = 8        PASS
+``sme_fifo_d2``            abc pdr         unbounded    PASS
+``sme_fifo_d3``            abc pdr         unbounded    PASS
+``sme_fifo_d4``            abc pdr         unbounded    PASS
+``sme_fifo_d32``           smtbmc yices    k = 4        PASS
+``sme_grant_aes``          abc pdr         unbounded    PASS
+``sme_grant_ghash``        abc pdr         unbounded    PASS
+``sme_inc_split``          abc pdr         unbounded    PASS
+``sme_mcache_wait``        smtbmc yices    k = 6        PASS
+=========================  ==============  ===========  ======
 
-In the same run ``dv/formal/proofs/run.py build/formal_faults --faults``
-ended with 13 caught and 0 missed, two of them the pending-table bugs.
-The wait-list bug has been caught on its own (its counterexample at k = 6
-is described with the wait-list proof), and the whole fault run has not been
-repeated on the current set of 12 bugs.
+The k-induction passes are unbounded, as described above. The whole fault
+run (``dv/formal/proofs/run.py build/formal_faults --faults``) has not been
+made on the current set of 14 test bugs. Its last whole run, on the proofs
+before the wait lists, caught 13 of 13, two of them on the pending-table
+proofs that the wait-list proof replaced. The wait-list bug has been caught
+on its own (its counterexample at k = 6 is described with the wait-list
+proof).
 
-The twins ran with ``--assert`` in these runs, and every run passed:
-
-* ``dv/tb/run_tests.sh``, seed 1 of ``a_smoke``, ``a_bypass_shapes``,
-  ``a_bypass_random``, ``a_xts_shapes``, ``a_xts_random``,
-  ``a_mixed_random``, ``a_inflight``, ``a_log_flood``, ``a_faults_random``,
-  ``b_reg_log_collision``, ``b_reg_log_irq``, ``e_log_flood``,
-  ``e_log_flood_pops``, ``d_gcm_traffic``, ``d_gcm_hammer`` and
-  ``e_node_evict_under_walk``. The pending table twin was in the build for
-  the last three, and ``a_log_order`` for the log tests and ``a_smoke``,
-  ``a_faults_random`` and ``a_bypass_random``.
-* ``dv/unit/aes/run.sh`` (191,160 checks) and ``dv/unit/ghash/run.sh``
-  (three seeds), which now also compile ``sme_grant_chk``. In the AES
-  unit testbench's saturated case the longest wait is 52 cycles, exactly
-  the bound of 48 + 5 - 1.
+The twins are in every top-level build (``rtl/chk/sme_chk.f``), and the
+``sme_aes`` and ``sme_ghash`` unit testbenches compile ``sme_grant_chk``,
+so every run of ``make test`` checks them with ``--assert``. In the AES
+unit testbench's saturated case the longest wait is 52 cycles, exactly the
+bound of 48 + 5 - 1.
 
 A twin can fail in simulation as well. With the test bug of
 ``sme_grant_aes`` applied to a copy, ``dv/unit/aes/run.sh`` on that copy

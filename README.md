@@ -79,11 +79,10 @@ Working and tested at the top level:
   taken a counter are held, every other line is checked and re-encrypted
   under major + 1 with the key ID in its slot, failed lines are rewritten as
   zeros with a zero tag and logged, and the overflowing write then takes
-  minor 0. It runs at the top level (`d_gcm_hammer`, `f_rekey_two_keys`,
-  `f_rekey_reset`, `f_rekey_key_update`, `f_rekey_meta_write_error` and
-  `f_rekey_inflight` pass on seeds 1 and 2, and `g_stat_rekey`,
-  `f_rekey_read_burst`, `f_rekey_ctr_miss`, `f_rekey_hammer_count`,
-  `f_rekey_flipped`, `f_rekey_double` and `f_rekey_mac_poison` on seed 1).
+  minor 0. `make test` runs it at the top level in seed 1 of every
+  `f_rekey_*` test and of `d_gcm_hammer`, `g_noisy_hammer`, `g_stat_rekey`
+  and `r_reenc_owners`, and all of them pass. The other seeds of the
+  `f_rekey_*` tests run in `make long`.
 - Region build through `SME_REGION_CTRL.BUILD`: every counter line and tree
   node written with its tag, one line per clock, after the cache has been
   drained and dropped.
@@ -117,47 +116,49 @@ Working and tested at the top level:
   eleven SymbiYosys proofs (`make formal`) and 46 mutant rows, 44 of them
   active (`make mutants`), all run in CI.
 
-Top-level integrity tests use 1 GiB regions, and 16 GiB regions run in the
-metadata unit testbench and in `make long` (`g_size_region`, on the default
-and the min build). The min build's 16 GiB case, with the 16 KiB cache,
-passed in 5,227,471 cycles on design `5062f3a`, the last run of it recorded
-(`meta_evict_walks` in `dv/known_issues.txt`).
+Top-level integrity tests use 1 GiB regions. 16 GiB regions run in the
+metadata unit testbench, which `make test` runs, and in `make long`
+(`g_size_region`, on the default and the min build), which has not been run
+on the current design (`meta_evict_walks` in `dv/known_issues.txt`).
 
-## Release 1.0
+## Status
 
-This is release 1.0 of Sangamon-MEE: every unit of the features above in
-RTL, both shipped builds, the reference model and the testbench, and the
-checks that `.ci/run` makes on a clean clone (lint, elaboration, `make
-test`, `make formal` and `make mutants`). The tables below give every
-measured figure with the make target that measured it. These targets of the
-requirements are still missed, each after two or more real attempts, and
-the known issues give the breakdown that limits each one:
+This is not a release. A release must also pass `make pnr` and meet the
+clock in `make synth`, and the block does neither. Every unit of the
+features above is in RTL, with both shipped builds, the reference model and
+the testbench, and `.ci/run` makes its checks on a clean clone (lint,
+elaboration, `make test`, `make formal` and `make mutants`). The tables
+below give every measured figure with the make target that measured it.
+These targets are missed, and the known issues give the breakdown that
+limits each one:
 
 | Target | Required | Best figure | Measured by |
 |---|---|---|---|
 | Bypass read stream, 100 cycles latency | 1 line per clock | 0.949 | `a_perf_bypass_lat100` |
 | GCM sequential 4 KiB streams, cold metadata, lowest placement found | at least 75 % of bypass | reads 60.96 %, writes 67.55 %, 2:1 mix 58.18 % | `d_gcm_perf_placed` seeds 1 to 3 |
-| Whole design at 1667 ps, slow corner | no negative slack | -549.8 ps | `make synth` |
-| `sme_mcache` alone at 64 KiB | no negative slack, at most 200,000 cells | -339.7 ps, 365,709 cells | `make synth_unit UNIT=sme_mcache` |
-| `sme_walk` and `sme_trk` inside `sme_top` | no negative slack | -327.6 ps and -131.8 ps (both met alone, `sme_trk` not since the RAM wrapper's read hold) | `make synth` |
-| AES round stage layout, slow corner | no negative slack | -1.3 ps routed with one select, -7.45 ps at global routing with one select copy per byte (not routed) | `make pnr PNR_UNITS=sme_aes_round` |
-| `sme_xts` layout | routed clean | stops at clock tree synthesis on hold (-49.2 ps) | `make pnr PNR_UNITS=sme_xts` |
+| Fault campaign, 20,000 faults | at least 99.99 % detected | no result on the current design (seed 1 stopped by the wall-clock limit, seeds 2 to 20 not run) | `e_attack_campaign` (`make test` seed 1, `make long` all) |
+| Whole design at 1667 ps, slow corner | no negative slack | -549.8 ps on design `14f1ca3`, not run since | `make synth` |
+| `sme_mcache` alone at 64 KiB | no negative slack, at most 200,000 cells | -339.7 ps, 365,709 cells on design `b4d45b2`, not run since | `make synth_unit UNIT=sme_mcache` |
+| `sme_walk` and `sme_trk` inside `sme_top` | no negative slack | -327.6 ps and -131.8 ps on design `14f1ca3` (both met alone there), `sme_trk` not synthesized since the RAM wrapper's read hold | `make synth` |
+| AES round stage layout, slow corner | no negative slack | -7.45 ps at global routing with one select copy per byte, detailed routing not finished (routed with one select on design `0cf0c50`: -1.3 ps) | `make pnr PNR_UNITS=sme_aes_round` |
+| `sme_xts` layout | routed clean | stops at clock tree synthesis on hold (-49.2 ps), not run since the RAM wrapper's read hold | `make pnr PNR_UNITS=sme_xts` |
 | CI time on a clean clone, 8 cores | about half an hour | 50.8 minutes on `bec1ce3` (idle machine), 66 minutes in the CI run of `b416f29`, 97.7 minutes on `be21251` | `.ci/run` |
 | Coverage in CI | `make coverage` in CI | not run in CI, 99 minutes alone | `make coverage` |
 
 ## Measured results
 
 Against the testbench's controller model, default build (128 key IDs, 128
-entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
-`make test` as `MEASURE` lines of the named test.
+entries, 64 KiB metadata cache, 1 GiB region). Unless a row names another
+command, the figures are printed by `make test` as `MEASURE` lines of the
+named test on the current design.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | Bypass read stream, 60 cycles latency | 1 line per clock | 1.00 | `a_perf_bypass_lat60` |
 | Bypass read stream, 100 cycles latency | 1 line per clock | 0.949 (missed), 96 slots over 101 cycles per read | `a_perf_bypass_lat100` |
 | Bypass write stream, 60 and 100 cycles | 1 line per clock | 1.00 | `a_perf_bypass_lat60`, `_lat100` |
-| XTS random 2:1 read:write mix, % of bypass, latency 60 | at least 95 % | 97.5 % | `a_perf_xts_mix_lat60` |
-| Same, random latency 60 to 100 with reordering | at least 95 % | 96.6 % | `a_perf_xts_mix_lat60_100` |
+| XTS random 2:1 read:write mix, % of bypass, latency 60 | at least 95 % | 97.32 % | `a_perf_xts_mix_lat60` |
+| Same, random latency 60 to 100 with reordering | at least 95 % | 96.18 % | `a_perf_xts_mix_lat60_100` |
 | XTS read latency over bypass | at most 18 cycles | 16 | `a_perf_xts_latency` |
 | GCM read latency over bypass, metadata hit, latency 100 | at most 8 cycles | 4 | `d_gcm_perf` |
 | GCM sequential 4 KiB reads, warm metadata, latency 100 | at least 75 % of bypass | 90.52 % | `d_gcm_perf` |
@@ -167,13 +168,13 @@ entries, 64 KiB metadata cache, 1 GiB region). The figures are printed by
 | GCM sequential writes, cold, lowest placement found | at least 75 % | 67.55 % (missed) | `d_gcm_perf_placed:2` |
 | GCM sequential 2:1 mix, cold, lowest placement found | at least 75 % | 58.18 % (missed) | `d_gcm_perf_placed:3` |
 | GCM cold reads, writes and mix at the placement of `d_gcm_perf` | at least 75 % | 69.48 %, 74.91 %, 64.71 % (missed) | `d_gcm_perf` |
-| Fault campaign, seeds 1 to 20 (20,000 faults in six classes) | at least 99.99 % of 20,000 detected | 100 % (0 missed) | `e_attack_campaign` (`make long` for all seeds) |
+| Fault campaign, seeds 1 to 20 (20,000 faults in six classes) | at least 99.99 % of 20,000 detected | no result on the current design (missed) | `e_attack_campaign` (`make test` seed 1, `make long` all seeds) |
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
-| AES round stage (4 blocks with key step), slow corner, 1667 ps | no negative slack | +241 ps, before placement | `make round` |
+| AES round stage (4 blocks with key step), slow corner, 1667 ps, design `76b464d` (one select) | no negative slack | +241 ps, before placement | `make round` |
 | Whole design from scratch, slow corner, 1667 ps, design `14f1ca3` | no negative slack | -549.8 ps (missed), total -2,176,381 ps, before placement, 59 minutes | `make synth SYNTH_JOBS=4` |
 | Joined without `sme_mcache`, design `5f368b5` | no negative slack | +61.9 ps | `make synth SYNTH_SKIP=sme_mcache SYNTH_PREBUILT=<folder>` |
 | Every unit of the integrated design, alone and in `sme_top`, slow corner, 1667 ps | no negative slack | see the unit table below | `make synth` |
-| Re-encryption: hammer stream of writes to one line against a sequential write stream, latency 100 | none given | 0.020 against 0.674 lines per clock (3.0 %), 434 cycles of B gap at each overflow against 44 | `f_rekey_perf` |
+| Re-encryption: hammer stream of writes to one line against a sequential write stream, latency 100 | none given | 0.0171 against 0.600 lines per clock (2.85 %), 594.3 cycles of B gap at each overflow against a median of 50 | `f_rekey_perf` |
 
 Bypass, for the GCM figures, is the same stream under a bypass key ID while
 no key ID is in GCM mode: 0.949, 1.000 and 0.968 lines per clock for reads,
@@ -202,10 +203,12 @@ the cold mix nearly every page is a demand miss, and its worst cases add
 entries held for response order.
 `d_gcm_perf_placed` holds twelve placements, each with the streams that ran
 before it: the first three are the lowest cold read, write and mix figures
-found, and `make test` runs them, while `make long` runs all twelve (reads
-60.96 % to 62.62 %, writes 67.55 % to 68.09 %, mix 58.18 % to 61.15 %). They
-are the lowest found in a search of placements and histories, not a bound
-that holds for every placement, and a different history may give less.
+found, and `make test` runs them, while `make long` runs all twelve. On the
+current design the twelve give reads of 60.96 % to 62.62 %, writes of
+67.55 % to 68.09 % and mixes of 58.18 % to 61.15 % (`dv/tb/run_tests.sh
+d_gcm_perf_placed:<n>`). They are the lowest found in a search of
+placements and histories, not a bound that holds for every placement, and a
+different history may give less.
 
 The min build (32 tracker entries, 16 KiB cache) gives 90.27 %, 56.14 % and
 68.21 % cold and 90.36 %, 64 % and 77.27 % warm for reads, writes and the
@@ -216,11 +219,15 @@ default build.
 
 `d_gcm_perf` prints a breakdown of every phase (bank passes per page by kind,
 hand-backs by cause, entries waiting on DRAM, a counter, a slot and response
-order), and the test plan's "Cold stream breakdown" gives it. The fault
-campaign's seeds 2 to 20 (19,000 faults) detected every fault on design
-`14f1ca3`, before the tracker's park buffer
-(`dv/tb/run_tests.sh e_attack_campaign:<seed>`, 7.6 to 10 CPU minutes per
-seed), and `make test` runs seed 1 on the current design.
+order), and the test plan's "Cold stream breakdown" gives it.
+
+The fault campaign has no result on the current design. `make test` runs
+its seed 1, which in the clean-clone run of `.ci/run` on `be21251` (the
+RTL and tests of the current design) was stopped by the wall-clock limit
+that `make test` then set (3600 s), and no finished run of it on the
+current design is recorded. Seeds 2 to 20 run only in `make long`. The last results are from design `14f1ca3`, before
+the tracker's park buffer, where seeds 2 to 20 (19,000 faults) detected
+every fault (`dv/tb/run_tests.sh e_attack_campaign:<seed>`).
 
 ### Timing
 
@@ -232,9 +239,10 @@ port. `doc/design.rst` (Synthesis) describes the flow, and the report is
 `build/synth/report.txt`. `SYNTH_PREBUILT=<folder>` takes unit netlists
 built earlier, and the report names each with its design version.
 
-The whole design misses the clock. One `make synth` from scratch
-(`SYNTH_JOBS=4`, design `14f1ca3`) built every unit and joined them in 59
-minutes of wall time on the shared machine, and gave -549.8 ps worst and
+The whole design misses the clock. The one `make synth` from scratch
+(`SYNTH_JOBS=4`, design `14f1ca3`, before the tracker's park buffer and the
+RAM wrapper's read hold) built every unit and joined them in 59 minutes of
+wall time on the shared machine, and gave -549.8 ps worst and
 -2,176,381 ps total setup slack over 1,916,707 cells, 250,764 um² of logic
 and 206 register-file macros (45,959 um²). The worst paths run from the
 demand walker's busy flags into the line register of bank C's P stage
@@ -242,11 +250,9 @@ demand walker's busy flags into the line register of bank C's P stage
 `sme_mcache` alone), from the walker's anchor flags to its DRAM write data
 (-327.6 ps in `sme_top`, against +51.0 ps alone) and into the tracker
 (-131.8 ps in `sme_top`). No path runs combinationally from an input to an
-output port. Before this run, no single `make synth` had built every unit,
-because a Yosys crash of `sme_trk` had stopped the first one (it now gets
-one retry). Joined from earlier netlists without `sme_mcache` (design
-`5f368b5`, `make synth SYNTH_SKIP=sme_mcache SYNTH_PREBUILT=<folder>`), the
-design had +61.9 ps.
+output port. A Yosys crash of `sme_trk` is retried once. Joined from
+earlier netlists without `sme_mcache` (design `5f368b5`, `make synth
+SYNTH_SKIP=sme_mcache SYNTH_PREBUILT=<folder>`), the design had +61.9 ps.
 
 | Unit | Cells | Area with macros (um²) | Macros | Yosys time | Worst slack alone | Worst slack in `sme_top` |
 |---|---|---|---|---|---|---|
@@ -263,46 +269,44 @@ design had +61.9 ps.
 | `sme_xts` | 3,724 | 2,403.9 | 24 | 2:19 | +1231.3 ps | +763.7 ps |
 | `sme_mcache_port` | 358 | 33.0 | 0 | 1:53 | +1457.5 ps | none |
 
-A unit alone has its ports timed flop to flop, with a flop's drive on every
-input and no delay budget beyond it. The slack in `sme_top` is that of the
-worst endpoint inside the unit in the joined run. The Yosys times are wall
-times with four runs at once on a machine shared with other work.
+The table gives that run, on design `14f1ca3`. A unit alone has its ports
+timed flop to flop, with a flop's drive on every input and no delay budget
+beyond it. The slack in `sme_top` is that of the worst endpoint inside the
+unit in the joined run. The Yosys times are wall times with four runs at
+once on a machine shared with other work.
 
-Two units changed after that run. In `sme_rekey` the worst path was the
-ripple carry of the page's 58-bit major increment into the new IV (the
-flop names that the netlist gave it pointed at the counter answer's flags).
-The page now keeps the low half's carry with the counter answer and adds
-the halves a clock later, which is still in time for the page's first
-grant, and `make synth_unit UNIT=sme_rekey` gives +471.7 ps alone with
-114,464 cells, against -13.0 ps and 113,435 cells before. The tracker's park
-buffer (a fourth 128-line array) came after that run as well, and
-`make synth_unit UNIT=sme_trk` on the park-buffer design before the tweak
-hand-off fix gives +31.5 ps alone with 476,250 cells and 74 macros, in 16:17
-of Yosys, and on `2ea37c8` +8.6 ps with 478,658 cells, in 45:52. The RAM
-wrapper's read hold, which puts a 2:1 select behind the read data of every
-macro, and the tracker's write error and read-modify-write changes came after
-that. `make synth_unit UNIT=sme_trk` with them was stopped for lack of
-memory, so the tracker's slack with the hold is not known. The same holds
-for `sme_mcache`, whose metadata fetch error flag and registered MAC fill
-log came after its last run.
+Three units have changed since. `sme_rekey` keeps the low half's carry of
+the page's 58-bit major increment with the counter answer and adds the
+halves a clock later, still in time for the page's first grant, and alone
+it meets the clock with +471.7 ps and 114,464 cells (`make synth_unit
+UNIT=sme_rekey`, design `55dbe5e`). The tracker has the park buffer (a
+fourth 128-line array), and its last figure alone is +8.6 ps with 478,658
+cells in 45:52 of Yosys (`make synth_unit UNIT=sme_trk`, design
+`2ea37c8`). The RAM wrapper's read hold, which puts a 2:1 select behind the
+read data of every macro, and the tracker's write error and
+read-modify-write changes came after that, and `make synth_unit
+UNIT=sme_trk` with them runs out of memory on this machine, so the
+tracker's slack on the current design is not known. `sme_mcache` has not
+been synthesized since its metadata fetch error flag and registered MAC
+fill log came in.
 
 Each unit's timing run also lists every output bit that does not leave from
 one of the unit's flops (design document, Outputs not from a flop), and
 `make synth` and `make synth_unit` fail on any such port that the design
 document does not exempt. The key read ports of `sme_keys` are exempt,
-because a flop there would add a clock to every AES operation. On the six
-smaller units (`make synth_unit UNIT=<unit> SYNTH_JOBS=2`, one at a time,
-before on design `e13e498` and after on the design commit named) the list
-gives:
+because a flop there would add a clock to every AES operation. The six
+smaller units give the following (`make synth_unit UNIT=<unit>
+SYNTH_JOBS=2`, one at a time, on the design named). Their cell counts
+differ a little from the table above, which comes from another design.
 
-| Unit | Ports not allowed before | Ports not allowed after | Cells before, after | Worst slack alone before, after | Design after |
-|---|---|---|---|---|---|
-| `sme_csr` | 4, APB read data and error, build start | none | 12,137, 11,679 | +775.5 ps, +782.6 ps | `73e94da` |
-| `sme_keys` | 9, key and H-power read data, key status, key port ready, hold flags | `hpow.hpow` (and the two exempt key read ports) | 21,907, 22,013 | +354.1 ps, +387.0 ps | `73e94da` |
-| `sme_ghash` | 11, client readies and response valids, H-power request | 7, client readies and H-power request | 77,722, 77,711 | +1066.6 ps, +1058.9 ps | `c0db88d` |
-| `sme_axi_in` | 11, AXI readies, response readies, key busy, statistics pulses | `s_axi_wready` | 12,994, 13,160 | +832.4 ps, +826.7 ps | `b46693d` |
-| `sme_xts` | 20, whitened data both ways, tweak path, entries and valids passed through | not changed | 3,724 | +1231.3 ps | |
-| `sme_axi_out` | 26, AR, AW and W channels to the controller, client readies and valids | not changed | 9,402 | +1097.3 ps | |
+| Unit | Ports not from a flop and not exempt | Cells | Worst slack alone | Design |
+|---|---|---|---|---|
+| `sme_csr` | none | 11,679 | +782.6 ps | `73e94da` |
+| `sme_keys` | `hpow.hpow` (besides the two exempt key read ports) | 22,013 | +387.0 ps | `73e94da` |
+| `sme_ghash` | 7, client readies and H-power request | 77,711 | +1058.9 ps | `c0db88d` |
+| `sme_axi_in` | `s_axi_wready` | 13,160 | +826.7 ps | `b46693d` |
+| `sme_xts` | 20, whitened data both ways, tweak path, entries and valids passed through | 3,724 | +1231.3 ps | `e13e498` |
+| `sme_axi_out` | 26, AR, AW and W channels to the controller, client readies and valids | 9,402 | +1097.3 ps | `e13e498` |
 
 The ports that are still open are listed in the known issues with what
 stands in their way. The metadata read share of `sme_axi_out` follows
@@ -310,43 +314,30 @@ stands in their way. The metadata read share of `sme_axi_out` follows
 that clock is the same as one granted just before the flag rises.
 
 `sme_walk`'s walkers have flat ports, and `sme_walk` drives every output of
-the walk interface once. Before that, Yosys warned of conflicting drivers on
-191 bits of the interface and the netlist lost the undriven parts (48,131
-cells, +166.8 ps). The rewired unit with one eviction walk has no such
-warning. With four eviction walks it missed the clock alone by 415.0 ps
-(250,854 cells), on each walk's 56-bit version bump feeding its GHASH data and
-on the chain line sums. Every version increment of the walker is now split
+the walk interface once. Every version increment of the walker is split
 over two registered stages (low half with its carry, then the high half), a
 join's bump lands in the holder's line one clock later, and the chain lines
-are registered per level at the walk's start. It then meets the clock alone
-with +51.0 ps and 270,790 cells (`make synth_unit UNIT=sme_walk`).
+are registered per level at the walk's start. With four eviction walks it
+meets the clock alone with +51.0 ps and 270,790 cells in the run above.
 
-The tracker met the clock alone once its write side's pick worked out both
-outcomes of the pad buffer grant (`sme_trk_pick_dual`) and the overflow queue
-got an output register in front of `sme_rekey`, which took away the paths
-from the tracker through the rekey unit and back (-363.1 ps before). The
-write queue keeps each line's entry index in flops beside its RAM, which took
-away a path through the DRAM port's W grant (-61.9 ps). ABC's mapping of the
-tracker moves by tens of picoseconds between runs.
+In the tracker, the write side's pick works out both outcomes of the pad
+buffer grant (`sme_trk_pick_dual`), and the overflow queue has an output
+register in front of `sme_rekey`, so no path runs from the tracker through
+the rekey unit and back. The write queue keeps each line's entry index in
+flops beside its RAM, off the path through the DRAM port's W grant. ABC's
+mapping of the tracker moves by tens of picoseconds between runs.
 
 The metadata cache misses by far, in cells and in time. Its best figure
 alone is -339.7 ps with 365,709 cells (`make synth_unit UNIT=sme_mcache`,
 design `b4d45b2`, 36:47 of Yosys), against no negative slack, 200,000 cells
-and 30 minutes of Yosys. It was -800.6 ps with 310,074 cells on the 32-entry
-pending tables the wait lists replaced (`9cb8d20`) and -553.9 ps with 313,861
-cells just before them (`0a465b1`), and it gave -377.8 ps in the run from
-scratch above. Bank C and bank M look up one line per pass, with set read,
-compare and decision in separate stages and the tags in RAM rows, and the
-lists' answers leave both banks from registers. A further attempt selected
-each forwarding source's version a stage ahead of its increment in bank C's
-data pipeline and picked the wait lists round robin. It gave -356.0 ps and
-370,610 cells (78 minutes of Yosys on the loaded machine), so the critical
-paths lie elsewhere, and its round-robin pick lowered the cold streams, so
-the change was not kept. In that run the worst paths start at the MSHR state
-and run through the MSHR free count (a popcount), the room test and bank M's
-decision (-356.0 ps), into bank C's answer engine and its write-back hit
-(-347.7 ps), from bank C's C-stage level to the write-back data (-331.2 ps)
-and from a bump's hit into the MSHR data (-306.3 ps).
+and 30 minutes of Yosys, and it gave -377.8 ps in the run from scratch
+above. Bank C and bank M look up one line per pass, with set read, compare
+and decision in separate stages and the tags in RAM rows, and the lists'
+answers leave both banks from registers. The worst paths start at the MSHR
+state and run through the MSHR free count (a popcount), the room test and
+bank M's decision, into bank C's answer engine and its write-back hit, from
+bank C's C-stage level to the write-back data and from a bump's hit into
+the MSHR data.
 
 The 20,480 bits of MSHR and write-back line data stay in flops, which is
 most of the excess in cells. A line has five writers (the DRAM fill, bank M's
@@ -408,15 +399,14 @@ now 5400 s, and no whole `.ci/run` has been made with it.
 
 `make formal` runs eleven SymbiYosys proofs on small units: the
 FIFO and the slave port's register slice, the age-bounded grant as the AES
-and GHASH units use it, the slave port's burst split, the error log and the
+and GHASH units use it, the slave port's burst split, the error log, the
 metadata banks' wait-list table (4 entries and 3 lists: no entry on two
 lists, nothing lost or duplicated, append order kept), and the rekey
-page's split increment of the major against a plain 58-bit increment. The
-ten older proofs pass unbounded, by abc pdr or by k-induction with k from
-4 to 16, in 19 s with two jobs, and the split increment passes by abc pdr
-in 7.4 s (`dv/formal/proofs/run.py build/formal sme_inc_split`). Each property is
-also a concurrent assertion in a bound checker, so the simulations check it
-too. The test plan lists the properties, their depths and the deliberate
+page's split increment of the major against a plain 58-bit increment. All
+eleven pass unbounded on the current design, by abc pdr or by k-induction
+with k from 4 to 16, and each took under 32 s of wall time on a loaded
+machine. Each property is also a concurrent assertion in a bound checker,
+so the simulations check it too. The test plan lists the properties, their depths and the deliberate
 test bugs that each proof catches.
 
 ## Place and route
@@ -453,9 +443,9 @@ or an antenna violation. Register-file macros come in through
 Port delays count from the clock as it reaches a register of the block
 (`-reference_pin`), because the neighbouring units sit on the same clock tree
 and launch their data one insertion delay after the root edge. Counted from
-the ideal root edge, every port path of `sme_axi_out` failed hold by about its
-clock insertion delay (1,900 endpoints, about -140 ps), and hold repair
-stopped at the flow's buffer limit.
+the ideal root edge instead, every port path fails hold by about the clock
+insertion delay, more than hold repair can mend within the flow's buffer
+limit.
 
 Because `rst_n` reaches every flop as one unbuffered net until placement,
 the floorplan step removes the synthesis buffers (`REMOVE_ABC_BUFFERS`)
@@ -484,45 +474,34 @@ commit whose RTL was laid out.
 None of the four units that pass contains the RAM wrapper. Their netlists
 after synthesis (`make pnr PNR_SYNTH_ONLY=1`) are the same, byte for byte,
 on `2ea37c8` and on `aefb75b`, which holds the wrapper's read hold, and
-their RTL has not changed since, so each row is also the layout of main.
-The `sme_axi_out` run gave the same figures, to the cell and the
-picosecond, as its layout on `c51e8c3`, since its RTL has not changed since
-`fd81980`.
-No layout has been changed by an ECO or a metal change, so the tree holds no
+their RTL has not changed since, so each row is also the layout of the
+current design. No layout has been changed by an ECO or a metal change, so the tree holds no
 such script. `make gls GLS_UNITS=sme_csr` passes on the routed netlist of the
 `sme_csr` row (1,314 cycles against the RTL, no unknown output after reset).
 
 The round stage's inputs are driven by the previous stage's output flops in
 its lane, so its layout times them from such a flop (its clock-to-output
 delay and a wire allowance) instead of the 333.4 ps that ports behind logic
-get. With that, the stage routes clean and misses the slow corner by 1.3 ps
-on the fanout of its encrypt or decrypt select (four buffers, 186 ps). Under
-the common port budget it had missed by 214.2 ps (41,532 cells, 84 minutes),
-and a second attempt with timing repair at floorplan and a placement density
-of 0.65 was worse at every stage and was stopped in detailed routing.
-That row is for a stage with a single select. With 17 copies of the select
-(one per column of each block and one for the key step) each copy still
-drove about 86 loads through three buffers, and global routing gave -5.2 ps
-at the slow corner, on the path from the select copy of one column through
-its S-boxes. That run was stopped in detailed routing.
+get. The `sme_aes_round` row is for design `0cf0c50`, with a single encrypt
+or decrypt select, which routes clean and misses the slow corner by 1.3 ps
+on the select's fanout (four buffers, 186 ps).
 
-The select now leaves each stage in 65 flops, one per byte of each block
-and one for the key step. Each copy is its own module so that Yosys does not
-merge them, and the round-stage synthesis checks their number. A byte's copy
-drives only that byte's row shift, S-box, key addition and column mix
-output. In `make pnr PNR_UNITS=sme_aes_round` with these copies the stage
-has 30,358 cells after synthesis. It misses the slow corner by 5.14 ps after
-clock tree synthesis and by 7.45 ps at global routing (16 endpoints, -24.98
-ps in total, 34,120 cells, 42.8 %), with hold at +19.68 ps at the fast
-corner. The worst path no longer starts at a select copy. It runs from the
-input `in_state[177]` through the S-box and column mix of its byte into a
-state flop, so the remaining miss is in the round logic itself. The
-detailed routing of that run was killed for lack of memory (9.3 GB, with
-other jobs on the machine) at the start of its second optimization pass, so
-no routed figure exists yet for this design.
+In the current design the select leaves each stage in 65 flops, one per
+byte of each block and one for the key step. Each copy is its own module so
+that Yosys does not merge them, and the round-stage synthesis checks their
+number. A byte's copy drives only that byte's row shift, S-box, key
+addition and column mix output. In `make pnr PNR_UNITS=sme_aes_round` the
+stage has 30,358 cells after synthesis. It misses the slow corner by
+5.14 ps after clock tree synthesis and by 7.45 ps at global routing (16
+endpoints, -24.98 ps in total, 34,120 cells, 42.8 %), with hold at
++19.68 ps at the fast corner. The worst path runs from the input
+`in_state[177]` through the S-box and column mix of its byte into a state
+flop, so the miss is in the round logic itself. Detailed routing runs out
+of memory on this machine (9.3 GB at the start of its second optimization
+pass), so the current stage has no routed figure.
 
-`sme_mcache_port` is 356 cells after synthesis behind 4,431 pins, so its
-die is sized by the pins on its edge (1.2 % utilisation asked for). The
+`sme_mcache_port` is 356 cells after synthesis in its `make pnr` run
+(design `123d59e`) behind 4,431 pins, so its die is sized by the pins on its edge (1.2 % utilisation asked for). The
 same holds less strongly for `sme_xts`, `sme_axi_in` and `sme_axi_out`,
 which get 15 % and pins one track apart. The other blocks in the list of
 `make pnr` have no passing run yet. Their cell counts come from its
@@ -530,7 +509,7 @@ synthesis step (`make pnr PNR_SYNTH_ONLY=1`).
 
 | Block | Cells after synthesis | Run |
 |---|---|---|
-| `sme_xts` | 3,748 on `aefb75b`, of them 24 `fakeregfile_32x46` macros (they are read in every clock, so synthesis drops the wrapper's read hold) | stopped at clock tree synthesis: hold at the macros' write data pins stays at -49.2 ps while repair adds buffers, until the flow's buffer limit (second attempt; the first was stopped in macro placement). A third attempt, with the macros' write enable, address and data from flops inside the unit, failed hold at the same pins (-70.1 ps) with rising-edge flops; with falling-edge flops it passed clock tree synthesis (+184.5 ps setup, +20.3 ps hold) and global routing at 10 % utilisation, but detailed routing needed more memory than this machine has, and the change was not kept. These attempts ran before the wrapper's read hold and have not been repeated since. `make gls GLS_UNITS=sme_xts` passes on the `aefb75b` netlist (2,640 cycles) |
+| `sme_xts` | 3,748 on `aefb75b`, of them 24 `fakeregfile_32x46` macros (they are read in every clock, so synthesis drops the wrapper's read hold) | stops at clock tree synthesis: hold at the macros' write data pins stays at -49.2 ps while repair adds buffers, until the flow's buffer limit. That run was made before the wrapper's read hold and has not been repeated. `make gls GLS_UNITS=sme_xts` passes on the `aefb75b` netlist (2,640 cycles) |
 
 ### Blocks not laid out here
 
@@ -545,7 +524,7 @@ above. That table gives the full-size cells and slack.
 | `sme_rekey` | 114,108 |
 | `sme_keys` | 104,111 |
 | `sme_ghash` | 77,711 |
-| `sme_walk` | not rerun since its walk interface was rewired (48,184 on a netlist with conflicting drivers) |
+| `sme_walk` | not synthesized at min sizes since its walk interface was rewired |
 | `sme_aes` | not synthesized alone at min sizes |
 | `sme_mcache` | not synthesized at 16 KiB |
 
@@ -570,59 +549,65 @@ rule), and every other line is a note.
   (`d_gcm_perf_placed` seeds 1 to 3), and `d_gcm_perf`'s own placement gives
   69.48 %, 74.91 % and 64.71 %. Warm streams reach 90.52 %, 100 % and
   92.81 %. In the middle of a stream all 128 tracker entries are taken, so
-  the rate is 128 over the entry life, and a cold entry waits 120 to 142
-  clocks for its counter line because most counter-line prefetches are
-  dropped for lack of a demand walk slot. The figures move by several points
-  with placement and with the traffic before the sweep, and the lowest are
-  the lowest found, not a bound. Counter prefetch, the tracker's
-  oldest-first counter order and a prefetch held at P until it has room were
-  tried, and only the prefetch is in the design. Posted metadata writes and
-  the install's reserved write-back entry are not built. The design
-  document, "Limits of the cold streams", gives the breakdown.
+  the rate is 128 over the entry life, and a cold entry waits 120 to 133
+  clocks on average for its counter line (`trk_counter_wait_avg` of
+  `d_gcm_perf` and of `d_gcm_perf_placed` rows 1 to 3 in `make test`),
+  because most counter-line prefetches are dropped for lack of a demand walk
+  slot. The figures move by several points with placement and with the
+  traffic before the sweep, and the lowest are the lowest found, not a
+  bound. Posted metadata writes and the install's reserved write-back entry
+  are not built. The design document, "Limits of the cold streams", gives
+  the breakdown.
 - Timing: the whole design misses 1667 ps by 549.8 ps (one `make synth`
   from scratch, design `14f1ca3`), mostly on paths into and out of
   `sme_mcache` and the walker. `sme_mcache` alone misses by 339.7 ps at best
-  with 365,709 cells against 200,000, and its MSHR and write-back line data
-  are still in flops (see Timing above for the breakdown and the attempts).
-  `sme_rekey` alone missed by 13.0 ps in that run and now meets the clock
-  alone (+471.7 ps). `sme_walk` meets the clock alone (+51.0 ps) but not in
-  `sme_top` (-327.6 ps).
-- Bank C is split into its lookup stages (`sme_mcache_bankc_lookup`,
-  311 lines of logic), its stage D decision (`sme_mcache_bankc_decide`, 403)
-  and the bank module that joins them (578). The metadata unit testbench's
-  quick and default runs, the wait-list proof, lint, elaboration and the min
-  build's eviction and fill tests pass on it, but its eqy proof against the
+  with 365,709 cells against 200,000 (design `b4d45b2`), and its MSHR and
+  write-back line data are still in flops (see Timing above). `sme_rekey`
+  meets the clock alone (+471.7 ps, design `55dbe5e`), and `sme_walk` meets
+  it alone (+51.0 ps) but not in `sme_top` (-327.6 ps). Neither the whole
+  design nor `sme_trk` nor `sme_mcache` has been synthesized on the current
+  design.
+- Bank C is split into its lookup stages (`sme_mcache_bankc_lookup`), its
+  stage D decision (`sme_mcache_bankc_decide`) and the bank module that
+  joins them. The metadata unit testbench's quick and default runs, the
+  wait-list proof, lint, elaboration and the min build's eviction and fill
+  tests pass on it, but its eqy proof against the
   unsplit bank did not finish (one SAT problem of 14 million variables,
   stopped after 40 minutes), so the two are equal by those runs and by
   reading, not by proof.
 - Wait lists: each bank's answer engine picks the ready list of lowest
   index, so no wait bound is proved. `e_fill_list_fairness` measures the
-  wait at the ports and passes seeds 1 to 3 of both builds (bank C 211 to
-  236 cycles against the test's bound of 308 on the default build, 89 to 94
-  against 212 on the min build). A round-robin pick, which bounds the wait,
-  lowered the cold streams and was not kept. The wait-list model leaves out
+  wait at the ports, and on seed 1 of the default build (`make test`) the
+  reads waiting in bank C are answered 236 cycles after their fill, against
+  the test's bound of 308. Its seeds 2 and 3 run only in `make long`, and no
+  make target runs it on the min build. A round-robin pick bounds the wait
+  but lowers the cold streams, so the design keeps the lowest-index pick.
+  The wait-list model leaves out
   stages R, M and W, more than one MSHR, write-back entry or way, and the
   re-encryption after an overflow, and `make model` does not pass whole.
 - A failed MSHR is held until bank C's retry list has been sent again up
-  to its tail, and bank M holds a poisoned MAC fill the same way
-  (`d_gcm_retry_failed_counter`, `d_gcm_retry_failed_mac`, and seed 7 of
-  the metadata unit's stress run pass on the default build).
-  `d_gcm_retry_failed_counter` runs on the default build only. It expects
-  one entry for its counter line, which holds only when every read of the
-  page gets a tracker entry before the line's fetch fails, and on the min
-  build (32 entries) the interface allows a second fetch and entry. The
-  whole stress run (`dv/unit/meta/run.sh --stress`) has not been repeated
-  on this design. The planted faults of this rule (P1, mutant row 48) and of the
+  to its tail, and bank M holds a poisoned MAC fill the same way.
+  `d_gcm_retry_failed_counter` and `d_gcm_retry_failed_mac` pass on seed 1
+  of the default build in `make test`. `d_gcm_retry_failed_counter` runs on
+  the default build only. It expects one entry for its counter line, which
+  holds only when every read of the page gets a tracker entry before the
+  line's fetch fails, and on the min build (32 entries) the interface allows
+  a second fetch and entry. The stress run of the metadata unit testbench
+  (`dv/unit/meta/run.sh --stress`) has not been run on the current design.
+  Its last whole run (design `5062f3a`, before the hold) failed seed 7 on a
+  line logged twice. The planted faults of this rule (P1, mutant row 48) and of the
   refused join's level wake (P3, row 49) survive every test run against
   them, so those rows are inactive and the tests do not yet reach the case.
 - Four eviction walks run beside four demand walks. The eviction model
   checks their rules at a smaller size (2 eviction walks and 3 walk slots),
   and the slot give-back rule it also allows is not built.
-- `make test` runs the first seed of each integrity test, the campaign's
+- `make test` runs only seed 1 of most integrity tests, the campaign's
   included (1,000 of its 20,000 faults), because each builds a 1 GiB region
-  (about 300,000 cycles and 95 CPU seconds). `make long` runs every seed.
-  `make model` (the Murphi models of the metadata protocol) is not part of
-  CI either.
+  of about 300,000 cycles first, and it leaves out `g_size_region`. `make
+  long` runs every seed of them, and the test plan gives exactly what each
+  target runs. The fault campaign has no result on the current design (see
+  Measured results). `make model` (the Murphi models of the metadata
+  protocol) is not part of CI either.
 - CI aims at half an hour. Its clean-clone run on the idle 8-core machine
   took 50.8 minutes (design `bec1ce3`), the CI run of `b416f29` 66 minutes,
   and a clean-clone run of `be21251`, with the placed cold streams, 97.7
@@ -633,20 +618,15 @@ rule), and every other line is a note.
   ports) still have outputs that `make synth_unit` lists, and `sme_mcache`
   has not been rebuilt to the timing structure.
 - `make pnr` passes on `sme_csr`, `sme_mcache_port`, `sme_axi_out` and
-  `sme_axi_in` of the current design. `sme_xts` stops at clock tree
-  synthesis on hold at its macros' write data pins (-49.2 ps, two attempts,
-  before the RAM wrapper's read hold and not repeated since). A third attempt with
-  flops in front of the macros also failed hold there (-70.1 ps), and one
-  with falling-edge flops got past clock tree synthesis but ran out of
-  memory in detailed routing, so neither change was kept. The AES round
-  stage, with its inputs timed from the previous stage's flops, routed
-  clean and missed setup at the slow corner by 1.3 ps with a single
-  encrypt or decrypt select, on that select's fanout. With one select copy
-  per byte it misses by 7.45 ps at global routing (`make pnr
-  PNR_UNITS=sme_aes_round`) on a path from the stage's input through the
-  S-box and column mix. Its detailed routing ran out of memory on a shared
-  machine and was not finished, so no routed figure exists for it. `sme_trk`, `sme_keys`, `sme_rekey`, `sme_walk`,
-  `sme_ghash`, `sme_aes` and `sme_mcache` are too large to lay out here.
+  `sme_axi_in` of the current design and fails as a whole. `sme_xts` stops
+  at clock tree synthesis on hold at its macros' write data pins (-49.2 ps,
+  on a design before the RAM wrapper's read hold, not run since). The AES
+  round stage, with one select copy per byte, misses the slow corner by
+  7.45 ps at global routing (`make pnr PNR_UNITS=sme_aes_round`) on a path
+  from the stage's input through the S-box and column mix, and its detailed
+  routing runs out of memory on this machine, so it has no routed figure.
+  `sme_trk`, `sme_keys`, `sme_rekey`, `sme_walk`, `sme_ghash`, `sme_aes` and
+  `sme_mcache` are too large to lay out here.
 - `make gls` checks two units against their RTL from unknown flop state:
   `sme_csr` on its routed netlist and `sme_xts`, the unit with register-file
   macros, on its synthesized netlist, because its layout does not finish.
@@ -676,8 +656,8 @@ make lint      # Verilator -Wall and slang on the default and min builds and on 
 make elab      # Yosys reads the whole design: no latch, loop, undriven or multiply driven net
 make test      # model self-test, unit testbenches, top-level suites (prints their checks, then "N passed, N failed" over tests)
 make coverage  # make test with coverage counters, then line, branch and toggle figures per unit and the functional bins (COVERAGE_TOGGLE_WIDTH=0 leaves toggles out)
-make long      # every seed of the integrity tests, the fault campaign's 20,000 faults included
-make unit      # the sme_aes, sme_ghash and sme_rekey unit testbenches (make test also runs the metadata one)
+make long      # every seed of the integrity tests and g_size_region on the default build (the campaign's 20,000 faults included), and on the min build g_size_region:3, d_gcm_perf:1 and every seed of the eviction tests and e_fill_cold_pages
+make unit      # the sme_aes, sme_ghash and sme_rekey unit testbenches (make test also runs the metadata and sme_trk_lineq ones)
 make mutants   # one-line RTL faults from dv/mutants.tsv, each against its test or its eqy proof, rows side by side
 make formal    # SymbiYosys proofs of FIFOs, grant, slave port split, error log and wait lists, JOBS side by side
 make round     # one AES round stage synthesized and timed at the ASAP7 slow corner
