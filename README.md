@@ -139,7 +139,8 @@ limits each one:
 | Fault campaign, 20,000 faults | at least 99.99 % detected | no result on the current design (seed 1 stopped by the wall-clock limit, seeds 2 to 20 not run) | `e_attack_campaign` (`make test` seed 1, `make long` all) |
 | Whole design at 1667 ps, slow corner | no negative slack | -549.8 ps on design `14f1ca3`, not run since | `make synth` |
 | `sme_mcache` alone at 64 KiB | no negative slack, at most 200,000 cells | -339.7 ps, 365,709 cells on design `b4d45b2`, not run since | `make synth_unit UNIT=sme_mcache` |
-| `sme_walk` and `sme_trk` inside `sme_top` | no negative slack | -327.6 ps and -131.8 ps on design `14f1ca3` (both met alone there), `sme_trk` not synthesized since the RAM wrapper's read hold | `make synth` |
+| `sme_walk` and `sme_trk` inside `sme_top` | no negative slack | -327.6 ps and -131.8 ps on design `14f1ca3` (both met alone there); `sme_trk` alone on the current design +60.8 ps | `make synth`, `make synth_unit UNIT=sme_trk` |
+| Unit outputs from a flop | every output, exemptions in the design document | `sme_trk` drives 62 ports from logic; see `unit_outputs` for the others | `make synth_unit` |
 | AES round stage layout, slow corner | no negative slack | -7.45 ps at global routing with one select copy per byte, detailed routing not finished (routed with one select on design `0cf0c50`: -1.3 ps) | `make pnr PNR_UNITS=sme_aes_round` |
 | `sme_xts` layout | routed clean | stops at clock tree synthesis on hold (-49.2 ps), not run since the RAM wrapper's read hold | `make pnr PNR_UNITS=sme_xts` |
 | CI time on a clean clone, 8 cores | about half an hour | 50.8 minutes on `bec1ce3` (idle machine), 66 minutes in the CI run of `b416f29`, 97.7 minutes on `be21251` | `.ci/run` |
@@ -280,13 +281,13 @@ the page's 58-bit major increment with the counter answer and adds the
 halves a clock later, still in time for the page's first grant, and alone
 it meets the clock with +471.7 ps and 114,464 cells (`make synth_unit
 UNIT=sme_rekey`, design `55dbe5e`). The tracker has the park buffer (a
-fourth 128-line array), and its last figure alone is +8.6 ps with 478,658
-cells in 45:52 of Yosys (`make synth_unit UNIT=sme_trk`, design
-`2ea37c8`). The RAM wrapper's read hold, which puts a 2:1 select behind the
-read data of every macro, and the tracker's write error and
-read-modify-write changes came after that, and `make synth_unit
-UNIT=sme_trk` with them runs out of memory on this machine, so the
-tracker's slack on the current design is not known. `sme_mcache` has not
+fourth 128-line array), the RAM wrapper's read hold, which puts a 2:1
+select behind the read data of every macro, and the write error and
+read-modify-write changes. On the current design it meets the clock alone
+with +60.8 ps and 505,369 cells with 74 macros, in 29:00 of Yosys and
+2.1 GB (`make synth_unit UNIT=sme_trk`). The same run fails the output
+check: 62 of its ports are driven from logic rather than from a flop
+(`unit_outputs` in `dv/known_issues.txt`). `sme_mcache` has not
 been synthesized since its metadata fetch error flag and registered MAC
 fill log came in.
 
@@ -564,9 +565,10 @@ rule), and every other line is a note.
   with 365,709 cells against 200,000 (design `b4d45b2`), and its MSHR and
   write-back line data are still in flops (see Timing above). `sme_rekey`
   meets the clock alone (+471.7 ps, design `55dbe5e`), and `sme_walk` meets
-  it alone (+51.0 ps) but not in `sme_top` (-327.6 ps). Neither the whole
-  design nor `sme_trk` nor `sme_mcache` has been synthesized on the current
-  design.
+  it alone (+51.0 ps) but not in `sme_top` (-327.6 ps). `sme_trk` meets it
+  alone on the current design (+60.8 ps, `make synth_unit UNIT=sme_trk`) but
+  fails the output check on 62 ports. Neither the whole design nor
+  `sme_mcache` has been synthesized on the current design.
 - Bank C is split into its lookup stages (`sme_mcache_bankc_lookup`), its
   stage D decision (`sme_mcache_bankc_decide`) and the bank module that
   joins them. The metadata unit testbench's quick and default runs, the
