@@ -373,15 +373,19 @@ const char* kind_name(Stream kind) {
 
 uint64_t plain_base(Stream kind) { return kPlainBase + uint64_t(kind) * 0x100000; }
 
-// Region built, bypass key ID 1, GCM key ID 2 and the controller at fixed latency
+// Region built, bypass key ID 1, GCM key ID 2 and the controller at fixed latency. The tests of
+// one seed share it, and each sets its watchdog from start_cycle, the cycle before the build.
 struct PerfBench {
   Tb& tb;
+  uint64_t start_cycle;
   GcmBench bench;
   PhaseMeter meter;
   std::vector<Figure> figures;
   std::vector<Breakdown> breakdowns;
 
-  explicit PerfBench(Tb& bench_tb) : tb(bench_tb), bench(bench_tb), meter(bench.monitor.region()) {
+  explicit PerfBench(Tb& bench_tb)
+      : tb(bench_tb), start_cycle(bench_tb.cycle()), bench(bench_tb), meter(bench.monitor.region()) {
+    tb.set_watchdog(start_cycle + 3000000);
     tb.program_key(1, MODE_BYPASS, make_key(1));
     build_region(bench, tb.seed());
     commit_gcm(bench, 2, 20);
@@ -516,9 +520,8 @@ const std::vector<Row>& placements() {
 
 // Sequential 4 KiB streams at 100 cycles of DRAM latency: reads, writes and a 2:1 mix, each with
 // cold and warm metadata, against the same streams in bypass; then read latency with a metadata hit
-SME_TEST(d_gcm_perf, 1) {
-  tb.set_watchdog(tb.cycle() + 6000000);
-  PerfBench perf(tb);
+SME_SHARED_TEST(d_gcm_perf, PerfBench, perf, 1) {
+  tb.set_watchdog(perf.start_cycle + 6000000);
   perf.run({Stream::Read, 1000, 100000, 2});
   perf.run({Stream::Write, 2000, 104096, 2});
   perf.run({Stream::Mix, 3000, 108192, 2});
@@ -547,13 +550,12 @@ SME_TEST(d_gcm_perf, 1) {
 
 // Seed n runs row n of the placement table: the cold stream of one kind where its figure was
 // lowest, with its warm repeat. make test runs the first three rows, make long every row.
-SME_TEST(d_gcm_perf_placed, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12) {
+SME_SHARED_TEST(d_gcm_perf_placed, PerfBench, perf, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12) {
   const std::vector<Row>& rows = placements();
   tb.check(tb.seed() >= 1 && tb.seed() <= rows.size(), "seed %llu names no row of the %zu placements",
            (unsigned long long)tb.seed(), rows.size());
   const Row& row = rows[tb.seed() - 1];
-  tb.set_watchdog(tb.cycle() + 3000000 + 1500000 * row.before.size());
-  PerfBench perf(tb);
+  tb.set_watchdog(perf.start_cycle + 3000000 + 1500000 * row.before.size());
   for (size_t n = 0; n < row.before.size(); ++n) perf.run(row.before[n], "before" + std::to_string(n) + "_");
   perf.run(row.measured);
   perf.measure_baseline();

@@ -214,8 +214,8 @@ int most_fetched_together(EvictBench& eb, const std::vector<uint64_t>& lines, ui
 // Every page under one level-1 node is written, the node is pushed out clean, and a burst of
 // reads in the eight counter-line sets then evicts the eight dirty siblings together, so their
 // eviction walks all meet the off-chip parent. Odd rounds push the level-2 node out as well.
-SME_TEST(e_evict_siblings, 1, 2) {
-  EvictBench eb(tb, 2, 3000000);
+SME_SHARED_TEST(e_evict_siblings, BuiltGcmBench, built, 1, 2) {
+  EvictBench eb(built, 2, 3000000);
   Pages& pages = *eb.pages;
 
   for (int round = 0; round < 4; ++round) {
@@ -271,8 +271,8 @@ SME_TEST(e_evict_siblings, 1, 2) {
 // Later rounds evict three siblings under one off-chip node, the second and third a set time
 // before or after the first walk's fetch of the node. A victim that finds the fetched copy
 // checked and not yet hashed joins that walk, so one fetch and one write of the node serve both.
-SME_TEST(e_evict_concurrent, 1, 2) {
-  EvictBench eb(tb, 5, 4000000);
+SME_SHARED_TEST(e_evict_concurrent, BuiltGcmBench, built, 1, 2) {
+  EvictBench eb(built, 5, 4000000);
   Pages& pages = *eb.pages;
   std::vector<std::string> shortfalls;
 
@@ -423,8 +423,8 @@ SME_TEST(e_evict_concurrent, 1, 2) {
 // Fault E1. Two dirty siblings under one off-chip node are evicted by fills 0 to 200 clocks
 // apart, so the second victim's walk comes up while the first one's fetch, check, hash or
 // write of the node is under way. A join after the hash loses the second bump.
-SME_TEST(e_evict_join_gap, 1, 2) {
-  EvictBench eb(tb, 3, 4000000);
+SME_SHARED_TEST(e_evict_join_gap, BuiltGcmBench, built, 1, 2) {
+  EvictBench eb(built, 3, 4000000);
   Pages& pages = *eb.pages;
   std::vector<int> gaps;
   for (int gap = 0; gap <= 40; gap += 2) gaps.push_back(gap);
@@ -470,8 +470,8 @@ SME_TEST(e_evict_join_gap, 1, 2) {
 // walk always fetches each node level and keeps the same timing. A first round with the
 // second victim far behind measures that timing at the ports. A late sibling is refused and
 // must wait until the holder lets go of the node, never hang or resend early.
-SME_TEST(e_evict_join_offsets, 1) {
-  EvictBench eb(tb, 3, 12000000);
+SME_SHARED_TEST(e_evict_join_offsets, BuiltGcmBench, built, 1) {
+  EvictBench eb(built, 3, 12000000);
   Pages& pages = *eb.pages;
 
   // The tag is asked about one mask-lane and GHASH pass before the write is issued
@@ -579,8 +579,8 @@ SME_TEST(e_evict_join_offsets, 1) {
 // -40 to +40 clocks apart (in single clocks from -16 to 0) while the controller holds AW and W back, so the child's walk finds
 // the node's write-back entry before or after the node's own walk has hashed it. Odd rounds
 // push the level-2 node out first, so the node's walk must fetch its parent.
-SME_TEST(e_evict_wb_bump, 1, 2) {
-  EvictBench eb(tb, 4, 4000000);
+SME_SHARED_TEST(e_evict_wb_bump, BuiltGcmBench, built, 1, 2) {
+  EvictBench eb(built, 4, 4000000);
   Pages& pages = *eb.pages;
 
   std::vector<int> gaps;
@@ -658,8 +658,8 @@ SME_TEST(e_evict_wb_bump, 1, 2) {
 // Fault E3. Two dirty counter lines under different off-chip level-1 nodes that share an
 // off-chip level-2 node are evicted 0 to 200 clocks apart, so both walks climb to the shared
 // node. A second copy of it fetched from DRAM would carry a stale version and repeat its IV.
-SME_TEST(e_evict_grandparent, 1, 2) {
-  EvictBench eb(tb, 6, 4000000);
+SME_SHARED_TEST(e_evict_grandparent, BuiltGcmBench, built, 1, 2) {
+  EvictBench eb(built, 6, 4000000);
   Pages& pages = *eb.pages;
   std::vector<int> gaps;
   for (int gap = 0; gap <= 40; gap += 4) gaps.push_back(gap);
@@ -705,8 +705,8 @@ SME_TEST(e_evict_grandparent, 1, 2) {
 // walk that needs the node, beside a read of the victim's own page. Neither may fetch a line
 // that the eviction walk holds. Every eighth round the attacker then puts the victim's old
 // image back, and the next read of its page must fail with CTR_TAG.
-SME_TEST(e_evict_demand_meets, 1, 2) {
-  EvictBench eb(tb, 7, 4000000);
+SME_SHARED_TEST(e_evict_demand_meets, BuiltGcmBench, built, 1, 2) {
+  EvictBench eb(built, 7, 4000000);
   GcmBench& bench = eb.bench;
   Pages& pages = *eb.pages;
 
@@ -801,8 +801,8 @@ SME_TEST(e_evict_demand_meets, 1, 2) {
 // channel back, so the write-back buffer stays full. Eviction walks must still run then, and a
 // dirty victim that never gets a walk slot hangs the engine, which the hang limit and the
 // watchdog catch.
-SME_TEST(e_evict_slots_full, 1, 2) {
-  EvictBench eb(tb, 8, 3000000);
+SME_SHARED_TEST(e_evict_slots_full, BuiltGcmBench, built, 1, 2) {
+  EvictBench eb(built, 8, 3000000);
   Pages& pages = *eb.pages;
   tb.dram.config.read_lat_min = 100;
   tb.dram.config.read_lat_max = 100;

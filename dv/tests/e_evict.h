@@ -113,9 +113,10 @@ struct TreeFetchWatch {
 };
 
 // One GCM key ID on the 1 GiB region of the d_gcm tests, with the pages a test has used, the
-// lines it wrote and a port log of the carve-out
+// lines it wrote and a port log of the carve-out. It starts from the shared region build, and
+// its watchdog counts from the cycle before that build.
 struct EvictBench {
-  GcmBench bench;
+  GcmBench& bench;
   Tb& tb;
   uint8_t key = 0;
   std::unique_ptr<Pages> pages;
@@ -126,9 +127,8 @@ struct EvictBench {
   std::set<uint64_t> off_chip;          // nodes that fresh pages must not pass under
   uint16_t next_id = 0;
 
-  EvictBench(Tb& bench_tb, uint8_t keyid, uint64_t watchdog) : bench(bench_tb), tb(bench_tb), key(keyid) {
-    tb.set_watchdog(tb.cycle() + watchdog);
-    build_region(bench, tb.seed());
+  EvictBench(BuiltGcmBench& built, uint8_t keyid, uint64_t watchdog) : bench(built), tb(built.tb), key(keyid) {
+    tb.set_watchdog(built.start_cycle + watchdog);
     commit_gcm(bench, key, 400 + key + tb.seed());
     pages = std::make_unique<Pages>(tb, bench.monitor.region());
     port = MetaPortLog::attach(tb, bench.monitor.region());
