@@ -211,13 +211,13 @@ Test                            What it checks
                                 META_POISON at the counter line, zeros on a read-back and a good
                                 write afterwards. Six pages
 ``d_gcm_retry_failed_counter``  A replayed counter line fetched while eight cold pages whose
-                                counter fills are held keep every demand walk slot, with thirty
-                                reads of its page on the retry list: every read fails with
-                                poison, and exactly one CTR_TAG entry names the line. One entry
-                                holds only when every read of the page gets a tracker entry
-                                before the line's fetch fails, as on the default build. On the
-                                min build (32 entries) the interface allows a second fetch and
-                                entry, so the test runs on the default build only
+                                counter fills are held keep every demand walk slot, with as many
+                                reads of its page on the retry list as fit in the tracker beside
+                                them (30 on the default build, 24 on the min build): every read
+                                is accepted before the line's one fetch, every read fails with
+                                poison, and exactly one CTR_TAG entry names the line. A late
+                                read after every answer fetches the line again, fails, and adds
+                                exactly one more entry
 ``d_gcm_retry_failed_mac``      The same in bank M. One MAC line of a written page is fetched and
                                 held 1,200 cycles, and comes back with controller poison while
                                 the held counter fills keep the walk slots and most MSHRs busy
@@ -315,7 +315,7 @@ command that runs it from the top of the tree, and what seed 1 gives in
    * - P1
      - ``d_gcm_retry_failed_counter``
      - ``dv/tb/run_tests.sh d_gcm_retry_failed_counter:1``
-     - pass, 475,647 cycles
+     - pass, 475,931 cycles
    * - P1
      - ``d_gcm_retry_failed_mac``
      - ``dv/tb/run_tests.sh d_gcm_retry_failed_mac:1``

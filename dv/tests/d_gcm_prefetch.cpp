@@ -131,8 +131,9 @@ void hold_walk_slots(Tb& tb, const sme_ref::RegionMap& region, uint8_t keyid, ui
 }  // namespace
 
 // A replayed counter line is fetched while every demand walk slot is held by a cold counter line
-// whose fill the controller holds back, so that thirty reads of its page wait on the retry list.
-// Exactly one CTR_TAG entry must name the line, and every read of the page must fail.
+// whose fill the controller holds back, so that up to thirty reads of its page wait on the retry
+// list. Exactly one CTR_TAG entry must name the line, and every read of the page must fail. A
+// read sent after that fetch has been answered must fetch the line again and make a second entry.
 SME_SHARED_TEST(d_gcm_retry_failed_counter, BuiltGcmBench, bench, 1) {
   tb.set_watchdog(bench.start_cycle + 2500000);
   const uint8_t keyid = 11;
@@ -152,16 +153,29 @@ SME_SHARED_TEST(d_gcm_retry_failed_counter, BuiltGcmBench, bench, 1) {
            (unsigned long long)counter_x);
   tb.dram.restore(counter_x, old_counter);
 
-  // eight cold pages whose counter fills are held, then thirty reads of page X
+  // eight cold pages whose counter fills are held, then reads of page X
+  // A read that takes its tracker entry only after the failure has been answered fetches the line
+  // again, so we send no more reads than the tracker holds beside the eight held ones (24 on the
+  // min build). One entry is then owed, and each read must be accepted before the line's fetch.
   hold_walk_slots(tb, region, keyid, 300, 3000);
+  const int read_count = std::min(30, tb.num_trk() - 8);
+  MetaReads fetches(tb, region);
+  e_tests::MetaFetchWatch watch(tb, region);
   std::vector<BurstPtr> reads;
-  for (int k = 0; k < 30; k++) {
+  for (int k = 0; k < read_count; k++) {
     uint64_t line = page_addr(page_x) + uint64_t(2 * k) * 64;
     bench.model.expect_meta_failure_once(line, sme_ref::LogClass::CtrTag, counter_x);
     reads.push_back(tb.cache.read(uint16_t(16 + k), line, 0, keyid));
   }
   tb.drain(200000);
 
+  tb.check(fetches.reads(counter_x) == 1, "counter line 0x%010llx fetched %llu times for %d reads that waited on it",
+           (unsigned long long)counter_x, (unsigned long long)fetches.reads(counter_x), read_count);
+  const uint64_t fetch_ar = watch.last_ar(counter_x);
+  for (const BurstPtr& read : reads)
+    tb.check(read->accepted && read->addr_cycle < fetch_ar,
+             "read of 0x%010llx accepted at cycle %llu, not before the counter line's fetch at %llu",
+             (unsigned long long)read->addr, (unsigned long long)read->addr_cycle, (unsigned long long)fetch_ar);
   for (const BurstPtr& read : reads)
     tb.check(read->done && read->beats.size() == 1 && read->beats[0].resp == RESP_SLVERR && read->beats[0].poison,
              "read of 0x%010llx on the replayed counter line was not failed with poison",
@@ -169,6 +183,21 @@ SME_SHARED_TEST(d_gcm_retry_failed_counter, BuiltGcmBench, bench, 1) {
   std::vector<Entry> entries = take_log(bench);
   tb.check(entries_at(entries, counter_x) == 1, "%zu log entries name counter line 0x%010llx, expected one",
            entries_at(entries, counter_x), (unsigned long long)counter_x);
+
+  // one more read of page X, accepted after every earlier read was answered
+  const uint64_t late_line = page_addr(page_x) + (2 * tb.rand(0, 31) + 1) * 64;
+  bench.model.expect_meta_failure_once(late_line, sme_ref::LogClass::CtrTag, counter_x);
+  BurstPtr late = tb.cache.read(16, late_line, 0, keyid);
+  tb.drain();
+  tb.check(late->done && late->beats.size() == 1 && late->beats[0].resp == RESP_SLVERR && late->beats[0].poison,
+           "read of 0x%010llx after the failure was answered was not failed with poison",
+           (unsigned long long)late_line);
+  tb.check(fetches.reads(counter_x) == 2, "counter line 0x%010llx fetched %llu times, expected a second fetch",
+           (unsigned long long)counter_x, (unsigned long long)fetches.reads(counter_x));
+  entries = take_log(bench);
+  tb.check(entries.size() == 1 && entries_at(entries, counter_x) == 1,
+           "%zu log entries for the read after the failure, %zu of them at counter line 0x%010llx, expected one",
+           entries.size(), entries_at(entries, counter_x), (unsigned long long)counter_x);
   finish(bench, 400000);
 }
 
@@ -222,6 +251,9 @@ SME_SHARED_TEST(d_gcm_retry_failed_mac, BuiltGcmBench, bench, 1) {
   hold_walk_slots(tb, region, keyid, 4099, 3000);
 
   // 26 reads of the rest of page X, none under M
+  // On the min build some of these reads and the writes below get a tracker entry only after M has
+  // failed. None of them fetches M, because the reads lie under other MAC lines and a MAC write
+  // merges without a fetch, so the one entry still holds there.
   std::vector<uint64_t> others;
   for (uint64_t line = 0; line < 64; line++)
     if (line / 8 != group_m) others.push_back(page_addr(page_x) + line * 64);

@@ -590,11 +590,13 @@ rule), and every other line is a note.
 - A failed MSHR is held until bank C's retry list has been sent again up
   to its tail, and bank M holds a poisoned MAC fill the same way.
   `d_gcm_retry_failed_counter` and `d_gcm_retry_failed_mac` pass on seed 1
-  of the default build in `make test`. `d_gcm_retry_failed_counter` runs on
-  the default build only. It expects one entry for its counter line, which
-  holds only when every read of the page gets a tracker entry before the
-  line's fetch fails, and on the min build (32 entries) the interface allows
-  a second fetch and entry. The stress run of the metadata unit testbench
+  of the default build in `make test`, and on seeds 1 to 3 of both builds
+  (`dv/tb/run_tests.sh [--config min] d_gcm_retry_failed_counter:<seed>`).
+  The counter test sends as many reads of its page as fit in the tracker
+  beside the eight held ones (30 on the default build, 24 on the min build),
+  so every read has its entry before the line's fetch fails and one entry is
+  guaranteed. It then sends one late read, which must fetch the line again
+  and add a second entry. The stress run of the metadata unit testbench
   (`dv/unit/meta/run.sh --stress`) has not been run on the current design.
   Its last whole run (design `5062f3a`, before the hold) failed seed 7 on a
   line logged twice. The planted faults of this rule (P1, mutant row 48) and of the
