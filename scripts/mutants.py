@@ -4,23 +4,29 @@
 import argparse
 import concurrent.futures
 import csv
+import ctypes
 import os
 import re
 import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 TABLE = "dv/mutants.tsv"
 # A top-level testbench build takes about 1.5 GB. A row gets an hour for its build and tests,
-# because in CI the rows share the cores with the suite; a hang is caught by the watchdog first
+# because in CI the rows share the cores with the suite; a hang is caught by the watchdog first.
+# Each test of the row gets the same hour, so that a test slowed down by load is never stopped
+# by a limit of its own before the row's limit.
 ROW_GIB = 2.0
 ROW_TIMEOUT = 3600
 # An eqy proof of one row runs on one core and finishes in a few minutes
 PROOF_TIMEOUT = 900
 PROVED = re.compile(r"^proved: eqy (\S+)")
 HEAVY = re.compile(r"d_gcm_|e_evict_|e_fill_|--config min")
+# prctl option under which a process adopts the orphans among its descendants
+PR_SET_CHILD_SUBREAPER = 36
 
 FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "active", "note"]
 
@@ -204,11 +210,32 @@ def plan_jobs():
     return rows, per_row
 
 
-def run_logged(command, work, env, timeout, log):
-    """Run a row's command in its own process group and keep its output. On a time-out the
-    whole group (builds and testbench runs included) is killed and the result is None."""
+def kill_session(session):
+    """Kill every process of a row's session. GNU timeout moves each test into a process group
+    of its own, so killing the row's process group alone would leave testbenches running."""
+    for _ in range(5):
+        found = False
+        for entry in os.listdir("/proc"):
+            if not entry.isdigit():
+                continue
+            try:
+                with open(f"/proc/{entry}/stat") as handle:
+                    fields = handle.read().rsplit(")", 1)[1].split()
+                if int(fields[3]) == session:
+                    os.kill(int(entry), signal.SIGKILL)
+                    found = True
+            except (OSError, ValueError, IndexError):
+                pass
+        if not found:
+            return
+
+
+def run_logged(command, work, env, timeout, log=None):
+    """Run a row's command in a session of its own and keep its output. The command runs under
+    the reaper, so that the CPU seconds returned count every process that it started, fixture
+    servers included. On a time-out the whole session is killed and the exit code is None."""
     child = subprocess.Popen(
-        command,
+        [sys.executable, os.path.abspath(__file__), "reap", "--"] + command,
         cwd=work,
         env=env,
         stdout=subprocess.PIPE,
@@ -216,15 +243,44 @@ def run_logged(command, work, env, timeout, log):
         text=True,
         start_new_session=True,
     )
-    try:
-        output, _ = child.communicate(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(child.pid, signal.SIGKILL)
-        child.communicate()
-        return None, ""
-    with open(log, "w") as handle:
-        handle.write(output)
-    return child, output
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        kill_session(child.pid)
+
+    timer = threading.Timer(timeout, expire)
+    timer.start()
+    output = child.stdout.read()
+    _, status, usage = os.wait4(child.pid, 0)
+    timer.cancel()
+    child.stdout.close()
+    child.returncode = os.waitstatus_to_exitcode(status)
+    if log:
+        with open(log, "w") as handle:
+            handle.write(output)
+    code = None if expired.is_set() else child.returncode
+    return code, output, usage.ru_utime + usage.ru_stime
+
+
+def reap(args):
+    """Run a command and wait for every process that it starts, orphans included, so that the
+    caller's wait4 counts the CPU time of all of them."""
+    libc = ctypes.CDLL(None, use_errno=True)
+    if libc.prctl(PR_SET_CHILD_SUBREAPER, 1, 0, 0, 0) != 0:
+        sys.exit(f"prctl: {os.strerror(ctypes.get_errno())}")
+    command = args.argv[1:] if args.argv[:1] == ["--"] else args.argv
+    child = subprocess.Popen(command)
+    code = 1
+    while True:
+        try:
+            pid, status = os.wait()
+        except ChildProcessError:
+            break
+        if pid == child.pid:
+            code = os.waitstatus_to_exitcode(status)
+            child.returncode = code
+    sys.exit(code if code >= 0 else 128 - code)
 
 
 def run_one(row, build, per_row):
@@ -247,25 +303,25 @@ def run_one(row, build, per_row):
     # A mutant that does not build is no kill; its row must leave the table. slang elaborates
     # the whole design in about a second, where a Verilator lint of it takes minutes; a mutant
     # that slang takes and Verilator refuses fails its testbench build, which is no kill either
-    lint = subprocess.run(
-        ["slang", "--quiet", "--top", "sme_top", "-f", "rtl/sme.f"],
-        cwd=work,
-        capture_output=True,
-        text=True,
-    )
-    if lint.returncode != 0:
+    lint, _, row["cpu"] = run_logged(["slang", "--quiet", "--top", "sme_top", "-f", "rtl/sme.f"],
+                                     work, os.environ, ROW_TIMEOUT,
+                                     os.path.join(build, f"m{row['id']}.log"))
+    if lint != 0:
         return row, "ERROR does not build"
 
     proof = PROVED.match(row["note"])
     if proof:
         return row, prove(row, work, build, proof.group(1))
 
-    # The row's test builds into the copy's own build folder with its share of the cores
-    env = dict(os.environ, BUILD_JOBS=str(per_row), RUN_JOBS=str(per_row), CCACHE_BASEDIR=work,
-               STOP_ON_FAIL="1")
-    test, output = run_logged(["bash", "-c", row["test"]], work, env, ROW_TIMEOUT,
-                              os.path.join(build, f"m{row['id']}.log"))
-    if test is None:
+    # The row's test builds into the copy's own build folder with its share of the cores. Its
+    # tests run one at a time, because the first failure ends the row and a test started beside
+    # it would only be waited for.
+    env = dict(os.environ, BUILD_JOBS=str(per_row), RUN_JOBS="1", RUN_TIMEOUT=str(ROW_TIMEOUT),
+               CCACHE_BASEDIR=work, STOP_ON_FAIL="1")
+    code, output, cpu = run_logged(["bash", "-c", row["test"]], work, env, ROW_TIMEOUT,
+                                   os.path.join(build, f"m{row['id']}.log"))
+    row["cpu"] += cpu
+    if code is None:
         return row, "ERROR wall-clock time-out (no kill)"
 
     # Only a test that fails on its own, a check or the cycle watchdog, kills the mutant
@@ -280,10 +336,18 @@ def run_one(row, build, per_row):
         return row, "killed"
     if failures:
         return row, "ERROR wall-clock time-out (no kill)"
-    if test.returncode != 0:
-        return row, f"ERROR exit code {test.returncode} without a failing test"
+    if code != 0:
+        return row, f"ERROR exit code {code} without a failing test"
     shutil.rmtree(work, ignore_errors=True)
     return row, "survived"
+
+
+def run_timed(row, build, per_row):
+    """One row, with its wall-clock seconds. Its CPU seconds are left in row["cpu"]."""
+    row["cpu"] = 0.0
+    started = time.monotonic()
+    row, state = run_one(row, build, per_row)
+    return row, state, time.monotonic() - started
 
 
 def gate_reads(config, path):
@@ -314,9 +378,10 @@ def prove(row, work, build, config):
     os.symlink(".", os.path.join(work, "gate"))
 
     env = dict(os.environ, TMPDIR="/tmp")
-    proof, output = run_logged(["eqy", "-j", "1", "-f", "-d", "eqy", config], work, env,
-                               PROOF_TIMEOUT, os.path.join(build, f"m{row['id']}.log"))
-    if proof is None:
+    code, output, cpu = run_logged(["eqy", "-j", "1", "-f", "-d", "eqy", config], work, env,
+                                   PROOF_TIMEOUT, os.path.join(build, f"m{row['id']}.log"))
+    row["cpu"] += cpu
+    if code is None:
         return "ERROR proof time-out (no result)"
 
     # Every partition must be proved, and eqy must say so for the whole design
@@ -329,12 +394,12 @@ def prove(row, work, build, config):
     proved = len([text for text in lines if "Successfully proved equivalence of partition" in text])
     finished = any(text.endswith("DONE (PASS, rc=0)") for text in lines)
     whole = any(text.endswith("Successfully proved designs equivalent") for text in lines)
-    if proof.returncode == 0 and finished and whole and partitions and proved == partitions:
+    if code == 0 and finished and whole and partitions and proved == partitions:
         shutil.rmtree(work, ignore_errors=True)
         return "proved equivalent"
     if any("DONE (FAIL" in text for text in lines):
         return "ERROR proof failed (not equivalent, unknown or timed out)"
-    return f"ERROR proof gave no result (exit code {proof.returncode})"
+    return f"ERROR proof gave no result (exit code {code})"
 
 
 def run(args):
@@ -348,14 +413,17 @@ def run(args):
     jobs, per_row = plan_jobs()
     print(f"{len(rows)} rows, {jobs} side by side, {per_row} threads each", flush=True)
     counts = {"killed": 0, "proved": 0, "waived": 0, "failed": 0}
+    failed = []
+    spent = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         # Rows whose tests build a region go first, so that they do not end the run alone
         rows.sort(key=lambda row: not HEAVY.search(row["test"]))
         started = time.monotonic()
-        futures = [pool.submit(run_one, row, args.build, per_row) for row in rows]
+        futures = [pool.submit(run_timed, row, args.build, per_row) for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            row, state = future.result()
+            row, state, wall = future.result()
             minutes = (time.monotonic() - started) / 60
+            spent += row["cpu"]
 
             # A survivor passes only under a waiver; a known issue is still a failure
             if state == "killed":
@@ -369,8 +437,17 @@ def run(args):
                 if state == "survived" and row["note"].startswith("known issue:"):
                     state = "survived (known issue)"
                 counts["failed"] += 1
-            print(f"mutant {row['id']} {row['unit']} {row['kind']} {row['operator']} {row['file']}:{row['line']} {state}"
-                  f" (done {minutes:.1f} min into the run)", flush=True)
+            report = (f"mutant {row['id']} {row['unit']} {row['kind']} {row['operator']} {row['file']}:{row['line']} {state}"
+                      f" in {wall / 60:.1f} min wall, {row['cpu'] / 60:.1f} min CPU"
+                      f" (done {minutes:.1f} min into the run)")
+            print(report, flush=True)
+            if state not in ("killed", "proved equivalent", "survived (waived)"):
+                failed.append(report)
+
+    # The failures again, so that the end of a long log names them
+    for report in failed:
+        print(f"failed: {report}")
+    print(f"{spent / 60:.1f} CPU minutes in the rows, {(time.monotonic() - started) / 60:.1f} min wall")
     print(", ".join(f"{count} {name}" for name, count in counts.items()))
     sys.exit(1 if counts["failed"] else 0)
 
@@ -389,8 +466,10 @@ def main():
                              help="draw only from these files of the unit")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("build")
+    reap_parser = sub.add_parser("reap", help="run one command of a row (used by run)")
+    reap_parser.add_argument("argv", nargs=argparse.REMAINDER)
     args = parser.parse_args()
-    draw(args) if args.command == "draw" else run(args)
+    {"draw": draw, "run": run, "reap": reap}[args.command](args)
 
 
 if __name__ == "__main__":

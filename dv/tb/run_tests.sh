@@ -11,6 +11,7 @@
 # one region build unless --no-share is given. With --stop-on-fail (or STOP_ON_FAIL=1) no
 # further test starts once one has failed on its own, and the tests left out are reported
 # as not run; the mutant runs use it, because one failing test kills a mutant.
+# RUN_TIMEOUT, when set, is the default for --timeout (900 s of wall time per test).
 
 set -u
 
@@ -18,7 +19,7 @@ root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 config=default
 build=""
 jobs=${RUN_JOBS:-2}
-timeout=900
+timeout=${RUN_TIMEOUT:-900}
 rtl_list=""
 rebuild=1
 share=1
@@ -37,7 +38,7 @@ while [ $# -gt 0 ]; do
     --no-share) share=0; shift ;;
     --plusarg) plusargs+=("$2"); shift 2 ;;
     --stop-on-fail) stop_on_fail=1; shift ;;
-    -h|--help) sed -n '2,13p' "$0"; exit 0 ;;
+    -h|--help) sed -n '2,14p' "$0"; exit 0 ;;
     *) selected+=("$1"); shift ;;
   esac
 done
@@ -102,9 +103,9 @@ done
 if [ $rebuild -eq 1 ]; then
   echo "building $build"
   (cd "$root" && verilator --cc --exe --build -j "${BUILD_JOBS:-4}" --output-groups 0 --assert --x-assign unique --x-initial unique \
-    -O2 -fno-dfg -Wno-fatal --top-module sme_top "${params[@]}" -Mdir "$build/obj" -o "$build/sme_tb" \
-    -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" \
-    -CFLAGS "-std=c++17 -O2 -I$root/dv/tb -I$root/dv/ref $defines" -LDFLAGS -lcrypto \
+    -O2 -Wno-fatal --top-module sme_top "${params[@]}" -Mdir "$build/obj" -o "$build/sme_tb" \
+    -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
+    -CFLAGS "-std=c++17 -I$root/dv/tb -I$root/dv/ref $defines" -LDFLAGS -lcrypto \
     "${cov_build[@]}" "$root/rtl/sme.vlt" "${macro_args[@]}" "${rtl_args[@]}" "${sources[@]}") >"$build/build.log" 2>&1
   if [ $? -ne 0 ] || [ ! -x "$build/sme_tb" ]; then
     tail -40 "$build/build.log"

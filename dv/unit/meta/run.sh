@@ -48,12 +48,17 @@ else
 fi
 jobs=${META_JOBS:-2}
 
+# The quick run is short and every mutant row builds it afresh, so its C++ is compiled at
+# -O1, which takes about a quarter of the compile time of -O2
+copt=-O2
+[ $quick -eq 1 ] && copt=-O1
+
 build_one() {
   local name=$1 kb=$2
   # shellcheck disable=SC2086
   verilator --cc --exe --build -j 2 --assert $cov_flags \
     --x-assign unique --x-initial unique \
-    -O3 -CFLAGS "-O2 -I$root/dv/ref" -LDFLAGS -lcrypto \
+    -O3 -CFLAGS "$copt -I$root/dv/ref" -LDFLAGS -lcrypto \
     -GMETA_KB="$kb" \
     -Mdir "$build/$name" --top-module sme_meta_tb \
     "$root/rtl/pkg/sme_pkg.sv" \
