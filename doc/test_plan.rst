@@ -1343,7 +1343,8 @@ bench with its retry and stream cases. Here is how each row ended:
   each failed line once with it, so that case does not show reads still on
   the retry list when the line fails. It also survives
   ``d_gcm_retry_failed_counter:1`` and ``d_gcm_retry_failed_mac:1`` as its
-  tests (``mutant_p1_survives`` in ``dv/known_issues.txt``).
+  tests, the counter test's late read included, in exactly the cycles of the
+  design (``mutant_p1_survives`` in ``dv/known_issues.txt``).
 * Row 49 wakes a refused join only on its holder's release at the last B. It
   survived the quick run and a run of the same build with 20,000 requests
   (``META_REQUESTS=20000``, 2,298,283 cycles). ``e_evict_join_offsets``, the
