@@ -103,9 +103,9 @@ done
 if [ $rebuild -eq 1 ]; then
   echo "building $build"
   (cd "$root" && verilator --cc --exe --build -j "${BUILD_JOBS:-4}" --output-groups 0 --assert --x-assign unique --x-initial unique \
-    -O2 -Wno-fatal --top-module sme_top "${params[@]}" -Mdir "$build/obj" -o "$build/sme_tb" \
-    -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
-    -CFLAGS "-std=c++17 -I$root/dv/tb -I$root/dv/ref $defines" -LDFLAGS -lcrypto \
+    -O2 -fno-dfg -Wno-fatal --top-module sme_top "${params[@]}" -Mdir "$build/obj" -o "$build/sme_tb" \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" \
+    -CFLAGS "-std=c++17 -O2 -I$root/dv/tb -I$root/dv/ref $defines" -LDFLAGS -lcrypto \
     "${cov_build[@]}" "$root/rtl/sme.vlt" "${macro_args[@]}" "${rtl_args[@]}" "${sources[@]}") >"$build/build.log" 2>&1
   if [ $? -ne 0 ] || [ ! -x "$build/sme_tb" ]; then
     tail -40 "$build/build.log"
