@@ -16,9 +16,9 @@ import time
 
 TABLE = "dv/mutants.tsv"
 # A top-level testbench build takes about 1.5 GB. A row gets an hour for its build and tests,
-# because in CI the rows share the cores with the suite; a hang is caught by the watchdog first.
-# Each test of the row gets the same hour, so that a test slowed down by load is never stopped
-# by a limit of its own before the row's limit.
+# far above what a row takes, and a hang is caught by the testbench's watchdog first. Each test
+# of the row gets the same hour, so that a test slowed down by load is never stopped by a limit
+# of its own before the row's limit.
 ROW_GIB = 2.0
 ROW_TIMEOUT = 3600
 # An eqy proof of one row runs on one core and finishes in a few minutes
