@@ -1085,44 +1085,28 @@ Test                                  Checks
 Campaign runs
 ~~~~~~~~~~~~~
 
-The campaign has no result on the current design. ``make test`` runs seed
-1. In the clean-clone run of ``.ci/run`` on ``be21251``, whose RTL and
-tests are those of the current design, seed 1 was stopped by the 3600 s
-wall-clock limit that ``make test`` then gave each test, with an empty log,
-and no finished run of it on the current design is recorded. Seeds 2 to 20
-run in ``make long``, which has not been run on the current design. Seed 1
-last passed in ``make test`` on design ``bec1ce3``.
+Seeds 1 to 11 have been run on the current design with
+``dv/tb/run_tests.sh --timeout 7200 e_attack_campaign:<seed>``, the script and
+options behind ``make long``, and seeds 12 to 20 have not. Every seed run
+detected all of its 1,000 faults with SLVERR and a matching log entry,
+printed no ``MISS`` line, and passed its final read-back, leak and
+lost-log checks. ``make test`` runs seed 1.
 
-The last results of seeds 2 to 20 are from design ``14f1ca3``, before the
-tracker's park buffer, run with ``dv/tb/run_tests.sh --build build/long
---timeout 7200``, the script and options behind ``make long``. Every seed
-detected all of its 1,000 faults (166 or 167 in each class) with SLVERR and
-a matching log entry, printed no ``MISS`` line, and passed its final
-read-back, leak and lost-log checks.
-
-====  ======  ========  =========  =======
-Seed  Result  Detected  Cycles     Checks
-====  ======  ========  =========  =======
-2     pass    1,000     1,870,300  164,834
-3     pass    1,000     1,866,169  178,012
-4     pass    1,000     1,875,016  162,369
-5     pass    1,000     1,874,962  163,044
-6     pass    1,000     1,868,842  161,832
-7     pass    1,000     1,621,435  133,195
-8     pass    1,000     1,623,910  133,343
-9     pass    1,000     1,873,195  160,394
-10    pass    1,000     1,875,961  161,488
-11    pass    1,000     1,785,856  160,071
-12    pass    1,000     1,872,016  161,722
-13    pass    1,000     1,784,716  150,826
-14    pass    1,000     1,790,029  159,883
-15    pass    1,000     1,786,351  152,517
-16    pass    1,000     1,618,369  134,956
-17    pass    1,000     1,870,123  164,049
-18    pass    1,000     1,782,469  154,563
-19    pass    1,000     1,867,321  164,136
-20    pass    1,000     1,870,666  160,189
-====  ======  ========  =========  =======
+====  ======  ========  =======  =========  =======
+Seed  Result  Detected  Missed   Cycles     Checks
+====  ======  ========  =======  =========  =======
+1     pass    1,000     0        1,617,248  138,903
+2     pass    1,000     0        1,868,480  164,081
+3     pass    1,000     0        1,864,364  179,072
+4     pass    1,000     0        1,872,227  161,240
+5     pass    1,000     0        1,871,747  160,290
+6     pass    1,000     0        1,869,131  159,943
+7     pass    1,000     0        1,620,611  131,889
+8     pass    1,000     0        1,618,175  131,618
+9     pass    1,000     0        1,873,091  162,367
+10    pass    1,000     0        1,871,690  163,562
+11    pass    1,000     0        1,780,730  162,097
+====  ======  ========  =======  =========  =======
 
 Bank C placement
 ----------------
@@ -2489,105 +2473,26 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs its Debian packages, checks that every tool it calls is
-there, and runs ``make lint`` and ``make elab``. Then ``make test`` runs with
-``make formal`` beside it, and ``make mutants`` starts at ``nice 5`` as soon as
-both top-level testbenches are built, so that its rows use the cores that the
-suite's last long tests leave idle and find most of their objects in the
-compiler cache. A row gets an hour of wall time, because it shares the cores
-with the suite, and a hang is caught first by the testbench's cycle watchdog.
-CI fails when any of the three fails. The last run with the mutants after
-the suite (design ``7a41897``, clean clone, empty HOME) took 66.8 minutes and
-275 CPU minutes: about 29 minutes for ``make test`` and 36 for the 38 mutant
-rows. The first run with the mutants beside the suite (commit ``997d8d7``,
-which is not in the history) passed in 61.2 minutes and 311 CPU minutes. Its
-mutants started 13 minutes in, when the min build's testbench was built, and
-ran beside the suite for its last 30 minutes, which saved little because the
-rows then ran slower. Since then each row's test list stops at its first
-failing test, rows that build a region go first, lint and elaboration run
-beside the suite, and the min build's light tests follow the default suite
-on every job. The clean-clone run on design ``3e80071`` then passed in 46.2
-minutes and 255 CPU minutes, with ``make test`` ending 34 minutes in and the
-mutants 12 minutes later.
+there, and starts ``make lint``, ``make elab`` and ``make formal`` beside
+``make test``. Once ``make test`` has ended, ``make mutants`` runs one row a
+core, so that the rows find the suite's objects in the compiler cache and do
+not slow the suite's long tests. A row gets an hour of wall time and passes
+it to each of its tests, and a hang is caught first by the testbench's cycle
+watchdog. CI fails when any of the five steps fails, and its output ends
+with a summary of each step and every failing line.
 
-The latest clean-clone run (design ``bec1ce3``, empty HOME, idle 8-core
-machine, nothing else running) took 50.8 minutes of wall time. Each mutant
-copy is now elaborated by slang before its build instead of by a Verilator
-lint, so the 44 rows then active ended 35 minutes in, beside the suite. The
-default suite ended 41 minutes in, and the min build's integrity list,
-which runs on a quarter of the jobs beside it, ended 50 minutes in, so its
-last tests set the end of the run. The top-level runs took 157 CPU minutes.
-That run failed ``make formal`` on the register slice proof, whose harness
-did not drive the slice's new run enable, and ``make formal`` passes whole
-with the harness fixed. Every one of these runs is over the half hour that
-CI aims at, as the known issues say.
-
-The table below is from an older run on a clean clone with an empty HOME, on
-an otherwise idle 8-core machine (design ``653cd3e``), with the mutants after
-the suite.
-
-==========================================  ===========
-Step                                        Wall time
-==========================================  ===========
-Packages, tool check and ``make lint``      0.8 min
-``make elab``                               1.1 min
-``make test``, ``make formal`` beside it    28.2 min
-``make formal`` alone                       24 s
-``make mutants`` (30 rows, 4 side by side)  12.4 min
-Total                                       42.6 min
-==========================================  ===========
-
-The run used 260 CPU minutes. A later run (design ``b1f1d38``, with shared
-region builds, the deeper metadata unit run and the eviction tests) passed in
-45.8 minutes and 190 CPU minutes, about 2 for lint and elaboration, 28 for
-``make test`` and 16 for ``make mutants``, read off its log's clock. A
-two-core layout ran beside it for all but its last 9 minutes, so it is not
-an idle-machine figure. ``make test`` is bound by CPU time, and about
-80 of its CPU minutes were the 1 GiB region builds that each of its 50 or so
-integrity runs started with (``d_gcm_build`` takes about 95 CPU seconds for
-its 301,396 cycles). Two changes were tried to shorten the run once the
-tests of that run had come in. The metadata mutant rows now run
-``dv/unit/meta/run.sh --quick``, one build of the 16 KiB cache and one 16 GiB
-seed, which killed all eight rows (the full run builds two models and runs
-three seeds). Compiling the testbench at -O2 instead of -O1 gave the same
-speed (94.0 against 95.6 CPU seconds on ``d_gcm_build``), so it was not
-taken. An earlier run of the mutant step, with another job on four cores
-beside it, took 22.5 minutes, so the margin depends on an idle machine.
-Since then the integrity tests that start alike share one region build
-(see "Shared region builds" in the top-level testbench document), and the
-metadata unit testbench runs ten times as many
-requests. The CI times above are from before both changes, and CI has not
-been timed again on an idle machine.
-
-Sharing was measured on the shared machine by CPU time, because its load
-made wall times meaningless. On its own, ``d_gcm_hammer`` seed 1 took 98.6
-CPU seconds (294 s wall) at ``73b76de``. With sharing, the region build of
-``BuiltGcmBench`` seed 1 took 88.4 CPU seconds once, and then
-``d_gcm_hammer`` took 2.7 and ``r_reenc_owners`` 1.8 CPU seconds.
-``d_gcm_hammer`` passed with the same cycle and check counts as when it built
-alone (311,547 cycles, 1,501,211 checks). The build of ``IntegrityBench``
-took 70.3 CPU seconds.
-
-A whole ``make test JOBS=2`` on ``f8ce8a0`` (the shared builds and the deeper
-metadata run, before the servers were stopped on a signal) passed 316 tests
-with 0 failures, and reported
-``d_gcm_perf``, ``a_perf_bypass_lat100`` and the metadata unit run as known
-issues (the unit run's failures were the old-value write-backs described
-under the metadata unit testbench, which the bench now accepts). Its top-level runs took the CPU
-time below, from each run's time file and each shared build's. The column
-without sharing adds the fixture's build to every test that shared it, which
-is what each of them spent building alone.
-
-=======================  ======  ============  ===============  ===================
-Build                    Runs    Shared        CPU with         CPU without
-                                 builds        sharing          sharing
-=======================  ======  ============  ===============  ===================
-default                  179     5 (39 tests)  83.0 min         134.3 min
-min                      135     1 (3 tests)   17.9 min         21.3 min
-=======================  ======  ============  ===============  ===================
-
-So sharing saved 54.7 CPU minutes, and the metadata unit run's four cases
-used 14.0. The run took 98 minutes of wall time with the load average of the
-machine between 5 and 28, so it says nothing about CI on an idle machine.
+``make test`` is bound by CPU time. On a clean clone of ``f28a58c`` with an
+empty HOME, on the 8-core machine with other simulations on about four of
+its cores, it passed in 61.2 minutes, and its top-level runs took 208 CPU
+minutes (153 on the default build, 55 on the min build). The eviction tests
+of the min build and the performance tests of a seed share one region build,
+as the integrity tests of one fixture do (see "Shared region builds" in the
+top-level testbench document). ``make mutants`` on the current design, from
+a compiler cache of an earlier run of the suite, gave 40 killed, 2 proved, 2 waived, 0 failed in 23.2
+minutes of wall time and 132.6 CPU minutes on the same machine. A row of the
+metadata unit testbench compiles its quick run at -O1, and a top-level row
+finds most of the model in the compiler cache, because the testbench is
+built with Verilator's DFG passes off.
 
 Tests still to write
 --------------------

@@ -136,14 +136,14 @@ limits each one:
 |---|---|---|---|
 | Bypass read stream, 100 cycles latency | 1 line per clock | 0.949 | `a_perf_bypass_lat100` |
 | GCM sequential 4 KiB streams, cold metadata, lowest placement found | at least 75 % of bypass | reads 60.96 %, writes 67.55 %, 2:1 mix 58.18 % | `d_gcm_perf_placed` seeds 1 to 3 |
-| Fault campaign, 20,000 faults | at least 99.99 % detected | no result on the current design (seed 1 stopped by the wall-clock limit, seeds 2 to 20 not run) | `e_attack_campaign` (`make test` seed 1, `make long` all) |
+| Fault campaign, 20,000 faults | at least 99.99 % detected | seeds 1 to 11 on the current design: 11,000 of 11,000 detected; seeds 12 to 20 not run on it | `e_attack_campaign` (`make test` seed 1, `make long` all) |
 | Whole design at 1667 ps, slow corner | no negative slack | -549.8 ps on design `14f1ca3`, not run since | `make synth` |
 | `sme_mcache` alone at 64 KiB | no negative slack, at most 200,000 cells | -339.7 ps, 365,709 cells on design `b4d45b2`, not run since | `make synth_unit UNIT=sme_mcache` |
 | `sme_walk` and `sme_trk` inside `sme_top` | no negative slack | -327.6 ps and -131.8 ps on design `14f1ca3` (both met alone there); `sme_trk` alone on the current design +60.8 ps | `make synth`, `make synth_unit UNIT=sme_trk` |
 | Unit outputs from a flop | every output, exemptions in the design document | `sme_trk` drives 62 ports from logic; see `unit_outputs` for the others | `make synth_unit` |
 | AES round stage layout, slow corner | no negative slack | -7.45 ps at global routing with one select copy per byte, detailed routing not finished (routed with one select on design `0cf0c50`: -1.3 ps) | `make pnr PNR_UNITS=sme_aes_round` |
 | `sme_xts` layout | routed clean | stops at clock tree synthesis on hold (-49.2 ps), not run since the RAM wrapper's read hold | `make pnr PNR_UNITS=sme_xts` |
-| CI time on a clean clone, 8 cores | about half an hour | 50.8 minutes on `bec1ce3` (idle machine), 66 minutes in the CI run of `b416f29`, 97.7 minutes on `be21251` | `.ci/run` |
+| CI time on a clean clone, 8 cores | about half an hour | about 85 minutes estimated (`make test` 61.2 minutes on `f28a58c` and `make mutants` 23.2 minutes, both on a shared machine); the last CI run on record, of `60ddd28`, failed after 85 minutes | `.ci/run` |
 | Coverage in CI | `make coverage` in CI | not run in CI, 99 minutes alone | `make coverage` |
 
 ## Measured results
@@ -169,7 +169,7 @@ named test on the current design.
 | GCM sequential writes, cold, lowest placement found | at least 75 % | 67.55 % (missed) | `d_gcm_perf_placed:2` |
 | GCM sequential 2:1 mix, cold, lowest placement found | at least 75 % | 58.18 % (missed) | `d_gcm_perf_placed:3` |
 | GCM cold reads, writes and mix at the placement of `d_gcm_perf` | at least 75 % | 69.48 %, 74.91 %, 64.71 % (missed) | `d_gcm_perf` |
-| Fault campaign, seeds 1 to 20 (20,000 faults in six classes) | at least 99.99 % of 20,000 detected | no result on the current design (missed) | `e_attack_campaign` (`make test` seed 1, `make long` all seeds) |
+| Fault campaign, seeds 1 to 20 (20,000 faults in six classes) | at least 99.99 % of 20,000 detected | 100 % of the 11,000 faults of seeds 1 to 11; seeds 12 to 20 not run on the current design | `e_attack_campaign` (`dv/tb/run_tests.sh e_attack_campaign:<seed>`; `make test` seed 1, `make long` all seeds) |
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps, design `76b464d` (one select) | no negative slack | +241 ps, before placement | `make round` |
 | Whole design from scratch, slow corner, 1667 ps, design `14f1ca3` | no negative slack | -549.8 ps (missed), total -2,176,381 ps, before placement, 59 minutes | `make synth SYNTH_JOBS=4` |
@@ -222,13 +222,11 @@ default build.
 hand-backs by cause, entries waiting on DRAM, a counter, a slot and response
 order), and the test plan's "Cold stream breakdown" gives it.
 
-The fault campaign has no result on the current design. `make test` runs
-its seed 1, which in the clean-clone run of `.ci/run` on `be21251` (the
-RTL and tests of the current design) was stopped by the wall-clock limit
-that `make test` then set (3600 s), and no finished run of it on the
-current design is recorded. Seeds 2 to 20 run only in `make long`. The last results are from design `14f1ca3`, before
-the tracker's park buffer, where seeds 2 to 20 (19,000 faults) detected
-every fault (`dv/tb/run_tests.sh e_attack_campaign:<seed>`).
+The fault campaign detected every one of the 11,000 faults of seeds 1 to
+11 on the current design (`dv/tb/run_tests.sh e_attack_campaign:<seed>`, the
+script and options behind `make long`), with no fault missed. Seeds 12 to 20
+have not been run on it. `make test` runs seed 1, and `make long` every
+seed.
 
 ### Timing
 
@@ -369,33 +367,34 @@ checker requires the response readies to stay low until the engine runs
 shows that a B lost behind a full B path would be caught. The test plan
 describes how rows are settled.
 
-CI runs lint, elaboration and the proofs beside `make test`, and the
-mutants beside it too once both top-level testbenches are built, at a lower
-priority. A mutant row's test list stops at its first failing test, and
-rows that build a region run first. Each row's copy is elaborated by slang
-before its build, in about a second, where a Verilator lint took minutes.
-On a clean clone with an empty HOME (design `bec1ce3`, the idle 8-core
-machine) `.ci/run` took 50.8 minutes of wall time. The default suite ended
-41 minutes in, the mutants 35 minutes in, and the last 5 minutes were the
-min build's integrity list on its two jobs. The top-level runs took 157 CPU
-minutes.
+CI runs lint, elaboration and the proofs beside `make test`, and then the
+mutants, one row a core. A mutant row's test list stops at its first
+failing test, each test has the row's hour of wall time, and rows that build
+a region run first. Each row's copy is elaborated by slang before its
+build. `.ci/run` ends with a summary of each step and every failing line.
 
-The CI run of design `b416f29` passed in 66 minutes. A clean-clone run of
-`be21251` with an empty HOME on this 8-core machine took 97.7 minutes
-(579 CPU minutes). Lint, elaboration and `make formal` (11 proofs) passed,
-the 44 active mutant rows gave 40 killed, 2 proved, 2 waived and 0 failed,
-and 57,153,075 unit and self-test checks passed. Of the top-level runs 381
-passed, `d_gcm_perf`, `d_gcm_perf_placed` seeds 1 to 3 and
-`a_perf_bypass_lat100` failed on their listed figures alone, and
-`e_attack_campaign` seed 1 was stopped by the 3600 s wall-clock limit after
-791 CPU seconds, while it shared the cores with the mutants. The limit is
-now 5400 s, and no whole `.ci/run` has been made with it.
+On a clean clone of `f28a58c` with an empty HOME, on the 8-core machine
+with other simulations on about four of its cores, lint, elaboration and
+`make formal` (11 proofs) passed and `make test` passed in 61.2 minutes
+(382 passed and 0 failed, with `d_gcm_perf`, `d_gcm_perf_placed` seeds 1 to 3
+and `a_perf_bypass_lat100` failing on their listed figures alone, and
+57,153,075 unit and self-test checks passed). Its top-level runs took 208
+CPU minutes and `e_attack_campaign` seed 1 took 830 CPU seconds. The next
+commit put back the testbench's earlier compiler options, because with
+Verilator's DFG passes on a mutant's build found almost nothing in the
+compiler cache, and `make test` has not been run whole with them since.
+`make mutants` on the current design, from a compiler cache of an earlier
+run of the suite, gave 40 killed, 2 proved, 2 waived, 0 failed in 23.2 minutes of wall time and 132.6 CPU
+minutes on the same shared machine, so the whole `.ci/run` is estimated at
+about 85 minutes there, against the half hour it aims at. The last CI run on
+record (design `60ddd28`) failed in the mutants step after 85 minutes, with
+one row failed; its output did not name the row, which is why the summary
+now comes last.
 
 | Rows run | Result | Time per row | Command |
 |---|---|---|---|
-| All 44 active (design `bec1ce3`, in `.ci/run`) | 40 killed, 2 proved, 2 waived, 0 failed | from 2.9 to 22.1 minutes into the mutant run, 4 side by side, beside the suite | `make mutants` |
+| All 44 active (current design, one row a core) | 40 killed, 2 proved, 2 waived, 0 failed | 23.2 minutes of wall time, 132.6 CPU minutes | `make mutants` |
 | 48, 49 with top-level tests (copy of the table) | 2 survived | 9.0 and 10.5 minutes | `MUTANT_IDS=48,49 scripts/mutants.py run build/mutants` |
-| All 38 of an earlier table (design `3e80071`, in `.ci/run`) | 34 killed, 2 proved, 2 waived, 0 failed | from 10 to 46 minutes into the run | `make mutants` |
 | 17, 29 | 2 proved, 0 failed | about 2 minutes of eqy on one core, after the copy's build check | `MUTANT_IDS=17,29 scripts/mutants.py run build/mutants_proof` |
 
 `make formal` runs eleven SymbiYosys proofs on small units: the
@@ -609,13 +608,14 @@ rule), and every other line is a note.
   included (1,000 of its 20,000 faults), because each builds a 1 GiB region
   of about 300,000 cycles first, and it leaves out `g_size_region`. `make
   long` runs every seed of them, and the test plan gives exactly what each
-  target runs. The fault campaign has no result on the current design (see
-  Measured results). `make model` (the Murphi models of the metadata
+  target runs. The fault campaign's seeds 12 to 20 have not been run on
+  the current design (see Measured results). `make model` (the Murphi models of the metadata
   protocol) is not part of CI either.
-- CI aims at half an hour. Its clean-clone run on the idle 8-core machine
-  took 50.8 minutes (design `bec1ce3`), the CI run of `b416f29` 66 minutes,
-  and a clean-clone run of `be21251`, with the placed cold streams, 97.7
-  minutes (see Timing).
+- CI aims at half an hour and takes about 85 minutes: `make test` took 61.2
+  minutes and `make mutants` 23.2 minutes on the shared 8-core machine
+  (see Timing). `make test` is bound by CPU time, with about 208 CPU minutes
+  of top-level runs, most of them 1 GiB region builds and the integrity
+  tests that follow them.
 - Unit outputs: `sme_csr` has every output from a flop. `sme_keys`
   (`hpow.hpow`), `sme_ghash` (four client readies and the H-power request),
   `sme_axi_in` (`s_axi_wready`), `sme_xts` (20 ports) and `sme_axi_out` (26
