@@ -1085,9 +1085,9 @@ Test                                  Checks
 Campaign runs
 ~~~~~~~~~~~~~
 
-Seeds 1 to 11 have been run on the current design with
+Seeds 1 to 13 have been run on the current design with
 ``dv/tb/run_tests.sh --timeout 7200 e_attack_campaign:<seed>``, the script and
-options behind ``make long``, and seeds 12 to 20 have not. Every seed run
+options behind ``make long``, and seeds 14 to 20 have not. Every seed run
 detected all of its 1,000 faults with SLVERR and a matching log entry,
 printed no ``MISS`` line, and passed its final read-back, leak and
 lost-log checks. ``make test`` runs seed 1.
@@ -1106,6 +1106,8 @@ Seed  Result  Detected  Missed   Cycles     Checks
 9     pass    1,000     0        1,873,091  162,367
 10    pass    1,000     0        1,871,690  163,562
 11    pass    1,000     0        1,780,730  162,097
+12    pass    1,000     0        1,868,099  164,961
+13    pass    1,000     0        1,782,806  151,451
 ====  ======  ========  =======  =========  =======
 
 Bank C placement

@@ -136,7 +136,7 @@ limits each one:
 |---|---|---|---|
 | Bypass read stream, 100 cycles latency | 1 line per clock | 0.949 | `a_perf_bypass_lat100` |
 | GCM sequential 4 KiB streams, cold metadata, lowest placement found | at least 75 % of bypass | reads 60.96 %, writes 67.55 %, 2:1 mix 58.18 % | `d_gcm_perf_placed` seeds 1 to 3 |
-| Fault campaign, 20,000 faults | at least 99.99 % detected | seeds 1 to 11 on the current design: 11,000 of 11,000 detected; seeds 12 to 20 not run on it | `e_attack_campaign` (`make test` seed 1, `make long` all) |
+| Fault campaign, 20,000 faults | at least 99.99 % detected | seeds 1 to 13 on the current design: 13,000 of 13,000 detected; seeds 14 to 20 not run on it | `e_attack_campaign` (`make test` seed 1, `make long` all) |
 | Whole design at 1667 ps, slow corner | no negative slack | -549.8 ps on design `14f1ca3`, not run since | `make synth` |
 | `sme_mcache` alone at 64 KiB | no negative slack, at most 200,000 cells | -339.7 ps, 365,709 cells on design `b4d45b2`, not run since | `make synth_unit UNIT=sme_mcache` |
 | `sme_walk` and `sme_trk` inside `sme_top` | no negative slack | -327.6 ps and -131.8 ps on design `14f1ca3` (both met alone there); `sme_trk` alone on the current design +60.8 ps | `make synth`, `make synth_unit UNIT=sme_trk` |
@@ -169,7 +169,7 @@ named test on the current design.
 | GCM sequential writes, cold, lowest placement found | at least 75 % | 67.55 % (missed) | `d_gcm_perf_placed:2` |
 | GCM sequential 2:1 mix, cold, lowest placement found | at least 75 % | 58.18 % (missed) | `d_gcm_perf_placed:3` |
 | GCM cold reads, writes and mix at the placement of `d_gcm_perf` | at least 75 % | 69.48 %, 74.91 %, 64.71 % (missed) | `d_gcm_perf` |
-| Fault campaign, seeds 1 to 20 (20,000 faults in six classes) | at least 99.99 % of 20,000 detected | 100 % of the 11,000 faults of seeds 1 to 11; seeds 12 to 20 not run on the current design | `e_attack_campaign` (`dv/tb/run_tests.sh e_attack_campaign:<seed>`; `make test` seed 1, `make long` all seeds) |
+| Fault campaign, seeds 1 to 20 (20,000 faults in six classes) | at least 99.99 % of 20,000 detected | 100 % of the 13,000 faults of seeds 1 to 13; seeds 14 to 20 not run on the current design | `e_attack_campaign` (`dv/tb/run_tests.sh e_attack_campaign:<seed>`; `make test` seed 1, `make long` all seeds) |
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps, design `76b464d` (one select) | no negative slack | +241 ps, before placement | `make round` |
 | Whole design from scratch, slow corner, 1667 ps, design `14f1ca3` | no negative slack | -549.8 ps (missed), total -2,176,381 ps, before placement, 59 minutes | `make synth SYNTH_JOBS=4` |
@@ -222,9 +222,9 @@ default build.
 hand-backs by cause, entries waiting on DRAM, a counter, a slot and response
 order), and the test plan's "Cold stream breakdown" gives it.
 
-The fault campaign detected every one of the 11,000 faults of seeds 1 to
-11 on the current design (`dv/tb/run_tests.sh e_attack_campaign:<seed>`, the
-script and options behind `make long`), with no fault missed. Seeds 12 to 20
+The fault campaign detected every one of the 13,000 faults of seeds 1 to
+13 on the current design (`dv/tb/run_tests.sh e_attack_campaign:<seed>`, the
+script and options behind `make long`), with no fault missed. Seeds 14 to 20
 have not been run on it. `make test` runs seed 1, and `make long` every
 seed.
 
@@ -608,7 +608,7 @@ rule), and every other line is a note.
   included (1,000 of its 20,000 faults), because each builds a 1 GiB region
   of about 300,000 cycles first, and it leaves out `g_size_region`. `make
   long` runs every seed of them, and the test plan gives exactly what each
-  target runs. The fault campaign's seeds 12 to 20 have not been run on
+  target runs. The fault campaign's seeds 14 to 20 have not been run on
   the current design (see Measured results). `make model` (the Murphi models of the metadata
   protocol) is not part of CI either.
 - CI aims at half an hour and takes about 85 minutes: `make test` took 61.2
