@@ -18,8 +18,17 @@ if {$whole} {
 read_verilog $build/$top.v
 link_design $top
 
-create_clock -name clk -period $period [get_ports clk]
-set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+# A unit without a clock port is timed against a virtual clock of the same period,
+# so its outputs are all reached from its inputs and listed below
+set clock_ports [get_ports -quiet clk]
+set reset_ports [get_ports -quiet rst_n]
+if {[llength $clock_ports] > 0} {
+  create_clock -name clk -period $period $clock_ports
+  set data_inputs [delete_from_list [all_inputs] $clock_ports]
+} else {
+  create_clock -name clk -period $period
+  set data_inputs [all_inputs]
+}
 set_driving_cell -lib_cell DFFHQNx2_ASAP7_75t_R -pin QN -from_pin CLK $data_inputs
 set_load 4 [all_outputs]
 
@@ -58,14 +67,14 @@ proc port_paths {from tag} {
 
 if {$whole} {
   puts "== input to output paths"
-  set comb_count [port_paths [delete_from_list $data_inputs [get_ports rst_n]] comb]
+  set comb_count [port_paths [delete_from_list $data_inputs $reset_ports] comb]
   puts "input to output path count $comb_count"
 
   # The AXI and key ports must hold their valids and readies low for the
   # whole reset, and with a synchronous reset only a gate on rst_n does that
   # from the first reset cycle. These paths are listed apart and allowed.
   puts "== reset to output paths"
-  set reset_count [port_paths [get_ports rst_n] reset]
+  set reset_count [port_paths $reset_ports reset]
   puts "reset to output path count $reset_count"
 }
 
@@ -151,7 +160,9 @@ if {!$whole} {
 # placement its delay is that of a single net with thousands of loads and says
 # nothing. The reset tree is built and timed in layout; here only data pins
 # are timed.
-set_false_path -from [get_ports rst_n]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
 
 puts "== worst path"
 report_checks -path_delay max -group_path_count 1 -fields {fanout cap slew} -digits 1
