@@ -25,6 +25,7 @@ rtl/if/sme_stat_if.sv
 rtl/if/sme_rekey_if.sv
 rtl/common/sme_ram_1r1w.sv
 rtl/common/sme_fifo.sv
+rtl/common/sme_skid.sv
 rtl/common/sme_aes_sbox.sv
 rtl/common/sme_grant.sv
 rtl/common/sme_inc_split.sv
