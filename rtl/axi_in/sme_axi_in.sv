@@ -1,7 +1,8 @@
 // Cache-side AXI4 slave. Each AR or AW is classified for shape and area in its handshake
 // cycle, waits in a two-entry input register (longer while its key ID is being updated),
-// takes its key ID's mode and is cut into one line request per clock. W beats are taken only for the write burst at the head of the AW queue, so every
-// beat becomes one write line. Responses come back through register slices.
+// takes its key ID's mode and is cut into one line request per clock. W beats are taken only
+// for the write burst at the head of the AW queue, so every beat becomes one write line.
+// Responses come back through register slices.
 module sme_axi_in
   import sme_pkg::*;
   import sme_axi_in_pkg::*;
@@ -112,6 +113,10 @@ module sme_axi_in
   logic              wr_cur_first;
   logic              wr_cur_last;
   logic              wr_beat;
+  logic              wr_cur_next;
+  logic              wr_slice_free;
+  logic              wr_slice_next;
+  logic              wr_ready_q;
   logic              wr_line_valid;
   logic              wr_line_ready;
   sme_wr_req_t       wr_line;
@@ -311,8 +316,22 @@ module sme_axi_in
       .spare_data (rd_spare)
   );
 
-  // Write beats, only for the burst whose AW is at the head
-  assign s_axi_wready  = run.run && wr_cur_valid && wr_line_ready;
+  // Write beats, only for the burst whose AW is at the head. WREADY is a flop loaded with
+  // what the head burst and the W slice will allow in the next clock: a burst in the split
+  // and room in the slice, both taken from their next state.
+  assign wr_cur_next   = aw_head_ready ? aw_burst_valid : wr_cur_valid;
+  assign wr_slice_free = !wr_req.valid || wr_req.ready;
+  assign wr_slice_next = wr_slice_free || (!wr_spare_valid && !(wr_line_valid && wr_line_ready));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ready_q <= 1'b0;
+    end else begin
+      wr_ready_q <= run.run && wr_cur_next && wr_slice_next;
+    end
+  end
+
+  assign s_axi_wready  = rst_n && wr_ready_q;
   assign wr_line_valid = s_axi_wvalid && run.run && wr_cur_valid;
   assign wr_beat       = s_axi_wvalid && s_axi_wready;
 

@@ -36,6 +36,8 @@ module sme_axi_in_chk
     input logic       in_busy,
     input logic       ar_room,
     input logic       aw_room,
+    input logic       w_head,
+    input logic       w_room,
 
     input logic        rd_valid,
     input logic        rd_ready,
@@ -289,6 +291,10 @@ module sme_axi_in_chk
   assert property (@(posedge clk) disable iff (!rst_n) arready == (run && ar_room));
   assert property (@(posedge clk) disable iff (!rst_n) awready == (run && aw_room));
 
+  // W ready is a flop, and still open exactly while a burst is at the head and the W slice
+  // has room
+  assert property (@(posedge clk) disable iff (!rst_n) wready == (run && w_head && w_room));
+
   // Key update hold and drain. Lines of bursts taken under the hold are not handed over
   // while it lasts.
   // in_busy is registered, so it shows the state of the clock before
@@ -385,6 +391,8 @@ bind sme_axi_in sme_axi_in_chk #(
     .in_busy     (keyctl.in_busy),
     .ar_room     (u_ar_slice.in_ready),
     .aw_room     (u_aw_slice.in_ready),
+    .w_head      (wr_cur_valid),
+    .w_room      (u_wr_slice.in_ready),
     .rd_valid    (rd_req.valid),
     .rd_ready    (rd_req.ready),
     .rd_req      (rd_req.req),
