@@ -381,6 +381,8 @@ module sme_top
 
   // Metadata requests of the tracker and the rekey unit
   sme_mcache_port u_meta_port (
+      .clk  (clk),
+      .rst_n(rst_n),
       .trk  (meta_trk_bus),
       .rekey(meta_rekey_bus),
       .cache(meta_bus)

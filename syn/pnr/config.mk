@@ -26,15 +26,11 @@ export ADDER_MAP_FILE   =
 
 # Floorplan and placement. Units with thousands of ports are limited by the pin
 # positions on the die edge, so they get a larger die and pins one track apart.
-# sme_mcache_port is a few hundred cells behind 4,431 pins.
 PIN_LIMITED_UNITS = sme_xts sme_axi_in sme_axi_out sme_mcache_port
 export CORE_UTILIZATION = 40
 ifneq ($(filter $(SME_UNIT),$(PIN_LIMITED_UNITS)),)
 export CORE_UTILIZATION = 15
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-endif
-ifeq ($(SME_UNIT),sme_mcache_port)
-export CORE_UTILIZATION = 1.2
 endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2

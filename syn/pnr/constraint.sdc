@@ -5,7 +5,7 @@ set input_min [expr {0.03 * $clock_period}]
 set output_max [expr {0.20 * $clock_period}]
 set output_min [expr {0.00 * $clock_period}]
 
-# A block without a clock port (sme_mcache_port) is timed port to port against a
+# A block without a clock port is timed port to port against a
 # virtual clock, with the same budgets on each side
 if {[llength [get_ports -quiet clk]]} {
   create_clock -name clk -period $clock_period [get_ports clk]
