@@ -57,9 +57,13 @@ becomes its full number of lines, marked refused, so the tracker can answer
 every beat in the right place of its ID's order without a side path.
 
 W beats are taken only for the write burst at the head of the AW queue, so
-every W beat becomes exactly one write line. WREADY is therefore still a
-decode of the split's state and the line register's room, not a flop. WLAST is compared with the beat
-count, and from the first disagreement on, the lines are marked to be dropped.
+every W beat becomes exactly one write line. WREADY is a flop, loaded with
+the next state of that condition: a burst will be in the split (it stays, or
+the AW register hands over the next one as the last beat goes) and the W
+line register will have room. It is therefore high in exactly the clocks in
+which a decode of the split and the register would be, and a beat is never
+taken ahead of its AW. WLAST is compared with the beat count, and from the
+first disagreement on, the lines are marked to be dropped.
 
 A read line is held until every W beat accepted up to its AR cycle has
 entered the tracker. Without this gate a read could overtake a write that was
@@ -107,9 +111,8 @@ is picked for the cipher only when the DRAM write queue has a place reserved
 for its result, because the cipher never stalls. A partial XTS write reads,
 decrypts, merges and re-encrypts inside its entry. The DRAM write queue keeps
 each line's entry index in flops beside its RAM. The W valid looks up the
-entry's MAC state by that index, and the W ready comes back through
-``sme_axi_out``'s grant in the same clock, which leaves no time for the
-macro's read delay.
+entry's MAC state by that index, and the handshake pops the queue in the
+same clock, which leaves no time for the macro's read delay.
 
 A GCM line asks the metadata cache for its counter in the cycle it may go,
 and a read sends its DRAM fetch and its MAC slot request in the same cycle, so
@@ -435,6 +438,14 @@ buffer (four entries per bank) and one master-port client. Requests that must
 wait sit in each bank's wait lists. Every part is its own
 module under ``rtl/mcache``, and ``sme_mcache`` only holds the geometry, the
 invalidation of a region build and the wiring.
+
+The tracker and the rekey unit reach the cache through ``sme_mcache_port``.
+Each of its two clients has a one-entry skid buffer per request kind whose
+ready is a flop. The rekey unit goes first, and the winner is loaded into a
+request register that drives the cache, with the client in the top bit of the
+entry. The cache's responses and answers are registered once and routed back
+by that bit. A metadata request thus spends one clock in the port on its way
+in and its answer one clock on its way out.
 
 The set of a metadata line is the low bits of its line number, with one set
 per KiB of cache in each bank (64 sets at 64 KiB). A page has eight
@@ -1400,20 +1411,31 @@ d_gcm_perf_placed:3`` (default build), with the same kind of stream in
 Master port (``sme_axi_out``)
 -----------------------------
 
-Four clients (the tracker and three metadata classes) share one AR queue and
-one AW+W queue. Every access is one beat whose ID carries the class and the
-client's index. A read holds one of the 96 read slots from its AR handshake
-to its R handshake. The slot free flag is a flop, so ARVALID waits while all
-slots are taken and a freed slot is used by the next AR in the clock after
-the R. We cannot use it in the R's own clock, because that needs a path from
-RVALID to ARVALID, and AXI allows no path from an input to an output. Data
-reads are also counted from their grant. While metadata reads can happen
-(``meta_reads`` from the registers), at most 88 data reads may be granted and
-not yet answered, so metadata always finds 8 slots. Otherwise data may hold
-all 96. The AR queue holds two granted reads, which is enough to keep ARVALID
-up in every clock of a stream.
-Metadata classes go first but data is never starved (it wins after three lost
-grants).
+Four clients (the tracker and three metadata classes) share the AR channel
+and the AW and W channels. Every access is one beat whose ID carries the
+class and the client's index. Each client request enters a one-entry skid
+buffer, which passes it straight on while it is empty and whose ready is a
+flop, so a client's ready is closed only in the clock after a request of
+that client had to wait. An arbiter per direction picks among the buffers
+and loads the AR register, or the AW and W registers together, and those
+registers drive the controller. The W register is loaded with its AW, so a W
+beat is never shown ahead of its address. Compared with the queues they
+replace, the registers add no clock between a client's handshake and the
+controller.
+
+A read takes one of the 96 read slots at its grant and gives it back at its R
+handshake. The AR arbiter grants only while a slot is free. The slot free
+flag is a flop, and in the clock of an R handshake the freed slot may be
+granted as well, so the read behind it shows ARVALID in the next clock and a
+slot turns over in the DRAM latency plus one clock. The R handshake reaches
+ARVALID only through the AR register, because AXI allows no path from RVALID
+to ARVALID. Data reads are counted from their grant as well. While metadata
+reads can happen (``meta_reads`` from the registers), at most 88 data reads
+may be granted and not yet answered, so metadata always finds 8 slots.
+Otherwise data may hold all 96. A data read held back by its share waits in
+its skid buffer. Metadata classes go first but data is never starved (it
+wins after three lost grants). R and B are registered and routed by class,
+and RREADY and BREADY follow run a clock late.
 
 Registers (``sme_csr``)
 -----------------------

@@ -204,7 +204,15 @@ module sme_axi_out_chk
 
   // Run
   a_rready_run :
-  assert property (m_axi_rready == $past(run.run) && m_axi_bready == $past(run.run));
+  assert property (m_axi_rready == ($past(
+      rst_n
+  ) && $past(
+      run.run
+  )) && m_axi_bready == ($past(
+      rst_n
+  ) && $past(
+      run.run
+  )));
   a_no_grant_stopped :
   assert property (!run.run |-> ar_grant == '0 && w_grant == '0);
 
