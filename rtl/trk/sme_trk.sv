@@ -93,6 +93,10 @@ module sme_trk
 
   // Acceptance
   logic [FREE_CNT_W-1:0] free_count;
+  logic [FREE_CNT_W-1:0] free_count_next;
+  logic rd_ready_q;
+  logic wr_ready_q;
+  logic bq_space_next;
   logic [1:0][IDX_W-1:0] free_head;
   logic [3:0] free_push;
   logic [3:0][IDX_W-1:0] free_push_idx;
@@ -105,7 +109,6 @@ module sme_trk
   logic [IDX_W-1:0] rd_idx;
   logic [IDX_W-1:0] wr_idx;
   logic [BQ_W-1:0] wr_bq;
-  logic bq_space;
   logic bq_dram_err_valid;
   logic [BQ_W-1:0] bq_dram_err_slot;
   logic bq_sent_valid;
@@ -173,6 +176,7 @@ module sme_trk
   // Issue registers
   logic ar_valid;
   logic [IDX_W-1:0] ar_idx;
+  sme_line_t ar_line;
   logic ar_take;
   logic [2:0] rd_issue_push;
   logic [2:0][IDX_W-1:0] rd_issue_idx;
@@ -187,6 +191,8 @@ module sme_trk
   logic [IDX_W-1:0] ar_pick_idx;
   logic tw_valid;
   logic [IDX_W-1:0] tw_idx;
+  sme_keyid_t tw_keyid;
+  sme_line_t tw_line;
   logic tw_take;
   logic [1:0] tw_push;
   logic [1:0][IDX_W-1:0] tw_push_idx;
@@ -272,9 +278,24 @@ module sme_trk
   assign wr_rmw = ((wr_req.req.mode == SME_MODE_XTS) || (wr_req.req.mode == SME_MODE_GCM)) &&
       (wr_req.req.strb != '1);
 
-  // Two free entries are kept back so that both ports can allocate without a priority
-  assign rd_req.ready = run.run && (free_count >= FREE_CNT_W'(2));
-  assign wr_req.ready = run.run && (free_count >= FREE_CNT_W'(2)) && bq_space;
+  // Two free entries are kept back so that both ports can allocate without a priority.
+  // The readies are flops, set from the free count that this clock's events leave.
+  assign free_count_next = free_count + FREE_CNT_W'($countones(
+      free_push
+  )) - FREE_CNT_W'(rd_acc) - FREE_CNT_W'(wr_alloc);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_ready_q <= 1'b0;
+      wr_ready_q <= 1'b0;
+    end else begin
+      rd_ready_q <= run.run && (free_count_next >= FREE_CNT_W'(2));
+      wr_ready_q <= run.run && (free_count_next >= FREE_CNT_W'(2)) && bq_space_next;
+    end
+  end
+
+  assign rd_req.ready = rd_ready_q;
+  assign wr_req.ready = wr_ready_q;
 
   assign rd_acc = rd_req.valid && rd_req.ready;
   assign wr_acc = wr_req.valid && wr_req.ready;
@@ -314,7 +335,7 @@ module sme_trk
       .acc_err       (wr_skip),
       .acc_alloc     (wr_alloc),
       .acc_slot      (wr_bq),
-      .acc_space     (bq_space),
+      .acc_space_next(bq_space_next),
       .post_valid    (post_valid),
       .post_slot     (e_bq[post_idx]),
       .fail_valid    (fail_valid),
@@ -644,17 +665,20 @@ module sme_trk
     end
   end
 
+  // The line is taken with the index, because an entry keeps its line while it waits
   always_ff @(posedge clk) begin
     if (ar_pick_valid) begin
-      ar_idx <= ar_pick_idx;
+      ar_idx  <= ar_pick_idx;
+      ar_line <= e_line[ar_pick_idx];
     end else if (ar_pop) begin
-      ar_idx <= ar_head[0];
+      ar_idx  <= ar_head[0];
+      ar_line <= e_line[ar_head[0]];
     end
   end
 
   assign dram.ar_valid = ar_valid;
   assign dram.ar_idx   = SME_DRAM_IDX_W'(ar_idx);
-  assign dram.ar_line  = e_line[ar_idx];
+  assign dram.ar_line  = ar_line;
 
   // Tweak requests, in acceptance order
   sme_trk_idxq #(
@@ -710,14 +734,16 @@ module sme_trk
 
   always_ff @(posedge clk) begin
     if (tw_pick_valid) begin
-      tw_idx <= tw_pick_idx;
+      tw_idx   <= tw_pick_idx;
+      tw_keyid <= e_keyid[tw_pick_idx];
+      tw_line  <= e_line[tw_pick_idx];
     end
   end
 
   assign xts.tw_valid = tw_valid && (tw_stuck_q || !(pad_want && pad_turn_q));
   assign xts.tw_entry = SME_TRK_IDX_W'(tw_idx);
-  assign xts.tw_keyid = e_keyid[tw_idx];
-  assign xts.tw_line = e_line[tw_idx];
+  assign xts.tw_keyid = tw_keyid;
+  assign xts.tw_line = tw_line;
 
   // Pad and tweak buffer, read side first on the read port. The address is selected by
   // the port grant, which comes from flops, and not by the read side's pick, which

@@ -113,6 +113,9 @@ module sme_trk_gcm
   logic [IDX_W-1:0] ctr_pick_idx;
   logic ctr_valid_q;
   logic [IDX_W-1:0] ctr_idx_q;
+  logic ctr_inc_q;
+  sme_line_t ctr_line_q;
+  sme_keyid_t ctr_keyid_q;
 
   // Counter answers, decoded per channel
   logic [CH-1:0] ca_valid;
@@ -176,6 +179,14 @@ module sme_trk_gcm
   logic [IDX_W-1:0] mac_idx_q;
   logic [SME_TAG_W-1:0] wtag_rd_data;
   logic mac_wr_taken;
+  logic out_take;
+  logic out_load;
+  logic out_valid_q;
+  logic out_write_q;
+  logic [IDX_W-1:0] out_idx_q;
+  sme_line_t out_line_q;
+  logic [SME_TAG_W-1:0] out_tag_q;
+  sme_keyid_t out_keyid_q;
 
   // Drops
   logic [CNT_W-1:0] drop_count;
@@ -235,7 +246,7 @@ module sme_trk_gcm
   assign pwr_rsp_idx  = IDX_W'(aes_wr.rsp_tag);
   assign msk_rsp_idx  = IDX_W'(aes_mask.rsp_tag);
 
-  assign mac_wr_taken = mac_valid_q && mac_write_q && meta.mac_req_ready;
+  assign mac_wr_taken = out_valid_q && out_write_q && meta.mac_req_ready;
 
   // Entry flags
   always_ff @(posedge clk) begin
@@ -324,7 +335,7 @@ module sme_trk_gcm
               end
             end
           end
-          if (mac_wr_taken && (mac_idx_q == IDX_W'(i))) begin
+          if (mac_wr_taken && (out_idx_q == IDX_W'(i))) begin
             mac_wr_out_q[i] <= 1'b1;
             g_mac_done[i]   <= !MAC_WRITE_ACK;
           end
@@ -376,17 +387,21 @@ module sme_trk_gcm
     end
   end
 
+  // The request's fields are taken at the pick, and the entry keeps them while it waits
   always_ff @(posedge clk) begin
     if (ctr_pick_valid) begin
-      ctr_idx_q <= ctr_pick_idx;
+      ctr_idx_q   <= ctr_pick_idx;
+      ctr_inc_q   <= inc_q[ctr_pick_idx] && !keep_q[ctr_pick_idx];
+      ctr_line_q  <= e_line[ctr_pick_idx];
+      ctr_keyid_q <= e_keyid[ctr_pick_idx];
     end
   end
 
   assign meta.ctr_req_valid = ctr_valid_q;
-  assign meta.ctr_req_inc   = inc_q[ctr_idx_q] && !keep_q[ctr_idx_q];
+  assign meta.ctr_req_inc   = ctr_inc_q;
   assign meta.ctr_req_roll  = 1'b0;
-  assign meta.ctr_req_line  = e_line[ctr_idx_q];
-  assign meta.ctr_req_keyid = e_keyid[ctr_idx_q];
+  assign meta.ctr_req_line  = ctr_line_q;
+  assign meta.ctr_req_keyid = ctr_keyid_q;
   assign meta.ctr_req_entry = META_ENTRY_W'(ctr_idx_q);
 
   // IV of each counter just answered. The region base is aligned to the region size,
@@ -602,15 +617,30 @@ module sme_trk_gcm
       .rd_data(wtag_rd_data)
   );
 
-  assign mac_take = !mac_valid_q || meta.mac_req_ready;
+  // The request then moves to an output register with its line, key ID and tag
+  assign out_take = !out_valid_q || meta.mac_req_ready;
+  assign out_load = mac_valid_q && out_take;
+  assign mac_take = !mac_valid_q || out_take;
   assign mwr_pop  = mac_take && (mwr_count != '0);
   assign mrd_pop  = mac_take && (mwr_count == '0) && (mrd_count != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mac_valid_q <= 1'b0;
+      out_valid_q <= 1'b0;
     end else begin
-      mac_valid_q <= mwr_pop || mrd_pop || (mac_valid_q && !meta.mac_req_ready);
+      mac_valid_q <= mwr_pop || mrd_pop || (mac_valid_q && !out_take);
+      out_valid_q <= out_load || (out_valid_q && !meta.mac_req_ready);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      out_write_q <= mac_write_q;
+      out_idx_q   <= mac_idx_q;
+      out_line_q  <= e_line[mac_idx_q];
+      out_tag_q   <= mac_write_q ? wtag_rd_data : '0;
+      out_keyid_q <= e_keyid[mac_idx_q];
     end
   end
 
@@ -624,12 +654,12 @@ module sme_trk_gcm
     end
   end
 
-  assign meta.mac_req_valid = mac_valid_q;
-  assign meta.mac_req_write = mac_write_q;
-  assign meta.mac_req_line  = e_line[mac_idx_q];
-  assign meta.mac_req_tag   = mac_write_q ? wtag_rd_data : '0;
-  assign meta.mac_req_keyid = e_keyid[mac_idx_q];
-  assign meta.mac_req_entry = META_ENTRY_W'(mac_idx_q);
+  assign meta.mac_req_valid = out_valid_q;
+  assign meta.mac_req_write = out_write_q;
+  assign meta.mac_req_line  = out_line_q;
+  assign meta.mac_req_tag   = out_tag_q;
+  assign meta.mac_req_keyid = out_keyid_q;
+  assign meta.mac_req_entry = META_ENTRY_W'(out_idx_q);
 
   // Dropped writes
   sme_trk_idxq #(

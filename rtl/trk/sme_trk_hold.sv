@@ -62,6 +62,11 @@ module sme_trk_hold
   sme_keyid_t out_keyid_q;
   logic out_live;
   logic out_free;
+  logic out_valid_d;
+  logic [IDX_W-1:0] out_idx_d;
+  logic out_live_q;
+  logic [NUM_TRK-1:0] held_d;
+  logic [NUM_TRK-1:0] armed_d;
 
   // Entries on a held page, a cycle late
   always_comb begin
@@ -88,6 +93,30 @@ module sme_trk_hold
   // overflow queue first, so it is armed only when its page shows up.
   assign retry = held & armed_q & ~block;
 
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      held_d[i]  = held[i];
+      armed_d[i] = armed_q[i];
+      if (retry[i]) begin
+        held_d[i]  = 1'b0;
+        armed_d[i] = 1'b0;
+      end else begin
+        if (go[i] && block[i]) begin
+          held_d[i]  = 1'b1;
+          armed_d[i] = 1'b1;
+        end
+        for (int unsigned k = 0; k < 2; k++) begin
+          if (ovf_valid[k] && (ovf_idx[k] == IDX_W'(i))) begin
+            held_d[i] = 1'b1;
+          end
+        end
+        if (held[i] && block[i]) begin
+          armed_d[i] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held    <= '0;
@@ -95,25 +124,13 @@ module sme_trk_hold
       keep    <= '0;
       ar_want <= '0;
     end else begin
+      held    <= held_d;
+      armed_q <= armed_d;
       for (int i = 0; i < NUM_TRK; i++) begin
         if (retry[i]) begin
-          held[i]    <= 1'b0;
-          armed_q[i] <= 1'b0;
           keep[i]    <= 1'b0;
           ar_want[i] <= !e_wr[i];
         end else begin
-          if (go[i] && block[i]) begin
-            held[i]    <= 1'b1;
-            armed_q[i] <= 1'b1;
-          end
-          for (int unsigned k = 0; k < 2; k++) begin
-            if (ovf_valid[k] && (ovf_idx[k] == IDX_W'(i))) begin
-              held[i] <= 1'b1;
-            end
-          end
-          if (held[i] && block[i]) begin
-            armed_q[i] <= 1'b1;
-          end
           if (rekey.release_valid && (rekey.release_entry == SME_TRK_IDX_W'(i))) begin
             keep[i] <= 1'b1;
           end
@@ -147,15 +164,21 @@ module sme_trk_hold
   // against its queued pages. A write that no longer waits (armed or released) is dropped
   // there instead of at the head, and it stays at most one clock, so its entry cannot be
   // reused behind it. Only the register's load waits on the ready, so nothing is lost.
-  assign out_live = out_valid_q && held[out_idx_q] && !armed_q[out_idx_q];
+  // The live flag is kept as a flop of its own, set from the entry flags that this
+  // clock leaves.
+  assign out_live = out_live_q;
   assign out_free = !out_live || rekey.ovf_ready;
-  assign ovf_pop  = (ovf_count != '0) && out_free;
+  assign ovf_pop = (ovf_count != '0) && out_free;
+  assign out_valid_d = out_free ? (ovf_count != '0) : out_valid_q;
+  assign out_idx_d = ovf_pop ? ovf_head[0] : out_idx_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;
-    end else if (out_free) begin
-      out_valid_q <= (ovf_count != '0);
+      out_live_q  <= 1'b0;
+    end else begin
+      out_valid_q <= out_valid_d;
+      out_live_q  <= out_valid_d && held_d[out_idx_d] && !armed_d[out_idx_d];
     end
   end
 
