@@ -733,6 +733,14 @@ its MSHRs. The counter line takes the first pick, and a grant takes the picks
 from the first one up for levels 1 and above. The integrity metadata protocol
 explains under "Dirty evictions" why no deadlock follows.
 
+Both tests read a register, because a count over the 32 entries does not fit
+in front of a decision in one clock. The MSHR file counts the free entries,
+takes off bank C's reservations and what the decisions of the same clock
+take (a first miss takes its MSHR and reserves its levels, a MAC miss takes
+one), and registers the count and bank M's flag. An MSHR freed in a clock
+therefore counts one clock later, and the registered count is never more than
+the entries that are really free and unreserved.
+
 An eviction walk's parent bump climbs in the same way, one bump at a time
 through bank C. Each pass looks up one level above the victim. An on-chip level
 that can take the bump ends it. That is a way, a verified MSHR, or a

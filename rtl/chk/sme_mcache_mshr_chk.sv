@@ -2,7 +2,9 @@
 module sme_mcache_mshr_chk
   import sme_pkg::*;
   import sme_meta_pkg::*;
-(
+#(
+    localparam int unsigned CNT_W = $clog2(SME_MSHRS + 1)
+) (
     input logic clk,
     input logic rst_n,
     input logic clear,
@@ -26,7 +28,9 @@ module sme_mcache_mshr_chk
     input sme_mshr_idx_t                                   r_idx,
     input sme_mshr_state_e                                 state        [SME_MSHRS],
     input sme_line_t                                       line         [SME_MSHRS],
-    input logic            [SME_MSHRS-1:0]                 mac
+    input logic            [SME_MSHRS-1:0]                 mac,
+    input logic            [    CNT_W-1:0]                 avail_now,
+    input logic            [    CNT_W-1:0]                 c_avail
 );
 
   default clocking @(posedge clk);
@@ -102,6 +106,10 @@ module sme_mcache_mshr_chk
   assert property (m_write |-> line[m_write_idx] == m_looked && mac[m_write_idx] &&
       state[m_write_idx] != SME_MSHR_FREE);
 
+  // The registered room never claims more than is free now
+  a_mshr_avail_bound :
+  assert property (c_avail <= avail_now);
+
 endmodule
 
 bind sme_mcache_mshr sme_mcache_mshr_chk u_mshr_chk (
@@ -127,5 +135,7 @@ bind sme_mcache_mshr sme_mcache_mshr_chk u_mshr_chk (
     .r_idx        (r_idx),
     .state        (state),
     .line         (line),
-    .mac          (mac)
+    .mac          (mac),
+    .avail_now    (avail_now),
+    .c_avail      (c_avail)
 );

@@ -408,6 +408,7 @@ module sme_mcache
       .m_look_line     (b_look),
       .m_look_hit      (mm_hit),
       .m_look_idx      (mm_idx),
+      .levels          (geom.levels),
       .c_pick_valid    (mc_pick_valid),
       .c_pick          (mc_pick),
       .c_pick_fresh    (mc_pick_fresh),

@@ -13,6 +13,9 @@ module sme_mcache_mshr
     input logic rst_n,
     input logic clear,
 
+    // Node levels of the region, which a first miss reserves
+    input sme_level_t levels,
+
     // Line lookups of both banks, results one clock later
     input  sme_line_t     c_look_line,
     output logic          c_look_hit,
@@ -115,14 +118,37 @@ module sme_mcache_mshr
       free_count = free_count + CNT_W'(free[x]);
     end
   end
-  assign all_free = (free_count == CNT_W'(SME_MSHRS));
+  assign all_free = (free == '1);
 
-  // Bank C never reserves more than it has free, so this cannot wrap
-  assign c_avail  = free_count - c_reserved;
+  // Room, registered from this clock's count less what this clock's decisions take: a
+  // first miss takes its MSHR and reserves the levels above it, and a MAC miss takes one.
+  // MSHRs freed in this clock count a clock later. Bank C never reserves more than it
+  // has free, and neither bank takes more than the room it was given, so nothing wraps.
+  logic [CNT_W-1:0] avail_now;
+  logic [CNT_W-1:0] chain_take;
+  logic [CNT_W-1:0] avail_after[4];
+  logic [      1:0] taken;
+  assign avail_now  = free_count - c_reserved;
+  assign chain_take = CNT_W'(levels) + CNT_W'(1);
+  assign taken      = {c_alloc && c_alloc_level[0], m_alloc};
+
+  always_comb begin
+    for (int unsigned k = 0; k < 4; k++) begin
+      avail_after[k] = avail_now - (k[1] ? chain_take : '0) - CNT_W'(k[0]);
+    end
+  end
 
   // MAC misses leave the walk share and the reservations alone, counting a chain
   // reserved in the same clock
-  assign m_room   = (c_avail > CNT_W'(SME_MSHRS_WALK + SME_CHAIN));
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      c_avail <= '0;
+      m_room  <= 1'b0;
+    end else begin
+      c_avail <= avail_after[taken];
+      m_room  <= avail_after[taken] > CNT_W'(SME_MSHRS_WALK + SME_CHAIN);
+    end
+  end
 
   // Lookups
   always_ff @(posedge clk) begin
