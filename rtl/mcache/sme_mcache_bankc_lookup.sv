@@ -153,6 +153,7 @@ module sme_mcache_bankc_lookup
   // ---------------------------------------------------------------------------------
   // P: pick one line
 
+  sme_line_t p_line;
   logic      up_valid;
   sme_line_t up_line;
   logic      sel_unpin;
@@ -216,7 +217,6 @@ module sme_mcache_bankc_lookup
   req_t       p_req;
   sme_page_t  p_page;
   sme_level_t p_level;
-  sme_line_t  p_line;
   sme_cin_e   p_in;
   always_comb begin
     p_req = '0;
@@ -252,9 +252,30 @@ module sme_mcache_bankc_lookup
       p_page = pf_page;
     end
 
-    if (sel_unpin) p_line = up_line;
-    else if (sel_install) p_line = mshr_line[install_mshr];
-    else p_line = sme_chain_line(geom, p_page, int'(p_level));
+  end
+
+  // Every source's line is worked out beside the pick, which then only selects one. A
+  // chain line behind the page and level selects made P the slowest stage of the bank.
+  sme_line_t trk_line;
+  sme_line_t bs_line;
+  sme_line_t search_line;
+  sme_line_t install_line;
+  sme_line_t bump_line;
+  sme_line_t pf_line;
+  logic      sel_default;
+  assign trk_line = sme_chain_line(geom, page_of(geom.index_mask, req_line), 0);
+  assign bs_line = sme_chain_line(geom, bs_page, int'(bs_level));
+  assign search_line = sme_chain_line(geom, search_page, int'(search_level));
+  assign install_line = mshr_line[install_mshr];
+  assign bump_line = sme_chain_line(geom, bump_page, int'(sme_level_t'(bump_level + 1'b1)));
+  assign pf_line = sme_chain_line(geom, pf_page, 0);
+  assign sel_default = !(sel_unpin || sel_bs || sel_search || sel_install || sel_bump || sel_pf);
+
+  always_comb begin
+    p_line = (up_line & {SME_LINE_W{sel_unpin}}) | (bs_line & {SME_LINE_W{sel_bs}}) |
+        (search_line & {SME_LINE_W{sel_search}}) | (install_line & {SME_LINE_W{sel_install}}) |
+        (bump_line & {SME_LINE_W{sel_bump}}) | (pf_line & {SME_LINE_W{sel_pf}}) |
+        (trk_line & {SME_LINE_W{sel_default}});
   end
 
   // ---------------------------------------------------------------------------------
