@@ -29,6 +29,8 @@ module sme_mcache_mshr_chk
     input sme_mshr_state_e                                 state        [SME_MSHRS],
     input sme_line_t                                       line         [SME_MSHRS],
     input logic            [SME_MSHRS-1:0]                 mac,
+    input logic                                            bump_land,
+    input sme_mshr_idx_t                                   bump_land_idx,
     input logic            [    CNT_W-1:0]                 avail_now,
     input logic            [    CNT_W-1:0]                 c_avail
 );
@@ -59,7 +61,7 @@ module sme_mcache_mshr_chk
       fill_entry[x] = r_valid && r_idx == SME_MSHR_W'(x);
       move_entry[x] = m_move && m_move_idx == SME_MSHR_W'(x);
       write_entry[x] = m_write && m_write_idx == SME_MSHR_W'(x);
-      bump_entry[x] = c_bump && c_bump_idx == SME_MSHR_W'(x);
+      bump_entry[x] = bump_land && bump_land_idx == SME_MSHR_W'(x);
       allocs = (m_alloc && m_alloc_idx == SME_MSHR_W'(x)) ? 1 : 0;
       for (int unsigned j = 0; j < SME_CHAIN; j++) begin
         if (c_alloc && c_alloc_level[j] && c_alloc_idx[j] == SME_MSHR_W'(x)) allocs++;
@@ -136,6 +138,8 @@ bind sme_mcache_mshr sme_mcache_mshr_chk u_mshr_chk (
     .state        (state),
     .line         (line),
     .mac          (mac),
+    .bump_land    (bump_land),
+    .bump_land_idx(bump_land_idx),
     .avail_now    (avail_now),
     .c_avail      (c_avail)
 );

@@ -124,6 +124,13 @@ module sme_meta_trust_chk
   logic install_wait;
   sme_mshr_idx_t install_idx;
 
+  // The bank reads an installed line in the clock after its ack, when a bump of the pass
+  // ahead of it has landed
+  logic content_check;
+  sme_mshr_idx_t content_idx;
+  sme_line_t content_line;
+  sme_data_t content_expected;
+
   // Event counts, printed at the end of the run. They run on across resets, so they start
   // from their declared value instead of a reset.
   /* verilator lint_off PROCASSINIT */
@@ -211,6 +218,7 @@ module sme_meta_trust_chk
       trusted = '0;
       bumped = '0;
       install_wait = 1'b0;
+      content_check = 1'b0;
       for (int unsigned w = 0; w < SME_WALKS; w++) begin
         check_issued[w] = '0;
         check_hashed[w] = '0;
@@ -218,6 +226,12 @@ module sme_meta_trust_chk
         check_pass[w]   = '0;
       end
     end else begin
+
+      if (content_check) begin
+        assert (mshr_data[content_idx] == content_expected)
+        else $error("line %h installed with content other than its image and bumps", content_line);
+        content_check = 1'b0;
+      end
 
       // Engine writes
       if (aw_valid && aw_ready) begin
@@ -387,8 +401,10 @@ module sme_meta_trust_chk
           $error(
               "line %h installed from MSHR %0d without a checked verification", line, install_idx
           );
-        assert (mshr_data[install_idx] == expected[install_idx])
-        else $error("line %h installed with content other than its image and bumps", line);
+        content_check = 1'b1;
+        content_idx = install_idx;
+        content_line = line;
+        content_expected = expected[install_idx];
         assert (mshr_dirty[install_idx] == bumped[install_idx])
         else $error("line %h installed with a dirty bit that does not match its bumps", line);
         if (sme_level_t'(k) < geom.levels) begin
@@ -396,7 +412,7 @@ module sme_meta_trust_chk
           assert (parent_trusted(parent))
           else $error("line %h installed while its parent %h is not trusted", line, parent);
         end
-        cached[line] = mshr_data[install_idx];
+        cached[line] = expected[install_idx];
         trusted[install_idx] = 1'b0;
         install_wait = 1'b0;
         count_install++;
@@ -443,9 +459,9 @@ bind sme_top sme_meta_trust_chk u_meta_trust_chk (
     .mshr_mac       (u_mcache.u_mshr.mac),
     .mshr_data      (u_mcache.u_mshr.data),
     .mshr_dirty     (u_mcache.u_mshr.dirty),
-    .mshr_bump      (u_mcache.u_mshr.c_bump),
-    .mshr_bump_idx  (u_mcache.u_mshr.c_bump_idx),
-    .mshr_bump_slot (u_mcache.u_mshr.c_bump_slot),
+    .mshr_bump      (u_mcache.u_mshr.bump_land),
+    .mshr_bump_idx  (u_mcache.u_mshr.bump_land_idx),
+    .mshr_bump_slot (u_mcache.u_mshr.bump_land_slot),
     .mshr_minor     (u_mcache.u_mshr.c_write),
     .mshr_minor_idx (u_mcache.u_mshr.c_write_idx),
     .mshr_minor_slot(u_mcache.u_mshr.c_write_slot),

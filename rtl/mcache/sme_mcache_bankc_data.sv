@@ -104,7 +104,6 @@ module sme_mcache_bankc_data
   sme_data_t m_new;
 
   stage_t    r_stage;
-  sme_data_t r_install;
   sme_data_t m_install;
   sme_data_t m_ram;
 
@@ -133,17 +132,20 @@ module sme_mcache_bankc_data
     end
   end
 
-  // MSHR line of an install, an AND-OR of one-hot selects
-  sme_data_t install_read;
+  // MSHR line of an install, an AND-OR of one-hot selects. It is read in R, because a bump
+  // of the pass ahead lands in the MSHR copy only at the end of that clock. The MSHR is
+  // freed at D, but nothing writes its line before a new owner's fill or move.
+  sme_mshr_idx_t r_mshr;
+  sme_data_t     install_read;
   always_comb begin
     install_read = '0;
     for (int unsigned x = 0; x < SME_MSHRS; x++) begin
-      install_read = install_read | (mshr_data[x] & {SME_DATA_W{d_mshr == SME_MSHR_W'(x)}});
+      install_read = install_read | (mshr_data[x] & {SME_DATA_W{r_mshr == SME_MSHR_W'(x)}});
     end
   end
 
-  // A bump in an MSHR or write-back entry lands at the end of D, and the entry registers
-  // the new version for R
+  // A bump in a write-back entry lands at the end of D and one in an MSHR at the end of R,
+  // and either gives its new version in R
   sme_version_t r_version;
   always_comb begin
     case (r_stage.src)
@@ -155,10 +157,10 @@ module sme_mcache_bankc_data
 
   always_ff @(posedge clk) begin
     r_stage <= d_out;
-    r_install <= install_read;
+    r_mshr <= d_mshr;
     m_stage <= r_stage;
     m_stage.version <= r_version;
-    m_install <= r_install;
+    m_install <= install_read;
     m_ram <= rd_data;
     w_set <= m_stage.set;
     w_way <= m_stage.way;

@@ -359,14 +359,14 @@ module sme_mcache_mshr
   always_comb begin
     for (int unsigned x = 0; x < SME_MSHRS; x++) begin
       move_entry[x] = m_move && m_move_idx == SME_MSHR_W'(x);
-      bump_entry[x] = c_bump && c_bump_idx == SME_MSHR_W'(x);
+      bump_entry[x] = bump_land && bump_land_idx == SME_MSHR_W'(x);
       for (int unsigned s = 0; s < SME_MAC_SLOTS; s++) begin
         fill_slot[x][s] = r_valid && r_idx == SME_MSHR_W'(x) && !(mac[x] && r_bad) &&
             !(mac[x] && mask[x][s]);
         write_slot[x][s] = m_write && m_write_idx == SME_MSHR_W'(x) && m_write_slot == 3'(s);
       end
       for (int unsigned f = 0; f < SME_TREE_ARITY; f++) begin
-        bump_field[x][f] = bump_entry[x] && c_bump_slot == 3'(f);
+        bump_field[x][f] = bump_entry[x] && bump_land_slot == 3'(f);
       end
       for (int unsigned f = 0; f < SME_PAGE_LINES; f++) begin
         minor_field[x][f] = c_write && c_write_idx == SME_MSHR_W'(x) &&
@@ -376,10 +376,18 @@ module sme_mcache_mshr
   end
 
   // Bump. Bank C bumps the MSHR that its lookup hit, so the version is read with the
-  // registered lookup index and not with the bump index, which comes late from D.
-  logic         [SME_NODE_RSVD_LSB-1:0] bump_line;
-  sme_version_t                         bump_old;
-  sme_version_t                         bump_value;
+  // registered lookup index and not with the bump index, which comes late from D. The old
+  // version is registered, and the new one lands a clock later, in bank C's R stage, so
+  // neither the increment nor the late decision sits in front of the line data. A bump
+  // of the same field in the clock after takes the landing version.
+  logic          [SME_NODE_RSVD_LSB-1:0] bump_line;
+  sme_version_t                          bump_read;
+  sme_version_t                          bump_old;
+  sme_version_t                          bump_value;
+  logic                                  bump_land;
+  sme_mshr_idx_t                         bump_land_idx;
+  logic          [                  2:0] bump_land_slot;
+  sme_version_t                          bump_land_old;
 
   always_comb begin
     bump_line = '0;
@@ -387,13 +395,26 @@ module sme_mcache_mshr
       bump_line = bump_line |
           (data[x][SME_NODE_RSVD_LSB-1:0] & {SME_NODE_RSVD_LSB{c_look_idx == SME_MSHR_W'(x)}});
     end
-    bump_old = bump_line[SME_VERSION_W*c_bump_slot+:SME_VERSION_W];
+    bump_read = bump_line[SME_VERSION_W*c_bump_slot+:SME_VERSION_W];
+    bump_old  = bump_read;
+    if (bump_land && bump_land_idx == c_look_idx && bump_land_slot == c_bump_slot) begin
+      bump_old = bump_value;
+    end
   end
-  assign bump_value = sme_version_next(bump_old);
 
   always_ff @(posedge clk) begin
-    if (c_bump) c_bumped <= bump_value;
+    if (!rst_n || clear) begin
+      bump_land <= 1'b0;
+    end else begin
+      bump_land <= c_bump;
+    end
+    bump_land_idx  <= c_bump_idx;
+    bump_land_slot <= c_bump_slot;
+    bump_land_old  <= bump_old;
   end
+
+  assign bump_value = sme_version_next(bump_land_old);
+  assign c_bumped   = bump_value;
 
   // Data. The cells have no enable flop, so each bit is one AND-OR of its writers and its
   // own value, which maps smaller than a chain of muxes.
