@@ -329,21 +329,37 @@ module sme_mcache_bankm
   end
 
   // The compare sees this clock's decision, so a line that D installs or evicts now is
-  // found or missed correctly one clock later
+  // found or missed correctly one clock later. Only the way that D writes can change, so
+  // every way is compared with L's own registers, and that way alone takes D's new tag
+  // and mask. A line is in at most one way of its set, so the way is an OR of the hits.
+  logic [WAYS-1:0] l_hit;
+  way_t            l_hit_way;
+  always_comb begin
+    logic same_set;
+    logic new_tag;
+    same_set  = set == set_of(l_line);
+    new_tag   = tag_of(d_line) == tag_of(l_line);
+    l_hit_way = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      logic written;
+      logic tag_hit;
+      logic mask_hit;
+      written   = way_write && same_set && way == way_t'(w);
+      tag_hit   = (written && way_new) ? new_tag : l_ways.tag[w] == tag_of(l_line);
+      mask_hit  = written ? way_mask != '0 : l_ways.mask[w] != '0;
+      l_hit[w]  = tag_hit && mask_hit;
+      l_hit_way = l_hit_way | (way_t'(w) & {WAY_W{l_hit[w]}});
+    end
+  end
+
   always_ff @(posedge clk) begin
     d_in <= l_in;
     d_req <= l_req;
     d_mshr <= l_mshr;
     d_line <= l_line;
     d_ways <= l_ways_now;
-    d_way_hit <= 1'b0;
-    d_way <= '0;
-    for (int unsigned w = 0; w < WAYS; w++) begin
-      if (l_ways_now.mask[w] != '0 && l_ways_now.tag[w] == tag_of(l_line)) begin
-        d_way_hit <= 1'b1;
-        d_way <= way_t'(w);
-      end
-    end
+    d_way_hit <= l_hit != '0;
+    d_way <= l_hit_way;
   end
 
   // ---------------------------------------------------------------------------------

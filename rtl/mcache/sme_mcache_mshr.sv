@@ -150,24 +150,30 @@ module sme_mcache_mshr
     end
   end
 
-  // Lookups
+  // Lookups. A line is in at most one MSHR, so the index is an OR of the matches and not
+  // a priority chain through all entries.
+  logic          [SME_MSHRS-1:0] c_match;
+  logic          [SME_MSHRS-1:0] m_match;
+  sme_mshr_idx_t                 c_match_idx;
+  sme_mshr_idx_t                 m_match_idx;
+  always_comb begin
+    c_match_idx = '0;
+    m_match_idx = '0;
+    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+      c_match[x]  = !free[x] && !mac[x] && line[x] == c_look_line;
+      m_match[x]  = !free[x] && mac[x] && line[x] == m_look_line;
+      c_match_idx = c_match_idx | (SME_MSHR_W'(x) & {SME_MSHR_W{c_match[x]}});
+      m_match_idx = m_match_idx | (SME_MSHR_W'(x) & {SME_MSHR_W{m_match[x]}});
+    end
+  end
+
   always_ff @(posedge clk) begin
     c_look_hit <= 1'b0;
-    c_look_idx <= '0;
-    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
-      if (!free[x] && !mac[x] && line[x] == c_look_line) begin
-        c_look_hit <= 1'b1;
-        c_look_idx <= sme_mshr_idx_t'(x);
-      end
-    end
+    if (c_match != '0) c_look_hit <= 1'b1;
+    c_look_idx <= c_match_idx;
     m_look_hit <= 1'b0;
-    m_look_idx <= '0;
-    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
-      if (!free[x] && mac[x] && line[x] == m_look_line) begin
-        m_look_hit <= 1'b1;
-        m_look_idx <= sme_mshr_idx_t'(x);
-      end
-    end
+    if (m_match != '0) m_look_hit <= 1'b1;
+    m_look_idx <= m_match_idx;
   end
 
   // Bank C picks, registered from this clock's free vector. Every entry's rank among the
