@@ -355,12 +355,15 @@ module sme_mcache_mshr
   // can meet a fill or a move of its own entry and wins over both. Bumps go to verified
   // node lines and minors to verified counter lines, so neither meets another write in
   // one entry.
-  logic [SME_MSHRS-1:0][ SME_MAC_SLOTS-1:0] fill_slot;
-  logic [SME_MSHRS-1:0]                     move_entry;
-  logic [SME_MSHRS-1:0][ SME_MAC_SLOTS-1:0] write_slot;
-  logic [SME_MSHRS-1:0][SME_TREE_ARITY-1:0] bump_field;
-  logic [SME_MSHRS-1:0]                     bump_entry;
-  logic [SME_MSHRS-1:0][SME_PAGE_LINES-1:0] minor_field;
+  logic          [SME_MSHRS-1:0][ SME_MAC_SLOTS-1:0] fill_slot;
+  logic          [SME_MSHRS-1:0]                     move_entry;
+  logic          [SME_MSHRS-1:0][ SME_MAC_SLOTS-1:0] write_slot;
+  logic          [SME_MSHRS-1:0][SME_TREE_ARITY-1:0] bump_field;
+  logic          [SME_MSHRS-1:0]                     bump_entry;
+  logic          [SME_MSHRS-1:0][SME_PAGE_LINES-1:0] minor_field;
+  logic                                              bump_land;
+  sme_mshr_idx_t                                     bump_land_idx;
+  logic          [          2:0]                     bump_land_slot;
 
   always_comb begin
     for (int unsigned x = 0; x < SME_MSHRS; x++) begin
@@ -386,14 +389,11 @@ module sme_mcache_mshr
   // version is registered, and the new one lands a clock later, in bank C's R stage, so
   // neither the increment nor the late decision sits in front of the line data. A bump
   // of the same field in the clock after takes the landing version.
-  logic          [SME_NODE_RSVD_LSB-1:0] bump_line;
-  sme_version_t                          bump_read;
-  sme_version_t                          bump_old;
-  sme_version_t                          bump_value;
-  logic                                  bump_land;
-  sme_mshr_idx_t                         bump_land_idx;
-  logic          [                  2:0] bump_land_slot;
-  sme_version_t                          bump_land_old;
+  logic         [SME_NODE_RSVD_LSB-1:0] bump_line;
+  sme_version_t                         bump_read;
+  sme_version_t                         bump_old;
+  sme_version_t                         bump_value;
+  sme_version_t                         bump_land_old;
 
   always_comb begin
     bump_line = '0;
