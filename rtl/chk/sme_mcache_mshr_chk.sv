@@ -2,7 +2,9 @@
 module sme_mcache_mshr_chk
   import sme_pkg::*;
   import sme_meta_pkg::*;
-(
+#(
+    localparam int unsigned CNT_W = $clog2(SME_MSHRS + 1)
+) (
     input logic clk,
     input logic rst_n,
     input logic clear,
@@ -26,7 +28,11 @@ module sme_mcache_mshr_chk
     input sme_mshr_idx_t                                   r_idx,
     input sme_mshr_state_e                                 state        [SME_MSHRS],
     input sme_line_t                                       line         [SME_MSHRS],
-    input logic            [SME_MSHRS-1:0]                 mac
+    input logic            [SME_MSHRS-1:0]                 mac,
+    input logic                                            bump_land,
+    input sme_mshr_idx_t                                   bump_land_idx,
+    input logic            [    CNT_W-1:0]                 avail_now,
+    input logic            [    CNT_W-1:0]                 c_avail
 );
 
   default clocking @(posedge clk);
@@ -55,7 +61,7 @@ module sme_mcache_mshr_chk
       fill_entry[x] = r_valid && r_idx == SME_MSHR_W'(x);
       move_entry[x] = m_move && m_move_idx == SME_MSHR_W'(x);
       write_entry[x] = m_write && m_write_idx == SME_MSHR_W'(x);
-      bump_entry[x] = c_bump && c_bump_idx == SME_MSHR_W'(x);
+      bump_entry[x] = bump_land && bump_land_idx == SME_MSHR_W'(x);
       allocs = (m_alloc && m_alloc_idx == SME_MSHR_W'(x)) ? 1 : 0;
       for (int unsigned j = 0; j < SME_CHAIN; j++) begin
         if (c_alloc && c_alloc_level[j] && c_alloc_idx[j] == SME_MSHR_W'(x)) allocs++;
@@ -102,6 +108,10 @@ module sme_mcache_mshr_chk
   assert property (m_write |-> line[m_write_idx] == m_looked && mac[m_write_idx] &&
       state[m_write_idx] != SME_MSHR_FREE);
 
+  // The registered room never claims more than is free now
+  a_mshr_avail_bound :
+  assert property (c_avail <= avail_now);
+
 endmodule
 
 bind sme_mcache_mshr sme_mcache_mshr_chk u_mshr_chk (
@@ -127,5 +137,9 @@ bind sme_mcache_mshr sme_mcache_mshr_chk u_mshr_chk (
     .r_idx        (r_idx),
     .state        (state),
     .line         (line),
-    .mac          (mac)
+    .mac          (mac),
+    .bump_land    (bump_land),
+    .bump_land_idx(bump_land_idx),
+    .avail_now    (avail_now),
+    .c_avail      (c_avail)
 );

@@ -13,6 +13,9 @@ module sme_mcache_mshr
     input logic rst_n,
     input logic clear,
 
+    // Node levels of the region, which a first miss reserves
+    input sme_level_t levels,
+
     // Line lookups of both banks, results one clock later
     input  sme_line_t     c_look_line,
     output logic          c_look_hit,
@@ -115,33 +118,62 @@ module sme_mcache_mshr
       free_count = free_count + CNT_W'(free[x]);
     end
   end
-  assign all_free = (free_count == CNT_W'(SME_MSHRS));
+  assign all_free = (free == '1);
 
-  // Bank C never reserves more than it has free, so this cannot wrap
-  assign c_avail  = free_count - c_reserved;
+  // Room, registered from this clock's count less what this clock's decisions take: a
+  // first miss takes its MSHR and reserves the levels above it, and a MAC miss takes one.
+  // MSHRs freed in this clock count a clock later. Bank C never reserves more than it
+  // has free, and neither bank takes more than the room it was given, so nothing wraps.
+  logic [CNT_W-1:0] avail_now;
+  logic [CNT_W-1:0] chain_take;
+  logic [CNT_W-1:0] avail_after[4];
+  logic [      1:0] taken;
+  assign avail_now  = free_count - c_reserved;
+  assign chain_take = CNT_W'(levels) + CNT_W'(1);
+  assign taken      = {c_alloc && c_alloc_level[0], m_alloc};
+
+  always_comb begin
+    for (int unsigned k = 0; k < 4; k++) begin
+      avail_after[k] = avail_now - (k[1] ? chain_take : '0) - CNT_W'(k[0]);
+    end
+  end
 
   // MAC misses leave the walk share and the reservations alone, counting a chain
   // reserved in the same clock
-  assign m_room   = (c_avail > CNT_W'(SME_MSHRS_WALK + SME_CHAIN));
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      c_avail <= '0;
+      m_room  <= 1'b0;
+    end else begin
+      c_avail <= avail_after[taken];
+      m_room  <= avail_after[taken] > CNT_W'(SME_MSHRS_WALK + SME_CHAIN);
+    end
+  end
 
-  // Lookups
+  // Lookups. A line is in at most one MSHR, so the index is an OR of the matches and not
+  // a priority chain through all entries.
+  logic          [SME_MSHRS-1:0] c_match;
+  logic          [SME_MSHRS-1:0] m_match;
+  sme_mshr_idx_t                 c_match_idx;
+  sme_mshr_idx_t                 m_match_idx;
+  always_comb begin
+    c_match_idx = '0;
+    m_match_idx = '0;
+    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
+      c_match[x]  = !free[x] && !mac[x] && line[x] == c_look_line;
+      m_match[x]  = !free[x] && mac[x] && line[x] == m_look_line;
+      c_match_idx = c_match_idx | (SME_MSHR_W'(x) & {SME_MSHR_W{c_match[x]}});
+      m_match_idx = m_match_idx | (SME_MSHR_W'(x) & {SME_MSHR_W{m_match[x]}});
+    end
+  end
+
   always_ff @(posedge clk) begin
     c_look_hit <= 1'b0;
-    c_look_idx <= '0;
-    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
-      if (!free[x] && !mac[x] && line[x] == c_look_line) begin
-        c_look_hit <= 1'b1;
-        c_look_idx <= sme_mshr_idx_t'(x);
-      end
-    end
+    if (c_match != '0) c_look_hit <= 1'b1;
+    c_look_idx <= c_match_idx;
     m_look_hit <= 1'b0;
-    m_look_idx <= '0;
-    for (int unsigned x = 0; x < SME_MSHRS; x++) begin
-      if (!free[x] && mac[x] && line[x] == m_look_line) begin
-        m_look_hit <= 1'b1;
-        m_look_idx <= sme_mshr_idx_t'(x);
-      end
-    end
+    if (m_match != '0) m_look_hit <= 1'b1;
+    m_look_idx <= m_match_idx;
   end
 
   // Bank C picks, registered from this clock's free vector. Every entry's rank among the
@@ -323,24 +355,27 @@ module sme_mcache_mshr
   // can meet a fill or a move of its own entry and wins over both. Bumps go to verified
   // node lines and minors to verified counter lines, so neither meets another write in
   // one entry.
-  logic [SME_MSHRS-1:0][ SME_MAC_SLOTS-1:0] fill_slot;
-  logic [SME_MSHRS-1:0]                     move_entry;
-  logic [SME_MSHRS-1:0][ SME_MAC_SLOTS-1:0] write_slot;
-  logic [SME_MSHRS-1:0][SME_TREE_ARITY-1:0] bump_field;
-  logic [SME_MSHRS-1:0]                     bump_entry;
-  logic [SME_MSHRS-1:0][SME_PAGE_LINES-1:0] minor_field;
+  logic          [SME_MSHRS-1:0][ SME_MAC_SLOTS-1:0] fill_slot;
+  logic          [SME_MSHRS-1:0]                     move_entry;
+  logic          [SME_MSHRS-1:0][ SME_MAC_SLOTS-1:0] write_slot;
+  logic          [SME_MSHRS-1:0][SME_TREE_ARITY-1:0] bump_field;
+  logic          [SME_MSHRS-1:0]                     bump_entry;
+  logic          [SME_MSHRS-1:0][SME_PAGE_LINES-1:0] minor_field;
+  logic                                              bump_land;
+  sme_mshr_idx_t                                     bump_land_idx;
+  logic          [          2:0]                     bump_land_slot;
 
   always_comb begin
     for (int unsigned x = 0; x < SME_MSHRS; x++) begin
       move_entry[x] = m_move && m_move_idx == SME_MSHR_W'(x);
-      bump_entry[x] = c_bump && c_bump_idx == SME_MSHR_W'(x);
+      bump_entry[x] = bump_land && bump_land_idx == SME_MSHR_W'(x);
       for (int unsigned s = 0; s < SME_MAC_SLOTS; s++) begin
         fill_slot[x][s] = r_valid && r_idx == SME_MSHR_W'(x) && !(mac[x] && r_bad) &&
             !(mac[x] && mask[x][s]);
         write_slot[x][s] = m_write && m_write_idx == SME_MSHR_W'(x) && m_write_slot == 3'(s);
       end
       for (int unsigned f = 0; f < SME_TREE_ARITY; f++) begin
-        bump_field[x][f] = bump_entry[x] && c_bump_slot == 3'(f);
+        bump_field[x][f] = bump_entry[x] && bump_land_slot == 3'(f);
       end
       for (int unsigned f = 0; f < SME_PAGE_LINES; f++) begin
         minor_field[x][f] = c_write && c_write_idx == SME_MSHR_W'(x) &&
@@ -350,10 +385,15 @@ module sme_mcache_mshr
   end
 
   // Bump. Bank C bumps the MSHR that its lookup hit, so the version is read with the
-  // registered lookup index and not with the bump index, which comes late from D.
+  // registered lookup index and not with the bump index, which comes late from D. The old
+  // version is registered, and the new one lands a clock later, in bank C's R stage, so
+  // neither the increment nor the late decision sits in front of the line data. A bump
+  // of the same field in the clock after takes the landing version.
   logic         [SME_NODE_RSVD_LSB-1:0] bump_line;
+  sme_version_t                         bump_read;
   sme_version_t                         bump_old;
   sme_version_t                         bump_value;
+  sme_version_t                         bump_land_old;
 
   always_comb begin
     bump_line = '0;
@@ -361,13 +401,26 @@ module sme_mcache_mshr
       bump_line = bump_line |
           (data[x][SME_NODE_RSVD_LSB-1:0] & {SME_NODE_RSVD_LSB{c_look_idx == SME_MSHR_W'(x)}});
     end
-    bump_old = bump_line[SME_VERSION_W*c_bump_slot+:SME_VERSION_W];
+    bump_read = bump_line[SME_VERSION_W*c_bump_slot+:SME_VERSION_W];
+    bump_old  = bump_read;
+    if (bump_land && bump_land_idx == c_look_idx && bump_land_slot == c_bump_slot) begin
+      bump_old = bump_value;
+    end
   end
-  assign bump_value = sme_version_next(bump_old);
 
   always_ff @(posedge clk) begin
-    if (c_bump) c_bumped <= bump_value;
+    if (!rst_n || clear) begin
+      bump_land <= 1'b0;
+    end else begin
+      bump_land <= c_bump;
+    end
+    bump_land_idx  <= c_bump_idx;
+    bump_land_slot <= c_bump_slot;
+    bump_land_old  <= bump_old;
   end
+
+  assign bump_value = sme_version_next(bump_land_old);
+  assign c_bumped   = bump_value;
 
   // Data. The cells have no enable flop, so each bit is one AND-OR of its writers and its
   // own value, which maps smaller than a chain of muxes.
