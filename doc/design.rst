@@ -231,7 +231,10 @@ step, forward from the cipher key or backward from the decryption start key
 (round keys 13 and 14). Lanes 0 to 3 take one line per clock, lane 4 one
 block per clock. Two schedulers grant one requester per clock each, in fixed
 priority with an age bound (a request that has waited 48 cycles goes first),
-and every result returns exactly 16 cycles after its grant.
+and every result returns exactly 16 cycles after its grant. The result's
+owner travels beside the lane in a reset pipeline of requester bits, so each
+``rsp_valid`` leaves from its own flop (gated with ``rst_n`` for the first
+reset cycle).
 
 ``sme_xts`` sends the tweak (the line's address) through the mask lane under
 the tweak key, and derives T·α, T·α² and T·α³ from the result. The whitening

@@ -26,8 +26,6 @@ module sme_aes
   localparam int unsigned MASK_W = SME_BLOCK_W;
   localparam int unsigned TAG_W = xts_rd.TAG_W;
   localparam int unsigned AGE_LIMIT = 48;
-  localparam int unsigned DATA_SIDE_W = DATA_REQUESTERS + TAG_W;
-  localparam int unsigned MASK_SIDE_W = MASK_REQUESTERS + TAG_W;
 
   // Every requester of a group must match the group's widths
   if (gcm_rd.TAG_W != TAG_W || rekey.TAG_W != TAG_W || xts_wr.TAG_W != TAG_W ||
@@ -110,7 +108,6 @@ module sme_aes
   logic [DATA_REQUESTERS-1:0] data_sel_route;
   logic [          TAG_W-1:0] data_sel_tag;
   logic [         DATA_W-1:0] data_sel_data;
-  logic                       data_out_valid;
   logic [DATA_REQUESTERS-1:0] data_out_route;
   logic [          TAG_W-1:0] data_out_tag;
   logic [         DATA_W-1:0] data_out_data;
@@ -138,25 +135,40 @@ module sme_aes
       .sel_data    (data_sel_data)
   );
 
+  // The requester valids travel beside the lane in a reset pipeline of their own, so that
+  // each rsp_valid leaves from one flop. The lane's own valid is not needed.
+  /* verilator lint_off PINCONNECTEMPTY */
   sme_aes_lane #(
       .BLOCKS(SME_LINE_BLOCKS),
-      .SIDE_W(DATA_SIDE_W)
+      .SIDE_W(TAG_W)
   ) u_data_lanes (
       .clk       (clk),
       .rst_n     (rst_n),
       .in_valid  (data_sel_valid),
       .in_decrypt(data_sel_decrypt),
-      .in_side   ({data_sel_route, data_sel_tag}),
+      .in_side   (data_sel_tag),
       .in_data   (data_sel_data),
       .key       (keyrd_data.key),
-      .out_valid (data_out_valid),
-      .out_side  ({data_out_route, data_out_tag}),
+      .out_valid (),
+      .out_side  (data_out_tag),
       .out_data  (data_out_data)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  logic [DATA_REQUESTERS-1:0] data_route_pipe[SME_AES_LAT];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < SME_AES_LAT; i++) data_route_pipe[i] <= '0;
+    end else begin
+      data_route_pipe[0] <= data_sel_route;
+      for (int unsigned i = 1; i < SME_AES_LAT; i++) data_route_pipe[i] <= data_route_pipe[i-1];
+    end
+  end
+  assign data_out_route = data_route_pipe[SME_AES_LAT-1];
 
   // The last stage clears only at the end of the first reset cycle, so we gate the valids
   // with rst_n to keep them low for the whole reset.
-  assign data_rsp_valid = (data_out_valid && rst_n) ? data_out_route : '0;
+  assign data_rsp_valid = rst_n ? data_out_route : '0;
 
   // Mask lane
   logic                       mask_sel_valid;
@@ -164,7 +176,6 @@ module sme_aes
   logic [MASK_REQUESTERS-1:0] mask_sel_route;
   logic [          TAG_W-1:0] mask_sel_tag;
   logic [         MASK_W-1:0] mask_sel_data;
-  logic                       mask_out_valid;
   logic [MASK_REQUESTERS-1:0] mask_out_route;
   logic [          TAG_W-1:0] mask_out_tag;
   logic [         MASK_W-1:0] mask_out_data;
@@ -192,23 +203,36 @@ module sme_aes
       .sel_data    (mask_sel_data)
   );
 
+  /* verilator lint_off PINCONNECTEMPTY */
   sme_aes_lane #(
       .BLOCKS(1),
-      .SIDE_W(MASK_SIDE_W)
+      .SIDE_W(TAG_W)
   ) u_mask_lane (
       .clk       (clk),
       .rst_n     (rst_n),
       .in_valid  (mask_sel_valid),
       .in_decrypt(mask_sel_decrypt),
-      .in_side   ({mask_sel_route, mask_sel_tag}),
+      .in_side   (mask_sel_tag),
       .in_data   (mask_sel_data),
       .key       (keyrd_mask.key),
-      .out_valid (mask_out_valid),
-      .out_side  ({mask_out_route, mask_out_tag}),
+      .out_valid (),
+      .out_side  (mask_out_tag),
       .out_data  (mask_out_data)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  assign mask_rsp_valid = (mask_out_valid && rst_n) ? mask_out_route : '0;
+  logic [MASK_REQUESTERS-1:0] mask_route_pipe[SME_AES_LAT];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < SME_AES_LAT; i++) mask_route_pipe[i] <= '0;
+    end else begin
+      mask_route_pipe[0] <= mask_sel_route;
+      for (int unsigned i = 1; i < SME_AES_LAT; i++) mask_route_pipe[i] <= mask_route_pipe[i-1];
+    end
+  end
+  assign mask_out_route = mask_route_pipe[SME_AES_LAT-1];
+
+  assign mask_rsp_valid = rst_n ? mask_out_route : '0;
 
   // Results go to every requester of the group, rsp_valid picks the owner
   assign {
