@@ -108,19 +108,19 @@ UNIT ?= sme_trk
 synth_unit:
 	SYNTH_JOBS=$(SYNTH_JOBS) syn/synth/run.sh $(BUILD)/synth_unit $(UNIT)
 
-# Layout of the reduced sizes that the README names, one block at a time (not run by CI).
+# Layout of the blocks of syn/pnr/blocks.txt at the min build's sizes (not run by CI).
+# PNR_JOBS blocks run side by side, by default as many as the cores and memory take.
 # PNR_SYNTH_ONLY=1 stops each block after synthesis, for its cell count.
 PNR_SYNTH_ONLY ?= 0
-PNR_UNITS ?= sme_csr sme_mcache_port sme_xts sme_axi_out sme_axi_in sme_aes_round
+PNR_JOBS ?=
+PNR_UNITS ?= $(shell awk '!/^\#/ && NF {print $$1}' syn/pnr/blocks.txt)
 pnr:
-	status=0; \
-	for unit in $(PNR_UNITS); do PNR_SYNTH_ONLY=$(PNR_SYNTH_ONLY) syn/pnr/run.sh $(BUILD)/pnr $$unit || status=1; done; \
-	exit $$status
+	PNR_SYNTH_ONLY=$(PNR_SYNTH_ONLY) PNR_JOBS=$(PNR_JOBS) syn/pnr/run_all.sh $(BUILD)/pnr $(PNR_UNITS)
 
 # Netlists against their RTL, from unknown flop state. sme_csr is checked on its routed
 # netlist. sme_xts is checked on the netlist of its synthesis step
-# (make pnr PNR_UNITS=sme_xts PNR_SYNTH_ONLY=1), not on a laid-out one, because its
-# layout does not finish. GLS_SEED picks the traffic and the OpenSSL cases.
+# (make pnr PNR_UNITS=sme_xts PNR_SYNTH_ONLY=1). GLS_SEED picks the traffic and the
+# OpenSSL cases.
 GLS_UNITS ?= sme_csr sme_xts
 GLS_NETLIST_sme_csr = $(BUILD)/pnr/sme_csr/flow/results/asap7/sme_csr/base/6_final.v
 GLS_NETLIST_sme_xts = $(BUILD)/pnr/sme_xts/sme_xts.v

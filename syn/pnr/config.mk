@@ -21,6 +21,7 @@ MACRO_DIR = $(PLATFORM_DIR)
 export ADDITIONAL_LEFS = $(foreach macro,fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64,$(MACRO_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64,$(MACRO_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macros.tcl
 export GDS_ALLOW_EMPTY  = fake.*
 export ADDER_MAP_FILE   =
 
@@ -45,4 +46,6 @@ export PLACE_DENSITY = 0.55
 export REMOVE_ABC_BUFFERS = 1
 
 export HOLD_SLACK_MARGIN = 10
+export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))hold.tcl
 export SETUP_SLACK_MARGIN = 0

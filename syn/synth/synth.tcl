@@ -39,6 +39,24 @@ proc module_list {file} {
 }
 
 # read_slang derives one module per instance, named after its path
+proc instance_module {modules parent path} {
+  set full "[lindex [split $parent \$] 1].$path"
+  set found {}
+  foreach name $modules {
+    if {[lindex [split $name \$] 1] eq $full} {
+      lappend found $name
+    }
+  }
+  if {[llength $found] != 1} {
+    error "expected one instance at $full, found [llength $found]"
+  }
+  return [lindex $found 0]
+}
+
+proc glob_quote {name} {
+  return [string map {[ \\[ ] \\] * \\* ? \\? $ \\$} $name]
+}
+
 proc unit_module {modules unit} {
   set found [lsearch -all -inline -glob $modules "$unit\$sme_top.*"]
   if {[llength $found] != 1} {
@@ -84,9 +102,59 @@ if {$top eq "sme_top"} {
   hierarchy -top sme_top
 } else {
 
-  # Our unit becomes the top, interfaces flattened to ports
-  hierarchy -top [unit_module $modules $top]
+  # Our unit becomes the top, interfaces flattened to ports. A layout block can
+  # instead take one instance inside the unit (SME_PART, its path below the
+  # unit), and can cut instances out of its top (SME_CUT), their pins becoming
+  # ports of the block.
+  set module [unit_module $modules $top]
+  if {[info exists ::env(SME_PART)] && $::env(SME_PART) ne ""} {
+    set module [instance_module $modules $module $::env(SME_PART)]
+  }
+  set round_top [string match {sme_aes_round$*} $module]
+  hierarchy -top $module
+
+  # A cut instance may sit deeper than the top, so the top is flattened down
+  # to the cut instances first
+  set cuts {}
+  if {[info exists ::env(SME_CUT)]} {
+    set cuts $::env(SME_CUT)
+    foreach cut $cuts {
+      setattr -mod -set keep_hierarchy 1 [glob_quote [instance_module $modules $module $cut]]
+    }
+    setattr -mod -set keep_hierarchy 1 {sme_aes_round$*}
+    flatten -noscopeinfo
+  }
+  if {[info exists ::env(SME_BLOCK)] && $::env(SME_BLOCK) ne ""} {
+    set top $::env(SME_BLOCK)
+  }
   yosys rename -top $top
+  if {[llength $cuts]} {
+    foreach cut $cuts {
+      set cell [glob_quote $cut]
+      select -assert-count 1 "$top/c:$cell"
+      expose -evert -sep __ "$top/c:$cell"
+
+      # The clock stays inside the block
+      delete -port "$top/w:${cell}__clk"
+
+      # Plain port names for the flow, g_mul[0].u_mul__y becoming g_mul_0_u_mul__y
+      tee -q -o $build/cut_$top.txt select -list "$top/w:${cell}__*"
+      set listing [open $build/cut_$top.txt]
+      set wires [split [string trim [read $listing]] "\n"]
+      close $listing
+      yosys cd $top
+      foreach wire $wires {
+        set name [lindex [split [string trim $wire] /] end]
+        set plain [string map {[ _ ] {} . _} $name]
+        if {$plain ne $name} {
+          yosys rename $name $plain
+        }
+      }
+      yosys cd
+      file delete $build/cut_$top.txt
+    }
+    hierarchy -top $top
+  }
 
   # The AES round stages stay modules. Flatten what is below them, then map
   # each distinct stage once and point every copy of it at that one.
@@ -143,6 +211,9 @@ close $constr
 # The AES round stages get the deeper script of the round-stage run, the
 # rest a single mapping pass to keep the run time down
 set rounds {sme_aes_round$*}
+if {[info exists round_top] && $round_top} {
+  set rounds $top
+}
 abc -D 1667 -script $root/syn/round/round.abc -constr $build/abc_$top.constr {*}$lib_args {*}$dont_use $rounds
 abc -D 1667 -script $root/syn/synth/synth.abc -constr $build/abc_$top.constr {*}$lib_args {*}$dont_use * $rounds %d
 
