@@ -150,7 +150,7 @@ metadata protocol", are named in the W rows that they belong to.
      - The round stage is synthesized and timed alone before the lanes are
        replicated.
      - ``make round`` synthesizes the round stage alone and fails on a
-       missing or negative slack, and ``make pnr PNR_UNITS=sme_aes_round``
+       missing or negative slack, and ``make pnr PNR_UNITS=sme_aes_data_round_1``
        lays it out. Neither is part of ``make test``.
    * - 11
      - Hammering one line overflowed every 63 writes.

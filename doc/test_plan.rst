@@ -2289,8 +2289,9 @@ Layout checks
 synthesized at the min build's sizes and taken through the OpenROAD flow on
 ASAP7, and ``syn/pnr/report.py`` fails it on a missing report, negative setup
 or hold slack at the WC or BC corner, an unrouted net, a router DRC violation
-or an antenna violation. The README lists the blocks, their figures and the
-units that are too large to lay out on this machine.
+or an antenna violation, and a block of more than 40,000 cells after
+synthesis fails before the flow. The README lists the blocks and their
+figures.
 
 Gate-level check
 ----------------
@@ -2308,8 +2309,7 @@ sme_xts    synthesized, ``build/pnr/sme_xts/sme_xts.v``            ``sme_xts_gls
 =========  ======================================================  ============================
 
 The ``sme_xts`` check runs on the netlist of the synthesis step
-(``make pnr PNR_UNITS=sme_xts PNR_SYNTH_ONLY=1``), not on a laid-out one,
-because the layout of ``sme_xts`` does not finish on this machine. It covers
+(``make pnr PNR_UNITS=sme_xts PNR_SYNTH_ONLY=1``), not on a laid-out one. It covers
 the mapping and the register file macros but not what placement, clock tree
 synthesis and routing change.
 
@@ -2350,7 +2350,7 @@ then differed in 906 of the 1,314 traced clocks.
 sme_xts
 ~~~~~~~
 
-``sme_xts`` is the one unit of ``make pnr`` with RAM macros. Its two tweak
+``sme_xts`` is the one unit with RAM macros that ``make pnr`` lays out whole. Its two tweak
 delay lines (16 rows of 512 bits) are each mapped by ``sme_ram_1r1w`` to twelve
 ``fakeregfile_32x46`` macros, so the synthesized netlist holds 24 macros,
 4 flops (the delay pointer), 2,056 XOR2 cells and 288 buffers in front of

@@ -34,9 +34,10 @@ set_load 3.898 [all_outputs]
 
 # Round stage override
 #
-# Every port of an AES round stage block (sme_aes_data_round_1 and the like)
-# but clk and rst_n is driven straight by the previous stage's flops in the lane, so those inputs are timed from a flop
-# instead of the 333.4 ps budget for ports behind logic. The delays are the
+# Every port of a round stage block (sme_aes_data_round_1 and the like) but
+# clk and rst_n is driven straight by the previous stage's flops in the lane,
+# so those inputs are timed from a flop instead of the 333.4 ps budget for
+# ports behind logic. The delays are the
 # clock-to-output delay of DFFHQNx1_ASAP7_75t_R at no load (59 ps slow, 27 ps
 # fast) with 40 ps more on max for the wire between stages, and the flop drives
 # the port so its load is counted too. rst_n comes from reset logic and keeps

@@ -38,7 +38,8 @@ printf '%s\n' -GNUM_KEYS=16 -GNUM_TRK=32 -GMETA_KB=16 "-f $root/rtl/sme.f" >"$bu
 SME_TOP=$top SME_BLOCK=$block SME_PART=$part SME_CUT=$cut SME_FILES=$build/min.f SME_UNITS="" \
   yosys -q -l "$build/yosys.log" -c "$root/syn/synth/synth.tcl" || fail "yosys failed, see $build/yosys.log"
 [ -s "$build/$block.v" ] || fail "no netlist"
-cells=$(grep -E '^ +[0-9]+ .* cells$' "$build/stat_$block.txt" | head -1 | awk '{print $1}')
+cells=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1]))["design"]["num_cells"])' \
+  "$build/stat_$block.json") || fail "no cell count in $build/stat_$block.json"
 echo "$block: $cells cells after synthesis"
 
 # Past 40,000 cells a block does not route on the machines we have, and the

@@ -141,8 +141,8 @@ limits each one:
 | `sme_mcache` alone at 64 KiB | no negative slack, at most 200,000 cells | -339.7 ps, 365,709 cells on design `b4d45b2`, not run since | `make synth_unit UNIT=sme_mcache` |
 | `sme_walk` and `sme_trk` inside `sme_top` | no negative slack | -327.6 ps and -131.8 ps on design `14f1ca3` (both met alone there); `sme_trk` alone on the current design +60.8 ps | `make synth`, `make synth_unit UNIT=sme_trk` |
 | Unit outputs from a flop | every output, exemptions in the design document | `sme_trk` drives 62 ports from logic; see `unit_outputs` for the others | `make synth_unit` |
-| AES round stage layout, slow corner | no negative slack | -7.45 ps at global routing with one select copy per byte, detailed routing not finished (routed with one select on design `0cf0c50`: -1.3 ps) | `make pnr PNR_UNITS=sme_aes_round` |
-| `sme_xts` layout | routed clean | stops at clock tree synthesis on hold (-49.2 ps), not run since the RAM wrapper's read hold | `make pnr PNR_UNITS=sme_xts` |
+| AES round stage layout, slow corner | no negative slack | -7.45 ps at global routing as the old single-stage block, detailed routing not finished (routed with one select on design `0cf0c50`: -1.3 ps); the 28 round stage blocks not laid out | `make pnr PNR_UNITS=sme_aes_data_round_1` |
+| Every block of `make pnr` | routed clean, at most 40,000 cells | 5 of 82 blocks pass (`sme_xts` on `2a0b1ce`); the blocks of the seven larger units not laid out; `sme_rekey_page` 107,752 cells, and by estimate the MSHRs, the eviction walkers and more of `sme_mcache`, over 40,000 | `make pnr` |
 | CI time on a clean clone, 8 cores | about half an hour | about 85 minutes estimated (`make test` 61.2 minutes on `f28a58c` and `make mutants` 23.2 minutes, both on a shared machine); the last CI run on record, of `60ddd28`, failed after 85 minutes | `.ci/run` |
 | Coverage in CI | `make coverage` in CI | not run in CI, 99 minutes alone | `make coverage` |
 
@@ -411,32 +411,58 @@ test bugs that each proof catches.
 
 ## Place and route
 
-`make pnr` takes blocks of the engine one at a time through the OpenROAD flow
-scripts on ASAP7, from one config (`syn/pnr/config.mk`) and one SDC
-(`syn/pnr/constraint.sdc`). The engine as a whole is far beyond what routes on
-this machine (`make pnr` took 106 minutes for the 40,208 cells of
-`sme_aes_round`), so `make pnr` lays out reduced sizes: every unit of
-`sme_top` that stays near 30,000 cells at the min build's sizes
-(`NUM_KEYS=16`, `NUM_TRK=32`, `META_KB=16`), and one AES round stage
-(`sme_aes_round`, round 1, four blocks) in place of the cipher. It is not
-part of CI.
+`make pnr` takes the engine through the OpenROAD flow scripts on ASAP7 in
+blocks, at the min build's sizes (`NUM_KEYS=16`, `NUM_TRK=32`, `META_KB=16`),
+from one config (`syn/pnr/config.mk`) and one SDC (`syn/pnr/constraint.sdc`).
+The engine as a whole is far beyond what routes on this machine, and so are
+most of its units, so every unit of `sme_top` is split into blocks of at most
+40,000 cells after synthesis. It is not part of CI.
 
-Each block's netlist comes from the project's own synthesis scripts, the
-unit made the top of `sme_top` with its interfaces flattened to ports as in
-`make synth_unit`, or the round stage as in `make round`. The flow takes it as
-`SYNTH_NETLIST_FILES`, places it, builds the clock tree, routes it and repairs
-setup and hold. `syn/pnr/corners.tcl` then times the final design at the slow
-(WC) and fast (BC) corners on parasitics extracted from the routing, and
-`syn/pnr/report.py` fails the block on a missing report or figure, negative
-setup or hold slack at either corner, an unrouted net, a router DRC violation
-or an antenna violation. Register-file macros come in through
-`ADDITIONAL_LEFS` and `ADDITIONAL_LIBS`.
+`syn/pnr/blocks.txt` lists the blocks, one a line, in the order they start.
+A block is a unit of `sme_top`, an instance inside a unit, or either of these
+with some instances cut out. The pins of a cut instance become ports of the
+block, so each piece of logic of a unit is in exactly one block, its glue
+logic included. For example `sme_trk_rdp` is the tracker's read path with
+its two FIFOs and its GCM delay RAM cut out, and each of those three is a
+block of its own. Every port of every block gets the same port budgets, so a
+path that crosses from one block to another is timed in each block up to
+its port, not as a whole.
+
+| Unit | Blocks |
+|---|---|
+| `sme_trk` | its glue (queues, picks, the B queue and the log), the entry table, the hold list, the page write table, both link lists, the read and write paths, the GCM engine, and the FIFOs, RAMs and line queues cut out of those three (19 blocks) |
+| `sme_keys` | its glue (the expander, GF multiplier, H-power RAM and the two read ports), and each of the six key RAMs of the two read ports |
+| `sme_rekey` | its glue with the writer, and the page engine |
+| `sme_ghash` | three blocks of the glue with two of the six multipliers each, so the glue is laid out three times |
+| `sme_walk` | its glue, the demand walker, the walk top and each of the four eviction walkers |
+| `sme_mcache` | its glue (with the DRAM port and bank C's lookup, decision, search and prefetch), the MSHRs, the write-back buffer, bank M and its answer engine, wait lists and tags, and bank C's answer engine, wait lists and data |
+| `sme_aes` | its glue (both schedulers and the lanes' key load), and each of the 14 round stages of the data lanes and of the mask lane |
+| `sme_csr`, `sme_mcache_port`, `sme_xts`, `sme_axi_out`, `sme_axi_in` | the unit whole |
+
+Each block's netlist comes from the project's own synthesis scripts, with the
+unit's interfaces flattened to ports as in `make synth_unit`. The flow takes
+it as `SYNTH_NETLIST_FILES`, places it, builds the clock tree, routes it and
+repairs setup and hold. `syn/pnr/corners.tcl` then times the final design at
+the slow (WC) and fast (BC) corners on parasitics extracted from the routing,
+and `syn/pnr/report.py` fails the block on a missing report or figure,
+negative setup or hold slack at either corner, an unrouted net, a router DRC
+violation or an antenna violation. A block with more than 40,000 cells after
+synthesis fails before the flow. `make pnr` fails if any block fails, and
+prints one line for each at the end.
+
+Blocks run side by side, `PNR_JOBS` at once with two cores each
+(`NUM_CORES`). By default `PNR_JOBS` is the machine's memory over 10 GB,
+at most its cores over `NUM_CORES`, which gives two on this machine.
+`PNR_UNITS` picks blocks by name, for example
+`make pnr PNR_UNITS="sme_xts sme_trk_ent"`, and `PNR_SYNTH_ONLY=1` stops every
+block after synthesis, for its cell count. Each block's log is
+`build/pnr/<block>.out`.
 
 | Constraint | Value |
 |---|---|
 | Clock `clk` | 1667 ps, 20 ps uncertainty |
 | Input delay, every input but `clk` (`rst_n` included) | 333.4 ps max, 50.0 ps min, from the clock at a register of the block |
-| Input delay of `sme_aes_round`, every input but `clk` and `rst_n` | 99 ps max (a flop's 59 ps clock-to-output delay and 40 ps of wire), 27 ps min, driven by `DFFHQNx1_ASAP7_75t_R` |
+| Input delay of a round stage block (`sme_aes_data_round_1` and the like), every input but `clk` and `rst_n` | 99 ps max (a flop's 59 ps clock-to-output delay and 40 ps of wire), 27 ps min, driven by `DFFHQNx1_ASAP7_75t_R` |
 | Output delay, every output | 333.4 ps max, 0 ps min, from the clock at a register of the block |
 | Input drive, output load | `BUFx2_ASAP7_75t_R`, 3.898 fF |
 
@@ -451,9 +477,25 @@ Because `rst_n` reaches every flop as one unbuffered net until placement,
 the floorplan step removes the synthesis buffers (`REMOVE_ABC_BUFFERS`)
 instead of repairing timing on that net. Placement buffers it.
 
+The register-file macros are placed by `syn/pnr/macros.tcl` in one array at
+the middle of the die, with a 12 um channel on the pin side of each column.
+Left to the macro placer, the 24 macros of `sme_xts` went to the die edges,
+far from each other, and at the fast corner their clock arrived about 50 ps
+after that of the flops. With the 50 ps hold time of a macro's write pins
+and the 20 ps uncertainty, every write data pin then failed hold by up to
+59 ps. In the array they still need hold buffers, about 3,500 for the 1,104
+write data pins of `sme_xts`, which is more than the 20 % of the instance
+count that hold repair adds by default. `syn/pnr/hold.tcl` lets it add up to
+60 % at clock tree synthesis and global routing. Before these two settings
+the `sme_xts` layout stopped at clock tree synthesis with the buffer limit
+reached.
+
 `sme_mcache_port` has no clock and no register, since the wait-list answer
 channels pass through it. The SDC times such a block port to port against a
-virtual clock with the same port budgets.
+virtual clock with the same port budgets. It is a few hundred cells behind
+4,431 pins, so its die is sized by the pins on its edge (1.2 % utilisation
+asked for), and `sme_xts`, `sme_axi_in` and `sme_axi_out` get 15 % and pins
+one track apart for the same reason.
 
 ### Results
 
@@ -461,72 +503,71 @@ Figures from `make pnr` runs that finished, on two cores of a machine shared
 with other runs, so the flow times are long by an unknown amount. Cells are
 standard cells after the flow, clock and hold buffers included. The flow
 time runs from floorplan to the final report. The design column gives the
-commit whose RTL was laid out.
+commit whose RTL was laid out, and the flow column the commit of the flow
+settings where they differ from the design.
 
-| Block | Design | Size | Cells | Area | Utilisation | WC setup | WC hold | BC setup | BC hold | DRC | Antenna | Flow time | Result |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `sme_csr` | `aefb75b` | no size parameter | 12,026 | 1,642.2 um² | 41.4 % | +242.1 ps | +43.4 ps | +818.2 ps | +26.9 ps | 0 | 0 | 108 min | pass |
-| `sme_mcache_port` | `123d59e` | no size parameter | 1,393 | 81.5 um² | 3.0 % | +581.6 ps | +42.4 ps | +788.4 ps | +36.0 ps | 0 | 0 | 18 min | pass |
-| `sme_axi_out` | `aefb75b` | no size parameter | 16,226 | 1,912.2 um² | 20.2 % | +376.1 ps | +67.2 ps | +743.2 ps | +29.4 ps | 0 | 0 | 208 min | pass |
-| `sme_axi_in` | `2ea37c8` | no size parameter | 16,204 | 2,250.9 um² | 17.3 % | +419.8 ps | +52.9 ps | +854.1 ps | +13.8 ps | 0 | 0 | 113 min | pass |
-| `sme_aes_round` | `0cf0c50` | round 1, four blocks | 40,208 | 4,563.0 um² | 47.4 % | -1.3 ps | +42.8 ps | +802.9 ps | +19.4 ps | 0 | 0 | 106 min | fail (WC setup) |
+| Block | Design | Cells | Area | Utilisation | WC setup | WC hold | BC setup | BC hold | DRC | Antenna | Flow time | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `sme_csr` | `aefb75b` | 12,026 | 1,642.2 um² | 41.4 % | +242.1 ps | +43.4 ps | +818.2 ps | +26.9 ps | 0 | 0 | 108 min | pass |
+| `sme_mcache_port` | `123d59e` | 1,393 | 81.5 um² | 3.0 % | +581.6 ps | +42.4 ps | +788.4 ps | +36.0 ps | 0 | 0 | 18 min | pass |
+| `sme_axi_out` | `aefb75b` | 16,226 | 1,912.2 um² | 20.2 % | +376.1 ps | +67.2 ps | +743.2 ps | +29.4 ps | 0 | 0 | 208 min | pass |
+| `sme_axi_in` | `2ea37c8` | 16,204 | 2,250.9 um² | 17.3 % | +419.8 ps | +52.9 ps | +854.1 ps | +13.8 ps | 0 | 0 | 113 min | pass |
+| `sme_xts` | `2a0b1ce`, flow `d330411` | 17,646 and 24 macros | 3,660.9 um² | 19.1 % | +663.6 ps | +42.4 ps | +826.3 ps | +12.3 ps | 0 | 0 | 53 min | pass |
 
-None of the four units that pass contains the RAM wrapper. Their netlists
-after synthesis (`make pnr PNR_SYNTH_ONLY=1`) are the same, byte for byte,
-on `2ea37c8` and on `aefb75b`, which holds the wrapper's read hold, and
-their RTL has not changed since, so each row is also the layout of the
-current design. No layout has been changed by an ECO or a metal change, so the tree holds no
+None of `sme_csr`, `sme_mcache_port`, `sme_axi_out` and `sme_axi_in` contains
+the RAM wrapper. Their netlists after synthesis (`make pnr PNR_SYNTH_ONLY=1`)
+are the same, byte for byte, on `2ea37c8` and on `aefb75b`, which holds the
+wrapper's read hold, and their RTL has not changed since, so each row is also
+the layout of the current design. They were laid out before the macro array
+and the hold repair setting, which do not touch a block without macros. No
+layout has been changed by an ECO or a metal change, so the tree holds no
 such script. `make gls GLS_UNITS=sme_csr` passes on the routed netlist of the
 `sme_csr` row (1,314 cycles against the RTL, no unknown output after reset).
 
-The round stage's inputs are driven by the previous stage's output flops in
-its lane, so its layout times them from such a flop (its clock-to-output
-delay and a wire allowance) instead of the 333.4 ps that ports behind logic
-get. The `sme_aes_round` row is for design `0cf0c50`, with a single encrypt
-or decrypt select, which routes clean and misses the slow corner by 1.3 ps
-on the select's fanout (four buffers, 186 ps).
+The `sme_xts` row has 3,550 hold buffers from clock tree synthesis. Its
+netlist after synthesis is 3,748 cells, 24 of them `fakeregfile_32x46`
+macros, which are read in every clock, so synthesis drops the wrapper's read
+hold. `make gls GLS_UNITS=sme_xts` runs on that netlist, not on the routed one.
 
-In the current design the select leaves each stage in 65 flops, one per
-byte of each block and one for the key step. Each copy is its own module so
-that Yosys does not merge them, and the round-stage synthesis checks their
-number. A byte's copy drives only that byte's row shift, S-box, key
-addition and column mix output. In `make pnr PNR_UNITS=sme_aes_round` the
-stage has 30,358 cells after synthesis. It misses the slow corner by
-5.14 ps after clock tree synthesis and by 7.45 ps at global routing (16
-endpoints, -24.98 ps in total, 34,120 cells, 42.8 %), with hold at
-+19.68 ps at the fast corner. The worst path runs from the input
-`in_state[177]` through the S-box and column mix of its byte into a state
-flop, so the miss is in the round logic itself. Detailed routing runs out
-of memory on this machine (9.3 GB at the start of its second optimization
-pass), so the current stage has no routed figure.
+The other blocks have no layout yet. Their cell counts after synthesis,
+where measured (`make pnr PNR_SYNTH_ONLY=1 PNR_UNITS=<block>`, design
+`2a0b1ce`), are below. The whole units at the min build's sizes are
+`sme_trk` 328,455 cells, `sme_mcache` 357,425, `sme_walk` 281,627,
+`sme_rekey` 118,888, `sme_keys` 106,703 and `sme_ghash` 77,705, and
+`sme_aes` has not been synthesized alone.
 
-`sme_mcache_port` is 356 cells after synthesis in its `make pnr` run
-(design `123d59e`) behind 4,431 pins, so its die is sized by the pins on its edge (1.2 % utilisation asked for). The
-same holds less strongly for `sme_xts`, `sme_axi_in` and `sme_axi_out`,
-which get 15 % and pins one track apart. The other blocks in the list of
-`make pnr` have no passing run yet. Their cell counts come from its
-synthesis step (`make pnr PNR_SYNTH_ONLY=1`).
-
-| Block | Cells after synthesis | Run |
-|---|---|---|
-| `sme_xts` | 3,748 on `aefb75b`, of them 24 `fakeregfile_32x46` macros (they are read in every clock, so synthesis drops the wrapper's read hold) | stops at clock tree synthesis: hold at the macros' write data pins stays at -49.2 ps while repair adds buffers, until the flow's buffer limit. That run was made before the wrapper's read hold and has not been repeated. `make gls GLS_UNITS=sme_xts` passes on the `aefb75b` netlist (2,640 cycles) |
-
-### Blocks not laid out here
-
-The units below are not laid out by `make pnr`. The cell counts are from
-the synthesis step of `make pnr PNR_SYNTH_ONLY=1 PNR_UNITS=<unit>` at the min
-build's sizes, on design `ffcea24`, which is older than the unit table
-above. That table gives the full-size cells and slack.
-
-| Unit | Cells at min sizes |
+| Block | Cells after synthesis |
 |---|---|
-| `sme_trk` | 286,217 |
-| `sme_rekey` | 114,108 |
-| `sme_keys` | 104,111 |
-| `sme_ghash` | 77,711 |
-| `sme_walk` | not synthesized at min sizes since its walk interface was rewired |
-| `sme_aes` | not synthesized alone at min sizes |
-| `sme_mcache` | not synthesized at 16 KiB |
+| `sme_trk_ent` | 17,287 |
+| `sme_trk_hold` | 18,360 |
+| `sme_trk_pwt` | 33,025 |
+| `sme_trk_link_rd` | 12,580 |
+| `sme_trk_rdp_cirq` | 9,176 |
+| `sme_trk_rdp_girq` | 10,207 |
+| `sme_keys_glue` | 21,518 |
+| `sme_keys_data_data_ram` | 21,011 |
+| `sme_ghash_mul01` | 27,213 |
+| `sme_aes_glue` | 6,270 |
+| `sme_aes_data_round_1` | 32,136 |
+| `sme_rekey_page` | 107,752, over the limit |
+
+Some modules are larger than a block may be and have no instances left to
+cut, so their blocks fail until the RTL splits them. `sme_rekey_page` is one
+of them, measured above. By their share of Yosys's generic gate count in the
+unit (a hierarchical synthesis without cell mapping), `sme_mcache_mshr`, the
+own logic of `sme_mcache`, `sme_mcache_bankc_data` and each
+`sme_walk_evict` are far over 40,000 cells too, and `sme_mcache_wb`, the own
+logic of `sme_mcache_bankm` and of `sme_mcache_bankc_ans` are near it.
+
+The round stage blocks replace the single round stage that `make pnr` laid
+out before (`sme_aes_round`, round 1 of a data lane, synthesized alone with
+an 8-bit side band). That stage missed the slow corner by 7.45 ps at global
+routing on a path from its input `in_state[177]` through the S-box and
+column mix, and ran out of memory in detailed routing on this machine
+(9.3 GB), so the 14 data-lane round blocks are likely to fail the same way.
+Its only routed version, on design `0cf0c50` with a single encrypt or
+decrypt select, missed the slow corner by 1.3 ps (40,208 cells, 0 DRC and 0
+antenna violations).
 
 ## Known issues
 
@@ -621,19 +662,20 @@ rule), and every other line is a note.
   `sme_axi_in` (`s_axi_wready`), `sme_xts` (20 ports) and `sme_axi_out` (26
   ports) still have outputs that `make synth_unit` lists, and `sme_mcache`
   has not been rebuilt to the timing structure.
-- `make pnr` passes on `sme_csr`, `sme_mcache_port`, `sme_axi_out` and
-  `sme_axi_in` of the current design and fails as a whole. `sme_xts` stops
-  at clock tree synthesis on hold at its macros' write data pins (-49.2 ps,
-  on a design before the RAM wrapper's read hold, not run since). The AES
-  round stage, with one select copy per byte, misses the slow corner by
-  7.45 ps at global routing (`make pnr PNR_UNITS=sme_aes_round`) on a path
-  from the stage's input through the S-box and column mix, and its detailed
-  routing runs out of memory on this machine, so it has no routed figure.
+- `make pnr` lays out every unit in 82 blocks (`syn/pnr/blocks.txt`). It
+  passes on `sme_csr`, `sme_mcache_port`, `sme_axi_out`, `sme_axi_in` and
+  `sme_xts` of the current design, and fails as a whole. The blocks of
   `sme_trk`, `sme_keys`, `sme_rekey`, `sme_walk`, `sme_ghash`, `sme_aes` and
-  `sme_mcache` are too large to lay out here.
+  `sme_mcache` have no finished layout, and some of them (`sme_rekey_page`
+  measured, the MSHRs, the eviction walkers and parts of the banks by
+  estimate) are over 40,000 cells with nothing left to cut, so they fail
+  until the RTL splits them. The old single AES round stage block missed the
+  slow corner by 7.45 ps at global routing on a path from the stage's input
+  through the S-box and column mix, and its detailed routing ran out of
+  memory on this machine.
 - `make gls` checks two units against their RTL from unknown flop state:
   `sme_csr` on its routed netlist and `sme_xts`, the unit with register-file
-  macros, on its synthesized netlist, because its layout does not finish.
+  macros, on its synthesized netlist.
   Neither run checks timing, and the whole synthesized design is not run.
 - `make coverage` is not part of CI. Its one whole run (line and branch
   counters, design `5062f3a`) took 99 minutes of wall time and 224 CPU
@@ -667,7 +709,7 @@ make formal    # SymbiYosys proofs of FIFOs, grant, slave port split, error log 
 make round     # one AES round stage synthesized and timed at the ASAP7 slow corner
 make synth     # every unit synthesized alone, then the joined design timed at the ASAP7 slow corner, report in build/synth
 make synth_unit UNIT=sme_trk  # named units synthesized alone and timed flop to flop, report in build/synth_unit
-make pnr       # layout of the reduced sizes, one block at a time, reports in build/pnr (not in CI)
+make pnr       # layout of every unit in blocks, PNR_JOBS side by side, reports in build/pnr (not in CI)
 make gls       # routed sme_csr and synthesized sme_xts netlists against their RTL in Icarus (GLS_UNITS, GLS_SEED)
 make model     # Murphi models of the metadata protocol (needs the rumur package)
 ```
