@@ -142,7 +142,7 @@ limits each one:
 | `sme_walk` and `sme_trk` inside `sme_top` | no negative slack | -327.6 ps and -131.8 ps on design `14f1ca3` (both met alone there); `sme_trk` alone on the current design +60.8 ps | `make synth`, `make synth_unit UNIT=sme_trk` |
 | Unit outputs from a flop | every output, exemptions in the design document | `sme_trk` drives 62 ports from logic; see `unit_outputs` for the others | `make synth_unit` |
 | AES round stage layout, slow corner | no negative slack | -7.45 ps at global routing as the old single-stage block, detailed routing not finished (routed with one select on design `0cf0c50`: -1.3 ps); the 28 round stage blocks not laid out | `make pnr PNR_UNITS=sme_aes_data_round_1` |
-| Every block of `make pnr` | routed clean, at most 40,000 cells | 5 of 82 blocks pass (`sme_xts` on `2a0b1ce`); the blocks of the seven larger units not laid out; `sme_rekey_page` 107,752 cells, and by estimate the MSHRs, the eviction walkers and more of `sme_mcache`, over 40,000 | `make pnr` |
+| Every block of `make pnr` | routed clean, at most 40,000 cells | 5 of 82 blocks pass (`sme_xts` on `2a0b1ce`); the blocks of the seven larger units not laid out; `sme_rekey_page` 107,752 cells over 40,000, and by estimate the MSHRs and the eviction walkers likely too | `make pnr` |
 | CI time on a clean clone, 8 cores | about half an hour | about 85 minutes estimated (`make test` 61.2 minutes on `f28a58c` and `make mutants` 23.2 minutes, both on a shared machine); the last CI run on record, of `60ddd28`, failed after 85 minutes | `.ci/run` |
 | Coverage in CI | `make coverage` in CI | not run in CI, 99 minutes alone | `make coverage` |
 
@@ -538,26 +538,34 @@ where measured (`make pnr PNR_SYNTH_ONLY=1 PNR_UNITS=<block>`, design
 
 | Block | Cells after synthesis |
 |---|---|
+| `sme_trk_glue` | 34,313 |
 | `sme_trk_ent` | 17,287 |
 | `sme_trk_hold` | 18,360 |
 | `sme_trk_pwt` | 33,025 |
 | `sme_trk_link_rd` | 12,580 |
+| `sme_trk_rdp` | 30,655 |
 | `sme_trk_rdp_cirq` | 9,176 |
 | `sme_trk_rdp_girq` | 10,207 |
+| `sme_trk_gcm` | 16,421 |
 | `sme_keys_glue` | 21,518 |
 | `sme_keys_data_data_ram` | 21,011 |
 | `sme_ghash_mul01` | 27,213 |
+| `sme_walk_glue` | 22,885 |
+| `sme_mcache_bankc_ans` | 17,289 |
 | `sme_aes_glue` | 6,270 |
 | `sme_aes_data_round_1` | 32,136 |
 | `sme_rekey_page` | 107,752, over the limit |
 
 Some modules are larger than a block may be and have no instances left to
 cut, so their blocks fail until the RTL splits them. `sme_rekey_page` is one
-of them, measured above. By their share of Yosys's generic gate count in the
-unit (a hierarchical synthesis without cell mapping), `sme_mcache_mshr`, the
-own logic of `sme_mcache`, `sme_mcache_bankc_data` and each
-`sme_walk_evict` are far over 40,000 cells too, and `sme_mcache_wb`, the own
-logic of `sme_mcache_bankm` and of `sme_mcache_bankc_ans` are near it.
+of them, measured above. The other candidates are known only by Yosys's
+generic gate count from a hierarchical synthesis of their unit, which has
+run from 0.4 to 1.8 times the mapped cell count on the blocks measured. By
+that count the MSHRs (`sme_mcache_mshr`, 260,498 gates) and each eviction
+walker (`sme_walk_evict`, about 59,800) are likely over 40,000 cells, and
+the own logic of `sme_mcache` (about 78,000), bank C's line data
+(`sme_mcache_bankc_data`, 54,177), bank M's own logic (46,596) and the
+write-back buffer (`sme_mcache_wb`, 39,922) may be.
 
 The round stage blocks replace the single round stage that `make pnr` laid
 out before (`sme_aes_round`, round 1 of a data lane, synthesized alone with
@@ -667,9 +675,8 @@ rule), and every other line is a note.
   `sme_xts` of the current design, and fails as a whole. The blocks of
   `sme_trk`, `sme_keys`, `sme_rekey`, `sme_walk`, `sme_ghash`, `sme_aes` and
   `sme_mcache` have no finished layout, and some of them (`sme_rekey_page`
-  measured, the MSHRs, the eviction walkers and parts of the banks by
-  estimate) are over 40,000 cells with nothing left to cut, so they fail
-  until the RTL splits them. The old single AES round stage block missed the
+  measured, the MSHRs and the eviction walkers by estimate) are over 40,000
+  cells with nothing left to cut, so they fail until the RTL splits them. The old single AES round stage block missed the
   slow corner by 7.45 ps at global routing on a path from the stage's input
   through the S-box and column mix, and its detailed routing ran out of
   memory on this machine.
