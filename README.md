@@ -560,7 +560,7 @@ Some modules are larger than a block may be and have no instances left to
 cut, so their blocks fail until the RTL splits them. `sme_rekey_page` is one
 of them, measured above. The other candidates are known only by Yosys's
 generic gate count from a hierarchical synthesis of their unit, which has
-run from 0.4 to 1.8 times the mapped cell count on the blocks measured. By
+run from 0.4 to 2.1 times the mapped cell count on the blocks measured. By
 that count the MSHRs (`sme_mcache_mshr`, 260,498 gates) and each eviction
 walker (`sme_walk_evict`, about 59,800) are likely over 40,000 cells, and
 the own logic of `sme_mcache` (about 78,000), bank C's line data
