@@ -22,6 +22,8 @@ interface sme_xts_if;
   logic         rd_rsp_valid;
   sme_trk_idx_t rd_rsp_entry;
   sme_data_t    rd_rsp_data;
+  // A read line's lane grant, one cycle late; its result follows SME_AES_LAT cycles later
+  logic         rd_grant;
 
   // Write line encryption, last in the data group
   logic         wr_valid;
@@ -52,6 +54,7 @@ interface sme_xts_if;
       input rd_rsp_valid,
       input rd_rsp_entry,
       input rd_rsp_data,
+      input rd_grant,
       output wr_valid,
       output wr_entry,
       output wr_keyid,
@@ -80,6 +83,7 @@ interface sme_xts_if;
       output rd_rsp_valid,
       output rd_rsp_entry,
       output rd_rsp_data,
+      output rd_grant,
       input wr_valid,
       input wr_entry,
       input wr_keyid,

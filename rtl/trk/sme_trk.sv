@@ -868,6 +868,7 @@ module sme_trk
       .xts_rd_rsp_valid(xts.rd_rsp_valid),
       .xts_rd_rsp_entry(xts.rd_rsp_entry),
       .xts_rd_rsp_data (xts.rd_rsp_data),
+      .xts_rd_grant    (xts.rd_grant),
       .ghash           (ghash_rd),
       .mask_rd_data    (mask_rd_data),
       .slot_rd_data    (slot_rd_data),

@@ -79,6 +79,7 @@ module sme_trk_rdp
     input  sme_trk_idx_t xts_rd_rsp_entry,
     // verilator lint_on UNUSEDSIGNAL
     input  sme_data_t    xts_rd_rsp_data,
+    input  logic         xts_rd_grant,
 
     // GCM check
            sme_ghash_if.client                      ghash,
@@ -128,7 +129,8 @@ module sme_trk_rdp
   localparam int unsigned GH_LAT = ghash.LATENCY;
   localparam int unsigned GH_ENTRY_W = ghash.ENTRY_W;
   localparam int unsigned GH_DELAY_W = $clog2(GH_LAT);
-  // A hash granted this many cycles after a decryption returns in the same cycle
+  // A hash granted this many cycles after a decryption's grant is seen returns in the
+  // same cycle
   localparam int unsigned XTS_AHEAD = SME_AES_LAT - GH_LAT;
   localparam int unsigned GRES_W = SME_DATA_W + 4;
   // Queues behind the cipher and check input registers
@@ -438,7 +440,7 @@ module sme_trk_rdp
     if (!rst_n) begin
       xts_grants_q <= '0;
     end else begin
-      xts_grants_q <= {xts_grants_q[XTS_AHEAD-2:0], xts_rd_valid && xts_rd_ready};
+      xts_grants_q <= {xts_grants_q[XTS_AHEAD-2:0], xts_rd_grant};
     end
   end
 
