@@ -14,8 +14,8 @@ module sme_ghash_chk (
   localparam int unsigned LAT = trk_rd.LATENCY;
   localparam int unsigned ENTRY_W = trk_rd.ENTRY_W;
   localparam int unsigned TAG_W = sme_pkg::SME_TAG_W;
-  // Grant age limit plus the clients that can go ahead of an urgent one
-  localparam int unsigned WAIT_MAX = 32 + CLIENTS - 1;
+  // Each client ahead in the round robin may hold the offer for three cycles
+  localparam int unsigned WAIT_MAX = CLIENTS * 3 + 1;
 
   logic [CLIENTS-1:0] valid;
   logic [CLIENTS-1:0] ready;
@@ -64,17 +64,15 @@ module sme_ghash_chk (
 
   default disable iff (!rst_n);
 
-  // One grant per clock, only to a request
-  a_one_grant :
+  // One client offered the datapath in each clock
+  a_one_ready :
   assert property ($onehot0(ready));
-  a_grant_valid :
-  assert property ((ready & ~valid) == '0);
   a_ready_known :
   assert property (!$isunknown(ready));
 
-  // Power read of the granted request
+  // Power read of the granted request, a cycle after its grant
   a_hpow_valid :
-  assert property (hpow.valid == (ready != '0));
+  assert property (hpow.valid == ($past((ready & valid) != '0)));
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
     a_req_valid_known :
@@ -87,7 +85,11 @@ module sme_ghash_chk (
     assert property (rsp_valid[c] |-> !$isunknown({rsp_entry[c], rsp_match[c]}));
 
     a_hpow_key :
-    assert property (ready[c] |-> hpow.keyid == keyid[c] && hpow.internal == internal[c]);
+    assert property (ready[c] && valid[c] |=> hpow.keyid == $past(
+        keyid[c]
+    ) && hpow.internal == $past(
+        internal[c]
+    ));
 
     // Fixed latency to the client that was granted
     a_rsp_lat :

@@ -3,8 +3,14 @@
 // H^(7-i), so the six products add up to the whole GHASH. A metadata line leads with a
 // zero block and puts its four AAD blocks where the ciphertext goes. The sum is reduced
 // once, masked with E(K, J0) and compared on its first 56 bits. Four clients share the
-// datapath through a fixed-priority grant with an age bound, and each result goes back to
-// the client that was granted, LATENCY cycles after the grant.
+// datapath, and each result goes back to the client that was granted, LATENCY cycles
+// after the grant.
+//
+// The readies are flops, so one client is offered the datapath a cycle ahead. The offer
+// stays with a client that has shown a request until it is taken or has gone unused for
+// HOLD cycles, because a client may drop its valid for a cycle (the tracker's read side
+// does so around decryption results). It then moves round robin to the next client with a
+// request, and with no request anywhere it goes to the tracker's read side.
 module sme_ghash
   import sme_pkg::*;
 (
@@ -19,7 +25,9 @@ module sme_ghash
 );
 
   localparam int unsigned CLIENTS = 4;
-  localparam int unsigned AGE_LIMIT = 32;
+  localparam int unsigned CLIENT_W = $clog2(CLIENTS);
+  localparam int unsigned HOLD = 2;
+  localparam int unsigned HOLD_W = $clog2(HOLD + 1);
   localparam int unsigned ENTRY_W = trk_rd.ENTRY_W;
   localparam int unsigned SLOTS = SME_HPOW_N;
   localparam int unsigned PRODUCT_W = 2 * SME_BLOCK_W - 1;
@@ -101,6 +109,17 @@ module sme_ghash
   logic       [  CLIENTS-1:0][  ENTRY_W-1:0] client_entry;
   logic       [  CLIENTS-1:0]                grant;
 
+  // Offer
+  logic       [  CLIENTS-1:0]                offer_q;
+  logic       [  CLIENTS-1:0]                seen_q;
+  logic       [   HOLD_W-1:0]                unused_q;
+  logic       [  CLIENTS-1:0]                waiting;
+  logic       [  CLIENTS-1:0]                others;
+  logic                                      holder_waits;
+  logic       [  CLIENTS-1:0]                offer_next;
+  logic       [ CLIENT_W-1:0]                holder;
+  logic       [  CLIENTS-1:0]                rotated;
+
   // Granted request
   logic                                      req_valid;
   logic                                      req_meta;
@@ -111,6 +130,27 @@ module sme_ghash
   logic       [SME_TAG_W-1:0]                req_mask;
   logic       [SME_TAG_W-1:0]                req_expect;
   logic       [  ENTRY_W-1:0]                req_entry;
+
+  logic                                      a0_valid;
+  logic                                      a0_meta;
+  sme_keyid_t                                a0_keyid;
+  logic                                      a0_internal;
+  sme_line_t                                 a0_line;
+  sme_data_t                                 a0_data;
+  logic       [SME_TAG_W-1:0]                a0_mask;
+  logic       [SME_TAG_W-1:0]                a0_expect;
+  logic       [  ENTRY_W-1:0]                a0_entry;
+  logic       [  CLIENTS-1:0]                a0_route;
+
+  logic                                      a1_valid;
+  logic                                      a1_meta;
+  sme_keyid_t                                a1_keyid;
+  sme_line_t                                 a1_line;
+  sme_data_t                                 a1_data;
+  logic       [SME_TAG_W-1:0]                a1_mask;
+  logic       [SME_TAG_W-1:0]                a1_expect;
+  logic       [  ENTRY_W-1:0]                a1_entry;
+  logic       [  CLIENTS-1:0]                a1_route;
 
   sme_block_t                                aad_block;
   sme_data_t                                 line_blocks;
@@ -159,18 +199,58 @@ module sme_ghash
   assign client_expect = {rekey.req_expect, meta.req_expect, trk_wr.req_expect, trk_rd.req_expect};
   assign client_entry = {rekey.req_entry, meta.req_entry, trk_wr.req_entry, trk_rd.req_entry};
 
-  // Grant
-  sme_grant #(
-      .REQUESTERS(CLIENTS),
-      .AGE_LIMIT (AGE_LIMIT)
-  ) u_grant (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_valid(client_valid),
-      .req_grant(grant)
-  );
+  // Offer for the next cycle
+  assign grant = client_valid & offer_q;
+  assign waiting = (seen_q | client_valid) & ~grant;
+  assign holder_waits = ((seen_q & offer_q) != '0) && (unused_q != HOLD_W'(HOLD));
+  assign others = waiting & ~offer_q;
 
-  assign {rekey.req_ready, meta.req_ready, trk_wr.req_ready, trk_rd.req_ready} = grant;
+  always_comb begin
+    holder = '0;
+    for (int unsigned c = 0; c < CLIENTS; c++) begin
+      if (offer_q[c]) begin
+        holder = CLIENT_W'(c);
+      end
+    end
+  end
+
+  always_comb begin
+    rotated = '0;
+    for (int unsigned k = CLIENTS; k >= 1; k--) begin
+      if (others[(32'(holder)+k)%CLIENTS]) begin
+        rotated = '0;
+        rotated[(32'(holder)+k)%CLIENTS] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (grant != '0) begin
+      offer_next = (others != '0) ? rotated : offer_q;
+    end else if (holder_waits) begin
+      offer_next = offer_q;
+    end else if (others != '0) begin
+      offer_next = rotated;
+    end else begin
+      offer_next = CLIENTS'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_q  <= CLIENTS'(1);
+      seen_q   <= '0;
+      unused_q <= '0;
+    end else begin
+      offer_q  <= offer_next;
+      seen_q   <= waiting & ~((offer_q != offer_next) ? offer_q & ~client_valid : '0);
+      unused_q <= (grant == '0 && offer_next == offer_q) ? unused_q + HOLD_W'(holder_waits) : '0;
+    end
+  end
+
+  // Readies are masked in reset because the first reset edge has not yet set the offer
+  assign {rekey.req_ready, meta.req_ready, trk_wr.req_ready, trk_rd.req_ready} =
+      rst_n ? offer_q : '0;
 
   always_comb begin
     req_meta     = 1'b0;
@@ -195,27 +275,61 @@ module sme_ghash
     end
   end
 
-  assign req_valid = (grant != '0);
+  assign req_valid = rst_n && (grant != '0);
 
-  // Powers of H, read one cycle ahead
-  assign hpow.valid = req_valid;
-  assign hpow.keyid = req_keyid;
-  assign hpow.internal = req_internal;
+  // Granted request, then the power read, which returns two cycles later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      a0_valid <= 1'b0;
+      a1_valid <= 1'b0;
+    end else begin
+      a0_valid <= req_valid;
+      a1_valid <= a0_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_valid) begin
+      a0_meta     <= req_meta;
+      a0_keyid    <= req_keyid;
+      a0_internal <= req_internal;
+      a0_line     <= req_line;
+      a0_data     <= req_data;
+      a0_mask     <= req_mask;
+      a0_expect   <= req_expect;
+      a0_entry    <= req_entry;
+      a0_route    <= grant;
+    end
+    if (a0_valid) begin
+      a1_meta   <= a0_meta;
+      a1_keyid  <= a0_keyid;
+      a1_line   <= a0_line;
+      a1_data   <= a0_data;
+      a1_mask   <= a0_mask;
+      a1_expect <= a0_expect;
+      a1_entry  <= a0_entry;
+      a1_route  <= a0_route;
+    end
+  end
+
+  assign hpow.valid = rst_n && a0_valid;
+  assign hpow.keyid = a0_keyid;
+  assign hpow.internal = a0_internal;
 
   // Block layout
-  assign aad_block = SME_BLOCK_W'({8'(req_keyid), bus_be64(64'({req_line, SME_LINE_OFS_W'(0)}))});
+  assign aad_block = SME_BLOCK_W'({8'(a1_keyid), bus_be64(64'({a1_line, SME_LINE_OFS_W'(0)}))});
 
   always_comb begin
-    line_blocks = req_data;
-    if (req_meta) begin
+    line_blocks = a1_data;
+    if (a1_meta) begin
       line_blocks[SME_DATA_W-1:SME_META_TAG_LSB] = '0;
     end
 
-    slot_block[AAD_SLOT] = req_meta ? '0 : aad_block;
+    slot_block[AAD_SLOT] = a1_meta ? '0 : aad_block;
     for (int unsigned j = 0; j < SME_LINE_BLOCKS; j++) begin
       slot_block[LINE_SLOT+j] = line_blocks[j*SME_BLOCK_W+:SME_BLOCK_W];
     end
-    slot_block[LENGTH_SLOT] = req_meta ? {bus_be64(META_TEXT_BITS), bus_be64(META_AAD_BITS)} :
+    slot_block[LENGTH_SLOT] = a1_meta ? {bus_be64(META_TEXT_BITS), bus_be64(META_AAD_BITS)} :
         {bus_be64(DATA_TEXT_BITS), bus_be64(DATA_AAD_BITS)};
   end
 
@@ -227,7 +341,7 @@ module sme_ghash
       s3_valid <= 1'b0;
       s4_valid <= '0;
     end else begin
-      s1_valid <= req_valid;
+      s1_valid <= a1_valid;
       s2_valid <= s1_valid;
       s3_valid <= s2_valid;
       s4_valid <= s3_valid ? s3_route : '0;
@@ -236,14 +350,14 @@ module sme_ghash
 
   // Stage 1, request and powers
   always_ff @(posedge clk) begin
-    if (req_valid) begin
+    if (a1_valid) begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
         s1_block[s] <= poly_order(slot_block[s]);
       end
-      s1_mask   <= req_mask;
-      s1_expect <= req_expect;
-      s1_entry  <= req_entry;
-      s1_route  <= grant;
+      s1_mask   <= a1_mask;
+      s1_expect <= a1_expect;
+      s1_entry  <= a1_entry;
+      s1_route  <= a1_route;
     end
   end
 

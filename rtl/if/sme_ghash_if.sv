@@ -5,7 +5,7 @@ interface sme_ghash_if #(
   import sme_pkg::*;
 
   // Cycles from a granted request to its result
-  localparam int unsigned LATENCY = 4;
+  localparam int unsigned LATENCY = 6;
 
   // Request, taken when req_valid and req_ready are both high
   logic                       req_valid;

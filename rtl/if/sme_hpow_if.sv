@@ -1,4 +1,4 @@
-// GHASH powers H to H^6 of one key, one cycle after the address
+// GHASH powers H to H^6 of one key, two cycles after the address
 interface sme_hpow_if;
   import sme_pkg::*;
 

@@ -132,6 +132,8 @@ module sme_keys
   logic                              hpow_in_range;
   logic                              hpow_in_range_q;
   logic                              hpow_internal_q;
+  logic                              hpow_read_q;
+  logic            [     HPOW_W-1:0] hpow_q;
 
   // Command checks
   assign cmd      = sme_key_cmd_e'(kp_cmd);
@@ -528,21 +530,30 @@ module sme_keys
     if (!rst_n) begin
       hpow_in_range_q <= 1'b0;
       hpow_internal_q <= 1'b0;
-    end else if (hpow.valid) begin
-      hpow_in_range_q <= hpow_in_range;
-      hpow_internal_q <= hpow.internal;
+      hpow_read_q     <= 1'b0;
+    end else begin
+      hpow_read_q <= hpow.valid;
+      if (hpow.valid) begin
+        hpow_in_range_q <= hpow_in_range;
+        hpow_internal_q <= hpow.internal;
+      end
     end
   end
 
-  always_comb begin
-    if (hpow_internal_q) begin
-      hpow.hpow = internal_hpow;
-    end else if (hpow_in_range_q) begin
-      hpow.hpow = hpow_ram_data;
-    end else begin
-      hpow.hpow = '0;
+  // The powers leave from a register of their own, a clock after the RAM
+  always_ff @(posedge clk) begin
+    if (hpow_read_q) begin
+      if (hpow_internal_q) begin
+        hpow_q <= internal_hpow;
+      end else if (hpow_in_range_q) begin
+        hpow_q <= hpow_ram_data;
+      end else begin
+        hpow_q <= '0;
+      end
     end
   end
+
+  assign hpow.hpow = hpow_q;
 
   // Key state for region builds. A GCM commit in progress already counts as a GCM key ID,
   // and the internal key is not fresh while its own commit is still expanding.

@@ -37,10 +37,8 @@ verilator --cc --exe --build -j 2 --assert $cov_flags \
   "$root/rtl/if/sme_hpow_if.sv" \
   "$root/rtl/if/sme_ghash_if.sv" \
   "$root/rtl/ghash/sme_ghash_mul.sv" \
-  "$root/rtl/common/sme_grant.sv" \
   "$root/rtl/ghash/sme_ghash.sv" \
   "$root/rtl/chk/sme_ghash_chk.sv" \
-  "$root/rtl/chk/sme_grant_chk.sv" \
   "$here/sme_ghash_tb.sv" \
   "$here/sme_ghash_tb.cpp"
 

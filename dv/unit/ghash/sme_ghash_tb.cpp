@@ -24,10 +24,10 @@ using Block = std::array<uint8_t, 16>;
 using Line = std::array<uint8_t, 64>;
 using Key = std::array<uint8_t, 32>;
 
-constexpr int kLatency = 4;
+constexpr int kLatency = 6;
 constexpr int kClients = 4;
-// Age limit of the grant plus the clients that can go ahead of an urgent one
-constexpr int kWaitMax = 32 + kClients - 1;
+// Every client ahead in the round robin may hold the offer for three cycles
+constexpr int kWaitMax = 3 * kClients + 1;
 const char* const kClientName[kClients] = {"trk_rd", "trk_wr", "meta", "rekey"};
 constexpr int kPowers = 6;
 constexpr int kTagBytes = 7;
@@ -311,12 +311,12 @@ class Bench {
     put_scalar(dut_->req_valid, c, 1, 1);
   }
 
-  // Key table model: the powers read at the address appear one cycle later, noise
+  // Key table model: the powers read at the address appear two cycles later, noise
   // in every other cycle
   void drive_hpow() {
-    if (hpow_read_valid_) {
+    if (hpow_out_valid_) {
       uint8_t bytes[16 * kPowers];
-      for (int i = 0; i < kPowers; i++) std::memcpy(bytes + 16 * i, hpow_read_[i].data(), 16);
+      for (int i = 0; i < kPowers; i++) std::memcpy(bytes + 16 * i, hpow_out_[i].data(), 16);
       put_bytes(dut_->hpow_data.data(), bytes, sizeof(bytes));
     } else {
       for (int i = 0; i < 24; i++) dut_->hpow_data[i] = rng_();
@@ -330,6 +330,8 @@ class Bench {
     dut_->eval();
     check_outputs();
     take_grants();
+    hpow_out_valid_ = hpow_read_valid_;
+    hpow_out_ = hpow_read_;
     hpow_read_valid_ = dut_->hpow_valid;
     if (hpow_read_valid_) {
       hpow_read_ = dut_->hpow_internal ? internal_.power : table_[dut_->hpow_keyid].power;
@@ -347,7 +349,9 @@ class Bench {
 
   void take_grants() {
     unsigned grants = 0;
+    bool waited = false;
     granted_.fill(false);
+    for (int c = 0; c < kClients; c++) waited |= clients_[c].active && clients_[c].wait > 0;
     for (int c = 0; c < kClients; c++) {
       bool ready = get_scalar(dut_->req_ready, c, 1);
       Client& client = clients_[c];
@@ -355,7 +359,7 @@ class Bench {
         check(!ready, "no grant in reset", seed_, cycle_);
         continue;
       }
-      if (ready && !client.active) check(false, "grant without a request", seed_, cycle_);
+      // A ready is an offer made a cycle ahead, so it may come without a request
       if (!client.active) continue;
       if (!ready) {
         client.wait++;
@@ -370,10 +374,9 @@ class Bench {
       granted_[c] = true;
     }
     check(grants <= 1, "one grant per clock", seed_, cycle_);
-    // With any request waiting, some request is granted
-    bool waiting = false;
-    for (int c = 0; c < kClients; c++) waiting |= clients_[c].active;
-    if (dut_->rst_n && waiting) check(grants == 1, "a waiting request is granted", seed_, cycle_);
+    // The offer is a cycle late, so a new request may wait one cycle, but with a request
+    // that has already waited some request is granted
+    if (dut_->rst_n && waited) check(grants == 1, "a waiting request is granted", seed_, cycle_);
   }
 
   void check_outputs() {
@@ -686,6 +689,8 @@ class Bench {
   int reset_cycles_ = 0;
   bool hpow_read_valid_ = false;
   std::array<Block, kPowers> hpow_read_{};
+  bool hpow_out_valid_ = false;
+  std::array<Block, kPowers> hpow_out_{};
 };
 
 }  // namespace
