@@ -191,10 +191,12 @@ merged, again set to hand it back), and is built with ``MAC_WRITE_ACK`` set on
 ``sme_trk`` and ``sme_rekey``, so that an entry is never reused while a wait
 list still holds it.
 
-The AES and GHASH grants are combinational in their own units, on the
-requests of the same cycle. We never let such a grant reach a tracker pick or
-a buffer read address in the cycle it is given, because the pick alone takes
-most of the clock. The tracker decides from flops instead:
+The AES grants are combinational in ``sme_aes``, on the requests of the same
+cycle. The readies that the tracker sees from ``sme_xts`` and ``sme_ghash``
+are flops, but they still change in every clock. We never let such a grant
+reach a tracker pick or a buffer read address in the cycle it is given,
+because the pick alone takes most of the clock. The tracker decides from
+flops instead:
 
 - The write side's cipher and hash input queues check their room without this
   cycle's pop. Each has three places, one more than a line per clock needs
@@ -234,21 +236,47 @@ priority with an age bound (a request that has waited 48 cycles goes first),
 and every result returns exactly 16 cycles after its grant.
 
 ``sme_xts`` sends the tweak (the line's address) through the mask lane under
-the tweak key, and derives T·α, T·α² and T·α³ from the result. The whitening
-XORs on both sides of the data group are combinational, with the output
-tweaks carried in a 16-deep delay line, so XTS adds nothing to the lane's 16
-cycles.
+the tweak key, and derives T·α, T·α² and T·α³ from the result. Every output
+of the unit leaves from a flop. A request from the tracker (tweak, read or
+write line) goes into a two-entry slice (``sme_axi_in_skid``) whose ready is
+a flop, and the slice's head is offered to the lane. Read and write lines are
+whitened on their way into the slice. At the lane grant the tweaks go into a
+16-deep delay line, and they meet the lane result 16 cycles later for the
+second XOR, whose result is registered. A line with no wait for its grant
+therefore takes 18 cycles from the tracker's handshake to its result, two
+more than the lane, and a tweak request takes the same.
+
+The wait in the slice varies with the data group's grant, so the tracker can
+no longer time a decryption result from its own handshake. ``sme_xts`` sends
+it the read line's grant a cycle late (``rd_grant``), and the result follows
+exactly 16 cycles after that. The tracker's read side spaces its hash grants
+from this signal, so that a hash result never meets a decryption result at
+the read return buffer.
 
 GHASH (``sme_ghash``)
 ---------------------
 
-The GHASH unit hashes one line per clock in four stages and has four clients,
-highest priority first: tracker read checks, tracker write tags, metadata
-walks and the rekey unit. It uses the same grant module as the AES schedulers
-(``sme_grant``) with an age bound of 32 cycles, so a held request waits at
-most 35 cycles. The grant is combinational on ``req_valid``, the powers of H
-are read in the grant cycle, and the result comes back exactly 4 cycles after
-the grant on the client's own port, with the client's ``req_entry``.
+The GHASH unit hashes one line per clock and has four clients: tracker read
+checks, tracker write tags, metadata walks and the rekey unit. Its readies
+are flops, so the datapath is offered to one client a cycle ahead, and a
+request is taken when its valid meets the offer. The offer stays with the
+client that holds it while that client goes on requesting. It also stays for
+up to two unused cycles with a client that has shown a request since its
+last grant, because the tracker's read side drops its valid in the cycles
+in which a hash result would meet a decryption result. Otherwise the offer
+moves round robin to the next client with a request, and with no request
+anywhere it goes to the tracker's read side. A request that finds the offer
+elsewhere waits at most 13 cycles (three for each client ahead of it, and
+one to be seen). For example, with the write side streaming tags and a read
+check arriving, the offer moves to the read side after the next write tag,
+and back after the read check.
+
+The granted request is registered, and the power read goes to the key table
+from that register. The key table registers the powers after its RAM, so
+they arrive two cycles after the read, with the request's blocks in the
+multiplier input register. The two multiply stages, the sum and the reduce
+with mask and compare follow, and the result comes back exactly 6 cycles
+after the grant on the client's own port, with the client's ``req_entry``.
 
 Keys (``sme_keys``)
 -------------------
@@ -1599,9 +1627,9 @@ Unit            Port                 Reason                                     
                                      and used by its first round in the next
                                      clock. The key of a request is known only at
                                      its grant, so a flop after the key RAMs adds a
-                                     clock to every AES operation, and the XTS read
-                                     would pass its 18 cycles over bypass once both
-                                     whitening stages are registered.
+                                     clock to every AES operation. With both
+                                     whitening stages registered, the XTS read is
+                                     already at its 18 cycles over bypass.
 ``sme_keys``    ``keyrd_mask.key``   The same for the mask lane (GCM pads and tag    +1295.5 ps
                                      masks, H at a commit).
 ==============  ===================  ==============================================  ==========

@@ -1,10 +1,10 @@
 # sme_ghash against a mutated copy: gold/ is the project, gate/ the copy
 [gold]
-read_slang gold/rtl/pkg/sme_pkg.sv gold/rtl/if/sme_hpow_if.sv gold/rtl/if/sme_ghash_if.sv gold/rtl/ghash/sme_ghash_mul.sv gold/rtl/common/sme_grant.sv gold/rtl/ghash/sme_ghash.sv gold/dv/unit/ghash/sme_ghash_tb.sv --top sme_ghash_tb --blackboxed-module sme_ghash_mul
+read_slang gold/rtl/pkg/sme_pkg.sv gold/rtl/if/sme_hpow_if.sv gold/rtl/if/sme_ghash_if.sv gold/rtl/ghash/sme_ghash_mul.sv gold/rtl/ghash/sme_ghash.sv gold/dv/unit/ghash/sme_ghash_tb.sv --top sme_ghash_tb --blackboxed-module sme_ghash_mul
 prep -top sme_ghash_tb
 
 [gate]
-read_slang gate/rtl/pkg/sme_pkg.sv gate/rtl/if/sme_hpow_if.sv gate/rtl/if/sme_ghash_if.sv gate/rtl/ghash/sme_ghash_mul.sv gate/rtl/common/sme_grant.sv gate/rtl/ghash/sme_ghash.sv gate/dv/unit/ghash/sme_ghash_tb.sv --top sme_ghash_tb --blackboxed-module sme_ghash_mul
+read_slang gate/rtl/pkg/sme_pkg.sv gate/rtl/if/sme_hpow_if.sv gate/rtl/if/sme_ghash_if.sv gate/rtl/ghash/sme_ghash_mul.sv gate/rtl/ghash/sme_ghash.sv gate/dv/unit/ghash/sme_ghash_tb.sv --top sme_ghash_tb --blackboxed-module sme_ghash_mul
 prep -top sme_ghash_tb
 
 # Registers and the six multipliers become ports matched by name

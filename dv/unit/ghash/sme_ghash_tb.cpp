@@ -580,15 +580,15 @@ class Bench {
   }
 
   // Random traffic, each idle client starting a request with its own percentage per
-  // clock. Now and then every client is let idle and a key changes, which later reads
-  // must see.
+  // clock. Now and then every client is let idle and a key changes once every line in
+  // flight has returned, as the key table's drain does, and later reads must see it.
   void traffic(int count, std::array<unsigned, kClients> load) {
     int started = 0;
     bool quiesce = false;
     while (started < count) {
       if (!quiesce && rng_() % 128 == 0) quiesce = true;
       bool any_active = false;
-      for (int c = 0; c < kClients; c++) any_active |= clients_[c].active;
+      for (int c = 0; c < kClients; c++) any_active |= clients_[c].active || !pending_[c].empty();
       if (quiesce && !any_active) {
         table_[rng_() % kKeyIds] = make_key(rng_, seed_);
         quiesce = false;
