@@ -265,7 +265,7 @@ up to two unused cycles with a client that has shown a request since its
 last grant, because the tracker's read side drops its valid in the cycles
 in which a hash result would meet a decryption result. Otherwise the offer
 moves round robin to the next client with a request, and with no request
-anywhere it goes to the tracker's read side. A request that finds the offer
+anywhere it stays where it is. A request that finds the offer
 elsewhere waits at most 13 cycles (three for each client ahead of it, and
 one to be seen). For example, with the write side streaming tags and a read
 check arriving, the offer moves to the read side after the next write tag,
@@ -1618,19 +1618,19 @@ An exception is a row of the table below with the unit and the port in
 literals, the port as the netlist spells it (``trk.rd_rsp_data`` for the
 ``rd_rsp_data`` signal of the ``trk`` interface), then the reason and the
 port's worst slack. The slacks given here are those of the unit alone
-(``make synth_unit UNIT=sme_keys``, ports flop to flop).
+(``make synth_unit UNIT=sme_keys``, ports flop to flop, design ``707cb8e``).
 
 ==============  ===================  ==============================================  ==========
 Unit            Port                 Reason                                          Slack
 ==============  ===================  ==============================================  ==========
-``sme_keys``    ``keyrd_data.key``   Key of an AES lane, read at the lane's grant    +1294.6 ps
+``sme_keys``    ``keyrd_data.key``   Key of an AES lane, read at the lane's grant    +1258.1 ps
                                      and used by its first round in the next
                                      clock. The key of a request is known only at
                                      its grant, so a flop after the key RAMs adds a
                                      clock to every AES operation. With both
                                      whitening stages registered, the XTS read is
                                      already at its 18 cycles over bypass.
-``sme_keys``    ``keyrd_mask.key``   The same for the mask lane (GCM pads and tag    +1295.5 ps
+``sme_keys``    ``keyrd_mask.key``   The same for the mask lane (GCM pads and tag    +1258.0 ps
                                      masks, H at a commit).
 ==============  ===================  ==============================================  ==========
 

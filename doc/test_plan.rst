@@ -1779,9 +1779,9 @@ of 300 s fails it.
        (``sme_order_chk`` inside it)
    * - No request waits more than AGE_LIMIT + REQUESTERS - 1 cycles without
        a grant, at most one grant, only to a requester
-     - ``sme_grant`` with 5 requesters and AGE_LIMIT 48 (``sme_aes_sched``)
-       and with 4 and 32 (``sme_ghash``)
-     - ``sme_grant_aes``, ``sme_grant_ghash``
+     - ``sme_grant`` with 5 requesters and AGE_LIMIT 48 (data group of
+       ``sme_aes``) and with 4 and 48 (mask lane of ``sme_aes``)
+     - ``sme_grant_aes``, ``sme_grant_mask``
      - prove, abc pdr, unbounded
      - ``a_grant_age_bound``, ``a_grant_age_served``, ``a_grant_one``
        (``sme_grant_chk``)
@@ -1908,7 +1908,7 @@ These faults are test bugs made on purpose and never enter the product.
      - ``sme_grant.sv``: ``candidates = req_valid``, so urgent requesters no
        longer go first
      - FAIL (caught)
-   * - ``sme_grant_ghash``
+   * - ``sme_grant_mask``
      - ``sme_grant.sv``: ``age[i] <= age[i]``, so no requester turns urgent
      - FAIL (caught)
    * - ``sme_axi_in_split``
@@ -2264,7 +2264,7 @@ on its own (its counterexample at k = 6 is described with the wait-list
 proof).
 
 The twins are in every top-level build (``rtl/chk/sme_chk.f``), and the
-``sme_aes`` and ``sme_ghash`` unit testbenches compile ``sme_grant_chk``,
+``sme_aes`` unit testbench compiles ``sme_grant_chk``,
 so every run of ``make test`` checks them with ``--assert``. In the AES
 unit testbench's saturated case the longest wait is 52 cycles, exactly the
 bound of 48 + 5 - 1.
@@ -2278,9 +2278,8 @@ With the WRAP test bug of ``sme_axi_in_split`` in a copy, seed 1 of
 write side's split. The other twins were not run against their test bugs.
 
 ``dv/unit/meta/run.sh`` lists its checkers by name. It compiles the wait-list
-twin (``sme_mcache_wait_chk``) but not ``sme_grant_chk`` or ``sme_fifo_chk``,
-so the grant of its ``sme_ghash`` and the walker's FIFOs are checked by their
-twins only at the top level.
+twin (``sme_mcache_wait_chk``) but not ``sme_fifo_chk``, so the walker's
+FIFOs are checked by their twin only at the top level.
 
 Layout checks
 -------------

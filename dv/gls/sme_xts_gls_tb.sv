@@ -55,6 +55,7 @@ module sme_xts_gls_tb;
   logic   [ ENTRY_W-1:0]                rd_rsp_entry;
   logic   [  DATA_W-1:0]                rd_rsp_data;
   logic                                 rd_grant;
+  logic                                 tw_grant;
 
   logic                                 wr_valid;
   logic                                 wr_ready;
@@ -129,6 +130,7 @@ module sme_xts_gls_tb;
       .\trk.rd_rsp_entry    (rd_rsp_entry),
       .\trk.rd_rsp_data     (rd_rsp_data),
       .\trk.rd_grant        (rd_grant),
+      .\trk.tw_grant        (tw_grant),
       .\trk.wr_valid        (wr_valid),
       .\trk.wr_ready        (wr_ready),
       .\trk.wr_entry        (wr_entry),
@@ -193,6 +195,7 @@ module sme_xts_gls_tb;
   assign rd_rsp_entry = xts_bus.rd_rsp_entry;
   assign rd_rsp_data = xts_bus.rd_rsp_data;
   assign rd_grant = xts_bus.rd_grant;
+  assign tw_grant = xts_bus.tw_grant;
   assign xts_bus.wr_valid = wr_valid;
   assign xts_bus.wr_entry = wr_entry;
   assign xts_bus.wr_keyid = wr_keyid;
@@ -339,10 +342,10 @@ module sme_xts_gls_tb;
 
   always @(negedge clk) begin
     if (tracing) begin
-      $fwrite(trace, "%0d %b%b%b %b%b%b%b %h %h %h %h %h %h", cycle, tw_ready, rd_ready, wr_ready,
-              tw_rsp_valid, rd_rsp_valid, rd_grant, wr_rsp_valid, tw_rsp_entry, tw_rsp_tweaks,
-              rd_rsp_entry, under(rd_rsp_valid, rd_rsp_data), wr_rsp_entry, under(wr_rsp_valid,
-                                                                                  wr_rsp_data));
+      $fwrite(trace, "%0d %b%b%b %b%b%b%b%b %h %h %h %h %h %h", cycle, tw_ready, rd_ready,
+              wr_ready, tw_rsp_valid, rd_rsp_valid, rd_grant, tw_grant, wr_rsp_valid, tw_rsp_entry,
+              tw_rsp_tweaks, rd_rsp_entry, under(rd_rsp_valid, rd_rsp_data), wr_rsp_entry, under(
+              wr_rsp_valid, wr_rsp_data));
       for (int lane = 0; lane < LANES; lane++) begin
         $fwrite(trace, " %b%b%h %h %h %h", lane_req_valid[lane], lane_req_internal[lane],
                 lane_req_key_sel[lane], lane_req_keyid[lane], lane_req_tag[lane],

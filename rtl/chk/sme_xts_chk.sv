@@ -168,6 +168,8 @@ module sme_xts_chk
   assert property (trk.wr_rsp_valid == wr_history[LAT]);
   a_rd_grant :
   assert property (trk.rd_grant == rd_history[0]);
+  a_tw_grant :
+  assert property (trk.tw_grant == tw_history[0]);
 
   a_tw_tag :
   assert property (aes_tw.rsp_valid |-> aes_tw.rsp_tag == $past(aes_tw.req_tag, LAT));

@@ -10,7 +10,7 @@
 // stays with a client that has shown a request until it is taken or has gone unused for
 // HOLD cycles, because a client may drop its valid for a cycle (the tracker's read side
 // does so around decryption results). It then moves round robin to the next client with a
-// request, and with no request anywhere it goes to the tracker's read side.
+// request, and with no request anywhere it stays where it is.
 module sme_ghash
   import sme_pkg::*;
 (
@@ -232,7 +232,7 @@ module sme_ghash
     end else if (others != '0) begin
       offer_next = rotated;
     end else begin
-      offer_next = CLIENTS'(1);
+      offer_next = offer_q;
     end
   end
 

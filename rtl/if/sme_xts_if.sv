@@ -11,6 +11,8 @@ interface sme_xts_if;
   logic         tw_rsp_valid;
   sme_trk_idx_t tw_rsp_entry;
   sme_data_t    tw_rsp_tweaks;
+  // A tweak's lane grant, one cycle late; its result follows SME_AES_LAT cycles later
+  logic         tw_grant;
 
   // Read line decryption, ahead of everything else in the data group
   logic         rd_valid;
@@ -45,6 +47,7 @@ interface sme_xts_if;
       input tw_rsp_valid,
       input tw_rsp_entry,
       input tw_rsp_tweaks,
+      input tw_grant,
       output rd_valid,
       output rd_entry,
       output rd_keyid,
@@ -74,6 +77,7 @@ interface sme_xts_if;
       output tw_rsp_valid,
       output tw_rsp_entry,
       output tw_rsp_tweaks,
+      output tw_grant,
       input rd_valid,
       input rd_entry,
       input rd_keyid,

@@ -216,6 +216,7 @@ module sme_trk
   logic pad_want;
   logic pad_allow;
   logic tw_stuck_q;
+  logic [1:0] tw_inflight_q;
   logic pad_turn_q;
   logic pad_rsp_valid;
   logic [IDX_W-1:0] pad_rsp_idx;
@@ -675,17 +676,23 @@ module sme_trk
   // Tweaks and GCM pads share the pad buffer's write port, so they are never offered to
   // the lanes in one cycle; when both wait they take turns. A tweak that the lane did not
   // take stays offered, and pads wait meanwhile, because a request must not be withdrawn.
-  assign pad_allow = !tw_valid || (pad_turn_q && !tw_stuck_q);
+  //
+  // A tweak taken by sme_xts may wait there for its lane grant, so pads also wait until
+  // sme_xts has reported the grant of every tweak it took. Their turn then lasts until
+  // they have been offered, so that a stream of tweaks cannot keep them out.
+  assign pad_allow = (!tw_valid || (pad_turn_q && !tw_stuck_q)) && (tw_inflight_q == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pad_turn_q <= 1'b0;
-      tw_stuck_q <= 1'b0;
+      pad_turn_q    <= 1'b0;
+      tw_stuck_q    <= 1'b0;
+      tw_inflight_q <= '0;
     end else begin
       if (tw_valid && pad_want) begin
-        pad_turn_q <= !pad_turn_q;
+        pad_turn_q <= pad_turn_q ? !pad_allow : 1'b1;
       end
       tw_stuck_q <= xts.tw_valid && !xts.tw_ready;
+      tw_inflight_q <= tw_inflight_q + 2'(xts.tw_valid && xts.tw_ready) - 2'(xts.tw_grant);
     end
   end
 

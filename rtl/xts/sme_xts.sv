@@ -47,6 +47,8 @@ module sme_xts
   logic                             tw_rsp_valid_q;
   sme_trk_idx_t                     tw_rsp_entry_q;
   sme_data_t                        tw_rsp_tweaks_q;
+  logic                             tw_grant;
+  logic                             tw_grant_q;
 
   sme_xts_line_req_t                rd_in;
   sme_xts_line_req_t                rd_out;
@@ -152,6 +154,7 @@ module sme_xts
   assign aes_tw.req_internal = 1'b0;
   assign aes_tw.req_key_sel  = SME_KSEL_TWEAK;
   assign aes_tw.req_data     = SME_BLOCK_W'({tw_out.line, SME_LINE_OFS_W'(0)});
+  assign tw_grant            = aes_tw.req_valid && aes_tw.req_ready;
 
   always_comb begin
     aes_tw.req_tag = '0;
@@ -197,11 +200,13 @@ module sme_xts
       rd_rsp_valid_q <= 1'b0;
       wr_rsp_valid_q <= 1'b0;
       rd_grant_q     <= 1'b0;
+      tw_grant_q     <= 1'b0;
     end else begin
       tw_rsp_valid_q <= aes_tw.rsp_valid;
       rd_rsp_valid_q <= aes_rd.rsp_valid;
       wr_rsp_valid_q <= aes_wr.rsp_valid;
       rd_grant_q     <= rd_grant;
+      tw_grant_q     <= tw_grant;
     end
   end
 
@@ -223,6 +228,7 @@ module sme_xts
   assign trk.tw_rsp_valid  = rst_n && tw_rsp_valid_q;
   assign trk.tw_rsp_entry  = tw_rsp_entry_q;
   assign trk.tw_rsp_tweaks = tw_rsp_tweaks_q;
+  assign trk.tw_grant      = rst_n && tw_grant_q;
   assign trk.rd_rsp_valid  = rst_n && rd_rsp_valid_q;
   assign trk.rd_rsp_entry  = rd_rsp_entry_q;
   assign trk.rd_rsp_data   = rd_rsp_data_q;

@@ -1,8 +1,8 @@
-# Age bound of sme_grant as the AES scheduler (5 requesters, age limit 48) and GHASH
-# (4 requesters, age limit 32) use it
+# Age bound of sme_grant as the AES data group (5 requesters, age limit 48) and mask lane
+# (4 requesters, age limit 48) use it
 [tasks]
 aes
-ghash
+mask
 
 [options]
 mode prove
@@ -13,7 +13,7 @@ abc pdr
 
 [script]
 aes: read_slang sme_grant.sv sme_grant_formal.sv --top sme_grant_formal -G REQUESTERS=5 -G AGE_LIMIT=48
-ghash: read_slang sme_grant.sv sme_grant_formal.sv --top sme_grant_formal -G REQUESTERS=4 -G AGE_LIMIT=32
+mask: read_slang sme_grant.sv sme_grant_formal.sv --top sme_grant_formal -G REQUESTERS=4 -G AGE_LIMIT=48
 prep -top sme_grant_formal
 
 [files]

@@ -142,7 +142,7 @@ limits each one:
 | `sme_walk` and `sme_trk` inside `sme_top` | no negative slack | -327.6 ps and -131.8 ps on design `14f1ca3` (both met alone there); `sme_trk` alone on the current design +60.8 ps | `make synth`, `make synth_unit UNIT=sme_trk` |
 | Unit outputs from a flop | every output, exemptions in the design document | `sme_trk` drives 62 ports from logic; see `unit_outputs` for the others | `make synth_unit` |
 | AES round stage layout, slow corner | no negative slack | -7.45 ps at global routing with one select copy per byte, detailed routing not finished (routed with one select on design `0cf0c50`: -1.3 ps) | `make pnr PNR_UNITS=sme_aes_round` |
-| `sme_xts` layout | routed clean | stops at clock tree synthesis on hold (-49.2 ps), not run since the RAM wrapper's read hold | `make pnr PNR_UNITS=sme_xts` |
+| `sme_xts` layout | routed clean | stops at clock tree synthesis on hold (-49.2 ps) on design `aefb75b`, not run since the RAM wrapper's read hold nor since its ports were registered (25,605 cells after `make synth_unit` on `4236642`, against 3,748) | `make pnr PNR_UNITS=sme_xts` |
 | CI time on a clean clone, 8 cores | about half an hour | about 85 minutes estimated (`make test` 61.2 minutes on `f28a58c` and `make mutants` 23.2 minutes, both on a shared machine); the last CI run on record, of `60ddd28`, failed after 85 minutes | `.ci/run` |
 | Coverage in CI | `make coverage` in CI | not run in CI, 99 minutes alone | `make coverage` |
 
@@ -294,17 +294,17 @@ one of the unit's flops (design document, Outputs not from a flop), and
 `make synth` and `make synth_unit` fail on any such port that the design
 document does not exempt. The key read ports of `sme_keys` are exempt,
 because a flop there would add a clock to every AES operation. The six
-smaller units give the following (`make synth_unit UNIT=<unit>
-SYNTH_JOBS=2`, one at a time, on the design named). Their cell counts
+smaller units give the following (`make synth_unit UNIT=<unit>`, one unit
+at a time, on the design named). Their cell counts
 differ a little from the table above, which comes from another design.
 
 | Unit | Ports not from a flop and not exempt | Cells | Worst slack alone | Design |
 |---|---|---|---|---|
 | `sme_csr` | none | 11,679 | +782.6 ps | `73e94da` |
-| `sme_keys` | `hpow.hpow` (besides the two exempt key read ports) | 22,013 | +387.0 ps | `73e94da` |
-| `sme_ghash` | 7, client readies and H-power request | 77,711 | +1058.9 ps | `c0db88d` |
+| `sme_keys` | none (the two key read ports are exempt) | 31,794 | +347.7 ps | `707cb8e` |
+| `sme_ghash` | none | 83,415 | +1100.3 ps | `707cb8e` |
 | `sme_axi_in` | `s_axi_wready` | 13,160 | +826.7 ps | `b46693d` |
-| `sme_xts` | 20, whitened data both ways, tweak path, entries and valids passed through | 3,724 | +1231.3 ps | `e13e498` |
+| `sme_xts` | none | 25,605 | +1194.0 ps | `4236642` |
 | `sme_axi_out` | 26, AR, AW and W channels to the controller, client readies and valids | 9,402 | +1097.3 ps | `e13e498` |
 
 The ports that are still open are listed in the known issues with what
@@ -616,11 +616,11 @@ rule), and every other line is a note.
   (see Timing). `make test` is bound by CPU time, with about 208 CPU minutes
   of top-level runs, most of them 1 GiB region builds and the integrity
   tests that follow them.
-- Unit outputs: `sme_csr` has every output from a flop. `sme_keys`
-  (`hpow.hpow`), `sme_ghash` (four client readies and the H-power request),
-  `sme_axi_in` (`s_axi_wready`), `sme_xts` (20 ports) and `sme_axi_out` (26
-  ports) still have outputs that `make synth_unit` lists, and `sme_mcache`
-  has not been rebuilt to the timing structure.
+- Unit outputs: `sme_csr`, `sme_keys` (besides its exempt key read ports),
+  `sme_ghash` and `sme_xts` have every output from a flop. `sme_axi_in`
+  (`s_axi_wready`) and `sme_axi_out` (26 ports) still have outputs that
+  `make synth_unit` lists, and `sme_mcache` has not been rebuilt to the
+  timing structure.
 - `make pnr` passes on `sme_csr`, `sme_mcache_port`, `sme_axi_out` and
   `sme_axi_in` of the current design and fails as a whole. `sme_xts` stops
   at clock tree synthesis on hold at its macros' write data pins (-49.2 ps,
