@@ -11,6 +11,8 @@ interface sme_xts_if;
   logic         tw_rsp_valid;
   sme_trk_idx_t tw_rsp_entry;
   sme_data_t    tw_rsp_tweaks;
+  // A tweak's lane grant, one cycle late; its result follows SME_AES_LAT cycles later
+  logic         tw_grant;
 
   // Read line decryption, ahead of everything else in the data group
   logic         rd_valid;
@@ -22,6 +24,8 @@ interface sme_xts_if;
   logic         rd_rsp_valid;
   sme_trk_idx_t rd_rsp_entry;
   sme_data_t    rd_rsp_data;
+  // A read line's lane grant, one cycle late; its result follows SME_AES_LAT cycles later
+  logic         rd_grant;
 
   // Write line encryption, last in the data group
   logic         wr_valid;
@@ -43,6 +47,7 @@ interface sme_xts_if;
       input tw_rsp_valid,
       input tw_rsp_entry,
       input tw_rsp_tweaks,
+      input tw_grant,
       output rd_valid,
       output rd_entry,
       output rd_keyid,
@@ -52,6 +57,7 @@ interface sme_xts_if;
       input rd_rsp_valid,
       input rd_rsp_entry,
       input rd_rsp_data,
+      input rd_grant,
       output wr_valid,
       output wr_entry,
       output wr_keyid,
@@ -71,6 +77,7 @@ interface sme_xts_if;
       output tw_rsp_valid,
       output tw_rsp_entry,
       output tw_rsp_tweaks,
+      output tw_grant,
       input rd_valid,
       input rd_entry,
       input rd_keyid,
@@ -80,6 +87,7 @@ interface sme_xts_if;
       output rd_rsp_valid,
       output rd_rsp_entry,
       output rd_rsp_data,
+      output rd_grant,
       input wr_valid,
       input wr_entry,
       input wr_keyid,
