@@ -2250,12 +2250,16 @@ Proof                      Engine          Depth        Result
 ``sme_fifo_d4``            abc pdr         unbounded    PASS
 ``sme_fifo_d32``           smtbmc yices    k = 4        PASS
 ``sme_grant_aes``          abc pdr         unbounded    PASS
-``sme_grant_ghash``        abc pdr         unbounded    PASS
+``sme_grant_mask``         abc pdr         unbounded    PASS
 ``sme_inc_split``          abc pdr         unbounded    PASS
 ``sme_mcache_wait``        smtbmc yices    k = 6        PASS
 =========================  ==============  ===========  ======
 
-The k-induction passes are unbounded, as described above. The whole fault
+``sme_grant_mask`` took the place of the GHASH configuration (4 and 32) once
+``sme_ghash`` stopped using the grant module, and it and ``sme_grant_aes``
+were run alone on design ``d9697e2`` (``dv/formal/proofs/run.py --jobs 1
+build/formal sme_grant_aes sme_grant_mask``, 25.1 s and 13.6 s). The
+k-induction passes are unbounded, as described above. The whole fault
 run (``dv/formal/proofs/run.py build/formal_faults --faults``) has not been
 made on the current set of 14 test bugs. Its last whole run, on the proofs
 before the wait lists, caught 13 of 13, two of them on the pending-table
