@@ -25,11 +25,11 @@ export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macros.tcl
 export GDS_ALLOW_EMPTY  = fake.*
 export ADDER_MAP_FILE   =
 
-# Floorplan and placement. Units with thousands of ports are limited by the pin
-# positions on the die edge, so they get a larger die and pins one track apart.
-PIN_LIMITED_UNITS = sme_xts sme_axi_in sme_axi_out sme_mcache_port
+# Floorplan and placement. Blocks with over 2,000 port bits are limited by the
+# pin positions on the die edge, so they get a larger die and pins one track apart.
+PIN_LIMIT = 2000
 export CORE_UTILIZATION = 40
-ifneq ($(filter $(SME_UNIT),$(PIN_LIMITED_UNITS)),)
+ifeq ($(shell test "$(SME_PINS)" -gt $(PIN_LIMIT) && echo yes),yes)
 export CORE_UTILIZATION = 15
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif

@@ -47,12 +47,29 @@ echo "$block: $cells cells after synthesis"
 [ "$cells" -le 40000 ] || fail "$cells cells after synthesis, more than the 40,000 of a block"
 [ "${PNR_SYNTH_ONLY:-0}" = 1 ] && exit 0
 
+# Port bits of the block, which set its die size in config.mk
+pins=$(python3 - "$build/$block.v" "$block" <<'COUNT'
+import re, sys
+text = open(sys.argv[1]).read()
+body = re.search(r"^module %s\b.*?^endmodule" % re.escape(sys.argv[2]), text, re.S | re.M).group(0)
+bits = 0
+for width, names in re.findall(r"^\s*(?:input|output)\s*(\[\d+:\d+\])?\s*([^;]+);", body, re.M):
+    size = 1
+    if width:
+        high, low = map(int, width[1:-1].split(":"))
+        size = abs(high - low) + 1
+    bits += size * len(names.split(","))
+print(bits)
+COUNT
+) || fail "no port count in $build/$block.v"
+echo "$block: $pins port bits"
+
 # Floorplan to final routing, both corners, from a clean flow folder
 rm -rf "$build/flow"
 start=$(date +%s)
 status=0
 make -C "$build" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" \
-  SME_UNIT="$block" SME_NETLIST="$build/$block.v" NUM_CORES="${NUM_CORES:-2}" \
+  SME_UNIT="$block" SME_PINS="$pins" SME_NETLIST="$build/$block.v" NUM_CORES="${NUM_CORES:-2}" \
   WORK_HOME="$build/flow" >"$build/flow.log" 2>&1 || status=$?
 echo "$(($(date +%s) - start))" >"$build/runtime_s"
 [ "$status" -eq 0 ] || fail "flow stopped with $status, see $build/flow.log"
@@ -60,7 +77,7 @@ echo "$(($(date +%s) - start))" >"$build/runtime_s"
 # Both corners timed on the final parasitics
 rm -f "$build/flow/reports/asap7/$block/base/sme_corners.rpt"
 make -C "$build" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" \
-  SME_UNIT="$block" SME_NETLIST="$build/$block.v" WORK_HOME="$build/flow" \
+  SME_UNIT="$block" SME_PINS="$pins" SME_NETLIST="$build/$block.v" WORK_HOME="$build/flow" \
   RUN_SCRIPT="$here/corners.tcl" RUN_LOG_NAME_STEM=sme_corners run >"$build/corners.log" 2>&1 ||
   fail "corner timing failed, see $build/corners.log"
 
