@@ -20,14 +20,16 @@ module sme_mcache_wb_chk
     input sme_wb_idx_t                m_fill_idx,
     input logic                       c_bump,
     input sme_wb_idx_t                c_bump_idx,
+    input logic                       bump_land,
+    input sme_wb_idx_t                bump_land_idx,
     input logic                       evict_take,
     input sme_wb_idx_t                evict_idx,
     input logic                       tag_valid,
     input sme_wb_idx_t                tag_idx,
     input logic                       stuck_valid,
     input sme_wb_idx_t                stuck_idx,
-    input sme_wb_state_e              state      [SME_WB],
-    input sme_line_t                  line       [SME_WB],
+    input sme_wb_state_e              state        [SME_WB],
+    input sme_line_t                  line         [SME_WB],
     input logic          [SME_WB-1:0] ok,
     input logic          [SME_WB-1:0] hashed
 );
@@ -56,7 +58,7 @@ module sme_mcache_wb_chk
   sme_line_t c_looked;
   always_ff @(posedge clk) c_looked <= c_look_line;
 
-  // Writers of each entry in this clock
+  // Writers of each entry in this clock. A bump writes a clock after its decision.
   logic [SME_WB-1:0] fill_entry;
   logic [SME_WB-1:0] bump_entry;
   logic [SME_WB-1:0] tag_entry;
@@ -65,7 +67,7 @@ module sme_mcache_wb_chk
     for (int unsigned e = 0; e < SME_WB; e++) begin
       fill_entry[e] = (c_fill && c_fill_idx == sme_wb_idx_t'(e)) ||
           (m_fill && m_fill_idx == sme_wb_idx_t'(e));
-      bump_entry[e] = c_bump && c_bump_idx == sme_wb_idx_t'(e);
+      bump_entry[e] = bump_land && bump_land_idx == sme_wb_idx_t'(e);
       tag_entry[e] = tag_valid && tag_idx == sme_wb_idx_t'(e);
     end
   end
@@ -96,30 +98,32 @@ module sme_mcache_wb_chk
 endmodule
 
 bind sme_mcache_wb sme_mcache_wb_chk u_wb_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (clear),
-    .c_look_line(c_look_line),
-    .c_look_hit (c_look_hit),
-    .c_look_idx (c_look_idx),
-    .c_alloc    (c_alloc),
-    .c_alloc_idx(c_alloc_idx),
-    .c_fill     (c_fill),
-    .c_fill_idx (c_fill_idx),
-    .m_alloc    (m_alloc),
-    .m_alloc_idx(m_alloc_idx),
-    .m_fill     (m_fill),
-    .m_fill_idx (m_fill_idx),
-    .c_bump     (c_bump),
-    .c_bump_idx (c_bump_idx),
-    .evict_take (evict_take),
-    .evict_idx  (evict_idx),
-    .tag_valid  (tag_valid),
-    .tag_idx    (tag_idx),
-    .stuck_valid(stuck_valid),
-    .stuck_idx  (stuck_idx),
-    .state      (state),
-    .line       (line),
-    .ok         (ok),
-    .hashed     (hashed)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .clear        (clear),
+    .c_look_line  (c_look_line),
+    .c_look_hit   (c_look_hit),
+    .c_look_idx   (c_look_idx),
+    .c_alloc      (c_alloc),
+    .c_alloc_idx  (c_alloc_idx),
+    .c_fill       (c_fill),
+    .c_fill_idx   (c_fill_idx),
+    .m_alloc      (m_alloc),
+    .m_alloc_idx  (m_alloc_idx),
+    .m_fill       (m_fill),
+    .m_fill_idx   (m_fill_idx),
+    .c_bump       (c_bump),
+    .c_bump_idx   (c_bump_idx),
+    .bump_land    (bump_land),
+    .bump_land_idx(bump_land_idx),
+    .evict_take   (evict_take),
+    .evict_idx    (evict_idx),
+    .tag_valid    (tag_valid),
+    .tag_idx      (tag_idx),
+    .stuck_valid  (stuck_valid),
+    .stuck_idx    (stuck_idx),
+    .state        (state),
+    .line         (line),
+    .ok           (ok),
+    .hashed       (hashed)
 );

@@ -389,11 +389,12 @@ module sme_mcache_mshr
   // version is registered, and the new one lands a clock later, in bank C's R stage, so
   // neither the increment nor the late decision sits in front of the line data. A bump
   // of the same field in the clock after takes the landing version.
-  logic         [SME_NODE_RSVD_LSB-1:0] bump_line;
-  sme_version_t                         bump_read;
-  sme_version_t                         bump_old;
-  sme_version_t                         bump_value;
-  sme_version_t                         bump_land_old;
+  logic              [SME_NODE_RSVD_LSB-1:0] bump_line;
+  sme_version_t                              bump_read;
+  sme_version_t                              bump_old;
+  sme_version_t                              bump_value;
+  sme_version_t                              bump_land_old;
+  sme_version_ones_t                         bump_land_ones;
 
   always_comb begin
     bump_line = '0;
@@ -417,9 +418,10 @@ module sme_mcache_mshr
     bump_land_idx  <= c_bump_idx;
     bump_land_slot <= c_bump_slot;
     bump_land_old  <= bump_old;
+    bump_land_ones <= sme_version_ones(bump_old);
   end
 
-  assign bump_value = sme_version_next(bump_land_old);
+  assign bump_value = sme_version_step(bump_land_old, bump_land_ones);
   assign c_bumped   = bump_value;
 
   // Data. The cells have no enable flop, so each bit is one AND-OR of its writers and its

@@ -251,25 +251,49 @@ module sme_mcache_wb
   // Data, written per entry, version field and tag as AND-OR terms of one-hot selects. Each
   // bank fills only its own half. A fill, a bump and a new tag each need their own state of
   // the entry, so they never meet.
-  logic         [SME_NODE_RSVD_LSB-1:0] bump_line;
-  sme_version_t                         bump_old;
-  sme_version_t                         bump_value;
+  logic              [SME_NODE_RSVD_LSB-1:0] bump_line;
+  sme_version_t                              bump_read;
+  sme_version_t                              bump_old;
+  sme_version_t                              bump_value;
+  logic                                      bump_land;
+  sme_wb_idx_t                               bump_land_idx;
+  logic              [                  2:0] bump_land_slot;
+  sme_version_t                              bump_land_old;
+  sme_version_ones_t                         bump_land_ones;
 
   // Bank C bumps the entry that its lookup hit, so the version is read with the registered
-  // lookup index
+  // lookup index. The old version is registered and the new one lands a clock later, in
+  // bank C's R stage, to keep the late slot and the increment apart. The walk reads the
+  // entry for its tag only after the AES pass that its hash starts, so it never sees the
+  // line between the decision and the landing. A bump of the same field in the clock
+  // after takes the landing version.
   always_comb begin
     bump_line = '0;
     for (int unsigned e = 0; e < SME_WB; e++) begin
       bump_line = bump_line | (data[e][SME_NODE_RSVD_LSB-1:0] &
           {SME_NODE_RSVD_LSB{c_look_idx == sme_wb_idx_t'(e)}});
     end
-    bump_old = bump_line[SME_VERSION_W*c_bump_slot+:SME_VERSION_W];
+    bump_read = bump_line[SME_VERSION_W*c_bump_slot+:SME_VERSION_W];
+    bump_old  = bump_read;
+    if (bump_land && bump_land_idx == c_look_idx && bump_land_slot == c_bump_slot) begin
+      bump_old = bump_value;
+    end
   end
-  assign bump_value = sme_version_next(bump_old);
 
   always_ff @(posedge clk) begin
-    if (c_bump) c_bumped <= bump_value;
+    if (!rst_n || clear) begin
+      bump_land <= 1'b0;
+    end else begin
+      bump_land <= c_bump;
+    end
+    bump_land_idx  <= c_bump_idx;
+    bump_land_slot <= c_bump_slot;
+    bump_land_old  <= bump_old;
+    bump_land_ones <= sme_version_ones(bump_old);
   end
+
+  assign bump_value = sme_version_step(bump_land_old, bump_land_ones);
+  assign c_bumped   = bump_value;
 
   sme_data_t bump_bus;
   sme_data_t tag_bus;
@@ -301,7 +325,8 @@ module sme_mcache_wb
       bump_mask = '0;
       for (int unsigned f = 0; f < SME_TREE_ARITY; f++) begin
         bump_mask[SME_VERSION_W*f+:SME_VERSION_W] =
-            {SME_VERSION_W{c_bump && c_bump_idx == sme_wb_idx_t'(e) && c_bump_slot == 3'(f)}};
+            {SME_VERSION_W{bump_land && bump_land_idx == sme_wb_idx_t'(e) &&
+                           bump_land_slot == 3'(f)}};
       end
       tag_mask = {{SME_TAG_W{tag_valid && tag_idx == sme_wb_idx_t'(e)}}, SME_META_TAG_LSB'(0)};
       data_next[e] = (data[e] & ~(fill_mask | bump_mask | tag_mask | write_mask)) |

@@ -137,6 +137,28 @@ package sme_meta_pkg;
     return version ^ carry;
   endfunction
 
+  // Version plus one in two levels. The flags of the bytes that are all ones are taken
+  // from a register, so the carry into a bit is a few gates deep. Left to itself, mapping
+  // shares the AND trees of sme_version_next into one ripple chain.
+  localparam int unsigned SME_VERSION_BYTES = SME_VERSION_W / 8;
+  typedef logic [SME_VERSION_BYTES-1:0] sme_version_ones_t;
+
+  function automatic sme_version_ones_t sme_version_ones(sme_version_t version);
+    sme_version_ones_t ones;
+    for (int unsigned g = 0; g < SME_VERSION_BYTES; g++) ones[g] = &version[8*g+:8];
+    return ones;
+  endfunction
+
+  function automatic sme_version_t sme_version_step(sme_version_t version, sme_version_ones_t ones);
+    sme_version_t carry;
+    for (int unsigned b = 0; b < SME_VERSION_W; b++) begin
+      carry[b] = 1'b1;
+      for (int unsigned g = 0; g < b / 8; g++) carry[b] = carry[b] & ones[g];
+      for (int unsigned k = 8 * (b / 8); k < b; k++) carry[b] = carry[b] & version[k];
+    end
+    return version ^ carry;
+  endfunction
+
   // J0 of a metadata tag: line address, version, six zero bits, then counter 1
   function automatic sme_block_t sme_meta_j0(sme_line_t line, sme_version_t version);
     logic [SME_IV_W-1:0] iv;
