@@ -473,8 +473,9 @@ pin. Every pass goes through seven stages:
        install, bump or claim an eviction buffer. The dirty bit is set here
        and the column read is issued.
    * - R
-     - RAM read. A bump in an MSHR or write-back copy takes its new version,
-       which that entry registered at D.
+     - RAM read. A bump in an MSHR or write-back copy lands here. The entry
+       registers the old version at D and writes the increment in R, which
+       also gives it to M.
    * - M
      - Forward the youngest of the last three writes, then increment, bump or
        assemble an install. Walk starts leave here, and the counter response

@@ -138,7 +138,7 @@ limits each one:
 | GCM sequential 4 KiB streams, cold metadata, lowest placement found | at least 75 % of bypass | reads 60.96 %, writes 67.55 %, 2:1 mix 58.18 % | `d_gcm_perf_placed` seeds 1 to 3 |
 | Fault campaign, 20,000 faults | at least 99.99 % detected | seeds 1 to 13 on the current design: 13,000 of 13,000 detected; seeds 14 to 20 not run on it | `e_attack_campaign` (`make test` seed 1, `make long` all) |
 | Whole design at 1667 ps, slow corner | no negative slack | -549.8 ps on design `14f1ca3`, not run since | `make synth` |
-| `sme_mcache` alone at 64 KiB | no negative slack, at most 200,000 cells | -339.7 ps, 365,709 cells on design `b4d45b2`, not run since | `make synth_unit UNIT=sme_mcache` |
+| `sme_mcache` alone at 64 KiB | no negative slack, at most 200,000 cells | -151.9 ps, 377,230 cells on design `b03703d` | `make synth_unit UNIT=sme_mcache` |
 | `sme_walk` and `sme_trk` inside `sme_top` | no negative slack | -327.6 ps and -131.8 ps on design `14f1ca3` (both met alone there); `sme_trk` alone on the current design +60.8 ps | `make synth`, `make synth_unit UNIT=sme_trk` |
 | Unit outputs from a flop | every output, exemptions in the design document | `sme_trk` drives 62 ports from logic; see `unit_outputs` for the others | `make synth_unit` |
 | AES round stage layout, slow corner | no negative slack | -7.45 ps at global routing with one select copy per byte, detailed routing not finished (routed with one select on design `0cf0c50`: -1.3 ps) | `make pnr PNR_UNITS=sme_aes_round` |
@@ -326,17 +326,18 @@ the rekey unit and back. The write queue keeps each line's entry index in
 flops beside its RAM, off the path through the DRAM port's W grant. ABC's
 mapping of the tracker moves by tens of picoseconds between runs.
 
-The metadata cache misses by far, in cells and in time. Its best figure
-alone is -339.7 ps with 365,709 cells (`make synth_unit UNIT=sme_mcache`,
-design `b4d45b2`, 36:47 of Yosys), against no negative slack, 200,000 cells
+The metadata cache misses by far, in cells and in time. Its latest figure
+alone is -151.9 ps with 377,230 cells (`make synth_unit UNIT=sme_mcache`,
+design `b03703d`, 39:39 of Yosys), against no negative slack, 200,000 cells
 and 30 minutes of Yosys, and it gave -377.8 ps in the run from scratch
 above. Bank C and bank M look up one line per pass, with set read, compare
 and decision in separate stages and the tags in RAM rows, and the lists'
-answers leave both banks from registers. The worst paths start at the MSHR
-state and run through the MSHR free count (a popcount), the room test and
-bank M's decision, into bank C's answer engine and its write-back hit, from
-bank C's C-stage level to the write-back data and from a bump's hit into
-the MSHR data.
+answers leave both banks from registers. The MSHR room of both banks is a
+register, and a bump lands in its MSHR or write-back copy a clock after bank
+C's decision, from an increment whose byte carries come from a register. The
+worst paths in that run start at bank M's D-stage line register and run
+through a line compare into bank M's decision. The write-back bump landing
+came after the run and has not been synthesized.
 
 The 20,480 bits of MSHR and write-back line data stay in flops, which is
 most of the excess in cells. A line has five writers (the DRAM fill, bank M's
@@ -560,8 +561,8 @@ rule), and every other line is a note.
   the breakdown.
 - Timing: the whole design misses 1667 ps by 549.8 ps (one `make synth`
   from scratch, design `14f1ca3`), mostly on paths into and out of
-  `sme_mcache` and the walker. `sme_mcache` alone misses by 339.7 ps at best
-  with 365,709 cells against 200,000 (design `b4d45b2`), and its MSHR and
+  `sme_mcache` and the walker. `sme_mcache` alone misses by 151.9 ps
+  with 377,230 cells against 200,000 (design `b03703d`), and its MSHR and
   write-back line data are still in flops (see Timing above). `sme_rekey`
   meets the clock alone (+471.7 ps, design `55dbe5e`), and `sme_walk` meets
   it alone (+51.0 ps) but not in `sme_top` (-327.6 ps). `sme_trk` meets it
