@@ -373,13 +373,14 @@ module sme_mcache_bankm
   assign slot = 3'(d_req.line);
 
   // The MSHR and write-back entry that the previous decision took are not in this
-  // lookup's hits yet
+  // lookup's hits yet. Their lines are compared with this line in the clock before,
+  // while it is still in L, so the compare is not in front of the decision.
   logic          taken_mshr;
   sme_mshr_idx_t taken_mshr_idx;
-  sme_line_t     taken_mshr_line;
+  logic          taken_mshr_same;
   logic          taken_wb;
   sme_wb_idx_t   taken_wb_idx;
-  sme_line_t     taken_wb_line;
+  logic          taken_wb_same;
 
   logic          fwd_mshr;
   logic          fwd_wb;
@@ -389,10 +390,10 @@ module sme_mcache_bankm
   sme_wb_idx_t   wb_idx;
   sme_wb_state_e wb_now;
   logic          wb_unsent;
-  assign fwd_mshr  = taken_mshr && taken_mshr_line == d_line;
+  assign fwd_mshr  = taken_mshr && taken_mshr_same;
   assign in_mshr   = mshr_hit || fwd_mshr;
   assign mshr_idx  = fwd_mshr ? taken_mshr_idx : mshr_hit_idx;
-  assign fwd_wb    = taken_wb && taken_wb_line == d_line;
+  assign fwd_wb    = taken_wb && taken_wb_same;
   assign wb_idx    = fwd_wb ? taken_wb_idx : wb_hit_idx;
   assign wb_now    = wb_state[wb_idx];
   assign wb_unsent = wb_now == SME_WB_FILLING || wb_now == SME_WB_SEND;
@@ -645,9 +646,9 @@ module sme_mcache_bankm
 
   always_ff @(posedge clk) begin
     taken_mshr_idx  <= mshr_pick;
-    taken_mshr_line <= d_line;
+    taken_mshr_same <= d_line == l_line;
     taken_wb_idx    <= wb_new;
-    taken_wb_line   <= vic_line;
+    taken_wb_same   <= vic_line == l_line;
   end
 
   // Data array, every access in D
