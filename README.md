@@ -336,8 +336,9 @@ answers leave both banks from registers. The MSHR room of both banks is a
 register, and a bump lands in its MSHR or write-back copy a clock after bank
 C's decision, from an increment whose byte carries come from a register. The
 worst paths in that run start at bank M's D-stage line register and run
-through a line compare into bank M's decision. The write-back bump landing
-came after the run and has not been synthesized.
+through a line compare into bank M's decision. The write-back bump landing,
+and bank M's compare with the lines of its previous decision moved from D
+into L, came after the run and have not been synthesized.
 
 The 20,480 bits of MSHR and write-back line data stay in flops, which is
 most of the excess in cells. A line has five writers (the DRAM fill, bank M's
