@@ -1280,7 +1280,10 @@ reads may use all 96 read slots. That baseline is 0.949 lines per clock for
 reads, 1.000 for writes and 0.968 for the 2:1 mix. While a key ID is in GCM
 mode data reads keep 8 of the 96 slots for metadata, and the bypass read
 stream runs at 0.859 and the mix at 0.932. Here are the cold phases of
-``dv/tb/run_tests.sh d_gcm_perf:1`` on the default build:
+``dv/tb/run_tests.sh d_gcm_perf:1`` on the default build of design
+``2a0b1ce``, before the units' outputs were registered. The current design
+gives 63.21 %, 66.54 % and 65.84 % of bypass in the three cold phases, and
+the README gives what moved them.
 
 .. list-table::
    :header-rows: 1
@@ -1342,8 +1345,11 @@ stream runs at 0.859 and the mix at 0.932. Here are the cold phases of
 No prefetch was dropped for the gate or a stale MSHR pick, and bumps, searches
 and unpins did nothing in at most 0.13 passes per page. The warm streams reach
 90.52 %, 100 % and 92.81 % of bypass (0.859, 1.000 and 0.898 lines per
-clock), and a read with a metadata hit takes 4 cycles more than in bypass (120
-against 116). In the warm phases a write entry lives 47 clocks and waits 9 for
+clock) on that design, and a read with a metadata hit took 4 cycles more than
+in bypass (120 against 116). On the current design the warm streams reach
+91.6 %, 100 % and 94.46 %, and a hit takes 6 cycles more (122 against 116),
+because the metadata request port registers a request on its way in and the
+answer on its way out. In the warm phases a write entry lives 47 clocks and waits 9 for
 its counter.
 
 The tracker sets the limit. An entry is held from its allocation to its end,
@@ -1420,8 +1426,9 @@ test plan describes it). Rows 1 to 3 are the lowest cold read, write and mix
 found. They are the lowest found, not a bound for every placement. The table
 gives the measured phases of rows 1 to 3 from
 ``dv/tb/run_tests.sh d_gcm_perf_placed:1 d_gcm_perf_placed:2
-d_gcm_perf_placed:3`` (default build), with the same kind of stream in
-``d_gcm_perf:1`` in parentheses where it has one.
+d_gcm_perf_placed:3`` (default build, design ``2a0b1ce``), with the same
+kind of stream in ``d_gcm_perf:1`` in parentheses where it has one. On the
+current design the three rows give 65.71 %, 75.63 % and 61.87 % of bypass.
 
 .. list-table::
    :header-rows: 1

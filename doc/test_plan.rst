@@ -288,8 +288,8 @@ in 465,117 cycles with 10 write-backs of cached dirty nodes over a pending
 walk. ``d_gcm_traffic``, ``d_gcm_hammer`` and ``r_reenc_owners`` also pass
 on the min build, and ``d_gcm_traffic`` and ``d_gcm_hammer`` on the macro
 build. ``d_gcm_perf`` misses its targets for the cold reads, writes and 2:1
-mix (69.48 %, 74.91 % and 64.71 % of bypass), and ``d_gcm_perf_placed``
-misses the target of its cold stream on rows 1 to 3 (see "Placed cold
+mix (63.21 %, 66.54 % and 65.84 % of bypass), and ``d_gcm_perf_placed``
+misses the target of its cold stream on rows 1 and 3 (see "Placed cold
 streams"). ``dv/known_issues.txt`` holds the missed figures.
 
 Held failed fills and counter prefetch
@@ -339,10 +339,9 @@ command that runs it from the top of the tree, and what seed 1 gives in
    * - P5
      - ``d_gcm_perf``
      - ``dv/tb/run_tests.sh d_gcm_perf:1``
-     - fail on three targets only (625,476 cycles), cold reads at 69.48 %,
-       writes at 74.91 % and the mix at 64.71 % of bypass against 75 %, with
-       82.3 bank C passes per page in the cold writes. The missed figures
-       are held in ``dv/known_issues.txt``
+     - fail on three targets only (642,439 cycles), cold reads at 63.21 %,
+       writes at 66.54 % and the mix at 65.84 % of bypass against 75 %. The
+       missed figures are held in ``dv/known_issues.txt``
 
 ``d_gcm_traffic`` prints how many DRAM reads counter prefetch added. In
 ``make test`` prefetch issued 7 fetches against 3,699 metadata reads
@@ -438,7 +437,9 @@ The test fails if the prefetches issued or dropped at the probe differ from the
 statistics registers over the phase.
 
 The table gives the cold phases of seed 1 on the default build as the test
-prints them in ``make test``. ``make long`` also runs ``d_gcm_perf:1`` on
+printed them in ``make test`` on design ``2a0b1ce``, before the units'
+outputs were registered. On the current design the cold percentages of
+bypass are 63.21, 66.54 and 65.84, and the other rows were not collected. ``make long`` also runs ``d_gcm_perf:1`` on
 the min build, where the targets are not checked, and the README gives its
 figures.
 
@@ -540,9 +541,11 @@ Rows 1 to 3 are the lowest cold read, write and mix found and run in
 bound for every placement.
 
 The table gives every row from ``dv/tb/run_tests.sh d_gcm_perf_placed:<n>``
-on the default build of the current design, with pages as page numbers of
-the region. ``make test`` gives the same figures for rows 1 to 3. Every row
-fails on its cold target only. A mix that writes the first or second third of
+on the default build of design ``2a0b1ce``, before the units' outputs were
+registered, with pages as page numbers of the region. Every row failed on its
+cold target only. On the current design ``make test`` gives 65.71 % for the
+cold reads of row 1, 75.63 % for the cold writes of row 2 (met) and 61.87 %
+for the cold mix of row 3, and rows 4 to 12 have not been run. A mix that writes the first or second third of
 its bursts has a bypass baseline of 0.9725 lines per clock, against 0.968 for
 the last third.
 
@@ -629,9 +632,9 @@ the last third.
      - 61.15
      - 90.62
 
-Rows 2 and 8 measure the same write placement after different writes and give
+Rows 2 and 8 measure the same write placement after different writes and gave
 67.55 % and 67.64 %, and row 1 is the read placement of ``d_gcm_perf``, which
-gives 69.48 % there.
+gave 69.48 % there, all on design ``2a0b1ce``.
 
 Trusted metadata checker
 ------------------------

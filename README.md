@@ -135,7 +135,7 @@ limits each one:
 | Target | Required | Best figure | Measured by |
 |---|---|---|---|
 | Bypass read stream, 100 cycles latency | 1 line per clock | 0.949 | `a_perf_bypass_lat100` |
-| GCM sequential 4 KiB streams, cold metadata, lowest placement found | at least 75 % of bypass | reads 60.96 %, writes 67.55 %, 2:1 mix 58.18 % | `d_gcm_perf_placed` seeds 1 to 3 |
+| GCM sequential 4 KiB streams, cold metadata, lowest placement found | at least 75 % of bypass | reads 63.21 %, writes 66.54 %, 2:1 mix 61.87 % | `d_gcm_perf` (reads, writes), `d_gcm_perf_placed:3` (mix) |
 | Fault campaign, 20,000 faults | at least 99.99 % detected | seeds 1 to 13 on the current design: 13,000 of 13,000 detected; seeds 14 to 20 not run on it | `e_attack_campaign` (`make test` seed 1, `make long` all) |
 | Whole design at 1667 ps, slow corner | no negative slack | -549.8 ps on design `14f1ca3`, not run since | `make synth` |
 | `sme_mcache` alone at 64 KiB | no negative slack, at most 200,000 cells | -151.9 ps, 377,230 cells on design `b03703d` | `make synth_unit UNIT=sme_mcache` |
@@ -160,15 +160,16 @@ named test on the current design.
 | Bypass write stream, 60 and 100 cycles | 1 line per clock | 1.00 | `a_perf_bypass_lat60`, `_lat100` |
 | XTS random 2:1 read:write mix, % of bypass, latency 60 | at least 95 % | 97.32 % | `a_perf_xts_mix_lat60` |
 | Same, random latency 60 to 100 with reordering | at least 95 % | 96.18 % | `a_perf_xts_mix_lat60_100` |
-| XTS read latency over bypass | at most 18 cycles | 16 | `a_perf_xts_latency` |
-| GCM read latency over bypass, metadata hit, latency 100 | at most 8 cycles | 4 | `d_gcm_perf` |
-| GCM sequential 4 KiB reads, warm metadata, latency 100 | at least 75 % of bypass | 90.52 % | `d_gcm_perf` |
+| XTS read latency over bypass | at most 18 cycles | 18 | `a_perf_xts_latency` |
+| GCM read latency over bypass, metadata hit, latency 100 | at most 8 cycles | 6 | `d_gcm_perf` |
+| GCM sequential 4 KiB reads, warm metadata, latency 100 | at least 75 % of bypass | 91.6 % | `d_gcm_perf` |
 | GCM sequential 4 KiB writes, warm | at least 75 % | 100 % | `d_gcm_perf` |
-| GCM sequential 2:1 mix, warm | at least 75 % | 92.81 % | `d_gcm_perf` |
-| GCM sequential reads, cold metadata, lowest placement found | at least 75 % | 60.96 % (missed) | `d_gcm_perf_placed:1` |
-| GCM sequential writes, cold, lowest placement found | at least 75 % | 67.55 % (missed) | `d_gcm_perf_placed:2` |
-| GCM sequential 2:1 mix, cold, lowest placement found | at least 75 % | 58.18 % (missed) | `d_gcm_perf_placed:3` |
-| GCM cold reads, writes and mix at the placement of `d_gcm_perf` | at least 75 % | 69.48 %, 74.91 %, 64.71 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, warm | at least 75 % | 94.46 % | `d_gcm_perf` |
+| GCM sequential reads, cold metadata, lowest placement found | at least 75 % | 63.21 % (missed) | `d_gcm_perf` |
+| GCM sequential writes, cold, lowest placement found | at least 75 % | 66.54 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, cold, lowest placement found | at least 75 % | 61.87 % (missed) | `d_gcm_perf_placed:3` |
+| GCM cold reads, writes and mix at the placement of `d_gcm_perf` | at least 75 % | 63.21 %, 66.54 %, 65.84 % (missed) | `d_gcm_perf` |
+| GCM cold reads at row 1 and writes at row 2 of `d_gcm_perf_placed` | at least 75 % | 65.71 % (missed), 75.63 % | `d_gcm_perf_placed:1`, `:2` |
 | Fault campaign, seeds 1 to 20 (20,000 faults in six classes) | at least 99.99 % of 20,000 detected | 100 % of the 13,000 faults of seeds 1 to 13; seeds 14 to 20 not run on the current design | `e_attack_campaign` (`dv/tb/run_tests.sh e_attack_campaign:<seed>`; `make test` seed 1, `make long` all seeds) |
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps, design `76b464d` (one select) | no negative slack | +241 ps, before placement | `make round` |
@@ -204,10 +205,12 @@ the cold mix nearly every page is a demand miss, and its worst cases add
 entries held for response order.
 `d_gcm_perf_placed` holds twelve placements, each with the streams that ran
 before it: the first three are the lowest cold read, write and mix figures
-found, and `make test` runs them, while `make long` runs all twelve. On the
-current design the twelve give reads of 60.96 % to 62.62 %, writes of
-67.55 % to 68.09 % and mixes of 58.18 % to 61.15 % (`dv/tb/run_tests.sh
-d_gcm_perf_placed:<n>`). They are the lowest found in a search of
+found, and `make test` runs them, while `make long` runs all twelve. On
+design `2a0b1ce`, before the units' outputs were registered, the twelve gave
+reads of 60.96 % to 62.62 %, writes of 67.55 % to 68.09 % and mixes of
+58.18 % to 61.15 % (`dv/tb/run_tests.sh d_gcm_perf_placed:<n>`). On the
+current design rows 1 to 3 give 65.71 %, 75.63 % and 61.87 %, and the other
+nine have not been run. They are the lowest found in a search of
 placements and histories, not a bound that holds for every placement, and a
 different history may give less.
 
@@ -492,12 +495,12 @@ count that hold repair adds by default. `syn/pnr/hold.tcl` lets it add up to
 the `sme_xts` layout stopped at clock tree synthesis with the buffer limit
 reached.
 
-`sme_mcache_port` has no clock and no register, since the wait-list answer
-channels pass through it. The SDC times such a block port to port against a
-virtual clock with the same port budgets. It is a few hundred cells behind
-4,431 pins, so its die is sized by the pins on its edge (1.2 % utilisation
-asked for), and `sme_xts`, `sme_axi_in` and `sme_axi_out` get 15 % and pins
-one track apart for the same reason.
+A block with more than 2,000 port bits is limited by the pin positions on
+its die edge, so `run.sh` counts the port bits of its netlist and
+`config.mk` gives such a block 15 % utilisation and pins one track apart,
+against 40 % for the others. `sme_xts`, `sme_axi_in`, `sme_axi_out`,
+`sme_mcache_port` and glue blocks such as `sme_keys_glue` (5,084 port bits)
+are among them.
 
 ### Results
 
@@ -596,12 +599,17 @@ rule), and every other line is a note.
   102 cycles (0.863). `d_gcm_perf` measures its bypass read stream at 0.859
   lines per clock.
 - Cold GCM streams miss 75 % of bypass. The lowest figures found are
-  60.96 % for reads, 67.55 % for writes and 58.18 % for the 2:1 mix
-  (`d_gcm_perf_placed` seeds 1 to 3), and `d_gcm_perf`'s own placement gives
-  69.48 %, 74.91 % and 64.71 %. Warm streams reach 90.52 %, 100 % and
-  92.81 %. In the middle of a stream all 128 tracker entries are taken, so
-  the rate is 128 over the entry life, and a cold entry waits 120 to 133
-  clocks on average for its counter line (`trk_counter_wait_avg` of
+  63.21 % for reads and 66.54 % for writes (`d_gcm_perf`'s own placement)
+  and 61.87 % for the 2:1 mix (`d_gcm_perf_placed:3`). Warm streams reach
+  91.6 %, 100 % and 94.46 %. Registering the units' outputs moved the cold
+  figures by several points both ways: at `d_gcm_perf`'s placement reads
+  went from 69.48 % to 63.21 % and writes from 74.91 % to 66.54 %, while
+  the placed rows rose (row 1 reads from 60.96 % to 65.71 %, row 2 writes
+  from 67.55 % to 75.63 %, row 3 mix from 58.18 % to 61.87 %). The
+  registered metadata request port adds a clock each way to every metadata
+  request, 2 to 5 clocks of entry life in the cold phases. In the middle
+  of a stream all 128 tracker entries are taken, so the rate is 128 over
+  the entry life, and a cold entry waits 120 to 141 clocks on average for its counter line (`trk_counter_wait_avg` of
   `d_gcm_perf` and of `d_gcm_perf_placed` rows 1 to 3 in `make test`),
   because most counter-line prefetches are dropped for lack of a demand walk
   slot. The figures move by several points with placement and with the
