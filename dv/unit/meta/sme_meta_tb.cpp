@@ -29,6 +29,7 @@ namespace {
 using Block = std::array<uint8_t, 16>;
 
 constexpr int kAesLatency = 16;
+constexpr int kGhashLatency = 6;
 constexpr int kEntries = 128;
 constexpr uint64_t kWatchdog = 20000;
 constexpr unsigned kBurstRounds = 6;
@@ -349,15 +350,15 @@ class Bench {
       aes_.push_back({cycle_ + kAesLatency, {aes_ecb(key_, in), top_->aes_req_tag}});
     }
 
-    // GHASH results come back to the granted client four cycles after the grant
+    // GHASH results come back to the granted client six cycles after the grant
     for (int c = 0; c < 4; c++) {
       bool grant = c < 3 ? ((top_->ghash_busy_grant >> c) & 1) : top_->ghash_meta_grant;
       bool rsp = c < 3 ? ((top_->ghash_busy_rsp >> c) & 1) : top_->ghash_meta_rsp;
       auto& due = ghash_due_[c];
       bool owed = !due.empty() && due.front() == cycle_;
-      check(rsp == owed, "GHASH result to its granted client after four cycles", cycle_);
+      check(rsp == owed, "GHASH result to its granted client after six cycles", cycle_);
       if (owed) due.pop_front();
-      if (grant) due.push_back(cycle_ + 4);
+      if (grant) due.push_back(cycle_ + kGhashLatency);
     }
     ghash_waits_ += top_->ghash_meta_wait;
     ghash_grants_ += top_->ghash_meta_grant;
