@@ -140,12 +140,13 @@ package sme_meta_pkg;
   // Version plus one in two levels. The flags of the bytes that are all ones are taken
   // from a register, so the carry into a bit is a few gates deep. Left to itself, mapping
   // shares the AND trees of sme_version_next into one ripple chain.
+  // The top byte carries into nothing, so only the bytes below it get a flag.
   localparam int unsigned SME_VERSION_BYTES = SME_VERSION_W / 8;
-  typedef logic [SME_VERSION_BYTES-1:0] sme_version_ones_t;
+  typedef logic [SME_VERSION_BYTES-2:0] sme_version_ones_t;
 
   function automatic sme_version_ones_t sme_version_ones(sme_version_t version);
     sme_version_ones_t ones;
-    for (int unsigned g = 0; g < SME_VERSION_BYTES; g++) ones[g] = &version[8*g+:8];
+    for (int unsigned g = 0; g < SME_VERSION_BYTES - 1; g++) ones[g] = &version[8*g+:8];
     return ones;
   endfunction
 
