@@ -137,12 +137,11 @@ limits each one:
 | Bypass read stream, 100 cycles latency | 1 line per clock | 0.949 | `a_perf_bypass_lat100` |
 | GCM sequential 4 KiB streams, cold metadata, lowest placement found | at least 75 % of bypass | reads 63.21 %, writes 66.54 %, 2:1 mix 61.87 % | `d_gcm_perf` (reads, writes), `d_gcm_perf_placed:3` (mix) |
 | Fault campaign, 20,000 faults | at least 99.99 % detected | seeds 1 to 13 on the current design: 13,000 of 13,000 detected; seeds 14 to 20 not run on it | `e_attack_campaign` (`make test` seed 1, `make long` all) |
-| Whole design at 1667 ps, slow corner | no negative slack | -549.8 ps on design `14f1ca3`, not run since | `make synth` |
-| `sme_mcache` alone at 64 KiB | no negative slack, at most 200,000 cells | -151.9 ps, 377,230 cells on design `b03703d` | `make synth_unit UNIT=sme_mcache` |
-| `sme_walk` and `sme_trk` inside `sme_top` | no negative slack | -327.6 ps and -131.8 ps on design `14f1ca3` (both met alone there); `sme_trk` alone on the current design +60.8 ps | `make synth`, `make synth_unit UNIT=sme_trk` |
-| Unit outputs from a flop | every output, exemptions in the design document | `sme_trk` drives 62 ports from logic; see `unit_outputs` for the others | `make synth_unit` |
-| AES round stage layout, slow corner | no negative slack | -7.45 ps at global routing as the old single-stage block, detailed routing not finished (routed with one select on design `0cf0c50`: -1.3 ps); the 28 round stage blocks not laid out | `make pnr PNR_UNITS=sme_aes_data_round_1` |
-| Every block of `make pnr` | routed clean, at most 40,000 cells | 5 of 82 blocks pass (`sme_xts` on `2a0b1ce`); the blocks of the seven larger units not laid out; `sme_rekey_page` 107,752 cells over 40,000, and by estimate the MSHRs and the eviction walkers likely too | `make pnr` |
+| Whole design at 1667 ps, slow corner | no negative slack | `sme_mcache` alone -228.6 ps on design `1324937`; the joined timing of that run is in the Timing section | `make synth` |
+| `sme_mcache` alone at 64 KiB | no negative slack, at most 200,000 cells | -151.9 ps, 377,230 cells on design `b03703d`; two later timing changes not synthesized | `make synth_unit UNIT=sme_mcache` |
+| Unit outputs from a flop | every output, exemptions in the design document | 144 ports on four units: `sme_trk` 47, `sme_rekey` 41, `sme_mcache` 39 and `sme_aes` 17 (design `1324937`) | `make synth` |
+| AES round stage layout, slow corner | no negative slack | the old single round stage block routed clean on design `2a0b1ce` (+27.7 ps); the 28 round stage blocks that replace it not laid out | `make pnr PNR_UNITS=sme_aes_data_round_1` |
+| Every block of `make pnr` | routed clean, at most 40,000 cells | `sme_csr` passes on unchanged RTL; `sme_axi_in`, `sme_axi_out`, `sme_mcache_port` and `sme_xts` passed before their outputs were registered and have not been laid out since (`sme_xts` stopped in detailed routing for memory); the blocks of the seven larger units not laid out; `sme_rekey_page` 107,752 cells over 40,000, and by estimate the MSHRs and the eviction walkers likely too | `make pnr` |
 | CI time on a clean clone, 8 cores | about half an hour | about 85 minutes estimated (`make test` 61.2 minutes on `f28a58c` and `make mutants` 23.2 minutes, both on a shared machine); the last CI run on record, of `60ddd28`, failed after 85 minutes | `.ci/run` |
 | Coverage in CI | `make coverage` in CI | not run in CI, 99 minutes alone | `make coverage` |
 
@@ -173,7 +172,7 @@ named test on the current design.
 | Fault campaign, seeds 1 to 20 (20,000 faults in six classes) | at least 99.99 % of 20,000 detected | 100 % of the 13,000 faults of seeds 1 to 13; seeds 14 to 20 not run on the current design | `e_attack_campaign` (`dv/tb/run_tests.sh e_attack_campaign:<seed>`; `make test` seed 1, `make long` all seeds) |
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps, design `76b464d` (one select) | no negative slack | +241 ps, before placement | `make round` |
-| Whole design from scratch, slow corner, 1667 ps, design `14f1ca3` | no negative slack | -549.8 ps (missed), total -2,176,381 ps, before placement, 59 minutes | `make synth SYNTH_JOBS=4` |
+| Every unit alone from scratch, slow corner, 1667 ps, design `1324937` | no negative slack | `sme_mcache` -228.6 ps (missed), every other unit met (lowest `sme_trk` +90.0 ps) | `make synth SYNTH_JOBS=3` |
 | Joined without `sme_mcache`, design `5f368b5` | no negative slack | +61.9 ps | `make synth SYNTH_SKIP=sme_mcache SYNTH_PREBUILT=<folder>` |
 | Every unit of the integrated design, alone and in `sme_top`, slow corner, 1667 ps | no negative slack | see the unit table below | `make synth` |
 | Re-encryption: hammer stream of writes to one line against a sequential write stream, latency 100 | none given | 0.0171 against 0.600 lines per clock (2.85 %), 594.3 cycles of B gap at each overflow against a median of 50 | `f_rekey_perf` |
@@ -241,86 +240,61 @@ port. `doc/design.rst` (Synthesis) describes the flow, and the report is
 `build/synth/report.txt`. `SYNTH_PREBUILT=<folder>` takes unit netlists
 built earlier, and the report names each with its design version.
 
-The whole design misses the clock. The one `make synth` from scratch
-(`SYNTH_JOBS=4`, design `14f1ca3`, before the tracker's park buffer and the
-RAM wrapper's read hold) built every unit and joined them in 59 minutes of
-wall time on the shared machine, and gave -549.8 ps worst and
--2,176,381 ps total setup slack over 1,916,707 cells, 250,764 um² of logic
-and 206 register-file macros (45,959 um²). The worst paths run from the
-demand walker's busy flags into the line register of bank C's P stage
-(-549.8 ps), from bank M's lookup through its MSHR hit (-377.8 ps, as in
-`sme_mcache` alone), from the walker's anchor flags to its DRAM write data
-(-327.6 ps in `sme_top`, against +51.0 ps alone) and into the tracker
-(-131.8 ps in `sme_top`). No path runs combinationally from an input to an
-output port. A Yosys crash of `sme_trk` is retried once. Joined from
-earlier netlists without `sme_mcache` (design `5f368b5`, `make synth
-SYNTH_SKIP=sme_mcache SYNTH_PREBUILT=<folder>`), the design had +61.9 ps.
+The whole design misses the clock. The last `make synth` from scratch
+(`SYNTH_JOBS=3`, design `1324937`) built every unit alone and joined them
+on a machine shared with a CI run. Its unit figures are below. Four units
+still have outputs that do not leave from a flop, and `sme_mcache` misses
+the clock alone, so `make synth` fails. Since that run, `sme_mcache` has
+had two more timing changes (a bump lands in its write-back entry a clock
+after bank C's decision, and bank M compares its line with the lines its
+previous decision took while the line is still in L) and a narrower
+byte-flag register, none of them synthesized yet.
 
-| Unit | Cells | Area with macros (um²) | Macros | Yosys time | Worst slack alone | Worst slack in `sme_top` |
-|---|---|---|---|---|---|---|
-| `sme_aes` | 549,186 | 69,758.7 | 0 | 40:36 | +84.9 ps | +84.9 ps |
-| `sme_trk` | 477,481 | 73,445.9 | 66 | 41:37 | +77.4 ps | -131.8 ps (missed) |
-| `sme_mcache` | 368,374 | 70,342.0 | 72 | 53:37 | -377.8 ps (missed) | -549.8 ps (missed) |
-| `sme_walk` | 270,790 | 35,495.5 | 0 | 9:24 | +51.0 ps | -327.6 ps (missed) |
-| `sme_rekey` | 113,435 | 17,594.3 | 8 | 7:24 | -13.0 ps (missed) | -35.6 ps (missed) |
-| `sme_ghash` | 77,722 | 9,789.0 | 0 | 2:23 | +1066.6 ps | +662.2 ps |
-| `sme_keys` | 21,854 | 12,914.8 | 36 | 3:22 | +382.9 ps | +382.9 ps |
-| `sme_axi_in` | 12,994 | 2,010.8 | 0 | 2:52 | +832.4 ps | +558.6 ps |
-| `sme_csr` | 11,386 | 1,509.8 | 0 | 2:56 | +779.1 ps | +416.7 ps |
-| `sme_axi_out` | 9,402 | 1,424.7 | 0 | 2:47 | +1097.3 ps | +504.3 ps |
-| `sme_xts` | 3,724 | 2,403.9 | 24 | 2:19 | +1231.3 ps | +763.7 ps |
-| `sme_mcache_port` | 358 | 33.0 | 0 | 1:53 | +1457.5 ps | none |
+| Unit | Cells | Yosys time | Worst slack alone | Ports not from a flop, not exempt |
+|---|---|---|---|---|
+| `sme_aes` | 559,676 | 26:57 | +153.1 ps | 17: the request readies of its clients and both key read address channels |
+| `sme_trk` | 515,516 | 24:55 | +90.0 ps | 47: the DRAM write channel, the R channel, the requests to the GCM, GHASH, mask and XTS units, and `keyctl.trk_busy` |
+| `sme_mcache` | 378,512 | 24:31 | -228.6 ps (missed) | 39: the DRAM channels, the walker's reads, events and flags, the request readies and the statistics |
+| `sme_walk` | 297,412 | 48:07 | +179.7 ps | none |
+| `sme_rekey` | 115,276 | 7:13 | +479.2 ps | 41: the AES, GHASH, DRAM, log, metadata and tracker channels |
+| `sme_ghash` | 83,396 | 7:55 | +1136.0 ps | none |
+| `sme_keys` | 31,790 | 17:59 | +362.3 ps | none (the two key read ports are exempt) |
+| `sme_xts` | 25,632 | 3:29 | +1194.0 ps | none |
+| `sme_axi_out` | 20,836 | 14:39 | +970.4 ps | none |
+| `sme_axi_in` | 13,084 | 13:34 | +829.7 ps | none |
+| `sme_csr` | 11,702 | 17:02 | +763.3 ps | none |
+| `sme_mcache_port` | 3,779 | 1:23 | +1303.4 ps | none |
 
-The table gives that run, on design `14f1ca3`. A unit alone has its ports
-timed flop to flop, with a flop's drive on every input and no delay budget
-beyond it. The slack in `sme_top` is that of the worst endpoint inside the
-unit in the joined run. The Yosys times are wall times with four runs at
-once on a machine shared with other work.
+A unit alone has its ports timed flop to flop, with a flop's drive on every
+input and no delay budget beyond it. The Yosys times are wall times with
+three runs at once, beside a CI run. `sme_mcache`'s worst paths in that run
+start at its `b_look` register and end in the MSHR pick of bank M's answer
+engine (-228.6 ps). Alone on design
+`b03703d`, with the registered MSHR room and the MSHR bump landing, it gave
+-151.9 ps (`make synth_unit UNIT=sme_mcache`), with its worst paths from
+bank M's D-stage line register through a line compare into bank M's
+decision, which the compare in L now takes out of that clock.
 
-Three units have changed since. `sme_rekey` keeps the low half's carry of
-the page's 58-bit major increment with the counter answer and adds the
-halves a clock later, still in time for the page's first grant, and alone
-it meets the clock with +471.7 ps and 114,464 cells (`make synth_unit
-UNIT=sme_rekey`, design `55dbe5e`). The tracker has the park buffer (a
-fourth 128-line array), the RAM wrapper's read hold, which puts a 2:1
-select behind the read data of every macro, and the write error and
-read-modify-write changes. On the current design it meets the clock alone
-with +60.8 ps and 505,369 cells with 74 macros, in 29:00 of Yosys and
-2.1 GB (`make synth_unit UNIT=sme_trk`). The same run fails the output
-check: 62 of its ports are driven from logic rather than from a flop
-(`unit_outputs` in `dv/known_issues.txt`). `sme_mcache` has not
-been synthesized since its metadata fetch error flag and registered MAC
-fill log came in.
-
-Each unit's timing run also lists every output bit that does not leave from
-one of the unit's flops (design document, Outputs not from a flop), and
+Each unit's timing run lists every output bit that does not leave from one
+of the unit's flops (design document, Outputs not from a flop), and
 `make synth` and `make synth_unit` fail on any such port that the design
 document does not exempt. The key read ports of `sme_keys` are exempt,
-because a flop there would add a clock to every AES operation. The six
-smaller units give the following (`make synth_unit UNIT=<unit>
-SYNTH_JOBS=2`, one at a time, on the design named). Their cell counts
-differ a little from the table above, which comes from another design.
-
-| Unit | Ports not from a flop and not exempt | Cells | Worst slack alone | Design |
-|---|---|---|---|---|
-| `sme_csr` | none | 11,679 | +782.6 ps | `73e94da` |
-| `sme_keys` | `hpow.hpow` (besides the two exempt key read ports) | 22,013 | +387.0 ps | `73e94da` |
-| `sme_ghash` | 7, client readies and H-power request | 77,711 | +1058.9 ps | `c0db88d` |
-| `sme_axi_in` | `s_axi_wready` | 13,160 | +826.7 ps | `b46693d` |
-| `sme_xts` | 20, whitened data both ways, tweak path, entries and valids passed through | 3,724 | +1231.3 ps | `e13e498` |
-| `sme_axi_out` | 26, AR, AW and W channels to the controller, client readies and valids | 9,402 | +1097.3 ps | `e13e498` |
-
-The ports that are still open are listed in the known issues with what
-stands in their way. The metadata read share of `sme_axi_out` follows
-`cfg.meta_reads` a clock late, which is safe because a data read granted in
-that clock is the same as one granted just before the flag rises.
+because a flop there would add a clock to every AES operation. Registering
+the outputs of `sme_xts`, `sme_ghash` and the H-power read of `sme_keys`
+took the XTS read to 18 cycles over bypass, the limit, and a GCM read with
+a metadata hit to 6. The ports that are still open are listed in the known
+issues with what stands in their way. The metadata read share of
+`sme_axi_out` follows `cfg.meta_reads` a clock late, which is safe because
+a data read granted in that clock is the same as one granted just before
+the flag rises.
 
 `sme_walk`'s walkers have flat ports, and `sme_walk` drives every output of
 the walk interface once. Every version increment of the walker is split
 over two registered stages (low half with its carry, then the high half), a
 join's bump lands in the holder's line one clock later, and the chain lines
-are registered per level at the walk's start. With four eviction walks it
-meets the clock alone with +51.0 ps and 270,790 cells in the run above.
+are registered per level at the walk's start. Its requests, events, log
+entries and MSHR read indexes leave from registers. With four eviction walks
+it meets the clock alone with +179.7 ps and 297,412 cells in the run above.
 
 In the tracker, the write side's pick works out both outcomes of the pad
 buffer grant (`sme_trk_pick_dual`), and the overflow queue has an output
@@ -332,8 +306,8 @@ mapping of the tracker moves by tens of picoseconds between runs.
 The metadata cache misses by far, in cells and in time. Its latest figure
 alone is -151.9 ps with 377,230 cells (`make synth_unit UNIT=sme_mcache`,
 design `b03703d`, 39:39 of Yosys), against no negative slack, 200,000 cells
-and 30 minutes of Yosys, and it gave -377.8 ps in the run from scratch
-above. Bank C and bank M look up one line per pass, with set read, compare
+and 30 minutes of Yosys, and it gave -228.6 ps in the run from scratch
+above (design `1324937`). Bank C and bank M look up one line per pass, with set read, compare
 and decision in separate stages and the tags in RAM rows, and the lists'
 answers leave both banks from registers. The MSHR room of both banks is a
 register, and a bump lands in its MSHR or write-back copy a clock after bank
@@ -519,20 +493,25 @@ settings where they differ from the design.
 | `sme_axi_in` | `2ea37c8` | 16,204 | 2,250.9 um² | 17.3 % | +419.8 ps | +52.9 ps | +854.1 ps | +13.8 ps | 0 | 0 | 113 min | pass |
 | `sme_xts` | `2a0b1ce`, flow `d330411` | 17,646 and 24 macros | 3,660.9 um² | 19.1 % | +663.6 ps | +42.4 ps | +826.3 ps | +12.3 ps | 0 | 0 | 53 min | pass |
 
-None of `sme_csr`, `sme_mcache_port`, `sme_axi_out` and `sme_axi_in` contains
-the RAM wrapper. Their netlists after synthesis (`make pnr PNR_SYNTH_ONLY=1`)
-are the same, byte for byte, on `2ea37c8` and on `aefb75b`, which holds the
-wrapper's read hold, and their RTL has not changed since, so each row is also
-the layout of the current design. They were laid out before the macro array
-and the hold repair setting, which do not touch a block without macros. No
-layout has been changed by an ECO or a metal change, so the tree holds no
-such script. `make gls GLS_UNITS=sme_csr` passes on the routed netlist of the
-`sme_csr` row (1,314 cycles against the RTL, no unknown output after reset).
+Only the `sme_csr` row is the layout of the current RTL. Its netlist after
+synthesis (`make pnr PNR_SYNTH_ONLY=1`) was the same, byte for byte, on
+`2ea37c8` and on `aefb75b`, and its RTL has not changed since. `make gls
+GLS_UNITS=sme_csr` passes on the routed netlist of that row (1,314 cycles
+against the RTL, no unknown output after reset). No layout has been changed
+by an ECO or a metal change, so the tree holds no such script.
 
-The `sme_xts` row has 3,550 hold buffers from clock tree synthesis. Its
-netlist after synthesis is 3,748 cells, 24 of them `fakeregfile_32x46`
-macros, which are read in every clock, so synthesis drops the wrapper's read
-hold. `make gls GLS_UNITS=sme_xts` runs on that netlist, not on the routed one.
+The other four rows were laid out before their units' outputs were
+registered, and none has been laid out since. `sme_axi_in`, `sme_axi_out`
+and `sme_mcache_port` now have 13,084, 20,836 and 3,779 cells after
+synthesis (`make synth`, design `1324937`). `sme_xts` now has 25,632 cells
+and 24 macros after synthesis, with 6,085 port bits. Its layout on that RTL
+(`make pnr PNR_UNITS=sme_xts`) met setup at global routing with 381 hold
+buffers, and was stopped in detailed routing when it passed 15 GB at 20 %
+of the first pass, to keep the machine's memory for other runs, so it has
+no result. The `sme_xts` row above has 3,550 hold buffers from clock tree
+synthesis. `make gls GLS_UNITS=sme_xts` runs on the netlist after synthesis,
+not on a routed one, and has not been run since the unit's ports were
+registered.
 
 The other blocks have no layout yet. Their cell counts after synthesis,
 where measured (`make pnr PNR_SYNTH_ONLY=1 PNR_UNITS=<block>`, design
@@ -574,13 +553,12 @@ write-back buffer (`sme_mcache_wb`, 39,922) may be.
 
 The round stage blocks replace the single round stage that `make pnr` laid
 out before (`sme_aes_round`, round 1 of a data lane, synthesized alone with
-an 8-bit side band). That stage missed the slow corner by 7.45 ps at global
-routing on a path from its input `in_state[177]` through the S-box and
-column mix, and ran out of memory in detailed routing on this machine
-(9.3 GB), so the 14 data-lane round blocks are likely to fail the same way.
-Its only routed version, on design `0cf0c50` with a single encrypt or
-decrypt select, missed the slow corner by 1.3 ps (40,208 cells, 0 DRC and 0
-antenna violations).
+an 8-bit side band). On design `2a0b1ce` that stage routed clean in `make
+pnr`: 34,120 cells, 42.8 % utilisation, WC setup +27.7 ps and hold
++20.4 ps, BC setup +841.3 ps and hold +13.3 ps, 0 DRC and 0 antenna
+violations, 55 minutes. An earlier run of the same stage missed the slow
+corner by 7.45 ps at global routing and ran out of memory in detailed
+routing (9.3 GB). The round stage blocks have not been laid out.
 
 ## Known issues
 
@@ -617,16 +595,19 @@ rule), and every other line is a note.
   bound. Posted metadata writes and the install's reserved write-back entry
   are not built. The design document, "Limits of the cold streams", gives
   the breakdown.
-- Timing: the whole design misses 1667 ps by 549.8 ps (one `make synth`
-  from scratch, design `14f1ca3`), mostly on paths into and out of
-  `sme_mcache` and the walker. `sme_mcache` alone misses by 151.9 ps
-  with 377,230 cells against 200,000 (design `b03703d`), and its MSHR and
-  write-back line data are still in flops (see Timing above). `sme_rekey`
-  meets the clock alone (+471.7 ps, design `55dbe5e`), and `sme_walk` meets
-  it alone (+51.0 ps) but not in `sme_top` (-327.6 ps). `sme_trk` meets it
-  alone on the current design (+60.8 ps, `make synth_unit UNIT=sme_trk`) but
-  fails the output check on 62 ports. Neither the whole design nor
-  `sme_mcache` has been synthesized on the current design.
+- Timing: `make synth` fails. `sme_mcache` misses 1667 ps alone
+  (-228.6 ps in `make synth` on design `1324937`, -151.9 ps in `make
+  synth_unit UNIT=sme_mcache` on `b03703d`, with 377,230 cells against
+  200,000), and its MSHR and write-back line data are still in flops (see
+  Timing above). Every other unit meets the clock alone. `sme_trk` (47
+  ports), `sme_rekey` (41), `sme_mcache` (39) and `sme_aes` (17) still have
+  outputs that do not leave from a flop, and `unit_outputs` in
+  `dv/known_issues.txt` says what stands in the way of each.
+- Layout: `make pnr` fails. Only `sme_csr` has a passing layout of its
+  current RTL. The four smaller units whose outputs were registered have
+  not been laid out since, no block of the seven larger units has a
+  finished layout, and `sme_rekey_page` is over the 40,000 cells of a block.
+  Place and route above gives the details.
 - Bank C is split into its lookup stages (`sme_mcache_bankc_lookup`), its
   stage D decision (`sme_mcache_bankc_decide`) and the bank module that
   joins them. The metadata unit testbench's quick and default runs, the
