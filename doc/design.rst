@@ -927,32 +927,13 @@ The walker is split the same way. ``sme_walk_demand`` holds the demand
 walks, each ``sme_walk_evict`` one eviction walk, ``sme_walk_top`` the on-chip
 top and ``sme_walk_log`` the log queues. ``sme_walk`` drives every output of
 the walk interface itself, and the walkers have flat ports. It shares the
-mask lane between the eviction walks and the demand check stage, the DRAM
-read and write channels between the eviction walks, and bank C's bump port
-between the eviction walks, each through an age-bounded grant
-(``sme_grant``). The granted request waits in a register of the port until
-the port takes it, and the walk counts it as sent when it enters that
-register, so the port sees it stable and the next request of the same walk
-can follow a clock later. The DRAM index carries the walk and the level.
-
-Every other output of the walker leaves from a flop as well, so that the
-joined design meets the clock wherever ``sme_walk`` meets it alone. Outputs
-that report an event (released buffers, victim hashes, tags and stuck
-entries, verified and failed MSHRs, anchor releases, log entries) are
-registered and reach the cache a clock later. A demand walk's finish is
-registered once more, so the cache still sees a chain's results before the
-walk's end. The victim ready and the busy flag are registered from the walks'
-state, conservative by the one clock. The install request is a register of
-the demand walker, set when a walk starts installing, after an ack below the
-top of its chain and at the end of a nack's delay.
-
-The MSHR and victim entry reads of the walker take their index from a
-register too. A check issue first picks a walk and registers the parent's
-MSHR index, and the check stage reads the parent version a clock later. Lane
-results wait in a queue, and its head moves into a read stage that registers
-the line's MSHR index or victim entry index, then into a registered stage in
-front of GHASH that takes the line read in the clock before. No MSHR read
-reaches the lane or GHASH request in the same clock.
+mask lane between the eviction walks and the demand check stage, and the DRAM
+read and write channels between the eviction walks, each through an
+age-bounded grant (``sme_grant``). A DRAM request that has not been taken
+keeps its grant, so the port sees it stable. The DRAM index carries the walk
+and the level. The walker keeps the queue of lane results and a registered
+stage in front of GHASH. The parent version of a demand check is registered
+too, so no MSHR read reaches the lane or GHASH request in the same clock.
 
 An eviction walk whose bump meets another walk's buffer asks that walk in the
 clock of the answer. The holder accepts from its own bump answer, through the
@@ -985,8 +966,7 @@ state, so a refusal that arrives after the B sees the condition true at once.
 A refused joiner never takes a wake. Other waiting eviction walks bump again
 on a wake from the cache (a B, a freed MSHR or a victim reaching its entry), a
 passed check or released buffer of another eviction walk, or a verified MSHR.
-A wake that arrives while their bump waits in the bump register or in bank C
-sends it straight back.
+A wake that arrives while their bump is in bank C sends it straight back.
 
 ``sme_walk_log`` hands one entry per clock to the metadata source of the
 registers and drops none, so the register queue's lost count is the only
@@ -997,11 +977,7 @@ It takes at most one entry per clock and is emptied every clock, so it never
 holds more than one. Eviction failures come next and demand walk failures
 after them, and both wait for room. A demand decision is held while the walk
 queue is full, and passing chains wait as well, which keeps the queue's ready
-out of the chain check path. A failing chain's entry reaches the queue two
-clocks after its decision, because the quiet drop of a failed prefetch is
-decided a clock after the cache has taken the failure, and the next decision
-waits for those clocks. Entries leave the log from a register, and a failed
-write-back is taken only while every queue will be empty in the next clock. An eviction walk that failed twice stays in its
+out of the chain check path. An eviction walk that failed twice stays in its
 check state until its entry is taken, and the lowest such walk goes first. ``sme_walk_chk`` asserts that no entry
 is ever pushed into a full queue.
 

@@ -162,10 +162,8 @@ module sme_walk_chk
   assert property (resent_early == '0);
 
   a_wrerr_last :
-  assert property (walk.wrerr_valid && walk.wrerr_ready |=> log.valid &&
-      log.log_class == SME_LOG_META_WRERR && log.line == $past(
-      walk.wrerr_line
-  ));
+  assert property (walk.wrerr_valid && walk.wrerr_ready |-> log.valid &&
+      log.log_class == SME_LOG_META_WRERR && log.line == walk.wrerr_line);
 
 endmodule
 

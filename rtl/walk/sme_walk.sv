@@ -138,35 +138,16 @@ module sme_walk
     end
   end
 
-  // The granted request waits in the lane request register until the lane takes it. A
-  // walk counts as granted when its request enters the register, and the room check
-  // counts the register as in flight.
-  logic aes_free;
-  assign aes_room  = (aes_inflight + mq_count) < FIFO_CNT_W'(FIFO_DEPTH);
-  assign aes_free  = !aes.req_valid || aes.req_ready;
-  assign aes_grant = aes_free && aes_room && (lane_grant != '0);
-  assign dw_grant  = aes_grant && lane_grant[EVICTS];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aes.req_valid <= 1'b0;
-    end else if (aes_grant) begin
-      aes.req_valid <= 1'b1;
-    end else if (aes.req_ready) begin
-      aes.req_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (aes_grant) begin
-      aes.req_data <= lane_j0;
-      aes.req_tag  <= lane_id;
-    end
-  end
-
+  assign aes_room = (aes_inflight + mq_count) < FIFO_CNT_W'(FIFO_DEPTH);
+  assign aes.req_valid = aes_room && (lane_grant != '0);
   assign aes.req_keyid = '0;
   assign aes.req_internal = 1'b1;
   assign aes.req_key_sel = SME_KSEL_ENC;
+  assign aes.req_data = lane_j0;
+  assign aes.req_tag = lane_id;
+
+  assign aes_grant = aes.req_valid && aes.req_ready;
+  assign dw_grant = aes_grant && lane_grant[EVICTS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -182,7 +163,6 @@ module sme_walk
   logic                      mq_out_valid;
   logic [ID_W+SME_TAG_W-1:0] mq_out;
   logic                      mq_pop;
-  logic [          ID_W-1:0] mq_id;
 
   /* verilator lint_off PINCONNECTEMPTY */
   sme_fifo #(
@@ -201,32 +181,27 @@ module sme_walk
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  logic [EV_W-1:0] mq_ev;
-
-  assign mq_id = mq_out[SME_TAG_W+:ID_W];
-  assign mq_ev = mq_id[3+:EV_W];
-
-  // Read stage. The queue head's MSHR and victim entry indexes are registered here, and
-  // the lines they select are taken into the GHASH stage a clock later, so that no index
-  // leaves the walker from logic and no cache read mux sits behind one.
-  logic                        rs_valid;
-  logic       [      ID_W-1:0] rs_id;
-  sme_tag_t                    rs_mask;
-  logic                        rs_pop;
-  logic                        rs_evict;
-  logic                        rs_newtag;
-  logic       [SME_WALK_W-1:0] rs_walk;
-  logic       [      EV_W-1:0] rs_ev;
-  sme_level_t                  rs_level;
+  logic       [      ID_W-1:0] mq_id;
+  logic                        mq_evict;
+  logic                        mq_newtag;
+  logic       [SME_WALK_W-1:0] mq_walk;
+  logic       [      EV_W-1:0] mq_ev;
+  sme_level_t                  mq_level;
   sme_data_t                   dw_mq_data;
   sme_line_t                   dw_mq_line;
 
-  assign rs_evict  = rs_id[7];
-  assign rs_newtag = rs_id[6];
-  assign rs_walk   = rs_id[3+:SME_WALK_W];
-  assign rs_ev     = rs_id[3+:EV_W];
-  assign rs_level  = rs_id[2:0];
+  assign mq_id = mq_out[SME_TAG_W+:ID_W];
+  assign mq_evict = mq_id[7];
+  assign mq_newtag = mq_id[6];
+  assign mq_walk = mq_id[3+:SME_WALK_W];
+  assign mq_ev = mq_id[3+:EV_W];
+  assign mq_level = mq_id[2:0];
 
+  // The victim entry read of the eviction walk at the queue head
+  assign walk.wb_rd_idx = ev_wb_rd_idx[mq_ev];
+
+  // The MSHR read of a demand check is registered here, so the 512-bit MSHR mux never
+  // reaches the GHASH request
   logic                 gs_valid;
   logic      [ID_W-1:0] gs_id;
   sme_tag_t             gs_mask;
@@ -235,32 +210,24 @@ module sme_walk
   logic                 gs_pop;
 
   assign gs_pop = gs_valid && ghash.req_ready;
-  assign rs_pop = rs_valid && (!gs_valid || gs_pop);
-  assign mq_pop = mq_out_valid && (!rs_valid || rs_pop);
+  assign mq_pop = mq_out_valid && (!gs_valid || gs_pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rs_valid <= 1'b0;
       gs_valid <= 1'b0;
-    end else begin
-      if (mq_pop) rs_valid <= 1'b1;
-      else if (rs_pop) rs_valid <= 1'b0;
-      if (rs_pop) gs_valid <= 1'b1;
-      else if (gs_pop) gs_valid <= 1'b0;
+    end else if (mq_pop) begin
+      gs_valid <= 1'b1;
+    end else if (gs_pop) begin
+      gs_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (mq_pop) begin
-      rs_id <= mq_id;
-      rs_mask <= mq_out[SME_TAG_W-1:0];
-      walk.wb_rd_idx <= ev_wb_rd_idx[mq_ev];
-    end
-    if (rs_pop) begin
-      gs_id   <= rs_id;
-      gs_mask <= rs_mask;
-      gs_line <= rs_evict ? ev_mq_line_of[rs_ev] : dw_mq_line;
-      gs_data <= rs_evict ? ev_mq_data_of[rs_ev] : dw_mq_data;
+      gs_id   <= mq_id;
+      gs_mask <= mq_out[SME_TAG_W-1:0];
+      gs_line <= mq_evict ? ev_mq_line_of[mq_ev] : dw_mq_line;
+      gs_data <= mq_evict ? ev_mq_data_of[mq_ev] : dw_mq_data;
     end
   end
 
@@ -331,12 +298,9 @@ module sme_walk
       .aes_j0           (dw_aes_j0),
       .aes_id           (dw_aes_id),
       .aes_grant        (dw_grant),
-      .head_pop         (mq_pop && !mq_id[7]),
-      .head_walk        (mq_id[3+:SME_WALK_W]),
-      .head_level       (mq_id[2:0]),
-      .mq_walk          (rs_walk),
-      .mq_level         (rs_level),
-      .mq_pop           (rs_pop && !rs_evict),
+      .mq_walk          (mq_walk),
+      .mq_level         (mq_level),
+      .mq_pop           (mq_pop && !mq_evict),
       .mq_data          (dw_mq_data),
       .mq_line          (dw_mq_line),
       .rsp_valid        (ghash.rsp_valid && !gr_evict),
@@ -361,16 +325,7 @@ module sme_walk
       if (ev_idle[e]) ev_take = EV_W'(e);
     end
   end
-
-  // The victim ready is a register. It counts the walks idle now, less the one taking a
-  // victim, and a walk that goes idle shows a clock later.
-  logic [EVICTS-1:0] ev_taking;
-  assign ev_taking = (walk.evict_valid && walk.evict_ready) ? EVICTS'(1) << ev_take : '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) walk.evict_ready <= 1'b0;
-    else walk.evict_ready <= (ev_idle & ~ev_taking) != '0;
-  end
+  assign walk.evict_ready = ev_idle != '0;
 
   // ---------------------------------------------------------------------------------
   // Parent bumps, one at a time through bank C. The answer names its walk.
@@ -390,38 +345,22 @@ module sme_walk
       .req_grant(bump_grant)
   );
 
-  // The granted bump waits in the bump register until bank C takes it. A walk counts
-  // its bump as taken when it enters the register.
-  logic bump_load;
-  assign bump_load = (!walk.bump_valid || walk.bump_ready) && (bump_req != '0);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      walk.bump_valid <= 1'b0;
-    end else if (bump_load) begin
-      walk.bump_valid <= 1'b1;
-    end else if (walk.bump_ready) begin
-      walk.bump_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
+  always_comb begin
+    walk.bump_walk  = '0;
+    walk.bump_level = '0;
+    walk.bump_page  = '0;
     for (int unsigned e = 0; e < EVICTS; e++) begin
-      if (bump_load && bump_grant[e]) begin
-        walk.bump_walk  <= EV_W'(e);
-        walk.bump_level <= ev_bump_level[e];
-        walk.bump_page  <= ev_bump_page[e];
+      if (bump_grant[e]) begin
+        walk.bump_walk  = EV_W'(e);
+        walk.bump_level = ev_bump_level[e];
+        walk.bump_page  = ev_bump_page[e];
       end
     end
   end
+  assign walk.bump_valid = bump_req != '0;
+  assign walk.evbuf_release = ev_release;
 
-  // Releases reach bank C a clock late, which only keeps a buffer held a clock longer
-  always_ff @(posedge clk) begin
-    if (!rst_n) walk.evbuf_release <= '0;
-    else walk.evbuf_release <= ev_release;
-  end
-
-  assign ev_top_idx  = SME_TOP_W'(walk.bump_rsp_page >> (3 * geom.levels));
+  assign ev_top_idx = SME_TOP_W'(walk.bump_rsp_page >> (3 * geom.levels));
   assign ev_top_bump = ev_walk_top_bump != '0;
 
   // Join of the answering walk into the holder's buffer
@@ -467,13 +406,34 @@ module sme_walk
 
   // ---------------------------------------------------------------------------------
   // DRAM reads and writes, by age among the walks. The index carries walk and level.
-  // The granted request waits in the port's register until the port takes it, and a walk
-  // counts it as sent when it enters the register.
+  // A request the port has not taken keeps its grant, because the port needs it stable.
 
+  logic [EVICTS-1:0] ar_age_grant;
+  logic [EVICTS-1:0] w_age_grant;
   logic [EVICTS-1:0] ar_grant;
   logic [EVICTS-1:0] w_grant;
-  logic              ar_load;
-  logic              w_load;
+  logic              ar_hold;
+  logic              w_hold;
+  logic [EVICTS-1:0] ar_held;
+  logic [EVICTS-1:0] w_held;
+
+  assign ar_grant = ar_hold ? ar_held : ar_age_grant;
+  assign w_grant  = w_hold ? w_held : w_age_grant;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_hold <= 1'b0;
+      w_hold  <= 1'b0;
+    end else begin
+      ar_hold <= dram.ar_valid && !dram.ar_ready;
+      w_hold  <= dram.w_valid && !dram.w_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ar_held <= ar_grant;
+    w_held  <= w_grant;
+  end
 
   sme_grant #(
       .REQUESTERS(EVICTS)
@@ -481,7 +441,7 @@ module sme_walk
       .clk      (clk),
       .rst_n    (rst_n),
       .req_valid(ev_ar_valid),
-      .req_grant(ar_grant)
+      .req_grant(ar_age_grant)
   );
 
   sme_grant #(
@@ -490,37 +450,29 @@ module sme_walk
       .clk      (clk),
       .rst_n    (rst_n),
       .req_valid(ev_w_valid),
-      .req_grant(w_grant)
+      .req_grant(w_age_grant)
   );
 
-  assign ar_load = (!dram.ar_valid || dram.ar_ready) && (ev_ar_valid != '0);
-  assign w_load  = (!dram.w_valid || dram.w_ready) && (ev_w_valid != '0);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      dram.ar_valid <= 1'b0;
-      dram.w_valid  <= 1'b0;
-    end else begin
-      if (ar_load) dram.ar_valid <= 1'b1;
-      else if (dram.ar_ready) dram.ar_valid <= 1'b0;
-      if (w_load) dram.w_valid <= 1'b1;
-      else if (dram.w_ready) dram.w_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
+  always_comb begin
+    dram.ar_idx  = '0;
+    dram.ar_line = '0;
+    dram.w_idx   = '0;
+    dram.w_line  = '0;
+    dram.w_data  = '0;
     for (int unsigned e = 0; e < EVICTS; e++) begin
-      if (ar_load && ar_grant[e]) begin
-        dram.ar_idx  <= SME_DRAM_IDX_W'({EV_W'(e), ev_ar_level[e]});
-        dram.ar_line <= ev_ar_line[e];
+      if (ar_grant[e]) begin
+        dram.ar_idx  = SME_DRAM_IDX_W'({EV_W'(e), ev_ar_level[e]});
+        dram.ar_line = ev_ar_line[e];
       end
-      if (w_load && w_grant[e]) begin
-        dram.w_idx  <= SME_DRAM_IDX_W'({EV_W'(e), ev_w_level[e]});
-        dram.w_line <= ev_w_line[e];
-        dram.w_data <= ev_w_data[e];
+      if (w_grant[e]) begin
+        dram.w_idx  = SME_DRAM_IDX_W'({EV_W'(e), ev_w_level[e]});
+        dram.w_line = ev_w_line[e];
+        dram.w_data = ev_w_data[e];
       end
     end
   end
+  assign dram.ar_valid = ev_ar_valid != '0;
+  assign dram.w_valid  = ev_w_valid != '0;
   assign dram.w_strb   = '1;
   assign dram.w_poison = 1'b0;
 
@@ -549,51 +501,35 @@ module sme_walk
   assign ev_log_valid = (log_grant & ev_log_want) != '0;
 
   // ---------------------------------------------------------------------------------
-  // Victim entry updates, registered. Tags and hashes follow the lane, so at most one
-  // of each arrives per clock.
+  // Victim entry updates. Tags and hashes follow the lane, so at most one of each
+  // arrives per clock.
 
-  logic ev_hash_valid_any;
-  logic ev_tag_valid_any;
-  logic ev_stuck_valid_any;
   always_comb begin
-    ev_hash_valid_any  = 1'b0;
-    ev_tag_valid_any   = 1'b0;
-    ev_stuck_valid_any = 1'b0;
+    walk.wb_hash_valid  = 1'b0;
+    walk.wb_hash_idx    = '0;
+    walk.wb_tag_valid   = 1'b0;
+    walk.wb_tag_idx     = '0;
+    walk.wb_tag         = '0;
+    walk.wb_stuck_valid = 1'b0;
+    walk.wb_stuck_idx   = '0;
     for (int unsigned e = 0; e < EVICTS; e++) begin
-      ev_hash_valid_any  = ev_hash_valid_any || ev_hash_valid[e];
-      ev_tag_valid_any   = ev_tag_valid_any || ev_tag_valid[e];
-      ev_stuck_valid_any = ev_stuck_valid_any || (log_grant[e] && ev_log_want[e]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      walk.wb_hash_valid  <= 1'b0;
-      walk.wb_tag_valid   <= 1'b0;
-      walk.wb_stuck_valid <= 1'b0;
-    end else begin
-      walk.wb_hash_valid  <= ev_hash_valid_any;
-      walk.wb_tag_valid   <= ev_tag_valid_any;
-      walk.wb_stuck_valid <= ev_stuck_valid_any;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned e = 0; e < EVICTS; e++) begin
-      if (ev_hash_valid[e]) walk.wb_hash_idx <= ev_wb_rd_idx[e];
-      if (ev_tag_valid[e]) begin
-        walk.wb_tag_idx <= ev_tag_idx[e];
-        walk.wb_tag     <= ev_tag[e];
+      if (ev_hash_valid[e]) begin
+        walk.wb_hash_valid = 1'b1;
+        walk.wb_hash_idx   = ev_wb_rd_idx[e];
       end
-      if (log_grant[e] && ev_log_want[e]) walk.wb_stuck_idx <= ev_stuck_idx[e];
+      if (ev_tag_valid[e]) begin
+        walk.wb_tag_valid = 1'b1;
+        walk.wb_tag_idx   = ev_tag_idx[e];
+        walk.wb_tag       = ev_tag[e];
+      end
+      if (log_grant[e] && ev_log_want[e]) begin
+        walk.wb_stuck_valid = 1'b1;
+        walk.wb_stuck_idx   = ev_stuck_idx[e];
+      end
     end
   end
 
-  // Busy from the walks and the victim being taken, a clock late on the way down only
-  always_ff @(posedge clk) begin
-    if (!rst_n) walk.busy <= 1'b0;
-    else walk.busy <= (ev_busy != '0) || (ev_taking != '0);
-  end
+  assign walk.busy = ev_busy != '0;
 
   // ---------------------------------------------------------------------------------
   // Eviction walks
@@ -607,13 +543,13 @@ module sme_walk
         .rst_n             (rst_n),
         .geom              (geom),
         .run               (run.run),
-        .evict_valid       (walk.evict_valid && walk.evict_ready && ev_take == EV_W'(e)),
+        .evict_valid       (walk.evict_valid && ev_take == EV_W'(e)),
         .evict_ready       (ev_evict_ready[e]),
         .evict_wb          (walk.evict_wb),
         .evict_level       (walk.evict_level),
         .evict_page        (walk.evict_page),
         .bump_valid        (ev_bump_valid[e]),
-        .bump_ready        (bump_load && bump_grant[e]),
+        .bump_ready        (walk.bump_ready && bump_grant[e]),
         .bump_level        (ev_bump_level[e]),
         .bump_page         (ev_bump_page[e]),
         .bump_rsp_valid    (walk.bump_rsp_valid && walk.bump_rsp_walk == EV_W'(e)),
@@ -659,11 +595,11 @@ module sme_walk
         .wb_b_idx          (walk.wb_b_idx),
         .busy              (ev_busy[e]),
         .ar_valid          (ev_ar_valid[e]),
-        .ar_ready          (ar_load && ar_grant[e]),
+        .ar_ready          (dram.ar_ready && ar_grant[e]),
         .ar_level          (ev_ar_level[e]),
         .ar_line           (ev_ar_line[e]),
         .w_valid           (ev_w_valid[e]),
-        .w_ready           (w_load && w_grant[e]),
+        .w_ready           (dram.w_ready && w_grant[e]),
         .w_level           (ev_w_level[e]),
         .w_line            (ev_w_line[e]),
         .w_data            (ev_w_data[e]),
@@ -679,9 +615,9 @@ module sme_walk
         .aes_j0            (ev_aes_j0_of[e]),
         .aes_id            (ev_aes_id_of[e]),
         .aes_grant         (aes_grant && lane_grant[e]),
-        .mq_level          (rs_level),
-        .mq_newtag         (rs_newtag),
-        .mq_pop            (rs_pop && rs_evict && rs_ev == EV_W'(e)),
+        .mq_level          (mq_level),
+        .mq_newtag         (mq_newtag),
+        .mq_pop            (mq_pop && mq_evict && mq_ev == EV_W'(e)),
         .mq_data           (ev_mq_data_of[e]),
         .mq_line           (ev_mq_line_of[e]),
         .rsp_valid         (ghash.rsp_valid && gr_evict && gr_ev == EV_W'(e)),

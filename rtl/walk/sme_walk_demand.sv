@@ -56,11 +56,7 @@ module sme_walk_demand
     output logic       [SME_CHECK_ID_W-1:0] aes_id,
     input  logic                            aes_grant,
 
-    // Head of the mask queue, whose MSHR index is registered on pop, and the read stage
-    // behind it, taken into the GHASH stage on mq_pop
-    input  logic       [SME_WALK_W-1:0] head_walk,
-    input  sme_level_t                  head_level,
-    input  logic                        head_pop,
+    // Head of the mask queue, taken into the GHASH stage on pop
     input  logic       [SME_WALK_W-1:0] mq_walk,
     input  sme_level_t                  mq_level,
     input  logic                        mq_pop,
@@ -153,51 +149,28 @@ module sme_walk_demand
     end
   end
 
-  // Pick stage. The parent's MSHR index is registered with the pick, and its version is
-  // read in the check stage a clock later, so the index never leaves from logic.
-  logic                        ps_valid;
-  logic       [SME_WALK_W-1:0] ps_walk;
-  sme_level_t                  ps_level;
-  logic                        ps_from_anchor;
-  logic                        ps_load;
-  logic                        cs_load;
-  assign ps_load = is_valid && (!ps_valid || cs_load);
-  assign cs_load = ps_valid && (!aes_valid || aes_grant);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ps_valid <= 1'b0;
-    end else if (ps_load) begin
-      ps_valid <= 1'b1;
-    end else if (cs_load) begin
-      ps_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ps_load) begin
-      ps_walk <= is_walk;
-      ps_level <= dw_ptr[is_walk];
-      ps_from_anchor <= dw_ptr[is_walk] == dw_levels[is_walk] - 1'b1;
-      rd1_idx <= (dw_ptr[is_walk] == dw_levels[is_walk] - 1'b1) ? dw_amshr[is_walk] :
-          dw_mshr[is_walk][dw_ptr[is_walk]+1'b1];
-    end
-  end
-
-  sme_version_t ps_version;
-  sme_line_t    ps_line;
-  assign ps_line = sme_chain_line(geom, dw_page[ps_walk], int'(ps_level));
+  sme_level_t   is_level;
+  logic         is_from_anchor;
+  sme_version_t is_version;
+  sme_line_t    is_line;
+  assign is_level = dw_ptr[is_walk];
+  assign is_from_anchor = (is_level == dw_levels[is_walk] - 1'b1);
+  assign rd1_idx = is_from_anchor ? dw_amshr[is_walk] : dw_mshr[is_walk][is_level+1'b1];
+  assign is_line = sme_chain_line(geom, dw_page[is_walk], int'(is_level));
   always_comb begin
-    if (ps_from_anchor && dw_anchor[ps_walk] != SME_ANCHOR_MSHR) begin
-      ps_version = dw_version[ps_walk];
+    if (is_from_anchor && dw_anchor[is_walk] != SME_ANCHOR_MSHR) begin
+      is_version = dw_version[is_walk];
     end else begin
-      ps_version = sme_node_version(rd1_data, sme_child_slot(dw_page[ps_walk], int'(ps_level)));
+      is_version = sme_node_version(rd1_data, sme_child_slot(dw_page[is_walk], int'(is_level)));
     end
   end
 
   // Check stage. The MSHR read of the parent version is registered here, so the 512-bit
   // MSHR mux never reaches the lane request. MSHR data of a walk in ISSUE stays put
   // until its decision, and an anchor MSHR is held by its dependency count.
+  logic cs_load;
+  assign cs_load = is_valid && (!aes_valid || aes_grant);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       aes_valid <= 1'b0;
@@ -210,16 +183,13 @@ module sme_walk_demand
 
   always_ff @(posedge clk) begin
     if (cs_load) begin
-      aes_j0 <= sme_meta_j0(ps_line, ps_version);
-      aes_id <= {2'b00, ps_walk, ps_level};
+      aes_j0 <= sme_meta_j0(is_line, is_version);
+      aes_id <= {2'b00, is_walk, is_level};
     end
   end
 
-  // Chain line of the read stage
-  always_ff @(posedge clk) begin
-    if (head_pop) rd0_idx <= dw_mshr[head_walk][head_level];
-  end
-
+  // Chain line at the mask queue head
+  assign rd0_idx = dw_mshr[mq_walk][mq_level];
   assign mq_data = rd0_data;
   assign mq_line = sme_chain_line(geom, dw_page[mq_walk], int'(mq_level));
 
@@ -256,11 +226,10 @@ module sme_walk_demand
 
   // Decisions wait while the log queue is full, so that a failing chain never releases
   // its MSHRs without its entry. Passing chains wait too, which keeps the log's ready
-  // off the path through the chain check. A failing chain's entry reaches the queue two
-  // clocks after its decision, so the next decision also waits for those clocks, because
+  // off the path through the chain check. A failing chain's entry reaches the queue a
+  // clock after its decision, so the next decision also waits for that clock, because
   // the queue's ready does not count the entry yet.
-  logic fail_pend;
-  assign dc_valid = dc_pick && log_ready && !fail_pend && !fail_valid;
+  assign dc_valid = dc_pick && log_ready && !fail_valid;
 
   // The highest failing level and everything below it fail. The levels above it passed
   // against a trusted parent, so they are verified and installed.
@@ -295,22 +264,16 @@ module sme_walk_demand
     end
   end
 
-  // Chain results leave a clock after the decision
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mshr_verify   <= '0;
-      mshr_fail     <= '0;
-      release_valid <= 1'b0;
-    end else begin
-      mshr_verify   <= dc_valid ? dc_good_vec : '0;
-      mshr_fail     <= dc_valid ? dw_mshr_vec[dc_walk] & ~dc_good_vec : '0;
-      release_valid <= dc_valid && dw_anchor[dc_walk] == SME_ANCHOR_MSHR;
+  always_comb begin
+    mshr_verify = '0;
+    mshr_fail   = '0;
+    if (dc_valid) begin
+      mshr_verify = dc_good_vec;
+      mshr_fail   = dw_mshr_vec[dc_walk] & ~dc_good_vec;
     end
   end
-
-  always_ff @(posedge clk) begin
-    release_mshr <= dw_amshr[dc_walk];
-  end
+  assign release_valid = dc_valid && dw_anchor[dc_walk] == SME_ANCHOR_MSHR;
+  assign release_mshr  = dw_amshr[dc_walk];
 
   // Log of a failing chain. Its level and page are registered and the chain line is added
   // up a clock later, to keep the walk and level picks off the line adder.
@@ -323,33 +286,29 @@ module sme_walk_demand
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fail_pend  <= 1'b0;
       fail_valid <= 1'b0;
     end else begin
-      fail_pend  <= dc_valid && !dc_ok && !dc_anchor_failed;
-      fail_valid <= fail_pend;
+      fail_valid <= dc_valid && !dc_ok && !dc_anchor_failed;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (dc_valid) begin
-      if (dw_read_error[dc_walk][dc_log_level]) fail_class <= SME_LOG_DRAM_RDERR;
-      else if (dw_poison[dc_walk][dc_log_level]) fail_class <= SME_LOG_META_POISON;
-      else if (dc_log_level == '0) fail_class <= SME_LOG_CTR_TAG;
-      else fail_class <= SME_LOG_NODE_TAG;
-      fail_level <= dc_log_level;
-      fail_page  <= dw_page[dc_walk];
-      fail_mshr  <= dw_mshr[dc_walk];
-      for (int unsigned k = 0; k < SME_CHAIN; k++) begin
-        fail_bad[k] <= sme_level_t'(k) < dw_levels[dc_walk] && sme_level_t'(k) < dc_floor;
-      end
+    if (dw_read_error[dc_walk][dc_log_level]) fail_class <= SME_LOG_DRAM_RDERR;
+    else if (dw_poison[dc_walk][dc_log_level]) fail_class <= SME_LOG_META_POISON;
+    else if (dc_log_level == '0) fail_class <= SME_LOG_CTR_TAG;
+    else fail_class <= SME_LOG_NODE_TAG;
+    fail_level <= dc_log_level;
+    fail_page  <= dw_page[dc_walk];
+    fail_mshr  <= dw_mshr[dc_walk];
+    for (int unsigned k = 0; k < SME_CHAIN; k++) begin
+      fail_bad[k] <= sme_level_t'(k) < dw_levels[dc_walk] && sme_level_t'(k) < dc_floor;
     end
   end
 
   // A prefetch that no request has met, and whose failed lines no other walk is anchored
-  // on, fails without a log entry. The test is made a clock after the cache has taken
-  // the failure, so a request that met the counter line or a walk that took an anchor
-  // in the clock of that failure is seen.
+  // on, fails without a log entry. The test is made a clock after the decision, so a
+  // request that met the counter line or a walk that took an anchor in the clock of the
+  // decision is seen.
   always_comb begin
     fail_quiet = mshr_unused[fail_mshr[0]];
     for (int unsigned k = 0; k < SME_CHAIN; k++) begin
@@ -359,38 +318,16 @@ module sme_walk_demand
 
   assign log_valid = fail_valid && !fail_quiet;
   assign log_class = fail_class;
-  assign log_line  = sme_chain_line(geom, fail_page, int'(fail_level));
+  assign log_line = sme_chain_line(geom, fail_page, int'(fail_level));
 
-  // Install request register, set again after an ack below the top or at the end of a
-  // nack's delay
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      install_valid <= 1'b0;
-    end else if (!in_busy) begin
-      install_valid <= in_valid;
-    end else if (install_valid && install_ready) begin
-      install_valid <= 1'b0;
-    end else if (in_wait && install_ack) begin
-      install_valid <= dw_ptr[in_cur] != dw_floor[in_cur];
-    end else if (in_delay == 4'd1) begin
-      install_valid <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!in_busy) install_mshr <= dw_mshr[in_walk][dw_ptr[in_walk]];
-    else if (in_wait && install_ack) install_mshr <= dw_mshr[in_cur][dw_ptr[in_cur]-1'b1];
-  end
+  assign install_valid = in_busy && !in_wait && in_delay == '0;
+  assign install_mshr = dw_mshr[in_cur][dw_ptr[in_cur]];
 
   // ---------------------------------------------------------------------------------
   // State
 
-  // A finished walk is reported a clock after its chain results
   logic [SME_WALKS-1:0] done_pulse;
-  always_ff @(posedge clk) begin
-    if (!rst_n) walk_done <= '0;
-    else walk_done <= done_pulse;
-  end
+  assign walk_done = done_pulse;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -436,7 +373,7 @@ module sme_walk_demand
         endcase
       end
 
-      if (ps_load) begin
+      if (cs_load) begin
         if (dw_ptr[is_walk] == '0) dw_state[is_walk] <= DW_WAIT;
         else dw_ptr[is_walk] <= dw_ptr[is_walk] - 1'b1;
       end

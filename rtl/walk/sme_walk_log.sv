@@ -35,9 +35,6 @@ module sme_walk_log
   logic             lq_walk_pop;
   logic             lq_mac_pop;
   logic             lq_ev_pop;
-  logic [      1:0] lq_mac_count;
-  logic [      1:0] lq_ev_count;
-  logic [      2:0] lq_walk_count;
 
   // A failed MAC fill comes a clock after its DRAM response and cannot wait. Its queue
   // is served first, so it never holds more than one entry. The walks wait for room.
@@ -54,7 +51,7 @@ module sme_walk_log
       .out_valid(lq_mac_valid),
       .out_ready(lq_mac_pop),
       .out_data (lq_mac_data),
-      .count    (lq_mac_count)
+      .count    ()
   );
 
   sme_fifo #(
@@ -69,7 +66,7 @@ module sme_walk_log
       .out_valid(lq_ev_valid),
       .out_ready(lq_ev_pop),
       .out_data (lq_ev_data),
-      .count    (lq_ev_count)
+      .count    ()
   );
 
   sme_fifo #(
@@ -84,7 +81,7 @@ module sme_walk_log
       .out_valid(lq_walk_valid),
       .out_ready(lq_walk_pop),
       .out_data (lq_walk_data),
-      .count    (lq_walk_count)
+      .count    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -93,19 +90,8 @@ module sme_walk_log
   assign lq_ev_pop   = lq_ev_valid && !lq_mac_valid;
   assign lq_walk_pop = lq_walk_valid && !lq_mac_valid && !lq_ev_valid;
 
-  // Failed write-backs wait in the cache, which holds their lines until taken. Their
-  // ready is registered from the queue counts of the next clock.
-  logic mac_empty_next;
-  logic ev_empty_next;
-  logic walk_empty_next;
-  assign mac_empty_next  = (lq_mac_count + 2'(mac_valid) - 2'(lq_mac_pop)) == '0;
-  assign ev_empty_next   = (lq_ev_count + 2'(evict_valid && evict_ready) - 2'(lq_ev_pop)) == '0;
-  assign walk_empty_next = (lq_walk_count + 3'(walk_valid && walk_ready) - 3'(lq_walk_pop)) == '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) wrerr_ready <= 1'b0;
-    else wrerr_ready <= mac_empty_next && ev_empty_next && walk_empty_next;
-  end
+  // Failed write-backs wait in the cache, which holds their lines until taken
+  assign wrerr_ready = !lq_mac_valid && !lq_ev_valid && !lq_walk_valid;
 
   logic [LOG_W-1:0] log_data;
   always_comb begin
@@ -114,20 +100,9 @@ module sme_walk_log
     else if (lq_walk_valid) log_data = lq_walk_data;
     else log_data = {SME_LOG_META_WRERR, wrerr_line};
   end
-
-  // Entries leave from the log register
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      log.valid <= 1'b0;
-    end else begin
-      log.valid <= lq_mac_pop || lq_ev_pop || lq_walk_pop || (wrerr_valid && wrerr_ready);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    log.log_class <= sme_log_class_e'(log_data[SME_LINE_W+:4]);
-    log.line      <= log_data[SME_LINE_W-1:0];
-  end
+  assign log.valid = lq_mac_pop || lq_ev_pop || lq_walk_pop || (wrerr_valid && wrerr_ready);
+  assign log.log_class = sme_log_class_e'(log_data[SME_LINE_W+:4]);
+  assign log.line = log_data[SME_LINE_W-1:0];
   assign log.keyid = '0;
 
 endmodule
