@@ -139,7 +139,7 @@ limits each one:
 | Fault campaign, 20,000 faults | at least 99.99 % detected | seeds 1 to 13 on the current design: 13,000 of 13,000 detected; seeds 14 to 20 not run on it | `e_attack_campaign` (`make test` seed 1, `make long` all) |
 | Whole design at 1667 ps, slow corner | no negative slack | `sme_mcache` alone -228.6 ps on design `1324937`; the joined timing of that run is in the Timing section | `make synth` |
 | `sme_mcache` alone at 64 KiB | no negative slack, at most 200,000 cells | -151.9 ps, 377,230 cells on design `b03703d`; two later timing changes not synthesized | `make synth_unit UNIT=sme_mcache` |
-| Unit outputs from a flop | every output, exemptions in the design document | 144 ports on four units: `sme_trk` 47, `sme_rekey` 41, `sme_mcache` 39 and `sme_aes` 17 (design `1324937`) | `make synth` |
+| Unit outputs from a flop | every output, exemptions in the design document | 181 ports on five units: `sme_trk` 47, `sme_rekey` 41, `sme_mcache` 39, `sme_walk` 37 and `sme_aes` 17 | `make synth` (design `1324937`; `sme_walk` on `2a0b1ce`) |
 | AES round stage layout, slow corner | no negative slack | the old single round stage block routed clean on design `2a0b1ce` (+27.7 ps); the 28 round stage blocks that replace it not laid out | `make pnr PNR_UNITS=sme_aes_data_round_1` |
 | Every block of `make pnr` | routed clean, at most 40,000 cells | `sme_csr` passes on unchanged RTL; `sme_axi_in`, `sme_axi_out`, `sme_mcache_port` and `sme_xts` passed before their outputs were registered and have not been laid out since (`sme_xts` stopped in detailed routing for memory); the blocks of the seven larger units not laid out; `sme_rekey_page` 107,752 cells over 40,000, and by estimate the MSHRs and the eviction walkers likely too | `make pnr` |
 | CI time on a clean clone, 8 cores | about half an hour | about 85 minutes estimated (`make test` 61.2 minutes on `f28a58c` and `make mutants` 23.2 minutes, both on a shared machine); the last CI run on record, of `60ddd28`, failed after 85 minutes | `.ci/run` |
@@ -242,9 +242,11 @@ built earlier, and the report names each with its design version.
 
 The whole design misses the clock. The last `make synth` from scratch
 (`SYNTH_JOBS=3`, design `1324937`) built every unit alone and joined them
-on a machine shared with a CI run. Its unit figures are below. Four units
-still have outputs that do not leave from a flop, and `sme_mcache` misses
-the clock alone, so `make synth` fails. Since that run, `sme_mcache` has
+on a machine shared with a CI run. Its unit figures are below, but for
+`sme_walk`, whose registered outputs were taken back after that run (see
+below), and whose row is from `make synth` on design `2a0b1ce`, the same RTL
+as now. Five units still have outputs that do not leave from a flop, and
+`sme_mcache` misses the clock alone, so `make synth` fails. Since that run, `sme_mcache` has
 had two more timing changes (a bump lands in its write-back entry a clock
 after bank C's decision, and bank M compares its line with the lines its
 previous decision took while the line is still in L) and a narrower
@@ -255,7 +257,7 @@ byte-flag register, none of them synthesized yet.
 | `sme_aes` | 559,676 | 26:57 | +153.1 ps | 17: the request readies of its clients and both key read address channels |
 | `sme_trk` | 515,516 | 24:55 | +90.0 ps | 47: the DRAM write channel, the R channel, the requests to the GCM, GHASH, mask and XTS units, and `keyctl.trk_busy` |
 | `sme_mcache` | 378,512 | 24:31 | -228.6 ps (missed) | 39: the DRAM channels, the walker's reads, events and flags, the request readies and the statistics |
-| `sme_walk` | 297,412 | 48:07 | +179.7 ps | none |
+| `sme_walk` | 280,407 | 10:25 | +9.3 ps | 37: the AES, DRAM and log requests, and the walk interface's bumps, installs, releases, MSHR reads and flags |
 | `sme_rekey` | 115,276 | 7:13 | +479.2 ps | 41: the AES, GHASH, DRAM, log, metadata and tracker channels |
 | `sme_ghash` | 83,396 | 7:55 | +1136.0 ps | none |
 | `sme_keys` | 31,790 | 17:59 | +362.3 ps | none (the two key read ports are exempt) |
@@ -292,9 +294,15 @@ the flag rises.
 the walk interface once. Every version increment of the walker is split
 over two registered stages (low half with its carry, then the high half), a
 join's bump lands in the holder's line one clock later, and the chain lines
-are registered per level at the walk's start. Its requests, events, log
-entries and MSHR read indexes leave from registers. With four eviction walks
-it meets the clock alone with +179.7 ps and 297,412 cells in the run above.
+are registered per level at the walk's start. With four eviction walks it
+meets the clock alone with +9.3 ps and 280,407 cells (`make synth`, design
+`2a0b1ce`). A version whose requests, events, log entries and MSHR read
+indexes all left from registers met the clock alone with +179.7 ps and
+297,412 cells in the run on `1324937`, but it failed the walker checker's
+`a_refused_waits` in the metadata unit testbench's default run (16 GiB,
+seed 4): a walk refused after its holder had asked the level's tag could be
+sent to bank C again from the output register while the holder still had
+it. It was taken back, so the walker's outputs are as before.
 
 In the tracker, the write side's pick works out both outcomes of the pad
 buffer grant (`sme_trk_pick_dual`), and the overflow queue has an output
@@ -600,8 +608,8 @@ rule), and every other line is a note.
   synth_unit UNIT=sme_mcache` on `b03703d`, with 377,230 cells against
   200,000), and its MSHR and write-back line data are still in flops (see
   Timing above). Every other unit meets the clock alone. `sme_trk` (47
-  ports), `sme_rekey` (41), `sme_mcache` (39) and `sme_aes` (17) still have
-  outputs that do not leave from a flop, and `unit_outputs` in
+  ports), `sme_rekey` (41), `sme_mcache` (39), `sme_walk` (37) and
+  `sme_aes` (17) still have outputs that do not leave from a flop, and `unit_outputs` in
   `dv/known_issues.txt` says what stands in the way of each.
 - Layout: `make pnr` fails. Only `sme_csr` has a passing layout of its
   current RTL. The four smaller units whose outputs were registered have
