@@ -56,6 +56,7 @@ module sme_axi_out_chk
   localparam int unsigned CLIENTS = 4;
   localparam int unsigned DATA_READS = SME_DRAM_READS - SME_DRAM_READS_META;
   localparam int unsigned COUNT_W = 16;
+  localparam int unsigned AR_QUEUE_DEPTH = 2;
   localparam logic [SME_SIZE_W-1:0] LINE_SIZE = SME_SIZE_W'(SME_LINE_OFS_W);
 
   logic                              ar_fire;
@@ -171,13 +172,13 @@ module sme_axi_out_chk
   assert property (m_axi_wvalid |-> (aw_lead > 0) || ((aw_lead == 0) && m_axi_awvalid));
 
   // Read slots. Only a data read is ever refused, for its share while metadata reads can
-  // happen. A read takes its slot at its grant, so the slots never run over.
+  // happen. The AR queue holds at most two granted reads that wait for a slot.
   a_reads_total :
   assert property (reads_total <= COUNT_W'(SME_DRAM_READS));
   a_ar_slot :
   assert property (m_axi_arvalid |-> reads_total < COUNT_W'(SME_DRAM_READS));
   a_slots_total :
-  assert property (slots_total <= COUNT_W'(SME_DRAM_READS));
+  assert property (slots_total <= COUNT_W'(SME_DRAM_READS + AR_QUEUE_DEPTH));
   a_data_share :
   assert property (ar_grant[0] && cfg.cfg.meta_reads |-> slots_data < COUNT_W'(DATA_READS));
   a_data_refused :
@@ -204,15 +205,7 @@ module sme_axi_out_chk
 
   // Run
   a_rready_run :
-  assert property (m_axi_rready == ($past(
-      rst_n
-  ) && $past(
-      run.run
-  )) && m_axi_bready == ($past(
-      rst_n
-  ) && $past(
-      run.run
-  )));
+  assert property (m_axi_rready == run.run && m_axi_bready == run.run);
   a_no_grant_stopped :
   assert property (!run.run |-> ar_grant == '0 && w_grant == '0);
 
