@@ -139,9 +139,9 @@ limits each one:
 | Fault campaign, 20,000 faults | at least 99.99 % detected | seeds 1 to 13 on the current design: 13,000 of 13,000 detected; seeds 14 to 20 not run on it | `e_attack_campaign` (`make test` seed 1, `make long` all) |
 | Whole design at 1667 ps, slow corner | no negative slack | `sme_mcache` alone -228.6 ps on design `1324937`; the joined timing of that run is in the Timing section | `make synth` |
 | `sme_mcache` alone at 64 KiB | no negative slack, at most 200,000 cells | -151.9 ps, 377,230 cells on design `b03703d`; two later timing changes not synthesized | `make synth_unit UNIT=sme_mcache` |
-| Unit outputs from a flop | every output, exemptions in the design document | 181 ports on five units: `sme_trk` 47, `sme_rekey` 41, `sme_mcache` 39, `sme_walk` 37 and `sme_aes` 17 | `make synth` (design `1324937`; `sme_walk` on `2a0b1ce`) |
+| Unit outputs from a flop | every output, exemptions in the design document | 207 ports on six units: `sme_trk` 47, `sme_rekey` 41, `sme_mcache` 39, `sme_walk` 37, `sme_axi_out` 26 and `sme_aes` 17 | `make synth` (design `1324937`; `sme_walk` and `sme_axi_out` on `2a0b1ce`) |
 | AES round stage layout, slow corner | no negative slack | the old single round stage block routed clean on design `2a0b1ce` (+27.7 ps); the 28 round stage blocks that replace it not laid out | `make pnr PNR_UNITS=sme_aes_data_round_1` |
-| Every block of `make pnr` | routed clean, at most 40,000 cells | `sme_csr` passes on unchanged RTL; `sme_axi_in`, `sme_axi_out`, `sme_mcache_port` and `sme_xts` passed before their outputs were registered and have not been laid out since (`sme_xts` stopped in detailed routing for memory); the blocks of the seven larger units not laid out; `sme_rekey_page` 107,752 cells over 40,000, and by estimate the MSHRs and the eviction walkers likely too | `make pnr` |
+| Every block of `make pnr` | routed clean, at most 40,000 cells | `sme_csr` and `sme_axi_out` pass on unchanged RTL; `sme_axi_in`, `sme_mcache_port` and `sme_xts` passed before their outputs were registered and have not been laid out since (`sme_xts` stopped in detailed routing for memory); the blocks of the seven larger units not laid out; `sme_rekey_page` 107,752 cells over 40,000, and by estimate the MSHRs and the eviction walkers likely too | `make pnr` |
 | CI time on a clean clone, 8 cores | about half an hour | about 85 minutes estimated (`make test` 61.2 minutes on `f28a58c` and `make mutants` 23.2 minutes, both on a shared machine); the last CI run on record, of `60ddd28`, failed after 85 minutes | `.ci/run` |
 | Coverage in CI | `make coverage` in CI | not run in CI, 99 minutes alone | `make coverage` |
 
@@ -243,9 +243,10 @@ built earlier, and the report names each with its design version.
 The whole design misses the clock. The last `make synth` from scratch
 (`SYNTH_JOBS=3`, design `1324937`) built every unit alone and joined them
 on a machine shared with a CI run. Its unit figures are below, but for
-`sme_walk`, whose registered outputs were taken back after that run (see
-below), and whose row is from `make synth` on design `2a0b1ce`, the same RTL
-as now. Five units still have outputs that do not leave from a flop, and
+`sme_walk` and `sme_axi_out`, whose registered outputs were taken back after
+that run (see below and the known issues), and whose rows are from `make
+synth` on design `2a0b1ce`, the same RTL as now. Six units still have outputs
+that do not leave from a flop, and
 `sme_mcache` misses the clock alone, so `make synth` fails. Since that run, `sme_mcache` has
 had two more timing changes (a bump lands in its write-back entry a clock
 after bank C's decision, and bank M compares its line with the lines its
@@ -262,7 +263,7 @@ byte-flag register, none of them synthesized yet.
 | `sme_ghash` | 83,396 | 7:55 | +1136.0 ps | none |
 | `sme_keys` | 31,790 | 17:59 | +362.3 ps | none (the two key read ports are exempt) |
 | `sme_xts` | 25,632 | 3:29 | +1194.0 ps | none |
-| `sme_axi_out` | 20,836 | 14:39 | +970.4 ps | none |
+| `sme_axi_out` | 9,402 | 1:02 | +1097.3 ps | 26: the AR, AW and W channels to the controller, and the ready and valid of each client |
 | `sme_axi_in` | 13,084 | 13:34 | +829.7 ps | none |
 | `sme_csr` | 11,702 | 17:02 | +763.3 ps | none |
 | `sme_mcache_port` | 3,779 | 1:23 | +1303.4 ps | none |
@@ -501,17 +502,18 @@ settings where they differ from the design.
 | `sme_axi_in` | `2ea37c8` | 16,204 | 2,250.9 um² | 17.3 % | +419.8 ps | +52.9 ps | +854.1 ps | +13.8 ps | 0 | 0 | 113 min | pass |
 | `sme_xts` | `2a0b1ce`, flow `d330411` | 17,646 and 24 macros | 3,660.9 um² | 19.1 % | +663.6 ps | +42.4 ps | +826.3 ps | +12.3 ps | 0 | 0 | 53 min | pass |
 
-Only the `sme_csr` row is the layout of the current RTL. Its netlist after
-synthesis (`make pnr PNR_SYNTH_ONLY=1`) was the same, byte for byte, on
-`2ea37c8` and on `aefb75b`, and its RTL has not changed since. `make gls
+Only the `sme_csr` and `sme_axi_out` rows are layouts of the current RTL.
+Their netlists after synthesis (`make pnr PNR_SYNTH_ONLY=1`) were the same,
+byte for byte, on `2ea37c8` and on `aefb75b`, and their RTL has not changed
+since. `make gls
 GLS_UNITS=sme_csr` passes on the routed netlist of that row (1,314 cycles
 against the RTL, no unknown output after reset). No layout has been changed
 by an ECO or a metal change, so the tree holds no such script.
 
-The other four rows were laid out before their units' outputs were
-registered, and none has been laid out since. `sme_axi_in`, `sme_axi_out`
-and `sme_mcache_port` now have 13,084, 20,836 and 3,779 cells after
-synthesis (`make synth`, design `1324937`). `sme_xts` now has 25,632 cells
+The other three rows were laid out before their units' outputs were
+registered, and none has been laid out since. `sme_axi_in` and
+`sme_mcache_port` now have 13,084 and 3,779 cells after synthesis (`make
+synth`, design `1324937`). `sme_xts` now has 25,632 cells
 and 24 macros after synthesis, with 6,085 port bits. Its layout on that RTL
 (`make pnr PNR_UNITS=sme_xts`) met setup at global routing with 381 hold
 buffers, and was stopped in detailed routing when it passed 15 GB at 20 %
@@ -608,11 +610,13 @@ rule), and every other line is a note.
   synth_unit UNIT=sme_mcache` on `b03703d`, with 377,230 cells against
   200,000), and its MSHR and write-back line data are still in flops (see
   Timing above). Every other unit meets the clock alone. `sme_trk` (47
-  ports), `sme_rekey` (41), `sme_mcache` (39), `sme_walk` (37) and
-  `sme_aes` (17) still have outputs that do not leave from a flop, and `unit_outputs` in
+  ports), `sme_rekey` (41), `sme_mcache` (39), `sme_walk` (37),
+  `sme_axi_out` (26) and `sme_aes` (17) still have outputs that do not
+  leave from a flop, and `unit_outputs` in
   `dv/known_issues.txt` says what stands in the way of each.
-- Layout: `make pnr` fails. Only `sme_csr` has a passing layout of its
-  current RTL. The four smaller units whose outputs were registered have
+- Layout: `make pnr` fails. Only `sme_csr` and `sme_axi_out` have a passing
+  layout of their current RTL. The three smaller units whose outputs were
+  registered have
   not been laid out since, no block of the seven larger units has a
   finished layout, and `sme_rekey_page` is over the 40,000 cells of a block.
   Place and route above gives the details.
@@ -659,26 +663,12 @@ rule), and every other line is a note.
   target runs. The fault campaign's seeds 14 to 20 have not been run on
   the current design (see Measured results). `make model` (the Murphi models of the metadata
   protocol) is not part of CI either.
-- CI aims at half an hour and takes about 85 minutes: `make test` took 61.2
-  minutes and `make mutants` 23.2 minutes on the shared 8-core machine
-  (see Timing). `make test` is bound by CPU time, with about 208 CPU minutes
+- CI aims at half an hour and takes longer. The last clean-clone `.ci/run`
+  (design `0fe3d79`, with a layout and a whole `make synth` beside it on the
+  8-core machine) took 95.0 minutes: `make test` 51.0 minutes and `make
+  mutants` 43.9 minutes. `make test` is bound by CPU time, with about 208 CPU minutes
   of top-level runs, most of them 1 GiB region builds and the integrity
   tests that follow them.
-- Unit outputs: `sme_csr` has every output from a flop. `sme_keys`
-  (`hpow.hpow`), `sme_ghash` (four client readies and the H-power request),
-  `sme_axi_in` (`s_axi_wready`), `sme_xts` (20 ports) and `sme_axi_out` (26
-  ports) still have outputs that `make synth_unit` lists, and `sme_mcache`
-  has not been rebuilt to the timing structure.
-- `make pnr` lays out every unit in 82 blocks (`syn/pnr/blocks.txt`). It
-  passes on `sme_csr`, `sme_mcache_port`, `sme_axi_out`, `sme_axi_in` and
-  `sme_xts` of the current design, and fails as a whole. The blocks of
-  `sme_trk`, `sme_keys`, `sme_rekey`, `sme_walk`, `sme_ghash`, `sme_aes` and
-  `sme_mcache` have no finished layout, and some of them (`sme_rekey_page`
-  measured, the MSHRs and the eviction walkers by estimate) are over 40,000
-  cells with nothing left to cut, so they fail until the RTL splits them. The old single AES round stage block missed the
-  slow corner by 7.45 ps at global routing on a path from the stage's input
-  through the S-box and column mix, and its detailed routing ran out of
-  memory on this machine.
 - `make gls` checks two units against their RTL from unknown flop state:
   `sme_csr` on its routed netlist and `sme_xts`, the unit with register-file
   macros, on its synthesized netlist.
