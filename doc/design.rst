@@ -111,8 +111,9 @@ is picked for the cipher only when the DRAM write queue has a place reserved
 for its result, because the cipher never stalls. A partial XTS write reads,
 decrypts, merges and re-encrypts inside its entry. The DRAM write queue keeps
 each line's entry index in flops beside its RAM. The W valid looks up the
-entry's MAC state by that index, and the handshake pops the queue in the
-same clock, which leaves no time for the macro's read delay.
+entry's MAC state by that index, and the W ready comes back through
+``sme_axi_out``'s grant in the same clock, which leaves no time for the
+macro's read delay.
 
 A GCM line asks the metadata cache for its counter in the cycle it may go,
 and a read sends its DRAM fetch and its MAC slot request in the same cycle, so
@@ -1458,31 +1459,20 @@ current design the three rows give 65.71 %, 75.63 % and 61.87 % of bypass.
 Master port (``sme_axi_out``)
 -----------------------------
 
-Four clients (the tracker and three metadata classes) share the AR channel
-and the AW and W channels. Every access is one beat whose ID carries the
-class and the client's index. Each client request enters a one-entry skid
-buffer, which passes it straight on while it is empty and whose ready is a
-flop, so a client's ready is closed only in the clock after a request of
-that client had to wait. An arbiter per direction picks among the buffers
-and loads the AR register, or the AW and W registers together, and those
-registers drive the controller. The W register is loaded with its AW, so a W
-beat is never shown ahead of its address. Compared with the queues they
-replace, the registers add no clock between a client's handshake and the
-controller.
-
-A read takes one of the 96 read slots at its grant and gives it back at its R
-handshake. The AR arbiter grants only while a slot is free. The slot free
-flag is a flop, and in the clock of an R handshake the freed slot may be
-granted as well, so the read behind it shows ARVALID in the next clock and a
-slot turns over in the DRAM latency plus one clock. The R handshake reaches
-ARVALID only through the AR register, because AXI allows no path from RVALID
-to ARVALID. Data reads are counted from their grant as well. While metadata
-reads can happen (``meta_reads`` from the registers), at most 88 data reads
-may be granted and not yet answered, so metadata always finds 8 slots.
-Otherwise data may hold all 96. A data read held back by its share waits in
-its skid buffer. Metadata classes go first but data is never starved (it
-wins after three lost grants). R and B are registered and routed by class,
-and RREADY and BREADY follow run a clock late.
+Four clients (the tracker and three metadata classes) share one AR queue and
+one AW+W queue. Every access is one beat whose ID carries the class and the
+client's index. A read holds one of the 96 read slots from its AR handshake
+to its R handshake. The slot free flag is a flop, so ARVALID waits while all
+slots are taken and a freed slot is used by the next AR in the clock after
+the R. We cannot use it in the R's own clock, because that needs a path from
+RVALID to ARVALID, and AXI allows no path from an input to an output. Data
+reads are also counted from their grant. While metadata reads can happen
+(``meta_reads`` from the registers), at most 88 data reads may be granted and
+not yet answered, so metadata always finds 8 slots. Otherwise data may hold
+all 96. The AR queue holds two granted reads, which is enough to keep ARVALID
+up in every clock of a stream.
+Metadata classes go first but data is never starved (it wins after three lost
+grants).
 
 Registers (``sme_csr``)
 -----------------------

@@ -121,10 +121,10 @@ Signal               Dir   Width  Use
 ``m_axi_rready``     out   1
 ===================  ====  =====  =================================================
 
-At most 96 reads are outstanding on the master port. A read takes its slot
-when it is granted, a clock before its ARVALID, and gives it back at its R
-handshake. A read that finds every slot taken waits before the grant, and
-ARVALID rises in the clock after an R handshake frees a slot. While metadata reads can happen (a key ID is in GCM
+At most 96 reads are outstanding on the master port. A read holds its slot
+from its AR handshake to its R handshake. A granted read that finds every
+slot taken waits in the AR queue, and ARVALID rises in the clock after an R
+handshake frees a slot. While metadata reads can happen (a key ID is in GCM
 mode, or a region build or re-encryption runs), data reads are also counted
 from their grant, and at most 88 of them may be granted and not yet
 answered, so the remaining 8 slots are always free for metadata. Otherwise
@@ -132,8 +132,8 @@ data lines may use all 96. When metadata reads become possible while more
 than 88 data reads are in flight, those reads complete normally and no new
 data read is granted while 88 or more are in flight. A metadata read
 therefore never waits for a slot longer than the data reads above 88 take to
-return. ``m_axi_rready`` and ``m_axi_bready`` are high from the clock after the
-engine starts to run.
+return. ``m_axi_rready`` and ``m_axi_bready`` are high whenever the engine
+runs.
 
 Registers (APB4) and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
