@@ -137,7 +137,7 @@ limits each one:
 | Bypass read stream, 100 cycles latency | 1 line per clock | 0.949 | `a_perf_bypass_lat100` |
 | GCM sequential 4 KiB streams, cold metadata, lowest placement found | at least 75 % of bypass | reads 63.21 %, writes 66.54 %, 2:1 mix 61.87 % | `d_gcm_perf` (reads, writes), `d_gcm_perf_placed:3` (mix) |
 | Fault campaign, 20,000 faults | at least 99.99 % detected | seeds 1 to 13 on the current design: 13,000 of 13,000 detected; seeds 14 to 20 not run on it | `e_attack_campaign` (`make test` seed 1, `make long` all) |
-| Whole design at 1667 ps, slow corner | no negative slack | `sme_mcache` alone -228.6 ps on design `1324937`; the joined timing of that run is in the Timing section | `make synth` |
+| Whole design at 1667 ps, slow corner | no negative slack | -228.6 ps worst, -550,473.5 ps total, on design `1324937` (-556.5 ps and -6,403,112 ps on `2a0b1ce`) | `make synth` |
 | `sme_mcache` alone at 64 KiB | no negative slack, at most 200,000 cells | -151.9 ps, 377,230 cells on design `b03703d`; two later timing changes not synthesized | `make synth_unit UNIT=sme_mcache` |
 | Unit outputs from a flop | every output, exemptions in the design document | 207 ports on six units: `sme_trk` 47, `sme_rekey` 41, `sme_mcache` 39, `sme_walk` 37, `sme_axi_out` 26 and `sme_aes` 17 | `make synth` (design `1324937`; `sme_walk` and `sme_axi_out` on `2a0b1ce`) |
 | AES round stage layout, slow corner | no negative slack | the old single round stage block routed clean on design `2a0b1ce` (+27.7 ps); the 28 round stage blocks that replace it not laid out | `make pnr PNR_UNITS=sme_aes_data_round_1` |
@@ -242,7 +242,12 @@ built earlier, and the report names each with its design version.
 
 The whole design misses the clock. The last `make synth` from scratch
 (`SYNTH_JOBS=3`, design `1324937`) built every unit alone and joined them
-on a machine shared with a CI run. Its unit figures are below, but for
+on a machine shared with a CI run. Joined, it gave -228.6 ps worst and
+-550,473.5 ps total setup slack over 2,056,398 cells, with the worst path
+inside `sme_mcache` and -43.6 ps on paths from `sme_mcache`'s outputs into
+the walker, against -556.5 ps and -6,403,112 ps on design `2a0b1ce`. No path
+runs combinationally from an input to an output port. Its unit figures are
+below, but for
 `sme_walk` and `sme_axi_out`, whose registered outputs were taken back after
 that run (see below and the known issues), and whose rows are from `make
 synth` on design `2a0b1ce`, the same RTL as now. Six units still have outputs
