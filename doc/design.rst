@@ -1259,7 +1259,7 @@ mode data reads keep 8 of the 96 slots for metadata, and the bypass read
 stream runs at 0.859 and the mix at 0.932. Here are the cold phases of
 ``dv/tb/run_tests.sh d_gcm_perf:1`` on the default build of design
 ``2a0b1ce``, before the units' outputs were registered. The current design
-gives 63.21 %, 66.54 % and 65.84 % of bypass in the three cold phases, and
+gives 65.08 %, 69.19 % and 63.28 % of bypass in the three cold phases, and
 the README gives what moved them.
 
 .. list-table::
@@ -1324,7 +1324,7 @@ and unpins did nothing in at most 0.13 passes per page. The warm streams reach
 90.52 %, 100 % and 92.81 % of bypass (0.859, 1.000 and 0.898 lines per
 clock) on that design, and a read with a metadata hit took 4 cycles more than
 in bypass (120 against 116). On the current design the warm streams reach
-91.6 %, 100 % and 94.46 %, and a hit takes 6 cycles more (122 against 116),
+91.6 %, 100 % and 94.72 %, and a hit takes 6 cycles more (122 against 116),
 because the metadata request port registers a request on its way in and the
 answer on its way out. In the warm phases a write entry lives 47 clocks and waits 9 for
 its counter.
@@ -1405,7 +1405,7 @@ gives the measured phases of rows 1 to 3 from
 ``dv/tb/run_tests.sh d_gcm_perf_placed:1 d_gcm_perf_placed:2
 d_gcm_perf_placed:3`` (default build, design ``2a0b1ce``), with the same
 kind of stream in ``d_gcm_perf:1`` in parentheses where it has one. On the
-current design the three rows give 65.71 %, 75.63 % and 61.87 % of bypass.
+current design the three rows give 63.92 %, 72.47 % and 63.63 % of bypass.
 
 .. list-table::
    :header-rows: 1

@@ -288,8 +288,8 @@ in 465,117 cycles with 10 write-backs of cached dirty nodes over a pending
 walk. ``d_gcm_traffic``, ``d_gcm_hammer`` and ``r_reenc_owners`` also pass
 on the min build, and ``d_gcm_traffic`` and ``d_gcm_hammer`` on the macro
 build. ``d_gcm_perf`` misses its targets for the cold reads, writes and 2:1
-mix (63.21 %, 66.54 % and 65.84 % of bypass), and ``d_gcm_perf_placed``
-misses the target of its cold stream on rows 1 and 3 (see "Placed cold
+mix (65.08 %, 69.19 % and 63.28 % of bypass), and ``d_gcm_perf_placed``
+misses the target of its cold stream on rows 1 to 3 (see "Placed cold
 streams"). ``dv/known_issues.txt`` holds the missed figures.
 
 Held failed fills and counter prefetch
@@ -339,8 +339,8 @@ command that runs it from the top of the tree, and what seed 1 gives in
    * - P5
      - ``d_gcm_perf``
      - ``dv/tb/run_tests.sh d_gcm_perf:1``
-     - fail on three targets only (642,439 cycles), cold reads at 63.21 %,
-       writes at 66.54 % and the mix at 65.84 % of bypass against 75 %. The
+     - fail on three targets only (633,687 cycles), cold reads at 65.08 %,
+       writes at 69.19 % and the mix at 63.28 % of bypass against 75 %. The
        missed figures are held in ``dv/known_issues.txt``
 
 ``d_gcm_traffic`` prints how many DRAM reads counter prefetch added. In
@@ -439,7 +439,7 @@ statistics registers over the phase.
 The table gives the cold phases of seed 1 on the default build as the test
 printed them in ``make test`` on design ``2a0b1ce``, before the units'
 outputs were registered. On the current design the cold percentages of
-bypass are 63.21, 66.54 and 65.84, and the other rows were not collected. ``make long`` also runs ``d_gcm_perf:1`` on
+bypass are 65.08, 69.19 and 63.28, and the other rows were not collected. ``make long`` also runs ``d_gcm_perf:1`` on
 the min build, where the targets are not checked, and the README gives its
 figures.
 
@@ -543,9 +543,9 @@ bound for every placement.
 The table gives every row from ``dv/tb/run_tests.sh d_gcm_perf_placed:<n>``
 on the default build of design ``2a0b1ce``, before the units' outputs were
 registered, with pages as page numbers of the region. Every row failed on its
-cold target only. On the current design ``make test`` gives 65.71 % for the
-cold reads of row 1, 75.63 % for the cold writes of row 2 (met) and 61.87 %
-for the cold mix of row 3, and rows 4 to 12 have not been run. A mix that writes the first or second third of
+cold target only. On the current design ``make test`` gives 63.92 % for the
+cold reads of row 1, 72.47 % for the cold writes of row 2 and 63.63 % for the
+cold mix of row 3, and rows 4 to 12 have not been run. A mix that writes the first or second third of
 its bursts has a bypass baseline of 0.9725 lines per clock, against 0.968 for
 the last third.
 

@@ -135,7 +135,7 @@ limits each one:
 | Target | Required | Best figure | Measured by |
 |---|---|---|---|
 | Bypass read stream, 100 cycles latency | 1 line per clock | 0.949 | `a_perf_bypass_lat100` |
-| GCM sequential 4 KiB streams, cold metadata, lowest placement found | at least 75 % of bypass | reads 63.21 %, writes 66.54 %, 2:1 mix 61.87 % | `d_gcm_perf` (reads, writes), `d_gcm_perf_placed:3` (mix) |
+| GCM sequential 4 KiB streams, cold metadata, lowest placement found | at least 75 % of bypass | reads 63.92 %, writes 69.19 %, 2:1 mix 63.28 % | `d_gcm_perf_placed:1` (reads), `d_gcm_perf` (writes, mix) |
 | Fault campaign, 20,000 faults | at least 99.99 % detected | seeds 1 to 13 on the current design: 13,000 of 13,000 detected; seeds 14 to 20 not run on it | `e_attack_campaign` (`make test` seed 1, `make long` all) |
 | Whole design at 1667 ps, slow corner | no negative slack | -228.6 ps worst, -550,473.5 ps total, on design `1324937` (-556.5 ps and -6,403,112 ps on `2a0b1ce`) | `make synth` |
 | `sme_mcache` alone at 64 KiB | no negative slack, at most 200,000 cells | -151.9 ps, 377,230 cells on design `b03703d`; two later timing changes not synthesized | `make synth_unit UNIT=sme_mcache` |
@@ -163,12 +163,12 @@ named test on the current design.
 | GCM read latency over bypass, metadata hit, latency 100 | at most 8 cycles | 6 | `d_gcm_perf` |
 | GCM sequential 4 KiB reads, warm metadata, latency 100 | at least 75 % of bypass | 91.6 % | `d_gcm_perf` |
 | GCM sequential 4 KiB writes, warm | at least 75 % | 100 % | `d_gcm_perf` |
-| GCM sequential 2:1 mix, warm | at least 75 % | 94.46 % | `d_gcm_perf` |
-| GCM sequential reads, cold metadata, lowest placement found | at least 75 % | 63.21 % (missed) | `d_gcm_perf` |
-| GCM sequential writes, cold, lowest placement found | at least 75 % | 66.54 % (missed) | `d_gcm_perf` |
-| GCM sequential 2:1 mix, cold, lowest placement found | at least 75 % | 61.87 % (missed) | `d_gcm_perf_placed:3` |
-| GCM cold reads, writes and mix at the placement of `d_gcm_perf` | at least 75 % | 63.21 %, 66.54 %, 65.84 % (missed) | `d_gcm_perf` |
-| GCM cold reads at row 1 and writes at row 2 of `d_gcm_perf_placed` | at least 75 % | 65.71 % (missed), 75.63 % | `d_gcm_perf_placed:1`, `:2` |
+| GCM sequential 2:1 mix, warm | at least 75 % | 94.72 % | `d_gcm_perf` |
+| GCM sequential reads, cold metadata, lowest placement found | at least 75 % | 63.92 % (missed) | `d_gcm_perf_placed:1` |
+| GCM sequential writes, cold, lowest placement found | at least 75 % | 69.19 % (missed) | `d_gcm_perf` |
+| GCM sequential 2:1 mix, cold, lowest placement found | at least 75 % | 63.28 % (missed) | `d_gcm_perf` |
+| GCM cold reads, writes and mix at the placement of `d_gcm_perf` | at least 75 % | 65.08 %, 69.19 %, 63.28 % (missed) | `d_gcm_perf` |
+| GCM cold reads, writes and mix at rows 1 to 3 of `d_gcm_perf_placed` | at least 75 % | 63.92 %, 72.47 %, 63.63 % (missed) | `d_gcm_perf_placed:1` to `:3` |
 | Fault campaign, seeds 1 to 20 (20,000 faults in six classes) | at least 99.99 % of 20,000 detected | 100 % of the 13,000 faults of seeds 1 to 13; seeds 14 to 20 not run on the current design | `e_attack_campaign` (`dv/tb/run_tests.sh e_attack_campaign:<seed>`; `make test` seed 1, `make long` all seeds) |
 | Region build, 1 GiB (299,584 lines) | | 299,730 cycles | `d_gcm_poison` |
 | AES round stage (4 blocks with key step), slow corner, 1667 ps, design `76b464d` (one select) | no negative slack | +241 ps, before placement | `make round` |
@@ -208,7 +208,7 @@ found, and `make test` runs them, while `make long` runs all twelve. On
 design `2a0b1ce`, before the units' outputs were registered, the twelve gave
 reads of 60.96 % to 62.62 %, writes of 67.55 % to 68.09 % and mixes of
 58.18 % to 61.15 % (`dv/tb/run_tests.sh d_gcm_perf_placed:<n>`). On the
-current design rows 1 to 3 give 65.71 %, 75.63 % and 61.87 %, and the other
+current design rows 1 to 3 give 63.92 %, 72.47 % and 63.63 %, and the other
 nine have not been run. They are the lowest found in a search of
 placements and histories, not a bound that holds for every placement, and a
 different history may give less.
@@ -592,17 +592,18 @@ rule), and every other line is a note.
   102 cycles (0.863). `d_gcm_perf` measures its bypass read stream at 0.859
   lines per clock.
 - Cold GCM streams miss 75 % of bypass. The lowest figures found are
-  63.21 % for reads and 66.54 % for writes (`d_gcm_perf`'s own placement)
-  and 61.87 % for the 2:1 mix (`d_gcm_perf_placed:3`). Warm streams reach
-  91.6 %, 100 % and 94.46 %. Registering the units' outputs moved the cold
-  figures by several points both ways: at `d_gcm_perf`'s placement reads
-  went from 69.48 % to 63.21 % and writes from 74.91 % to 66.54 %, while
-  the placed rows rose (row 1 reads from 60.96 % to 65.71 %, row 2 writes
-  from 67.55 % to 75.63 %, row 3 mix from 58.18 % to 61.87 %). The
+  63.92 % for reads (`d_gcm_perf_placed:1`), and 69.19 % for writes and
+  63.28 % for the 2:1 mix (`d_gcm_perf`'s own placement). Warm streams
+  reach 91.6 %, 100 % and 94.72 %. Registering the units' outputs moved the
+  cold figures by several points both ways: at `d_gcm_perf`'s placement
+  reads went from 69.48 % to 65.08 %, writes from 74.91 % to 69.19 % and the
+  mix from 64.71 % to 63.28 %, while the placed rows rose (row 1 reads from
+  60.96 % to 63.92 %, row 2 writes from 67.55 % to 72.47 %, row 3 mix from
+  58.18 % to 63.63 %). The
   registered metadata request port adds a clock each way to every metadata
   request, 2 to 5 clocks of entry life in the cold phases. In the middle
   of a stream all 128 tracker entries are taken, so the rate is 128 over
-  the entry life, and a cold entry waits 120 to 141 clocks on average for its counter line (`trk_counter_wait_avg` of
+  the entry life, and a cold entry waits 113 to 143 clocks on average for its counter line (`trk_counter_wait_avg` of
   `d_gcm_perf` and of `d_gcm_perf_placed` rows 1 to 3 in `make test`),
   because most counter-line prefetches are dropped for lack of a demand walk
   slot. The figures move by several points with placement and with the
@@ -671,7 +672,10 @@ rule), and every other line is a note.
 - CI aims at half an hour and takes longer. The last clean-clone `.ci/run`
   (design `0fe3d79`, with a layout and a whole `make synth` beside it on the
   8-core machine) took 95.0 minutes: `make test` 51.0 minutes and `make
-  mutants` 43.9 minutes. `make test` is bound by CPU time, with about 208 CPU minutes
+  mutants` 43.9 minutes. It failed on four checks that later commits mend
+  (the metadata unit testbench's GHASH latency, `a_soak:3` on the min build,
+  mutant row 29's proof and the held cold figures), and no whole `.ci/run`
+  has been made since. `make test` is bound by CPU time, with about 208 CPU minutes
   of top-level runs, most of them 1 GiB region builds and the integrity
   tests that follow them.
 - `make gls` checks two units against their RTL from unknown flop state:
